@@ -1,0 +1,46 @@
+# ============================================================================
+# Makefile
+# Lint, test, elaboration and mutant targets
+# ============================================================================
+
+SHELL := /bin/bash
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+
+SEED         ?= 1
+JOBS         ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+
+# Top-level cases, run from one shared binary built from TOP_TB_F with
+# +case=<name>
+TOP_TESTS    ?=
+TOP_TB_F     ?= dv/top/tb.f
+TOP_MODULE   ?= tb_top
+
+export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: check lint test elab mutants clean
+
+check:
+	@scripts/check.sh
+
+lint:
+	@scripts/lint.sh
+
+test:
+	@scripts/run_tests.sh $(TESTS)
+
+elab:
+	@scripts/elab.sh
+
+mutants:
+	@scripts/mutants_run.sh
+
+clean:
+	rm -rf build

@@ -1,0 +1,251 @@
+=====================================
+Scioto-NPU Microarchitecture
+=====================================
+
+1. Overview
+===========
+
+Scioto-NPU is one synchronous block, ``scn_npu_top``, on the clock ``clk``
+with the active-low asynchronous reset ``rst_n``. The release of ``rst_n`` is
+synchronized inside the top by ``scn_rst_sync``, and every unit sees the
+synchronized reset. The target clock is 400 MHz on ASAP7 at the slow corner.
+Every pipeline stage holds at most one 32-bit add or one 16×16 multiply.
+
+Data moves in one loop. The DMA engine copies tensors between system memory
+and the scratchpad. The operand stager streams operands from the scratchpad
+into the 32×32 output-stationary array. Finished output blocks leave the array
+one row of 32 values per cycle, pass the vector unit and the quantizer, and are
+written back to the scratchpad by the write-back stage. A later DMA descriptor
+stores them to memory. Every compute job reads and writes scratchpad tensors
+only.
+
+The block is built from eleven units and a common library. The following
+table lists them with their top modules.
+
+=== ===================== ====================== ==========================================
+#   Unit                  Top module             Directory
+=== ===================== ====================== ==========================================
+1   Host interface        ``scn_host_if``        ``rtl/host_if``
+2   Command processor     ``scn_cmd_proc``       ``rtl/cmd_proc``
+3   Context scheduler     ``scn_ctx_sched``      ``rtl/ctx_sched``
+4   DMA engine            ``scn_dma``            ``rtl/dma``
+5   Scratchpad            ``scn_spad``           ``rtl/spad``
+6   Operand stager        ``scn_operand_stager`` ``rtl/operand_stager``
+7   Matrix array          ``scn_mac_array``      ``rtl/mac_array``
+8   Block accumulator     ``scn_block_acc``      ``rtl/mac_array``
+9   Vector unit           ``scn_vector``         ``rtl/vector``
+10  Quantizer, write-back ``scn_quantizer``      ``rtl/quantizer``
+11  Fault and counters    ``scn_fault_ctr``      ``rtl/fault_ctr``
+--  Common library        ``scn_pkg`` and others ``rtl/common``
+=== ===================== ====================== ==========================================
+
+Shared widths, encodings and the structs that cross unit boundaries are
+defined once in ``scn_pkg``. Array rows and columns, vector lanes, banks and
+bank depth are parameters of their units, fixed by ``scn_pkg`` for the
+shipped top and reduced only for layout runs.
+
+2. Unit boundaries
+==================
+
+2.1 Conventions
+---------------
+
+Signals between units are named ``source_destination_meaning``. A stream
+uses ``_valid``, ``_ready`` and a payload, and the payload is held stable
+while ``_valid`` is asserted and ``_ready`` is low. A signal without
+``_ready`` is a pulse or a level that the destination takes every cycle.
+Per-context vectors are indexed by context number. Every output of a unit is
+driven from a flop unless the table says otherwise, so no combinational path
+crosses two units.
+
+Context state is controlled by the fault unit through three per-context
+signals that every unit with per-context state receives:
+
+* ``fault_all_stop[c]`` is asserted while context ``c`` is disabled,
+  scrubbing, faulted or resetting. A unit issues no new work for a stopped
+  context and drains what it has in flight.
+* ``fault_all_epoch[c]`` is the context's current epoch. Work is tagged with
+  the epoch at issue. The write-back, the scheduler and the DMA engine drop
+  work whose epoch differs from the current one.
+* ``fault_all_clear[c]`` is a one-cycle pulse at the end of a context reset.
+  A unit returns its per-context state to the reset value.
+
+Each unit reports ``<unit>_fault_busy[c]`` while it holds anything of
+context ``c``. A context reset completes only when every busy bit of the
+context is low.
+
+Faults are reported on one port per source unit, ``<unit>_fault_valid`` and
+``<unit>_fault`` of type ``scn_fault_t``. A port carries at most one fault per
+cycle and is always accepted. A unit with several faults in one cycle queues
+them itself.
+
+2.2 Host interface
+------------------
+
+The host interface holds every configuration register and passes it to the
+other units as structs. The following table lists its unit-side ports.
+
+=============================== ===== ============================ ==================================================
+Signal                          Dir   Type                         Meaning
+=============================== ===== ============================ ==================================================
+``host_all_ctx_cfg[c]``         out   ``scn_ctx_cfg_t``            context configuration (section 6 of the interface)
+``host_all_glb_cfg``            out   ``scn_glb_cfg_t``            global configuration
+``host_cmd_doorbell_valid``     out   1                            doorbell write accepted
+``host_cmd_doorbell_ctx``       out   ``CtxW``                     context of the doorbell
+``host_cmd_doorbell_tail``      out   ``RingPtrW``                 written tail pointer
+``host_cmd_ring_reset[c]``      out   1                            pulse, ring base or size written
+``host_fault_reset_req[c]``     out   1                            pulse, context reset requested
+``cmd_host_tail[c]``            in    ``RingPtrW``                 tail pointer for readback
+``cmd_host_head[c]``            in    ``RingPtrW``                 fetch pointer for readback
+``cmd_host_retire[c]``          in    ``RingPtrW``                 retire pointer for readback
+``cmd_host_done_irq[c]``        in    1                            pulse, a descriptor with the interrupt bit retired
+``fault_host_state[c]``         in    ``scn_ctx_state_e``          context state
+``fault_host_busy[c]``          in    1                            something of the context is in flight
+``fault_host_syndrome[c]``      in    ``scn_fault_t``              first fault of the context
+``fault_host_overflow[c]``      in    1                            a later fault was seen
+``fault_host_irq[c]``           in    1                            pulse, first fault recorded
+``fault_host_busy_cycles[c]``   in    ``CounterW``                 counter
+``fault_host_stall_cycles[c]``  in    ``CounterW``                 counter
+``fault_host_read_bytes[c]``    in    ``CounterW``                 counter
+``fault_host_write_bytes[c]``   in    ``CounterW``                 counter
+=============================== ===== ============================ ==================================================
+
+2.3 Command processor
+---------------------
+
+The command processor fetches descriptors through the DMA engine, checks
+them, keeps the per-context queues and events, and generates tiles. The
+following table lists its ports to the DMA engine, the scheduler, the stager
+and the write-back.
+
+=============================== ===== ============================ ==================================================
+Signal                          Dir   Type                         Meaning
+=============================== ===== ============================ ==================================================
+``cmd_dma_fetch_valid/ready``   out   stream                       descriptor fetch burst request
+``cmd_dma_fetch``               out   ``scn_fetch_req_t``          context, address, beats (1 to 16)
+``dma_cmd_fetch_valid``         in    1                            one fetched descriptor (one 64-byte beat)
+``dma_cmd_fetch``               in    ``scn_fetch_rsp_t``          context, data, last beat, error
+``cmd_dma_job_valid/ready``     out   stream                       DMA_LOAD or DMA_STORE job
+``cmd_dma_job``                 out   ``scn_dma_cmd_t``            job
+``dma_cmd_slot_free[c]``        in    1                            the engine can take a job of context ``c``
+``dma_cmd_done_valid``          in    1                            pulse, every burst of a job has completed
+``dma_cmd_done``                in    ``scn_dma_done_t``           context and descriptor index
+``cmd_sched_tile_ready[c]``     out   1                            a tile of context ``c`` can be issued
+``sched_cmd_grant_valid``       in    1                            pulse, issue one tile
+``sched_cmd_grant_ctx``         in    ``CtxW``                     context to issue
+``cmd_stg_tile_valid/ready``    out   stream                       tile command
+``cmd_stg_tile``                out   ``scn_tile_cmd_t``           tile
+``stg_all_commit_valid``        in    1                            pulse, the pending tile committed
+``stg_all_commit_ctx``          in    ``CtxW``                     its context
+``stg_all_cancel_valid``        in    1                            pulse, the pending tile was dropped
+``stg_all_cancel_ctx``          in    ``CtxW``                     its context
+``quant_cmd_blk_done_valid``    in    1                            pulse, an output block is written back
+``quant_cmd_blk_done``          in    ``scn_blk_info_t``           its description
+``cmd_sched_wd_count[c]``       out   1                            the watchdog of ``c`` may count this cycle
+``cmd_sched_progress[c]``       out   1                            pulse, work of ``c`` completed or committed
+=============================== ===== ============================ ==================================================
+
+Fetch responses have no ready. The command processor requests a burst only
+when it has a free descriptor slot for every beat. A tile command does not
+change job state. The job state of a context advances when the stager reports
+the commit of its tile. A cancelled tile is issued again at the next grant of
+its context. The scheduler grants a tile only while the stager's pending slot
+is empty, so each context has at most one uncommitted tile.
+
+2.4 Context scheduler
+---------------------
+
+The scheduler chooses the context of the next tile, charges array cycles and
+runs the watchdogs. The following table lists its ports besides those above.
+
+=============================== ===== ============================ ==================================================
+Signal                          Dir   Type                         Meaning
+=============================== ===== ============================ ==================================================
+``stg_sched_slot_free``         in    1                            the stager's pending slot is empty
+``stg_sched_pending_valid``     in    1                            an uncommitted tile is pending
+``stg_sched_pending_ctx``       in    ``CtxW``                     its context
+``stg_sched_owner_valid``       in    1                            the array is assigned this cycle
+``stg_sched_owner_ctx``         in    ``CtxW``                     the context charged for this cycle
+``sched_stg_cancel``            out   1                            pulse, drop the pending tile if uncommitted
+``dma_sched_wait[c]``           in    1                            DMA work of ``c`` waits for a grant
+``sched_fault_busy_inc[c]``     out   1                            count one busy cycle
+``sched_fault_stall_inc[c]``    out   1                            count one stall cycle
+=============================== ===== ============================ ==================================================
+
+2.5 DMA engine
+--------------
+
+The DMA engine owns the AXI4 master port. Besides the command processor
+ports it has scratchpad lanes, byte counters and the wait flags for the
+watchdog. The following table lists them.
+
+=============================== ===== ============================ ==================================================
+Signal                          Dir   Type                         Meaning
+=============================== ===== ============================ ==================================================
+``dma_spad_rd_*[DmaRdLanes]``   out   lane                         scratchpad read lanes (store data)
+``dma_spad_wr_*[DmaWrLanes]``   out   lane                         scratchpad write lanes (load data)
+``dma_fault_read_bytes_valid``  out   1                            bytes of a read beat accepted
+``dma_fault_read_bytes_ctx``    out   ``CtxW``                     its context
+``dma_fault_read_bytes``        out   7                            byte count (1 to 64)
+``dma_fault_write_bytes_*``     out   as above                     bytes of a write beat sent
+=============================== ===== ============================ ==================================================
+
+2.6 Scratchpad lanes
+--------------------
+
+Every requester reaches the scratchpad through lanes. A lane carries one word
+request per cycle. The following table lists the signals of one lane, where
+``x`` is the requester.
+
+=============================== ===== ============================ ==================================================
+Signal                          Dir   Type                         Meaning
+=============================== ===== ============================ ==================================================
+``x_spad_req_valid``            out   1                            request
+``x_spad_req``                  out   ``scn_spad_req_t``           context, class, write, word address, data
+``spad_x_req_ready``            in    1                            request granted this cycle
+``spad_x_rdata_valid``          in    1                            read data of the grant ``SpadRdLatency`` ago
+``spad_x_rdata``                in    ``SpadWordBits``             read data, zero for a failed check
+=============================== ===== ============================ ==================================================
+
+Read data returns exactly ``SpadRdLatency`` cycles after the grant, in grant
+order per lane, so requesters need no tags. The lane groups are ``stg``
+(``StgRdLanes`` read lanes), ``wb`` (``WbWrLanes`` write lanes), ``vec``
+(``VecRdLanes`` read lanes), ``dma_rd`` and ``dma_wr``. The scratchpad
+reports a failed granule check on ``spad_fault_valid`` and ``spad_fault``.
+It also takes a scrub request from the fault unit (``fault_spad_scrub_valid``,
+``fault_spad_scrub_ctx``, ``fault_spad_scrub_mask``) and answers with the
+pulse ``spad_fault_scrub_done``.
+
+2.7 Compute path
+----------------
+
+The stager drives the array edge and the restore chain, and the array drives
+the output path. The following table lists these ports.
+
+=============================== ===== ============================ ==================================================
+Signal                          Dir   Type                         Meaning
+=============================== ===== ============================ ==================================================
+``stg_arr_a[r]``                out   ``scn_a_lane_t``             operand A lane of array row ``r``
+``stg_arr_b[n]``                out   ``scn_b_lane_t``             operand B lane of array column ``n``
+``stg_arr_blk_valid``           out   1                            the outgoing block's description is valid
+``stg_arr_blk``                 out   ``scn_blk_info_t``           description of the block that the boundary ends
+``arr_stg_chain_ready``         in    1                            the shadow chain can take an exchange
+``stg_arr_restore_valid``       out   1                            one restore row for the chain
+``stg_arr_restore_row``         out   32 × ``Fp32W``               restore row
+``arr_stg_restore_ready``       in    1                            the chain takes the restore row
+``arr_vec_row_valid/ready``     out   stream                       finished row to the epilogue
+``arr_vec_row``                 out   ``scn_acc_row_t``            row with its block description
+``arr_quant_save_valid/ready``  out   stream                       partial row to the save path
+``arr_quant_save``              out   ``scn_acc_row_t``            raw accumulator row
+``vec_quant_row_valid/ready``   out   stream                       epilogue output row
+``vec_quant_row``               out   ``scn_acc_row_t``            FP32 row
+``quant_stg_save_ack_valid``    out   1                            pulse, a save block is written
+``quant_stg_save_ack_ctx``      out   ``CtxW``                     its context
+=============================== ===== ============================ ==================================================
+
+The first operand wavefront of every output block carries ``boundary``, and
+so does a flush wavefront (``valid`` low) that the stager sends when a block's
+final K tile has entered and no next tile is committed. ``stg_arr_blk`` is
+presented with the boundary wavefront and describes the block that the
+boundary ends, with ``save`` set when its last tile did not carry the final K
+range.

@@ -1,0 +1,633 @@
+======================================
+Scioto-NPU Interface Specification
+======================================
+
+1. Block
+========
+
+Scioto-NPU is an inference accelerator shared by up to eight contexts. Each
+context is assigned to one virtual machine and owns a descriptor ring in
+system memory, a set of scratchpad granules, four memory windows and one
+interrupt line. A hypervisor configures the contexts through the manager page
+and maps one context page into each virtual machine. Software in the virtual
+machine writes descriptors into its ring and rings the doorbell. The block
+fetches and checks the descriptors, moves tensors between memory and the
+1 MiB scratchpad, and runs GEMM jobs on a 32×32 output-stationary array.
+
+This document specifies everything that is seen at the ports and in the
+registers. The numerics are specified in section 7. Unit internals are
+described in the microarchitecture document.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The block has one clock, one reset, an AXI4-Lite slave for the host, an AXI4
+master for memory and eight interrupt lines. The following table lists every
+port.
+
+======================= ===== ====== ================================================
+Port                    Dir   Width  Meaning
+======================= ===== ====== ================================================
+``clk``                 in    1      clock, 400 MHz target
+``rst_n``               in    1      asynchronous reset, active low
+``s_axil_awvalid``      in    1      write address valid
+``s_axil_awready``      out   1      write address ready
+``s_axil_awaddr``       in    16     write byte address
+``s_axil_awprot``       in    3      ignored
+``s_axil_wvalid``       in    1      write data valid
+``s_axil_wready``       out   1      write data ready
+``s_axil_wdata``        in    32     write data
+``s_axil_wstrb``        in    4      byte strobes
+``s_axil_bvalid``       out   1      write response valid
+``s_axil_bready``       in    1      write response ready
+``s_axil_bresp``        out   2      OKAY, SLVERR or DECERR
+``s_axil_arvalid``      in    1      read address valid
+``s_axil_arready``      out   1      read address ready
+``s_axil_araddr``       in    16     read byte address
+``s_axil_arprot``       in    3      ignored
+``s_axil_rvalid``       out   1      read data valid
+``s_axil_rready``       in    1      read data ready
+``s_axil_rdata``        out   32     read data
+``s_axil_rresp``        out   2      OKAY or DECERR
+``m_axi_awvalid``       out   1      write address valid
+``m_axi_awready``       in    1      write address ready
+``m_axi_awid``          out   5      write tag
+``m_axi_awaddr``        out   48     byte address
+``m_axi_awlen``         out   8      beats minus one, at most 15
+``m_axi_awsize``        out   3      always 6 (64 bytes)
+``m_axi_awburst``       out   2      always INCR
+``m_axi_awlock``        out   1      always 0
+``m_axi_awcache``       out   4      always 4'b0011
+``m_axi_awprot``        out   3      always 3'b010
+``m_axi_awuser``        out   16     stream ID of the owning context
+``m_axi_wvalid``        out   1      write data valid
+``m_axi_wready``        in    1      write data ready
+``m_axi_wdata``         out   512    write data
+``m_axi_wstrb``         out   64     byte strobes
+``m_axi_wlast``         out   1      last beat
+``m_axi_bvalid``        in    1      write response valid
+``m_axi_bready``        out   1      write response ready
+``m_axi_bid``           in    5      write tag
+``m_axi_bresp``         in    2      response
+``m_axi_arvalid``       out   1      read address valid
+``m_axi_arready``       in    1      read address ready
+``m_axi_arid``          out   5      read tag
+``m_axi_araddr``        out   48     byte address
+``m_axi_arlen``         out   8      beats minus one, at most 15
+``m_axi_arsize``        out   3      always 6
+``m_axi_arburst``       out   2      always INCR
+``m_axi_arlock``        out   1      always 0
+``m_axi_arcache``       out   4      always 4'b0011
+``m_axi_arprot``        out   3      always 3'b010
+``m_axi_aruser``        out   16     stream ID of the owning context
+``m_axi_rvalid``        in    1      read data valid
+``m_axi_rready``        out   1      read data ready
+``m_axi_rid``           in    5      read tag
+``m_axi_rdata``         in    512    read data
+``m_axi_rresp``         in    2      response
+``m_axi_rlast``         in    1      last beat
+``irq``                 out   8      level interrupt per context
+======================= ===== ====== ================================================
+
+2.2 Host port
+-------------
+
+The host port is an AXI4-Lite slave with 32-bit data. Write address and
+write data are accepted in either order, and every channel may be held off
+by the host. One write and one read are handled at a time. A read and a write
+that arrive in the same cycle are both accepted, and the write takes effect
+before the read is sampled, so a read of the written register in that cycle
+returns the new value. Every register is 32 bits wide and word aligned. The
+low two address bits are ignored. Byte strobes are honoured on every
+writable register. A write with all strobes low changes nothing and has no
+side effect.
+
+2.3 Memory port
+---------------
+
+The memory port is an AXI4 master with 512-bit data. Every burst is INCR with
+64-byte beats, at most 16 beats long, and never crosses a 4 KiB boundary. The
+AXI ID is the tag of the burst (32 read tags and 16 write tags), so responses
+of different bursts may return in any order and read beats of different
+bursts may interleave. AxUSER carries the stream ID of the context that owns
+the burst. Write data of a burst follows its address without gaps.
+
+2.4 Interrupts
+--------------
+
+Each context has one level-sensitive interrupt line. ``irq[c]`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` of context ``c`` is non-zero.
+
+3. Resets
+=========
+
+3.1 Block reset
+---------------
+
+``rst_n`` is asserted asynchronously. Its release is synchronized inside the
+block over two clock edges. While ``rst_n`` is low or its release is being
+synchronized, every AXI valid and ready output is low and every interrupt line
+is low, so no port accepts or offers a transfer. After the release every
+register holds its reset value, every context is disabled, and the first AXI
+transfer in the first cycle after the synchronized release is accepted
+normally. The scratchpad contents are not cleared by ``rst_n``. Enabling a
+context clears its granules (section 5.4).
+
+3.2 Context reset
+-----------------
+
+A context reset is requested by writing 1 to ``CTX_CTRL.RESET`` in the
+manager page or to ``CONTROL.RESET`` in the context page. The context enters
+RESETTING at once. Its epoch advances, so its work in flight completes
+without effect. The command processor stops fetching and dispatching for it,
+the scheduler removes it, and the DMA engine issues no new burst for it and
+drains its outstanding bursts (read data is discarded, write bursts whose
+address was issued complete). The reset completes when nothing of the
+context is in flight anywhere in the block. Then its queues, events, ring
+pointers (``TAIL``, ``HEAD``, ``RETIRE``), job state, save flags, watchdog,
+fault syndrome and interrupt status are cleared, and the context returns to
+ACTIVE if it is enabled and DISABLED otherwise. Configuration registers, the
+counters and the scratchpad contents are kept.
+
+While a context is RESETTING, writes to its context page other than
+``IRQ_STATUS`` get SLVERR and change nothing, and reads return the current
+values. Writes to the manager page are handled as in any other state. A
+doorbell written in the first cycle after the reset completes is accepted
+normally.
+
+4. Address map
+==============
+
+The host window is 64 KiB. The following table gives its pages.
+
+================== ================= ================================
+Address            Page              Access
+================== ================= ================================
+0x0000 to 0x0FFF   manager page      hypervisor
+0x1000 to 0x8FFF   context pages     page ``c`` at 0x1000 + c × 0x1000
+0x9000 to 0xFFFF   none              DECERR, reads return 0
+================== ================= ================================
+
+An access to an offset inside a page that names no register reads 0 and
+ignores writes with an OKAY response. Reserved fields read 0 and ignore
+writes.
+
+5. Registers
+============
+
+5.1 Access types
+----------------
+
+The access types are RO (read only, writes ignored), RW (read and write),
+WO (write only, reads 0), W1C (write 1 to clear) and W1S (write 1 to
+trigger, reads 0).
+
+5.2 Manager page
+----------------
+
+The manager page holds the global settings and the isolation registers of
+every context. The following table lists the global registers.
+
+======= ================ ====== ============ ================================================
+Offset  Register         Access Reset        Fields
+======= ================ ====== ============ ================================================
+0x000   ``ID``           RO     0x5C10_0100  block identification
+0x004   ``QUANTUM``      RW     0x0000_0100  [15:0] DRR quantum in array cycles per weight unit
+0x008   ``LP_TAGS``      RW     0x0000_040E  [5:0] LP_READ_TAGS (0 to 30), [12:8] LP_WRITE_TAGS (0 to 16)
+0x00C   ``HP_WINDOW``    RW     0x0001_86A0  [31:0] high-priority budget window in cycles
+0x010   ``CTX_STATUS``   RO     0x0000_0000  [c] context ``c`` is busy, [8+c] interrupt line ``c``
+======= ================ ====== ============ ================================================
+
+A write of ``LP_READ_TAGS`` above 30 stores 30, and ``LP_WRITE_TAGS`` above 16
+stores 16. A ``QUANTUM`` of zero is treated as one.
+
+Each context ``c`` has a block of isolation registers at 0x100 + c × 0x80. The
+following table lists them, with offsets inside the block.
+
+======= ================== ====== ============ ==============================================
+Offset  Register           Access Reset        Fields
+======= ================== ====== ============ ==============================================
+0x00    ``CTX_CTRL``       RW     0x0000_0100  [0] ENABLE, [1] HIGH_PRIO, [11:8] WEIGHT, [16] RESET (W1S)
+0x04    ``GRANULE_MASK``   RW     0x0000_0000  [31:0] one bit per 32 KiB granule
+0x08    ``STREAM_ID``      RW     0x0000_0000  [15:0] AxUSER value
+0x0C    ``WDOG_LIMIT``     RW     0x0000_0000  [31:0] watchdog limit in cycles, 0 disables
+0x10    ``TB_RATE``        RW     0x0000_0000  [15:0] token rate in bytes per cycle, 8.8 fixed point, 0 is unlimited
+0x14    ``TB_DEPTH``       RW     0x0000_4000  [23:0] bucket depth in bytes
+0x18    ``HP_BUDGET``      RW     0x0000_C350  [31:0] array cycles per window at high priority
+0x20    ``WIN0_BASE_LO``   RW     0x0000_0000  [0] READ, [1] WRITE, [31:12] base address [31:12]
+0x24    ``WIN0_BASE_HI``   RW     0x0000_0000  [15:0] base address [47:32]
+0x28    ``WIN0_LIMIT_LO``  RW     0x0000_0000  [31:12] limit address [31:12]
+0x2C    ``WIN0_LIMIT_HI``  RW     0x0000_0000  [15:0] limit address [47:32]
+0x30    ``WIN1_*``         RW     0            window 1, same layout
+0x40    ``WIN2_*``         RW     0            window 2, same layout
+0x50    ``WIN3_*``         RW     0            window 3, same layout
+======= ================== ====== ============ ==============================================
+
+A window covers the bytes from ``base`` (low 12 bits zero) to ``limit`` with
+its low 12 bits set to 0xFFF, both included. A window whose limit is below
+its base covers nothing. A WEIGHT of zero is treated as one.
+
+``GRANULE_MASK``, ``STREAM_ID``, ``HIGH_PRIO`` and the window registers are
+the isolation registers. A write to any of them while the context is enabled
+gets SLVERR and changes nothing. A write that changes ``ENABLE`` from 1 to 0
+is accepted only while the context is not busy (``CTX_STATUS`` bit ``c`` low),
+and otherwise gets SLVERR and changes nothing. WEIGHT, ``WDOG_LIMIT``,
+``TB_RATE``, ``TB_DEPTH`` and ``HP_BUDGET`` may be written at any time and take
+effect within a few cycles.
+
+The granule masks of enabled contexts are always disjoint. A
+``GRANULE_MASK`` write that overlaps the mask of an enabled context gets
+SLVERR and changes nothing. A ``CTX_CTRL`` write that enables a context whose
+mask overlaps the mask of another enabled context also gets SLVERR and leaves
+the context disabled and the register unchanged. The check compares the new
+mask (or the stored mask, for an enable) with the masks of all other
+contexts whose ENABLE is set.
+
+A ``CTX_CTRL`` write with RESET set requests a context reset (section 3.2).
+The other fields of that write are applied first, under the rules above.
+
+5.3 Context page
+----------------
+
+Each context page holds the ring, status, interrupt and syndrome registers of
+one context. Software in a virtual machine sees only its own page. The
+following table lists the registers.
+
+======= ================== ====== ============ ==============================================
+Offset  Register           Access Reset        Fields
+======= ================== ====== ============ ==============================================
+0x000   ``DOORBELL``       WO     --           [12:0] new tail pointer
+0x004   ``TAIL``           RO     0x0000_0000  [12:0] tail pointer
+0x008   ``HEAD``           RO     0x0000_0000  [12:0] fetch pointer
+0x00C   ``RETIRE``         RO     0x0000_0000  [12:0] retire pointer
+0x010   ``RING_BASE_LO``   RW     0x0000_0000  [31:6] ring base address [31:6]
+0x014   ``RING_BASE_HI``   RW     0x0000_0000  [15:0] ring base address [47:32]
+0x018   ``RING_SIZE``      RW     0x0000_0004  [3:0] log2 of the entry count, 4 to 12
+0x01C   ``SAVE_BASE``      RW     0x0000_0000  [19:12] scratchpad save area address [19:12]
+0x020   ``STATUS``         RO     0x0000_0000  [2:0] STATE, [3] BUSY
+0x024   ``CONTROL``        W1S    --           [0] RESET
+0x028   ``IRQ_STATUS``     W1C    0x0000_0000  [0] DONE, [1] FAULT
+0x02C   ``IRQ_ENABLE``     RW     0x0000_0000  [0] DONE, [1] FAULT
+0x030   ``FAULT_CAUSE``    RO     0x0000_0000  [3:0] cause, [7:4] unit, [8] OVERFLOW, [27:16] descriptor index
+0x034   ``FAULT_ADDR_LO``  RO     0x0000_0000  [31:0] fault address [31:0]
+0x038   ``FAULT_ADDR_HI``  RO     0x0000_0000  [15:0] fault address [47:32]
+0x040   ``BUSY_LO``        RO     0            busy cycles [31:0]
+0x044   ``BUSY_HI``        RO     0            busy cycles [47:32]
+0x048   ``STALL_LO``       RO     0            stall cycles [31:0]
+0x04C   ``STALL_HI``       RO     0            stall cycles [47:32]
+0x050   ``RD_BYTES_LO``    RO     0            bytes read [31:0]
+0x054   ``RD_BYTES_HI``    RO     0            bytes read [47:32]
+0x058   ``WR_BYTES_LO``    RO     0            bytes written [31:0]
+0x05C   ``WR_BYTES_HI``    RO     0            bytes written [47:32]
+======= ================== ====== ============ ==============================================
+
+The counters of every context can also be read from the manager page at
+0x800 + c × 0x20, in the order of offsets 0x040 to 0x05C above. A counter
+is read in two halves without a latch, so software that needs a consistent
+value reads HI, LO and HI again and retries when the two HI values differ.
+The counters are cleared only by ``rst_n``.
+
+The STATE values are given in the following table.
+
+===== ============ ===================================================================
+Value State        Meaning
+===== ============ ===================================================================
+0     DISABLED     ENABLE is clear, nothing runs
+1     SCRUBBING    the context was enabled and its granules are being cleared
+2     ACTIVE       descriptors are fetched and run
+3     FAULTED      a fault stopped the context, only a context reset leaves this state
+4     RESETTING    a context reset waits for the context's work to drain
+===== ============ ===================================================================
+
+BUSY is set while anything of the context is in flight in the block, or
+while ``TAIL`` differs from ``RETIRE``.
+
+``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``SAVE_BASE`` are
+writable only while the context is DISABLED, or ACTIVE with ``TAIL``,
+``HEAD`` and ``RETIRE`` equal and BUSY clear. Otherwise a write gets SLVERR and
+changes nothing. An accepted write to a ring register sets ``TAIL``, ``HEAD``
+and ``RETIRE`` to zero. A ``RING_SIZE`` outside 4 to 12 is stored clamped into
+that range. ``SAVE_BASE`` must lie inside the context's partition when a
+preemption saves accumulators. A save area outside the partition makes the
+save a partition fault.
+
+``IRQ_STATUS.DONE`` is set when a descriptor with its interrupt bit retires.
+``IRQ_STATUS.FAULT`` is set when the context's first fault is recorded. A set
+and a clear of the same bit in the same cycle leave it set.
+
+5.4 Enabling a context
+----------------------
+
+When ``ENABLE`` changes from 0 to 1, the context enters SCRUBBING and every
+word of every granule in its mask is written with zeros. A tenant therefore
+never reads data that an earlier owner of a granule left behind. The scrub
+takes 64 cycles per granule when the scratchpad is otherwise idle. Then the
+context becomes ACTIVE. Doorbells written while the context is SCRUBBING are
+accepted and acted on when it becomes ACTIVE. A doorbell written while the
+context is DISABLED is ignored with an OKAY response.
+
+5.5 Doorbell and ring
+---------------------
+
+The ring holds ``2^RING_SIZE`` descriptors of 64 bytes at ``RING_BASE``.
+Pointers are 13 bits wide and count modulo ``2 × 2^RING_SIZE``, so the index
+is the pointer modulo ``2^RING_SIZE`` and the bit above it is the wrap bit. A
+doorbell write sets ``TAIL``. The ring is empty when ``TAIL`` equals
+``RETIRE`` and full when they differ by exactly ``2^RING_SIZE``. A doorbell
+whose new tail is more than ``2^RING_SIZE`` entries ahead of ``RETIRE`` (in
+pointer arithmetic modulo ``2 × 2^RING_SIZE``) overruns the ring. It is a
+malformed-descriptor fault with detail code OVERRUN and ``TAIL`` unchanged.
+Bits of the doorbell value above the pointer width of the ring are ignored.
+
+Descriptors are fetched in ring order from ``HEAD`` up to ``TAIL``, in bursts
+of at most 16 descriptors that are split at the end of the ring. A doorbell
+may be written at any time, also while a fetch is outstanding or the ring
+wraps. A new tail only extends the range to fetch, so a fetch in flight is
+never repeated or cut short. ``RETIRE`` advances over completed descriptors
+in ring order. Software may overwrite a ring entry once ``RETIRE`` has passed
+it.
+
+6. Descriptors
+==============
+
+6.1 Header
+----------
+
+A descriptor is 64 bytes, read as sixteen little-endian 32-bit words. Word 0
+is the header, given in the following table.
+
+======= ================= ====================================================
+Bits    Field             Meaning
+======= ================= ====================================================
+[3:0]   ``OPCODE``        0 NOP, 1 DMA_LOAD, 2 DMA_STORE, 3 GEMM, 4 CONV, 5 ATTN, 6 VECTOR
+[4]     ``FENCE``         dispatch only when every earlier descriptor has completed
+[5]     ``IRQ``           set ``IRQ_STATUS.DONE`` when this descriptor retires
+[6]     ``WAIT_EN``       wait for event ``WAIT_EVENT`` before starting
+[7]     ``SIGNAL_EN``     signal event ``SIGNAL_EVENT`` at completion
+[11:8]  ``WAIT_EVENT``    event index
+[15:12] ``SIGNAL_EVENT``  event index
+[23:16] reserved          must be zero
+[31:24] ``SUBOP``         operation of a VECTOR descriptor, zero otherwise
+======= ================= ====================================================
+
+Each context has sixteen events, which are 4-bit counting semaphores cleared
+by a context reset. A signal increments the event when its descriptor
+completes. A wait blocks the descriptor at the head of its queue until the
+count is non-zero and then decrements it. A signal that would take a count
+past 15 is a malformed-descriptor fault with detail code EVENT_OVF.
+
+6.2 Dispatch and completion
+---------------------------
+
+Descriptors are checked in ring order and dispatched in ring order into two
+queues of four entries per context. DMA_LOAD and DMA_STORE go to the DMA
+queue. GEMM, CONV, ATTN and VECTOR go to the compute queue. NOP goes to no
+queue and completes at dispatch, after its wait. Each queue runs its entries
+in order, and the wait is tested at the head of its queue, so a waiting
+compute job does not hold back later DMA descriptors.
+
+A descriptor with FENCE is dispatched only when every earlier descriptor of
+its context has completed. A compute job whose input ranges overlap the
+output range of any earlier compute job of its context that has not
+completed waits until all such jobs have completed. Otherwise it may start
+its tiles as soon as the last tile of the previous compute job has entered
+the array, and tiles of one context issue back to back. DMA descriptors are
+ordered only by their queue, events and fences. Software must use an event
+or a fence to order a DMA descriptor after a compute job or another DMA
+descriptor of the other queue.
+
+A DMA descriptor completes when its last write has been acknowledged by
+memory (store) or its last scratchpad word has been written (load). A
+compute job completes when its last output word has been written to the
+scratchpad. A signal takes effect at completion, and ``RETIRE`` advances over
+completed descriptors in ring order.
+
+6.3 DMA_LOAD and DMA_STORE
+--------------------------
+
+A DMA descriptor copies a 3-D region. For plane ``p`` below PLANES and row
+``r`` below ROWS, a row of ROW_BYTES bytes moves between memory address
+``MEM_ADDR + p × MEM_PLANE_STRIDE + r × MEM_ROW_STRIDE`` and scratchpad address
+``SPAD_ADDR + p × SPAD_PLANE_STRIDE + r × SPAD_ROW_STRIDE``. Memory addresses
+and row lengths are byte granular. Scratchpad rows start on 16-byte
+boundaries. A load writes whole 16-byte words, and the bytes of the last word
+of each row past ROW_BYTES are written with zeros. A store writes exactly
+ROW_BYTES bytes per row, using byte strobes. The following table gives the
+fields.
+
+====== ======== ======================= ========================================
+Word   Bits     Field                   Meaning
+====== ======== ======================= ========================================
+1      [31:0]   ``MEM_ADDR``            memory address [31:0]
+2      [15:0]   ``MEM_ADDR``            memory address [47:32]
+3      [19:0]   ``SPAD_ADDR``           scratchpad byte address, multiple of 16
+4      [19:0]   ``ROW_BYTES``           bytes per row, 1 or more
+5      [15:0]   ``ROWS``                rows per plane, 1 or more
+5      [31:16]  ``PLANES``              planes, 1 or more
+6      [31:0]   ``MEM_ROW_STRIDE``      bytes between memory rows
+7      [31:0]   ``MEM_PLANE_STRIDE``    bytes between memory planes
+8      [19:0]   ``SPAD_ROW_STRIDE``     bytes between scratchpad rows, multiple of 16
+9      [19:0]   ``SPAD_PLANE_STRIDE``   bytes between scratchpad planes, multiple of 16
+====== ======== ======================= ========================================
+
+Every other bit of words 2 to 15 is reserved. Rows may overlap in memory on a
+load and in the scratchpad on a store. Where two rows of one load write the
+same scratchpad word the order is free, and the same holds for a store
+writing the same memory bytes twice.
+
+Each burst is checked against the context's windows before it is issued. A
+burst must lie inside one window that allows reads (load) or writes (store).
+A burst that fails is not issued and is a window fault whose address is the
+first byte of the burst. Memory errors (SLVERR, DECERR) on a read keep the
+rest of that burst out of the scratchpad and are bus-error faults. Bytes that
+earlier bursts of the same descriptor wrote remain written.
+
+6.4 GEMM
+--------
+
+A GEMM computes ``C[m][n] = Σ_k A[m][k] × B[n][k]`` for M rows, N columns and
+K products, with the block scales of section 7 and an optional epilogue. A is
+stored row-major (M rows of K elements). B is stored N×K row-major, or K×N
+when B_KN is set. C is stored row-major in whole rows of 32 elements per
+output tile (section 6.6). The following tables give the fields of words 1 to
+15.
+
+====== ======== ======================= ========================================
+Word   Bits     Field                   Meaning
+====== ======== ======================= ========================================
+1      [2:0]    ``A_FMT``               element format of A (section 7.1)
+1      [5:3]    ``B_FMT``               element format of B
+1      [7:6]    ``SCALE_MODE``          0 none (INT8), 1 E8M0 per 32, 2 E4M3 per 16
+1      [11:8]   ``OUT_FMT``             output format (section 7.6)
+1      [12]     ``B_KN``                B is stored K×N
+1      [13]     ``BIAS_EN``             add the FP32 bias of each column
+1      [14]     ``COL_SCALE_EN``        multiply by the FP32 scale of each column (INT8 only)
+1      [15]     ``RELU``                apply ReLU
+1      [16]     ``GELU``                apply GELU
+2      [15:0]   ``M``                   rows of C, 1 or more
+2      [31:16]  ``N``                   columns of C, 1 or more
+3      [15:0]   ``K``                   products per output, 1 or more
+4      [19:0]   ``A_ADDR``              address of A, multiple of 16
+5      [19:0]   ``B_ADDR``              address of B, multiple of 16
+6      [19:0]   ``OUT_ADDR``            address of C, multiple of 16
+7      [15:0]   ``A_PITCH``             row pitch of A in 16-byte units
+7      [31:16]  ``B_PITCH``             row pitch of B in 16-byte units
+8      [15:0]   ``OUT_PITCH``           row pitch of C in 16-byte units
+9      [19:0]   ``A_SCALE_ADDR``        address of A's scales, multiple of 16
+10     [19:0]   ``B_SCALE_ADDR``        address of B's scales, multiple of 16
+11     [19:0]   ``OUT_SCALE_ADDR``      address of C's scales, multiple of 16
+12     [15:0]   ``A_SCALE_PITCH``       pitch of A's and C's scale blocks in 16-byte units
+12     [31:16]  ``B_SCALE_PITCH``       pitch of B's scale blocks in 16-byte units
+13     [19:0]   ``BIAS_ADDR``           address of the FP32 bias vector, multiple of 16
+14     [19:0]   ``COL_SCALE_ADDR``      address of the FP32 column scales (INT8), multiple of 16
+14     [31:0]   ``TENSOR_SCALE_A``      FP32 tensor scale of A (scale mode 2 only)
+15     [31:0]   ``TENSOR_SCALE_B``      FP32 tensor scale of B (scale mode 2 only)
+====== ======== ======================= ========================================
+
+Word 14 holds ``COL_SCALE_ADDR`` for INT8 jobs and ``TENSOR_SCALE_A`` for
+scale mode 2, and word 15 is reserved unless the scale mode is 2. Bits of
+words 1 to 13 that the table does not name are reserved. Scale and bias
+fields of a job that does not use them are ignored and not checked.
+
+6.5 CONV, ATTN and VECTOR
+-------------------------
+
+The opcodes CONV (4), ATTN (5) and VECTOR (6) are assigned, but their fields
+are not yet defined and the block does not run them. A descriptor with one of
+these opcodes is a malformed-descriptor fault with detail code OPCODE.
+
+6.6 Tensor layout and tiles
+---------------------------
+
+An element row occupies ``K × size`` bytes, where the size is one byte for
+INT8, E4M3 and E5M2 and half a byte for E2M1. E2M1 elements are packed two
+per byte, element ``k`` in bits [3:0] of byte ``k/2`` when ``k`` is even and
+in bits [7:4] when ``k`` is odd. Row ``m`` of A starts at ``A_ADDR + m ×
+A_PITCH × 16``. Row ``n`` of B (N×K) starts at ``B_ADDR + n × B_PITCH × 16``,
+and row ``k`` of B (K×N) starts at ``B_ADDR + k × B_PITCH × 16``.
+
+Scale tensors are block-major. With blocks of ``BS`` elements along K (32 for
+E8M0, 16 for E4M3), the scale of row ``m`` of A in block ``b`` is the byte at
+``A_SCALE_ADDR + b × A_SCALE_PITCH × 16 + m``, and the scale of row ``n`` of B
+is at ``B_SCALE_ADDR + b × B_SCALE_PITCH × 16 + n``. K is padded with zero
+elements up to a multiple of ``BS``, and the scales of the padded block are
+read as stored.
+
+The output is cut into tiles of 32 rows by 32 columns. Tile ``(i, j)`` covers
+rows ``32i`` to ``32i + 31`` and columns ``32j`` to ``32j + 31``. Tiles are
+produced with i outer and j inner. Each output row of a tile is written as a
+whole run of ``32 × size`` bytes at ``OUT_ADDR + m × OUT_PITCH × 16 + 32j ×
+size``, where the size is 4 bytes for FP32, one byte for INT8 and FP8 and
+half a byte for E2M1. Lanes past N in a row are written as zero, and rows
+past M are not written. The output pitch must therefore cover ``ceil(N/32) ×
+32 × size`` bytes.
+
+Output scales are block-major along N. For MX outputs (blocks of 32), the
+scale of row ``m`` in column block ``j`` is the byte at ``OUT_SCALE_ADDR + j ×
+A_SCALE_PITCH × 16 + m``. For output format 5 (blocks of 16), the scale of row
+``m`` in column block ``h`` (16 columns) is at ``OUT_SCALE_ADDR + h ×
+A_SCALE_PITCH × 16 + m``. Each tile writes the 32 scales of one column block as
+two whole 16-byte words, also for rows past M, whose scales are written as
+zero. The scale pitch must therefore be at least M rounded up to 32.
+
+A K range of one tile holds at most 512 elements and at most 256 array
+cycles, so E2M1 tiles take 512 elements and INT8 and FP8 tiles take 256.
+Tiles of one output block run in increasing K order. The numerical result
+does not depend on the tiling (section 7).
+
+6.7 Descriptor checks
+---------------------
+
+Every descriptor is checked before dispatch. A descriptor that fails a check
+is a malformed-descriptor fault. Its detail code is reported in
+``FAULT_ADDR_LO[7:0]`` and the descriptor index in ``FAULT_CAUSE``. The
+following table lists the checks.
+
+============ ======= ==================================================================
+Detail       Code    Check
+============ ======= ==================================================================
+OPCODE       1       opcode is 0, 1, 2 or 3
+RESERVED     2       every reserved bit is zero
+DIMENSION    3       ROW_BYTES, ROWS, PLANES, M, N, K are non-zero
+FORMAT       4       the format pair, scale mode and output format are supported (7.1)
+ALIGN        5       scratchpad addresses and strides are multiples of 16
+EVENT        6       (not reachable, event indices are 4 bits)
+PARTITION    7       every scratchpad byte that the descriptor may touch is in the partition
+SCALE_PITCH  8       scale pitches cover the padded runs (below)
+OVERRUN      9       a doorbell overran the ring (section 5.5)
+EVENT_OVF    10      a signal took an event count past 15
+============ ======= ==================================================================
+
+The partition check takes, for each scratchpad tensor of the descriptor, the
+range from its first byte to its last byte and requires every granule that
+the range touches to be in the context's mask and the range to end below
+1 MiB. For a DMA descriptor the range starts at SPAD_ADDR and ends at
+``SPAD_ADDR + (PLANES−1) × SPAD_PLANE_STRIDE + (ROWS−1) × SPAD_ROW_STRIDE +
+ceil16(ROW_BYTES) − 1``. For a GEMM the ranges are the rows of A, B and C with
+their pitches (C including the padding of its last tile row and column), the
+scale runs of A, B and C with their padded runs of 32 bytes per block, and
+the bias and column-scale vectors of ``ceil(N/32) × 128`` bytes where they
+are used.
+
+The scale pitch check requires ``A_SCALE_PITCH × 16`` to be at least M
+rounded up to 32 when A has scales or the output has scales, and
+``B_SCALE_PITCH × 16`` to be at least N rounded up to 32 when B has scales.
+
+6.8 Faults
+----------
+
+A fault stops only its context. The following table gives the causes
+reported in ``FAULT_CAUSE[3:0]``.
+
+===== ============ ============================================================
+Code  Cause        Source
+===== ============ ============================================================
+1     WINDOW       a burst outside the context's windows
+2     PARTITION    a scratchpad access outside the context's granules
+3     MALFORMED    a descriptor check failed or a doorbell overran the ring
+4     WATCHDOG     the context's watchdog expired
+5     SLVERR       a memory response SLVERR
+6     DECERR       a memory response DECERR
+===== ============ ============================================================
+
+The unit code in ``FAULT_CAUSE[7:4]`` is 2 for the command processor, 3 for
+the scheduler, 4 for the DMA engine and 5 for the scratchpad. The descriptor
+index is the ring index of the descriptor that faulted, or of the oldest
+descriptor not yet retired when the fault is not tied to one descriptor.
+The address is the burst address for WINDOW, SLVERR and DECERR, the byte
+address for PARTITION, and the detail code for MALFORMED.
+
+On its first fault a context enters FAULTED, records the syndrome and sets
+``IRQ_STATUS.FAULT``. Later faults of the context only set OVERFLOW. The
+context's tile in flight completes without writing its output. The DMA engine
+drains the context's bursts. Other contexts continue untouched, also those
+with bursts in flight at the time of the fault. Only a context reset leaves
+FAULTED.
+
+6.9 Scheduling
+--------------
+
+The array is granted one tile at a time. A ready high-priority context wins
+over low-priority ones. Within a priority level, contexts share array cycles
+by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. A
+context is charged every cycle during which the array is assigned to it, and
+its busy counter counts the same cycles. A high-priority context that has
+been charged ``HP_BUDGET`` cycles in the current window of ``HP_WINDOW``
+cycles competes at the low level until the next window starts, so a
+backlogged low-priority context always receives array cycles. A context's
+partial accumulators are saved to its 4 KiB save area at ``SAVE_BASE`` when
+another context takes the array in the middle of an output block, and
+restored when it resumes. The save area must not overlap any tensor of the
+context's jobs.
+
+The watchdog of a context counts cycles in which the context has work
+outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
+limit or token bucket), and none of it completes. A context whose only
+outstanding work is an event wait counts only when nothing else of it is in
+flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
+fault.
+
+.. include:: numerics.rst

@@ -1,0 +1,256 @@
+=====================================
+Scioto-NPU Verification Flow
+=====================================
+
+1. Overview
+===========
+
+Every check of the design is started from the Makefile in the repository
+root. The test command is ``make check``, which runs four stages in order and
+continues past a failing stage so that one run reports all of them. The CI
+entry ``.ci/run`` sets up Python for the reference model and then runs the
+same command.
+
+The stages are listed in the following table.
+
+============ ============================ =============================================
+Target       Script                       Checks
+============ ============================ =============================================
+``lint``     ``scripts/lint.sh``          Verible format, Verilator ``-Wall`` and slang
+                                          on every shipped build
+``test``     ``scripts/run_tests.sh``     Self-checking unit and top-level tests
+``elab``     ``scripts/elab.sh``          Yosys elaboration of every shipped build
+``mutants``  ``scripts/mutants_run.sh``   One-line RTL faults from the mutant table
+``check``    ``scripts/check.sh``         All four stages above
+============ ============================ =============================================
+
+Each stage prints one closing line ``N passed, N failed`` and exits non-zero
+when anything failed. ``make check`` ends with the same line summed over the
+stages. A stage that cannot run, or that exits with an error without printing
+its counts, adds one failure. Build products go to ``build/``, which is never
+committed.
+
+2. Unit tests
+=============
+
+2.1 Layout
+----------
+
+A unit test is a directory ``dv/unit/<test>/``. It contains a file list
+``tb.f`` and a top module ``tb_<test>`` in ``tb_<test>.sv``. The file list is
+read by Verilator and slang from the repository root, so its paths are
+relative to the root. It normally starts with the two common lists:
+
+.. code-block:: text
+
+   -f rtl/common/common.f
+   -f rtl/common/common_chk.f
+   -f rtl/<unit>/<unit>.f
+   dv/unit/<test>/tb_<test>.sv
+
+``common.f`` holds ``scn_pkg`` and the common RTL. ``common_chk.f`` holds the
+common checkers and ``scn_common_binds.sv``, which binds them to every
+instance of the common blocks in the design under test. A unit keeps its own
+checkers in a separate list, so that synthesis file lists never contain
+assertions.
+
+2.2 Rules
+---------
+
+A test follows the rules in the following table.
+
+================= ==============================================================
+Item              Rule
+================= ==============================================================
+Pass              The last line printed is exactly ``TEST <test> PASS``
+Fail              ``TEST <test> FAIL: <reason>`` is printed, then ``$fatal``
+Watchdog          A cycle limit that fails the test when it expires
+Seed              ``+seed=<n>`` seeds every random process, default 1
+Initial state     Built with ``--x-initial unique --x-assign unique`` and run
+                  with ``+verilator+rand+reset+2``
+Expected values   From a scoreboard, reference model or independent
+                  implementation in the testbench, never from the design
+Stimulus          Random on fixed seeds, with backpressure on every ready
+Reset             Asserted in mid-traffic away from the clock edge, with an
+                  access offered during reset and in the first cycle after it
+Goals             The test fails when its stimulus did not reach the states
+                  it claims to cover (full, stalled, reset under traffic)
+================= ==============================================================
+
+A concurrent assertion that fails stops the simulation with an error, which
+counts as a failed test because no PASS line is printed.
+
+2.3 Running
+-----------
+
+``make test`` builds and runs every ``dv/unit/*/`` directory in parallel, one
+job per core. ``make test TESTS="<test> ..."`` runs a subset. Each test is
+built in ``build/unit/<test>/`` with Verilator ``--binary --timing --assert``
+and runs with a fixed seed (``SEED``, default 1). Warnings do not stop a
+testbench build, but the shipped RTL is held to ``-Wall`` by ``make lint``.
+
+Each test is classified as in the following table.
+
+============ ===================================================================
+Result       Condition
+============ ===================================================================
+PASS         Exit code 0, the PASS line present and no FAIL line
+FAIL         A FAIL line, a non-zero exit code, no PASS line, or a wall-clock
+             timeout (``TEST_TIMEOUT``, default 900 s)
+NOBUILD      Verilator or the C++ build failed, counted as FAIL
+KNOWN-FAIL   A failing test listed in ``dv/known_failing.txt``
+============ ===================================================================
+
+``dv/known_failing.txt`` holds one test per line, the name followed by the
+reason. A listed test is still run and reported, but does not fail the
+target. A listed test that passes is reported so that its line can be
+removed.
+
+2.4 Top-level tests
+-------------------
+
+Top-level cases share one simulation binary built from ``dv/top/tb.f`` with
+the top module ``tb_top`` (``TOP_TB_F`` and ``TOP_MODULE``). The cases to run
+are named in ``TOP_TESTS``, and each runs as ``+case=<name>`` and prints
+``TEST <name> PASS`` or ``TEST <name> FAIL: <reason>``. Their results are
+reported together with the unit tests.
+
+3. Checkers
+===========
+
+Assertions live in checker modules, never in the RTL. A checker for module
+``scn_<unit>`` is named ``scn_<unit>_chk``, has the same ports as the checked
+module (all inputs) and the same parameters, and is attached with ``bind``.
+Properties use the form
+``assert property (@(posedge clk) disable iff (!rst_n) ...)``. The sequence
+operators ``or``, ``within`` and ``[->N]`` are not checked by Verilator and
+are not used.
+
+A reset pulse that falls between two clock edges leaves no trace in
+``$past``. Checkers that relate a flag to the cycle after reset therefore keep
+a flop that is set by reset and cleared by the first clock edge after it
+(``reset_recent_q``).
+
+The common checkers are listed in the following table. They are bound in
+``rtl/common/scn_common_binds.sv``.
+
+======================== =================== =================================================
+Checker                  Bound to            Main properties
+======================== =================== =================================================
+``scn_hs_chk``           any handshake       Valid known, held until ready, payload stable
+``scn_fifo_chk``         ``scn_fifo``        Count follows push and pop, flags match count,
+                                             output handshake
+``scn_skid_chk``         ``scn_skid``        At most two entries, ready follows occupancy,
+                                             output handshake
+``scn_rr_arb_chk``       ``scn_rr_arb``      One-hot grant of a requester, index matches,
+                                             no repeat grant while others wait
+``scn_prio_rr_arb_chk``  ``scn_prio_rr_arb`` High class wins, grant shape
+``scn_sram_sp_chk``      ``scn_sram_sp``     Request known and in range, read data equals
+                                             a shadow copy, data held without access
+``scn_rst_sync_chk``     ``scn_rst_sync``    Output asserted with the input, release delayed
+======================== =================== =================================================
+
+4. Common blocks
+================
+
+The common blocks behave as in the following table, which gives the rules
+that their tests and their users rely on.
+
+=================== ==============================================================
+Block               Behavior
+=================== ==============================================================
+``scn_fifo``        Any ``DEPTH`` of 1 or more, power of two or not. Flags and
+                    count are registered, so a word pushed is visible one cycle
+                    later. ``in_ready`` is low in reset and in the first cycle
+                    after it. A full FIFO accepts again one cycle after a pop, so
+                    ``DEPTH`` 1 passes one word every two cycles. Storage is
+                    flops only, and more than 4,096 bits is an elaboration error.
+``scn_skid``        Two entries, full throughput, registered ``in_ready``, low
+                    in reset and in the first cycle after it
+``scn_rr_arb``      Combinational grant for 1 to 64 requesters. The pointer moves
+                    past the granted requester only when ``grant_accept`` is high.
+                    Requests are not masked in reset.
+``scn_prio_rr_arb`` Requesters with ``req_high`` set win over the others, with a
+                    separate round-robin pointer per class
+``scn_sram_sp``     Read data one cycle after ``ce``, held until the next access.
+                    A write returns the old word. Accesses are dropped while
+                    ``rst_n`` is low, and contents survive reset.
+``scn_rst_sync``    Asynchronous assert, release after ``STAGES`` rising edges
+                    (default 2)
+=================== ==============================================================
+
+With ``SCN_ASAP7`` defined, a ``scn_sram_sp`` of more than 4,096 bits is built
+from ``fakeram7_2048x39`` macros placed side by side. Only 2,048 words of up to
+156 bits (four macros) are supported, and any other shape is an elaboration
+error. The simulation model of the macro is ``dv/models/fakeram7_2048x39.v``,
+and the ``common_sram_asap7`` test runs the same checks as ``common_sram`` on
+this mapping.
+
+5. Lint and elaboration
+=======================
+
+A shipped build is one line of ``rtl/builds.txt`` giving the top module and
+its file list. ``make lint`` runs ``verible-verilog-format --verify`` with the
+default settings on every SystemVerilog file under ``rtl/``, then Verilator
+``--lint-only -Wall`` and slang on each build. A slang warning counts as a
+failure. Verilator waivers are kept in ``rtl/lint_waivers.vlt``, each under a
+comment that gives its reason.
+
+``make elab`` reads each build into Yosys with ``read_slang``, runs
+``hierarchy -check`` and ``proc``, and then checks the items in the following
+table.
+
+==================== ================================================================
+Check                Method
+==================== ================================================================
+No latch             ``select -assert-none`` on latch cells after ``proc``
+No logic loop        ``check -assert`` and ``scc`` after ``flatten``
+No undriven net      ``check -assert``
+No multiple drivers  ``check -assert``
+==================== ================================================================
+
+Note that ``read_slang`` turns an incomplete ``always_comb`` into a mux that
+feeds itself, so such a latch is reported as a logic loop. The script also
+fails when any of these passes is missing from the Yosys log.
+
+6. Mutants
+==========
+
+The mutant table ``dv/mutants/mutants.tsv`` has one row per one-line fault
+with the columns id, unit, file, line, old text, new text and test. Rows are
+drawn by ``scripts/mutants_draw.sh <unit> <rows> <test>``, which takes lines
+from ``rtl/<unit>/`` (packages, checkers and bind files excluded) with
+``shuf`` on a fixed random stream, half of them from control logic. Each
+line gets one fault from a fixed operator list: a flipped comparison
+(``==``, ``!=``, ``<``, ``>``, ``>=``), a swapped logic or arithmetic
+operator, a flipped constant bit, an inverted ``if`` condition or swapped
+arms of ``?:``. Lines that are already in the table are not drawn again, and
+later draws only add rows.
+
+``make mutants`` first runs every test named in the table on an unchanged
+copy of the tree, then applies each row to its own copy under
+``build/mutants/<id>/`` and runs the named test there. The outcomes are
+listed in the following table.
+
+============ ========================================================= ==========
+Status       Condition                                                 Counted as
+============ ========================================================= ==========
+killed       The test failed, its cycle watchdog included              passed
+survived     The test passed                                           failed
+timeout      Wall-clock timeout, which is not a kill                   failed
+nobuild      The mutant did not build, so the row must leave the table failed
+gone         The line no longer holds the old text                     failed
+============ ========================================================= ==========
+
+A survivor may be waived in ``dv/mutants/waivers.tsv`` (id and reason), and
+at most two waivers count.
+
+7. Continuous integration
+=========================
+
+``.ci/run`` must pass with an empty ``HOME`` and no standard input. It
+creates a virtual environment in ``build/venv`` from the system Python and
+installs numpy, ml-dtypes and onnxruntime with pip, because the pyenv shim on
+the path depends on the caller's ``HOME``. The environment is placed first on
+the path, and ``make check`` then runs. The closing line of the run is the
+summed ``N passed, N failed`` line of ``make check``.

@@ -1,0 +1,472 @@
+// ============================================================================
+// scn_pkg.sv
+// Shared widths, encodings and inter-unit structs
+// ============================================================================
+
+package scn_pkg;
+
+  // --------------------------------------------------------------------------
+  // Contexts
+  // --------------------------------------------------------------------------
+  localparam int unsigned NumCtx = 8;
+  localparam int unsigned CtxW = 3;
+  localparam int unsigned EpochW = 4;
+  localparam int unsigned NumEvents = 16;
+  localparam int unsigned EventW = 4;
+  localparam int unsigned EventCountW = 4;
+  localparam int unsigned NumWindows = 4;
+  localparam int unsigned WeightW = 4;
+  localparam int unsigned StreamIdW = 16;
+  localparam int unsigned CounterW = 48;
+
+  // --------------------------------------------------------------------------
+  // Host port (AXI4-Lite)
+  // --------------------------------------------------------------------------
+  localparam int unsigned HostAddrW = 16;
+  localparam int unsigned HostDataW = 32;
+  localparam int unsigned HostStrbW = HostDataW / 8;
+  localparam int unsigned PageAddrW = 12;
+
+  // --------------------------------------------------------------------------
+  // Memory port (AXI4)
+  // --------------------------------------------------------------------------
+  localparam int unsigned MemAddrW = 48;
+  localparam int unsigned MemDataW = 512;
+  localparam int unsigned MemStrbW = MemDataW / 8;
+  localparam int unsigned MemIdW = 5;
+  localparam int unsigned MemUserW = StreamIdW;
+  localparam int unsigned MemLenW = 8;
+  localparam int unsigned BeatBytes = MemDataW / 8;
+  localparam int unsigned MaxBurstBeat = 16;
+  localparam int unsigned NumReadTags = 32;
+  localparam int unsigned NumWriteTags = 16;
+  localparam int unsigned ReadTagW = 5;
+  localparam int unsigned WriteTagW = 4;
+
+  // AXI response codes
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespExOkay = 2'b01;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+
+  // --------------------------------------------------------------------------
+  // Scratchpad
+  // --------------------------------------------------------------------------
+  localparam int unsigned SpadAddrW = 20;
+  localparam int unsigned SpadWordBits = 128;
+  localparam int unsigned SpadWordB = SpadWordBits / 8;
+  localparam int unsigned SpadWordAddrW = SpadAddrW - 4;
+  localparam int unsigned SpadBanks = 32;
+  localparam int unsigned SpadBankW = 5;
+  localparam int unsigned SpadBankWords = 2048;
+  localparam int unsigned SpadRowW = 11;
+  localparam int unsigned GranuleW = 5;
+  localparam int unsigned NumGranules = 32;
+  localparam int unsigned SpadRdLatency = 4;
+
+  // Scratchpad requester lanes
+  localparam int unsigned StgRdLanes = 12;
+  localparam int unsigned WbWrLanes = 8;
+  localparam int unsigned VecRdLanes = 8;
+  localparam int unsigned DmaRdLanes = 4;
+  localparam int unsigned DmaWrLanes = 4;
+
+  // --------------------------------------------------------------------------
+  // Descriptor ring
+  // --------------------------------------------------------------------------
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned DescBits = DescBytes * 8;
+  localparam int unsigned RingIdxW = 12;
+  localparam int unsigned RingPtrW = RingIdxW + 1;
+  localparam int unsigned RingLog2Min = 4;
+  localparam int unsigned RingLog2Max = 12;
+  localparam int unsigned DescRamPerCtx = 8;
+  localparam int unsigned QueueDepth = 4;
+
+  // --------------------------------------------------------------------------
+  // Compute array
+  // --------------------------------------------------------------------------
+  localparam int unsigned ArrayRows = 32;
+  localparam int unsigned ArrayCols = 32;
+  localparam int unsigned VecLanes = 32;
+  localparam int unsigned TileKMax = 512;
+  localparam int unsigned TileCyclesMax = 256;
+  localparam int unsigned TileKW = 10;
+  localparam int unsigned DimW = 16;
+  localparam int unsigned Pitch16W = 16;
+  localparam int unsigned Fp32W = 32;
+  localparam int unsigned SaveAreaB = 4096;
+  localparam int unsigned JobIdW = RingIdxW;
+
+  // --------------------------------------------------------------------------
+  // Opcodes and formats
+  // --------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    OP_NOP       = 4'd0,
+    OP_DMA_LOAD  = 4'd1,
+    OP_DMA_STORE = 4'd2,
+    OP_GEMM      = 4'd3,
+    OP_CONV      = 4'd4,
+    OP_ATTN      = 4'd5,
+    OP_VECTOR    = 4'd6
+  } scn_opcode_e;
+
+  typedef enum logic [2:0] {
+    ELEM_INT8 = 3'd0,
+    ELEM_E4M3 = 3'd1,
+    ELEM_E5M2 = 3'd2,
+    ELEM_E2M1 = 3'd3
+  } scn_elem_fmt_e;
+
+  typedef enum logic [1:0] {
+    SCALE_NONE    = 2'd0,
+    SCALE_E8M0_32 = 2'd1,
+    SCALE_E4M3_16 = 2'd2
+  } scn_scale_mode_e;
+
+  typedef enum logic [3:0] {
+    OUT_FP32     = 4'd0,
+    OUT_INT8     = 4'd1,
+    OUT_MXFP8_E4 = 4'd2,
+    OUT_MXFP8_E5 = 4'd3,
+    OUT_MXFP4    = 4'd4,
+    OUT_NVFP4    = 4'd5
+  } scn_out_fmt_e;
+
+  // --------------------------------------------------------------------------
+  // Context state and faults
+  // --------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    CTX_DISABLED  = 3'd0,
+    CTX_SCRUBBING = 3'd1,
+    CTX_ACTIVE    = 3'd2,
+    CTX_FAULTED   = 3'd3,
+    CTX_RESETTING = 3'd4
+  } scn_ctx_state_e;
+
+  typedef enum logic [3:0] {
+    FAULT_NONE      = 4'd0,
+    FAULT_WINDOW    = 4'd1,
+    FAULT_PARTITION = 4'd2,
+    FAULT_MALFORMED = 4'd3,
+    FAULT_WATCHDOG  = 4'd4,
+    FAULT_SLVERR    = 4'd5,
+    FAULT_DECERR    = 4'd6
+  } scn_fault_cause_e;
+
+  typedef enum logic [3:0] {
+    UNIT_HOST   = 4'd1,
+    UNIT_CMD    = 4'd2,
+    UNIT_SCHED  = 4'd3,
+    UNIT_DMA    = 4'd4,
+    UNIT_SPAD   = 4'd5,
+    UNIT_STAGER = 4'd6,
+    UNIT_ARRAY  = 4'd7,
+    UNIT_VECTOR = 4'd8,
+    UNIT_QUANT  = 4'd9,
+    UNIT_FAULT  = 4'd10
+  } scn_unit_e;
+
+  // Malformed-descriptor detail codes, reported in the syndrome address field
+  typedef enum logic [7:0] {
+    MAL_OPCODE      = 8'd1,
+    MAL_RESERVED    = 8'd2,
+    MAL_DIMENSION   = 8'd3,
+    MAL_FORMAT      = 8'd4,
+    MAL_ALIGN       = 8'd5,
+    MAL_EVENT       = 8'd6,
+    MAL_PARTITION   = 8'd7,
+    MAL_SCALE_PITCH = 8'd8,
+    MAL_OVERRUN     = 8'd9,
+    MAL_EVENT_OVF   = 8'd10
+  } scn_malformed_e;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    scn_fault_cause_e    cause;
+    scn_unit_e           unit;
+    logic [RingIdxW-1:0] desc_idx;
+    logic [MemAddrW-1:0] addr;
+  } scn_fault_t;
+
+  // --------------------------------------------------------------------------
+  // Configuration held by the host interface
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 read_en;
+    logic                 write_en;
+    logic [MemAddrW-13:0] base_page;
+    logic [MemAddrW-13:0] limit_page;
+  } scn_window_t;
+
+  typedef struct packed {
+    logic                         enable;
+    logic                         high_prio;
+    logic [WeightW-1:0]           weight;
+    logic [NumGranules-1:0]       granule_mask;
+    logic [StreamIdW-1:0]         stream_id;
+    logic [31:0]                  wdog_limit;
+    logic [15:0]                  tb_rate;
+    logic [23:0]                  tb_depth;
+    logic [31:0]                  hp_budget;
+    scn_window_t [NumWindows-1:0] window;
+    logic [MemAddrW-1:0]          ring_base;
+    logic [3:0]                   ring_log2;
+    logic [SpadAddrW-1:0]         save_base;
+  } scn_ctx_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] quantum;
+    logic [5:0]  lp_read_tags;
+    logic [4:0]  lp_write_tags;
+    logic [31:0] hp_window;
+  } scn_glb_cfg_t;
+
+  localparam logic [15:0] QuantumReset = 16'd256;
+  localparam logic [5:0] LpReadTagsReset = 6'd14;
+  localparam logic [4:0] LpWriteTagsReset = 5'd4;
+  localparam logic [31:0] HpWindowReset = 32'd100000;
+  localparam logic [31:0] HpBudgetReset = 32'd50000;
+
+  // --------------------------------------------------------------------------
+  // Descriptor layout (little-endian words, word 0 at bits [31:0])
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0]        subop;
+    logic [7:0]        reserved;
+    logic [EventW-1:0] signal_event;
+    logic [EventW-1:0] wait_event;
+    logic              signal_en;
+    logic              wait_en;
+    logic              irq;
+    logic              fence;
+    scn_opcode_e       opcode;
+  } scn_desc_hdr_t;
+
+  typedef struct packed {
+    logic [5:0][31:0]     reserved_w15_w10;
+    logic [11:0]          reserved_w9;
+    logic [SpadAddrW-1:0] spad_plane_stride;
+    logic [11:0]          reserved_w8;
+    logic [SpadAddrW-1:0] spad_row_stride;
+    logic [31:0]          mem_plane_stride;
+    logic [31:0]          mem_row_stride;
+    logic [15:0]          planes;
+    logic [15:0]          rows;
+    logic [11:0]          reserved_w4;
+    logic [19:0]          row_bytes;
+    logic [11:0]          reserved_w3;
+    logic [SpadAddrW-1:0] spad_addr;
+    logic [15:0]          reserved_w2;
+    logic [15:0]          mem_addr_hi;
+    logic [31:0]          mem_addr_lo;
+    scn_desc_hdr_t        hdr;
+  } scn_desc_dma_t;
+
+  typedef struct packed {
+    logic [14:0]     reserved;
+    logic            gelu;
+    logic            relu;
+    logic            col_scale_en;
+    logic            bias_en;
+    logic            b_kn;
+    scn_out_fmt_e    out_fmt;
+    scn_scale_mode_e scale_mode;
+    scn_elem_fmt_e   b_fmt;
+    scn_elem_fmt_e   a_fmt;
+  } scn_gemm_fmt_t;
+
+  // Word 14 is the column-scale address for INT8 and tensor scale A for
+  // scale mode E4M3_16; word 15 is tensor scale B in that mode.
+  typedef struct packed {
+    logic [31:0]          tensor_scale_b;
+    logic [31:0]          w14;
+    logic [11:0]          reserved_w13;
+    logic [SpadAddrW-1:0] bias_addr;
+    logic [Pitch16W-1:0]  b_scale_pitch16;
+    logic [Pitch16W-1:0]  a_scale_pitch16;
+    logic [11:0]          reserved_w11;
+    logic [SpadAddrW-1:0] out_scale_addr;
+    logic [11:0]          reserved_w10;
+    logic [SpadAddrW-1:0] b_scale_addr;
+    logic [11:0]          reserved_w9;
+    logic [SpadAddrW-1:0] a_scale_addr;
+    logic [15:0]          reserved_w8;
+    logic [Pitch16W-1:0]  out_pitch16;
+    logic [Pitch16W-1:0]  b_pitch16;
+    logic [Pitch16W-1:0]  a_pitch16;
+    logic [11:0]          reserved_w6;
+    logic [SpadAddrW-1:0] out_addr;
+    logic [11:0]          reserved_w5;
+    logic [SpadAddrW-1:0] b_addr;
+    logic [11:0]          reserved_w4;
+    logic [SpadAddrW-1:0] a_addr;
+    logic [15:0]          reserved_w3;
+    logic [DimW-1:0]      k;
+    logic [DimW-1:0]      n;
+    logic [DimW-1:0]      m;
+    scn_gemm_fmt_t        fmt;
+    scn_desc_hdr_t        hdr;
+  } scn_desc_gemm_t;
+
+  // --------------------------------------------------------------------------
+  // Command processor to DMA engine
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [MemAddrW-1:0] addr;
+    logic [4:0]          beats;
+  } scn_fetch_req_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic                last;
+    logic                error;
+    logic [DescBits-1:0] data;
+  } scn_fetch_rsp_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [EpochW-1:0]    epoch;
+    logic                 high_prio;
+    logic                 store;
+    logic [RingIdxW-1:0]  desc_idx;
+    logic [MemAddrW-1:0]  mem_addr;
+    logic [SpadAddrW-1:0] spad_addr;
+    logic [19:0]          row_bytes;
+    logic [15:0]          rows;
+    logic [15:0]          planes;
+    logic [31:0]          mem_row_stride;
+    logic [31:0]          mem_plane_stride;
+    logic [SpadAddrW-1:0] spad_row_stride;
+    logic [SpadAddrW-1:0] spad_plane_stride;
+  } scn_dma_cmd_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [RingIdxW-1:0] desc_idx;
+  } scn_dma_done_t;
+
+  // --------------------------------------------------------------------------
+  // Scratchpad request lane
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CtxW-1:0]          ctx;
+    logic                     high_prio;
+    logic                     write;
+    logic [SpadWordAddrW-1:0] word_addr;
+    logic [SpadWordBits-1:0]  wdata;
+  } scn_spad_req_t;
+
+  // --------------------------------------------------------------------------
+  // Output block description, carried with every drained row
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [EpochW-1:0]    epoch;
+    logic                 high_prio;
+    logic                 save;
+    logic                 int_acc;
+    logic [JobIdW-1:0]    job_id;
+    logic                 last_block;
+    scn_out_fmt_e         out_fmt;
+    logic                 bias_en;
+    logic                 col_scale_en;
+    logic                 relu;
+    logic                 gelu;
+    logic [5:0]           m_valid;
+    logic [5:0]           n_valid;
+    logic [SpadAddrW-1:0] out_addr;
+    logic [Pitch16W-1:0]  out_pitch16;
+    logic [SpadAddrW-1:0] out_scale_addr;
+    logic [SpadAddrW-1:0] bias_addr;
+    logic [SpadAddrW-1:0] col_scale_addr;
+  } scn_blk_info_t;
+
+  typedef struct packed {
+    scn_blk_info_t                   info;
+    logic [4:0]                      row;
+    logic                            last_row;
+    logic [ArrayCols-1:0][Fp32W-1:0] data;
+  } scn_acc_row_t;
+
+  // --------------------------------------------------------------------------
+  // Tile command, command processor to operand stager
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [EpochW-1:0]    epoch;
+    logic                 high_prio;
+    scn_elem_fmt_e        a_fmt;
+    scn_elem_fmt_e        b_fmt;
+    scn_scale_mode_e      scale_mode;
+    logic                 b_kn;
+    logic [SpadAddrW-1:0] a_addr;
+    logic [Pitch16W-1:0]  a_pitch16;
+    logic [SpadAddrW-1:0] b_addr;
+    logic [Pitch16W-1:0]  b_pitch16;
+    logic [TileKW-1:0]    k_len;
+    logic [SpadAddrW-1:0] a_scale_addr;
+    logic [Pitch16W-1:0]  a_scale_pitch16;
+    logic [SpadAddrW-1:0] b_scale_addr;
+    logic [Pitch16W-1:0]  b_scale_pitch16;
+    logic [31:0]          tensor_scale_a;
+    logic [31:0]          tensor_scale_b;
+    logic                 first_k;
+    logic                 last_k;
+    logic [SpadAddrW-1:0] save_addr;
+    scn_blk_info_t        blk;
+  } scn_tile_cmd_t;
+
+  // --------------------------------------------------------------------------
+  // Operand lanes, stager to array edge
+  // --------------------------------------------------------------------------
+  // data holds one 8-bit element in [7:0] or four E2M1 nibbles, element j
+  // in bits [4j+3:4j].
+  // boundary marks the first wavefront of a block. restore then loads the
+  // accumulators from the shadow chain instead of zero.
+  typedef struct packed {
+    logic            valid;
+    logic            span_start;
+    logic            half_start;
+    logic            boundary;
+    logic            restore;
+    scn_elem_fmt_e   fmt;
+    scn_scale_mode_e scale_mode;
+    logic [15:0]     data;
+    logic [7:0]      scale;
+  } scn_a_lane_t;
+
+  // B lanes carry the block scale already multiplied by both tensor scales
+  // in scale mode E4M3_16, as an exact 52-bit significand and exponent.
+  typedef struct packed {
+    logic            valid;
+    logic            span_start;
+    logic            half_start;
+    logic            boundary;
+    scn_elem_fmt_e   fmt;
+    scn_scale_mode_e scale_mode;
+    logic [15:0]     data;
+    logic [7:0]      scale;
+    logic            scale_nan;
+    logic            scale_sign;
+    logic [10:0]     scale_exp;
+    logic [51:0]     scale_sig;
+  } scn_b_lane_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [SpadBankW-1:0] spad_bank(input logic [SpadWordAddrW-1:0] word_addr);
+    return word_addr[4:0] ^ word_addr[9:5];
+  endfunction
+
+  function automatic logic [SpadRowW-1:0] spad_row(input logic [SpadWordAddrW-1:0] word_addr);
+    return word_addr[15:5];
+  endfunction
+
+  function automatic logic [GranuleW-1:0] spad_granule(input logic [SpadWordAddrW-1:0] word_addr);
+    return word_addr[15:11];
+  endfunction
+
+endpackage

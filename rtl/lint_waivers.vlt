@@ -1,0 +1,14 @@
+// ============================================================================
+// lint_waivers.vlt
+// Lint waivers for the shipped builds
+// ============================================================================
+
+`verilator_config
+
+// The package holds the constants of every unit, and a build of one unit
+// uses only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/common/scn_pkg.sv"
+
+// The scratchpad address helpers take a whole word address and slice out
+// the field they return
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scn_pkg.sv" -match "*function variable*'word_addr'*"

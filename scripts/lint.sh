@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# ============================================================================
+# lint.sh
+# Format check, Verilator and slang lint of shipped builds
+# ============================================================================
+
+set -uo pipefail
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+cd "$ROOT"
+
+BUILDS=rtl/builds.txt
+WAIVERS=rtl/lint_waivers.vlt
+LOG_DIR=build/lint
+mkdir -p "$LOG_DIR"
+
+passed=0
+failed=0
+
+record() {
+  if [ "$1" -eq 0 ]; then
+    passed=$((passed + 1))
+    printf 'PASS %s\n' "$2"
+  else
+    failed=$((failed + 1))
+    printf 'FAIL %s (see %s)\n' "$2" "$3"
+  fi
+}
+
+# ----------------------------------------------------------------------------
+# Verible format
+# ----------------------------------------------------------------------------
+
+mapfile -t sources < <(find rtl -name '*.sv' -o -name '*.svh' | sort)
+if [ ${#sources[@]} -eq 0 ]; then
+  echo "no RTL sources" >"$LOG_DIR/format.log"
+  record 1 "format" "$LOG_DIR/format.log"
+else
+  : >"$LOG_DIR/format.log"
+  status=0
+  for file in "${sources[@]}"; do
+    if ! verible-verilog-format --verify "$file" >>"$LOG_DIR/format.log" 2>&1; then
+      echo "needs formatting: $file" >>"$LOG_DIR/format.log"
+      status=1
+    fi
+  done
+  record "$status" "format (${#sources[@]} files)" "$LOG_DIR/format.log"
+  grep '^needs formatting' "$LOG_DIR/format.log"
+fi
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+
+if [ ! -f "$BUILDS" ] || ! grep -qv '^\s*\(#\|$\)' "$BUILDS"; then
+  echo "no builds listed in $BUILDS" >"$LOG_DIR/builds.log"
+  record 1 "build list" "$LOG_DIR/builds.log"
+fi
+
+while read -r top filelist _; do
+  case "$top" in '' | '#'*) continue ;; esac
+  log="$LOG_DIR/$top.verilator.log"
+  if [ -f "$filelist" ]; then
+    verilator --lint-only -Wall "$WAIVERS" -f "$filelist" --top-module "$top" >"$log" 2>&1
+    record $? "verilator $top" "$log"
+  else
+    echo "missing file list $filelist" >"$log"
+    record 1 "verilator $top" "$log"
+  fi
+
+  # slang warnings count as failures
+  log="$LOG_DIR/$top.slang.log"
+  if [ -f "$filelist" ] && slang -f "$filelist" --top "$top" >"$log" 2>&1 &&
+    grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
+    record 0 "slang $top" "$log"
+  else
+    record 1 "slang $top" "$log"
+  fi
+done <"$BUILDS"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,170 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh
+# Build and run unit and top-level tests
+# ============================================================================
+#
+# Usage: scripts/run_tests.sh [test ...]
+# With no names, every dv/unit/*/ test and every case in TOP_TESTS is run.
+# Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, TOP_TB_F, TOP_MODULE.
+
+set -uo pipefail
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+cd "$ROOT"
+
+SEED=${SEED:-1}
+JOBS=${JOBS:-$(nproc)}
+TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+TOP_TESTS=${TOP_TESTS:-}
+TOP_TB_F=${TOP_TB_F:-dv/top/tb.f}
+TOP_MODULE=${TOP_MODULE:-tb_top}
+KNOWN_FAILING=dv/known_failing.txt
+
+# Never add -march=native here, gcc miscompiles under it on some hosts
+VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
+  --x-initial unique --x-assign unique -j 2)
+
+# ----------------------------------------------------------------------------
+# One test
+# ----------------------------------------------------------------------------
+
+# classify <dir> <name> <exit code>: writes <dir>/result
+classify() {
+  local dir=$1 name=$2 rc=$3 reason
+  if [ "$rc" -eq 124 ]; then
+    echo "FAIL wall-clock timeout" >"$dir/result"
+  elif reason=$(grep -m1 "^TEST $name FAIL" "$dir/run.log"); then
+    echo "FAIL ${reason#TEST $name FAIL: }" >"$dir/result"
+  elif [ "$rc" -ne 0 ]; then
+    reason=$(grep -m1 -E '%Error|Assertion failed' "$dir/run.log")
+    echo "FAIL exit code $rc ${reason}" >"$dir/result"
+  elif grep -qx "TEST $name PASS" "$dir/run.log"; then
+    echo "PASS" >"$dir/result"
+  else
+    echo "FAIL no PASS line" >"$dir/result"
+  fi
+}
+
+run_unit() {
+  local name=$1 dir=build/unit/$1 rc
+  mkdir -p "$dir"
+  rm -f "$dir/result" "$dir/run.log"
+  if [ ! -f "dv/unit/$name/tb.f" ]; then
+    echo "FAIL no dv/unit/$name/tb.f" >"$dir/result"
+    return
+  fi
+  if ! verilator "${VERILATOR_FLAGS[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+    --Mdir "$dir/obj" -o ../sim >"$dir/build.log" 2>&1; then
+    echo "NOBUILD see $dir/build.log" >"$dir/result"
+    return
+  fi
+  timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+seed=$SEED" \
+    </dev/null >"$dir/run.log" 2>&1
+  rc=$?
+  classify "$dir" "$name" "$rc"
+}
+
+run_top_case() {
+  local name=$1 dir=build/top/$1 rc
+  mkdir -p "$dir"
+  rm -f "$dir/result" "$dir/run.log"
+  if [ ! -x build/top/sim ]; then
+    echo "NOBUILD see build/top/build.log" >"$dir/result"
+    return
+  fi
+  timeout "$TEST_TIMEOUT" build/top/sim +verilator+rand+reset+2 "+seed=$SEED" "+case=$name" \
+    </dev/null >"$dir/run.log" 2>&1
+  rc=$?
+  classify "$dir" "$name" "$rc"
+}
+
+build_top() {
+  mkdir -p build/top
+  rm -f build/top/sim
+  verilator "${VERILATOR_FLAGS[@]}" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
+    --Mdir build/top/obj -o ../sim >build/top/build.log 2>&1
+}
+
+if [ "${1:-}" = "--unit" ]; then
+  run_unit "$2"
+  exit 0
+fi
+if [ "${1:-}" = "--top" ]; then
+  run_top_case "$2"
+  exit 0
+fi
+
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+
+units=()
+cases=()
+if [ $# -gt 0 ]; then
+  for name in "$@"; do
+    if [ -d "dv/unit/$name" ]; then units+=("$name"); else cases+=("$name"); fi
+  done
+else
+  for dir in dv/unit/*/; do
+    [ -d "$dir" ] && units+=("$(basename "$dir")")
+  done
+  for name in $TOP_TESTS; do cases+=("$name"); done
+fi
+
+if [ $((${#units[@]} + ${#cases[@]})) -eq 0 ]; then
+  echo "no tests found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Run in parallel
+# ----------------------------------------------------------------------------
+
+if [ ${#units[@]} -gt 0 ]; then
+  printf '%s\n' "${units[@]}" | xargs -P "$JOBS" -I{} "$0" --unit {}
+fi
+if [ ${#cases[@]} -gt 0 ]; then
+  build_top
+  printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} "$0" --top {}
+fi
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+passed=0
+failed=0
+known=0
+
+report() {
+  local name=$1 result_file=$2 result known_reason
+  result=$(cat "$result_file" 2>/dev/null || echo "FAIL no result")
+  known_reason=""
+  if [ -f "$KNOWN_FAILING" ]; then
+    known_reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' \
+      "$KNOWN_FAILING")
+  fi
+  if [ "$result" = "PASS" ]; then
+    passed=$((passed + 1))
+    if [ -n "$known_reason" ]; then
+      printf 'PASS       %s (listed as known failing, now passes)\n' "$name"
+    else
+      printf 'PASS       %s\n' "$name"
+    fi
+  elif [ -n "$known_reason" ]; then
+    known=$((known + 1))
+    printf 'KNOWN-FAIL %s: %s (%s)\n' "$name" "$known_reason" "${result#FAIL }"
+  else
+    failed=$((failed + 1))
+    printf 'FAIL       %s: %s\n' "$name" "${result#FAIL }"
+  fi
+}
+
+for name in "${units[@]}"; do report "$name" "build/unit/$name/result"; done
+for name in "${cases[@]}"; do report "$name" "build/top/$name/result"; done
+
+[ "$known" -gt 0 ] && echo "$known known failing"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
