@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/common/common_chk.f
+-f rtl/fault_ctr/fault_ctr.f
+-f rtl/fault_ctr/fault_ctr_chk.f
+dv/unit/fault_ctr/tb_fault_ctr.sv

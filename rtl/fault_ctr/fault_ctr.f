@@ -1,0 +1,2 @@
+rtl/fault_ctr/scn_fault_ctr_count.sv
+rtl/fault_ctr/scn_fault_ctr.sv

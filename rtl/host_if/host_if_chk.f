@@ -1,0 +1,1 @@
+rtl/host_if/scn_host_if_chk.sv

@@ -1,0 +1,244 @@
+// ============================================================================
+// scn_host_if_axi.sv
+// AXI4-Lite slave channels of the host interface
+// ============================================================================
+
+module scn_host_if_axi
+  import scn_pkg::*;
+#(
+    parameter int unsigned SETTLE_CYCLES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Host port
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [HostAddrW-1:0] s_axil_awaddr,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [HostDataW-1:0] s_axil_wdata,
+    input  logic [HostStrbW-1:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [HostAddrW-1:0] s_axil_araddr,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [HostDataW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
+
+    // Register file
+    output logic                 axi_reg_wr_valid,
+    output logic [HostAddrW-1:0] axi_reg_wr_addr,
+    output logic [HostDataW-1:0] axi_reg_wr_data,
+    output logic [HostStrbW-1:0] axi_reg_wr_strb,
+    input  logic [          1:0] reg_axi_wr_resp,
+    output logic                 axi_reg_rd_valid,
+    output logic [HostAddrW-1:0] axi_reg_rd_addr,
+    input  logic [HostDataW-1:0] reg_axi_rd_data,
+    input  logic [          1:0] reg_axi_rd_resp
+);
+
+  localparam int unsigned SettleW = $clog2(SETTLE_CYCLES + 1);
+
+  // ----------------------------------------------------------------------------
+  // Write address and data slots
+  // ----------------------------------------------------------------------------
+
+  logic                 aw_ready_q;
+  logic                 aw_full_q;
+  logic                 aw_full_d;
+  logic [HostAddrW-1:0] aw_addr_q;
+  logic                 w_ready_q;
+  logic                 w_full_q;
+  logic                 w_full_d;
+  logic [HostDataW-1:0] w_data_q;
+  logic [HostStrbW-1:0] w_strb_q;
+  logic                 b_valid_q;
+  logic [          1:0] b_resp_q;
+  logic                 aw_accept;
+  logic                 w_accept;
+  logic                 b_accept;
+  logic                 write_exec;
+  logic                 write_waiting;
+
+  logic [  SettleW-1:0] settle_q;
+  logic                 settle_done;
+
+  assign aw_accept     = s_axil_awvalid & aw_ready_q;
+  assign w_accept      = s_axil_wvalid & w_ready_q;
+  assign b_accept      = b_valid_q & s_axil_bready;
+
+  assign settle_done   = (settle_q == '0);
+  assign write_waiting = aw_full_q & w_full_q & ~b_valid_q;
+  assign write_exec    = write_waiting & settle_done;
+
+  // Both slots stay full until the response is taken, so one write at a time
+  assign aw_full_d     = (aw_full_q & ~b_accept) | aw_accept;
+  assign w_full_d      = (w_full_q & ~b_accept) | w_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_full_q  <= 1'b0;
+      w_full_q   <= 1'b0;
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+    end else begin
+      aw_full_q  <= aw_full_d;
+      w_full_q   <= w_full_d;
+      aw_ready_q <= ~aw_full_d;
+      w_ready_q  <= ~w_full_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_addr_q <= '0;
+    end else if (aw_accept) begin
+      aw_addr_q <= s_axil_awaddr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_data_q <= '0;
+      w_strb_q <= '0;
+    end else if (w_accept) begin
+      w_data_q <= s_axil_wdata;
+      w_strb_q <= s_axil_wstrb;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Write response
+  // ----------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (write_exec | b_accept) begin
+      b_valid_q <= write_exec;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_resp_q <= AxiRespOkay;
+    end else if (write_exec) begin
+      b_resp_q <= reg_axi_wr_resp;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Settling time after a write
+  // ----------------------------------------------------------------------------
+
+  // Every write is followed by SETTLE_CYCLES cycles in which no other access
+  // is executed. Side effects that other units return to this unit (ring
+  // pointers, context state) are visible by then, so a later access sees them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (write_exec) begin
+      settle_q <= SettleW'(SETTLE_CYCLES);
+    end else if (!settle_done) begin
+      settle_q <= settle_q - SettleW'(1);
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Read address slot
+  // ----------------------------------------------------------------------------
+
+  logic                 ar_ready_q;
+  logic                 ar_full_q;
+  logic                 ar_full_d;
+  logic [HostAddrW-1:0] ar_addr_q;
+  logic                 rd_sampled_q;
+  logic                 r_valid_q;
+  logic [HostDataW-1:0] r_data_q;
+  logic [          1:0] r_resp_q;
+  logic                 ar_accept;
+  logic                 r_accept;
+  logic                 read_sample;
+
+  assign ar_accept   = s_axil_arvalid & ar_ready_q;
+  assign r_accept    = r_valid_q & s_axil_rready;
+  assign ar_full_d   = (ar_full_q & ~r_accept) | ar_accept;
+
+  // A complete write that is not yet executed goes first, so a read and a
+  // write accepted in the same cycle return the written value.
+  assign read_sample = ar_full_q & ~rd_sampled_q & ~r_valid_q & settle_done & ~write_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_full_q  <= 1'b0;
+      ar_ready_q <= 1'b0;
+    end else begin
+      ar_full_q  <= ar_full_d;
+      ar_ready_q <= ~ar_full_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_addr_q <= '0;
+    end else if (ar_accept) begin
+      ar_addr_q <= s_axil_araddr;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Read data
+  // ----------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_sampled_q <= 1'b0;
+    end else begin
+      rd_sampled_q <= read_sample;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (rd_sampled_q | r_accept) begin
+      r_valid_q <= rd_sampled_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_data_q <= '0;
+      r_resp_q <= AxiRespOkay;
+    end else if (rd_sampled_q) begin
+      r_data_q <= reg_axi_rd_data;
+      r_resp_q <= reg_axi_rd_resp;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Outputs
+  // ----------------------------------------------------------------------------
+
+  assign s_axil_awready   = aw_ready_q;
+  assign s_axil_wready    = w_ready_q;
+  assign s_axil_bvalid    = b_valid_q;
+  assign s_axil_bresp     = b_resp_q;
+  assign s_axil_arready   = ar_ready_q;
+  assign s_axil_rvalid    = r_valid_q;
+  assign s_axil_rdata     = r_data_q;
+  assign s_axil_rresp     = r_resp_q;
+
+  assign axi_reg_wr_valid = write_exec;
+  assign axi_reg_wr_addr  = aw_addr_q;
+  assign axi_reg_wr_data  = w_data_q;
+  assign axi_reg_wr_strb  = w_strb_q;
+  assign axi_reg_rd_valid = read_sample;
+  assign axi_reg_rd_addr  = ar_addr_q;
+
+endmodule
