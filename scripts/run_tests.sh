@@ -5,7 +5,8 @@
 # ============================================================================
 #
 # Usage: scripts/run_tests.sh [test ...]
-# With no names, every dv/unit/*/ test and every case in TOP_TESTS is run.
+# With no names, every dv/unit/*/ test, every reference-model test
+# dv/model/tests/test_<name>.py and every case in TOP_TESTS is run.
 # Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, TOP_TB_F, TOP_MODULE.
 
 set -uo pipefail
@@ -79,6 +80,16 @@ run_top_case() {
   classify "$dir" "$name" "$rc"
 }
 
+run_model() {
+  local name=$1 dir=build/model/$1 rc
+  mkdir -p "$dir"
+  rm -f "$dir/result" "$dir/run.log"
+  timeout "$TEST_TIMEOUT" python3 "dv/model/tests/test_${name#model_}.py" \
+    </dev/null >"$dir/run.log" 2>&1
+  rc=$?
+  classify "$dir" "$name" "$rc"
+}
+
 build_top() {
   mkdir -p build/top
   rm -f build/top/sim
@@ -88,6 +99,10 @@ build_top() {
 
 if [ "${1:-}" = "--unit" ]; then
   run_unit "$2"
+  exit 0
+fi
+if [ "${1:-}" = "--model" ]; then
+  run_model "$2"
   exit 0
 fi
 if [ "${1:-}" = "--top" ]; then
@@ -100,19 +115,29 @@ fi
 # ----------------------------------------------------------------------------
 
 units=()
+models=()
 cases=()
 if [ $# -gt 0 ]; then
   for name in "$@"; do
-    if [ -d "dv/unit/$name" ]; then units+=("$name"); else cases+=("$name"); fi
+    if [ -d "dv/unit/$name" ]; then
+      units+=("$name")
+    elif [ -f "dv/model/tests/test_${name#model_}.py" ]; then
+      models+=("$name")
+    else
+      cases+=("$name")
+    fi
   done
 else
   for dir in dv/unit/*/; do
     [ -d "$dir" ] && units+=("$(basename "$dir")")
   done
+  for file in dv/model/tests/test_*.py; do
+    [ -f "$file" ] && models+=("model_$(basename "$file" .py | sed 's/^test_//')")
+  done
   for name in $TOP_TESTS; do cases+=("$name"); done
 fi
 
-if [ $((${#units[@]} + ${#cases[@]})) -eq 0 ]; then
+if [ $((${#units[@]} + ${#models[@]} + ${#cases[@]})) -eq 0 ]; then
   echo "no tests found"
   echo "0 passed, 1 failed"
   exit 1
@@ -124,6 +149,9 @@ fi
 
 if [ ${#units[@]} -gt 0 ]; then
   printf '%s\n' "${units[@]}" | xargs -P "$JOBS" -I{} "$0" --unit {}
+fi
+if [ ${#models[@]} -gt 0 ]; then
+  printf '%s\n' "${models[@]}" | xargs -P "$JOBS" -I{} "$0" --model {}
 fi
 if [ ${#cases[@]} -gt 0 ]; then
   build_top
@@ -163,6 +191,7 @@ report() {
 }
 
 for name in "${units[@]}"; do report "$name" "build/unit/$name/result"; done
+for name in "${models[@]}"; do report "$name" "build/model/$name/result"; done
 for name in "${cases[@]}"; do report "$name" "build/top/$name/result"; done
 
 [ "$known" -gt 0 ] && echo "$known known failing"
