@@ -1,0 +1,708 @@
+// ============================================================================
+// tb_ctx_sched.sv
+// Context scheduler test with command and stager stand-ins
+// ============================================================================
+
+module tb_ctx_sched;
+  import scn_pkg::*;
+
+  // ----------------------------------------------------------------------------
+  // Limits
+  // ----------------------------------------------------------------------------
+
+  localparam int Quantum = 256;
+  localparam int FairWindow = 100000;
+  localparam int FairTolerance = 3;
+  localparam int RestoreMax = 24;
+  localparam int TileMax = 256;
+  localparam int HighStartLimit = TileMax + RestoreMax + 16;
+  localparam int BoundarySlack = 3;
+  localparam int Infinite = -1;
+
+  typedef enum int {
+    WD_OFF,
+    WD_ALWAYS
+  } wd_mode_e;
+
+  // ----------------------------------------------------------------------------
+  // DUT
+  // ----------------------------------------------------------------------------
+
+  logic                      clk;
+  logic                      rst_n;
+  scn_ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  scn_glb_cfg_t              glb_cfg;
+  logic         [NumCtx-1:0] stop;
+  logic         [NumCtx-1:0] clear;
+  logic         [NumCtx-1:0] tile_ready;
+  logic                      grant_valid;
+  logic         [  CtxW-1:0] grant_ctx;
+  logic         [NumCtx-1:0] wd_count;
+  logic         [NumCtx-1:0] progress;
+  logic         [NumCtx-1:0] dma_wait;
+  logic                      slot_free;
+  logic                      pending_valid;
+  logic         [  CtxW-1:0] pending_ctx;
+  logic                      owner_valid;
+  logic         [  CtxW-1:0] owner_ctx;
+  logic                      commit_valid;
+  logic         [  CtxW-1:0] commit_ctx;
+  logic                      cancel_valid;
+  logic         [  CtxW-1:0] cancel_ctx;
+  logic                      sched_cancel;
+  logic                      fault_valid;
+  scn_fault_t                fault;
+  logic         [NumCtx-1:0] busy_inc;
+  logic         [NumCtx-1:0] stall_inc;
+
+  scn_ctx_sched u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .host_all_ctx_cfg       (ctx_cfg),
+      .host_all_glb_cfg       (glb_cfg),
+      .fault_all_stop         (stop),
+      .fault_all_clear        (clear),
+      .cmd_sched_tile_ready   (tile_ready),
+      .sched_cmd_grant_valid  (grant_valid),
+      .sched_cmd_grant_ctx    (grant_ctx),
+      .cmd_sched_wd_count     (wd_count),
+      .cmd_sched_progress     (progress),
+      .stg_sched_slot_free    (slot_free),
+      .stg_sched_pending_valid(pending_valid),
+      .stg_sched_pending_ctx  (pending_ctx),
+      .stg_sched_owner_valid  (owner_valid),
+      .stg_sched_owner_ctx    (owner_ctx),
+      .stg_all_commit_valid   (commit_valid),
+      .stg_all_commit_ctx     (commit_ctx),
+      .stg_all_cancel_valid   (cancel_valid),
+      .stg_all_cancel_ctx     (cancel_ctx),
+      .sched_stg_cancel       (sched_cancel),
+      .dma_sched_wait         (dma_wait),
+      .sched_fault_valid      (fault_valid),
+      .sched_fault            (fault),
+      .sched_fault_busy_inc   (busy_inc),
+      .sched_fault_stall_inc  (stall_inc)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ----------------------------------------------------------------------------
+  // Stand-in and model state
+  // ----------------------------------------------------------------------------
+
+  // Command processor
+  int tiles_left[NumCtx];
+  bit uncommitted[NumCtx];
+  int ready_delay[NumCtx];
+  int len_min[NumCtx];
+  int len_max[NumCtx];
+  bit cmd_enable[NumCtx];
+  wd_mode_e wd_mode[NumCtx];
+  bit stop_req[NumCtx];
+  bit clear_req[NumCtx];
+  bit dma_wait_req[NumCtx];
+
+  // Stager and array
+  bit deliver_pending;
+  int deliver_at;
+  int deliver_ctx;
+  int pend_len;
+  int pend_age;
+  int pend_need;
+  int array_left;
+  int last_owner;
+
+  // Previous-cycle inputs of the DUT
+  logic [NumCtx-1:0] prev_ready;
+  logic [NumCtx-1:0] prev_stop;
+  logic [NumCtx-1:0] prev_high;
+  logic [NumCtx-1:0] prev_high_sure;
+  logic [NumCtx-1:0] prev_high_maybe;
+  logic [NumCtx-1:0] prev_stall;
+  logic prev_slot_open;
+  logic prev_owner_valid;
+  logic [CtxW-1:0] prev_owner_ctx;
+  logic prev_pending_valid;
+  logic [CtxW-1:0] prev_pending_ctx;
+
+  // Inputs of the DUT in the current cycle
+  logic [NumCtx-1:0] seen_ready;
+  logic [NumCtx-1:0] seen_stop;
+  logic [NumCtx-1:0] seen_high;
+  logic [NumCtx-1:0] seen_high_sure;
+  logic [NumCtx-1:0] seen_high_maybe;
+  logic [NumCtx-1:0] seen_stall;
+  logic seen_slot_open;
+  logic seen_owner_valid;
+  logic [CtxW-1:0] seen_owner_ctx;
+  logic seen_pending_valid;
+  logic [CtxW-1:0] seen_pending_ctx;
+
+  // Budget model
+  int hp_used[NumCtx];
+  int window_phase;
+
+  // Statistics
+  longint window_charge[2][NumCtx];
+  longint window_total[2];
+  int window_count[2];
+  real worst_deviation;
+  int commits[NumCtx];
+  int grants[NumCtx];
+  int cancels;
+  int faults[NumCtx];
+  int fault_cycle[NumCtx];
+  int last_commit_cycle[NumCtx];
+  int longest_gap[NumCtx];
+  int high_ready_since;
+  int high_start_worst;
+  int high_starts;
+  longint period_charge[NumCtx];
+  longint period_total;
+
+  int cycle;
+  int since_reset;
+  int reset_request;
+  int reset_hold;
+  bit fair_check;
+  bit stats_on;
+  int seed;
+
+  task automatic fail(input string reason);
+    $display("TEST ctx_sched FAIL: %s (cycle %0d)", reason, cycle);
+    $fatal(1);
+  endtask
+
+  function automatic int weight_of(int c);
+    return (ctx_cfg[c].weight == 0) ? 1 : int'(ctx_cfg[c].weight);
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Per-cycle stand-ins and checks
+  // ----------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] next_ready;
+  logic [NumCtx-1:0] next_progress;
+  logic next_pending_valid;
+  logic [CtxW-1:0] next_pending_ctx;
+  logic next_owner_valid;
+  logic [CtxW-1:0] next_owner_ctx;
+  logic next_commit;
+  logic [CtxW-1:0] next_commit_ctx;
+  logic next_cancel;
+  logic [CtxW-1:0] next_cancel_ctx;
+
+  task automatic reset_standins();
+    deliver_pending = 0;
+    array_left = 0;
+    last_owner = -1;
+    pend_age = 0;
+    since_reset = 0;
+    window_phase = 0;
+    high_ready_since = -1;
+    for (int c = 0; c < NumCtx; c++) begin
+      uncommitted[c] = 0;
+      ready_delay[c] = 0;
+      hp_used[c] = 0;
+      last_commit_cycle[c] = -1;
+    end
+    prev_ready = '0;
+    prev_stop = '0;
+    prev_high = '0;
+    prev_high_sure = '0;
+    prev_high_maybe = '0;
+    prev_stall = '0;
+    prev_slot_open = 0;
+    prev_owner_valid = 0;
+    prev_pending_valid = 0;
+    seen_ready = '0;
+    seen_stop = '0;
+    seen_high = '0;
+    seen_high_sure = '0;
+    seen_high_maybe = '0;
+    seen_stall = '0;
+    seen_slot_open = 0;
+    seen_owner_valid = 0;
+    seen_pending_valid = 0;
+    tile_ready <= '0;
+    progress <= '0;
+    pending_valid <= 1'b0;
+    slot_free <= 1'b0;
+    owner_valid <= 1'b0;
+    commit_valid <= 1'b0;
+    cancel_valid <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      reset_standins();
+      reset_hold--;
+      if (reset_hold <= 0) begin
+        rst_n <= 1'b1;
+        // Work is offered in the first cycle after reset
+        for (int c = 0; c < NumCtx; c++) begin
+          next_ready[c] = cmd_enable[c] && tiles_left[c] != 0 && !stop_req[c];
+        end
+        tile_ready <= next_ready;
+        slot_free  <= 1'b1;
+        record_next(1'b0, '0, 1'b0, '0);
+      end
+    end else begin
+      since_reset++;
+      check_outputs();
+      step_standins();
+      if (reset_request > 0) begin
+        reset_request = 0;
+        rst_n <= 1'b0;
+        reset_hold = 3;
+      end
+    end
+  end
+
+  task automatic check_outputs();
+    logic [NumCtx-1:0] expected_busy;
+    // Counter pulses describe the previous cycle
+    expected_busy = '0;
+    if (prev_owner_valid) expected_busy[prev_owner_ctx] = 1'b1;
+    if (since_reset > 1) begin
+      if (busy_inc !== expected_busy) fail("busy pulse differs from the owner");
+      if (stall_inc !== prev_stall)
+        fail($sformatf("stall pulse %b expected %b", stall_inc, prev_stall));
+    end
+
+    // Grant, decided from the previous cycle's inputs
+    if (grant_valid) begin
+      int c;
+      c = int'(grant_ctx);
+      grants[c]++;
+      if (!prev_ready[c] || prev_stop[c])
+        fail($sformatf("grant to ctx %0d without a ready tile", c));
+      if (!prev_slot_open) fail("grant while the stager slot was taken");
+      if (deliver_pending) fail("second grant before the tile arrived");
+      if ((prev_ready & prev_high_sure) != '0 && !prev_high_maybe[c]) begin
+        fail($sformatf("ctx %0d granted while a high-level context was ready", c));
+      end
+      uncommitted[c] = 1;
+      deliver_pending = 1;
+      deliver_ctx = c;
+      deliver_at = cycle + $urandom_range(1, 3);
+    end
+
+    // Cancel, decided from the previous cycle's inputs
+    if (sched_cancel) begin
+      if (!prev_pending_valid) fail("cancel without a pending tile");
+      if (prev_high_sure[prev_pending_ctx]) fail("cancel of a high-level tile");
+      if ((prev_ready & prev_high_maybe) == '0) fail("cancel without a ready high-level context");
+    end
+
+    if (fault_valid) begin
+      int c;
+      c = int'(fault.ctx);
+      if (fault.cause != FAULT_WATCHDOG || fault.unit != UNIT_SCHED) fail("fault fields");
+      faults[c]++;
+      fault_cycle[c] = cycle;
+    end
+  endtask
+
+  task automatic step_standins();
+    int next_array_left;
+    bit committing;
+    bit any_high_ready;
+    next_progress = '0;
+    next_commit = 0;
+    next_cancel = 0;
+    next_commit_ctx = '0;
+    next_cancel_ctx = '0;
+    next_pending_valid = pending_valid;
+    next_pending_ctx = pending_ctx;
+    next_owner_ctx = owner_ctx;
+
+    // Charges of this cycle
+    if (owner_valid) begin
+      hp_used[owner_ctx]++;
+      if (fair_check) begin
+        for (int a = 0; a < 2; a++) window_charge[a][owner_ctx]++;
+      end
+      if (stats_on) begin
+        period_charge[owner_ctx]++;
+        period_total++;
+      end
+    end
+    if (fair_check) begin
+      for (int a = 0; a < 2; a++) begin
+        window_total[a]++;
+        if ((since_reset + a * FairWindow / 2) % FairWindow == 0) close_window(a);
+      end
+    end
+
+    // Budget window of the model, aligned with the first cycle after reset
+    window_phase++;
+    if (glb_cfg.hp_window != 0 && window_phase > int'(glb_cfg.hp_window)) begin
+      window_phase = 1;
+      for (int c = 0; c < NumCtx; c++) hp_used[c] = 0;
+    end
+
+    // Array
+    next_array_left = (array_left > 0) ? array_left - 1 : 0;
+    if (pending_valid) pend_age++;
+    committing = pending_valid && next_array_left == 0 && pend_age >= pend_need;
+    if (committing) begin
+      int c;
+      int restore;
+      c = int'(pending_ctx);
+      restore = (c != last_owner) ? $urandom_range(0, RestoreMax) : 0;
+      next_array_left = pend_len + restore;
+      next_owner_ctx = CtxW'(c);
+      last_owner = c;
+      next_pending_valid = 0;
+      next_commit = 1;
+      next_commit_ctx = CtxW'(c);
+      uncommitted[c] = 0;
+      if (tiles_left[c] > 0) tiles_left[c]--;
+      ready_delay[c]   = $urandom_range(1, 3);
+      next_progress[c] = 1;
+      commits[c]++;
+      if (stats_on && last_commit_cycle[c] >= 0) begin
+        if (cycle - last_commit_cycle[c] > longest_gap[c])
+          longest_gap[c] = cycle - last_commit_cycle[c];
+      end
+      last_commit_cycle[c] = cycle;
+      if (ctx_cfg[c].high_prio && high_ready_since >= 0) begin
+        high_starts++;
+        if (cycle - high_ready_since > high_start_worst)
+          high_start_worst = cycle - high_ready_since;
+        high_ready_since = -1;
+      end
+    end else if (sched_cancel && pending_valid) begin
+      int c;
+      c = int'(pending_ctx);
+      next_pending_valid = 0;
+      next_cancel = 1;
+      next_cancel_ctx = CtxW'(c);
+      uncommitted[c] = 0;
+      ready_delay[c] = $urandom_range(1, 3);
+      cancels++;
+    end
+    next_owner_valid = next_array_left > 0;
+    array_left = next_array_left;
+
+    // Tile delivery into the pending slot
+    if (deliver_pending && deliver_at <= cycle + 1) begin
+      if (next_pending_valid) fail("tile delivered into a full slot");
+      next_pending_valid = 1;
+      next_pending_ctx = CtxW'(deliver_ctx);
+      pend_len = $urandom_range(len_min[deliver_ctx], len_max[deliver_ctx]);
+      pend_age = 0;
+      pend_need = $urandom_range(1, 6);
+      deliver_pending = 0;
+    end
+
+    // Command processor readiness and watchdog inputs
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ready_delay[c] > 0) ready_delay[c]--;
+      next_ready[c] = cmd_enable[c] && tiles_left[c] != 0 && !uncommitted[c] &&
+          ready_delay[c] == 0 && !stop_req[c];
+    end
+
+    // Start latency of the first high-priority tile after idle
+    any_high_ready = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_cfg[c].high_prio && next_ready[c]) any_high_ready = 1;
+    end
+    if (any_high_ready && high_ready_since < 0) high_ready_since = cycle + 1;
+
+    record_next(next_owner_valid, next_owner_ctx, next_pending_valid, next_pending_ctx);
+
+    // Drive
+    tile_ready <= next_ready;
+    progress <= next_progress;
+    pending_valid <= next_pending_valid;
+    pending_ctx <= next_pending_ctx;
+    slot_free <= !next_pending_valid;
+    owner_valid <= next_owner_valid;
+    owner_ctx <= next_owner_ctx;
+    commit_valid <= next_commit;
+    commit_ctx <= next_commit_ctx;
+    cancel_valid <= next_cancel;
+    cancel_ctx <= next_cancel_ctx;
+    for (int c = 0; c < NumCtx; c++) begin
+      stop[c] <= stop_req[c];
+      clear[c] <= clear_req[c];
+      dma_wait[c] <= dma_wait_req[c];
+      wd_count[c] <= (wd_mode[c] == WD_ALWAYS);
+      clear_req[c] = 0;
+    end
+  endtask
+
+  // What the DUT sees in the next cycle, for the checks one cycle later
+  task automatic record_next(input logic owner_v, input logic [CtxW-1:0] owner_c,
+                             input logic pending_v, input logic [CtxW-1:0] pending_c);
+    bit edge_near;
+    prev_ready = seen_ready;
+    prev_stop = seen_stop;
+    prev_high = seen_high;
+    prev_high_sure = seen_high_sure;
+    prev_high_maybe = seen_high_maybe;
+    prev_stall = seen_stall;
+    prev_slot_open = seen_slot_open;
+    prev_owner_valid = seen_owner_valid;
+    prev_owner_ctx = seen_owner_ctx;
+    prev_pending_valid = seen_pending_valid;
+    prev_pending_ctx = seen_pending_ctx;
+    for (int c = 0; c < NumCtx; c++) begin
+      seen_ready[c] = next_ready[c] && ctx_cfg[c].enable && !stop_req[c] && !clear_req[c];
+      seen_stop[c] = stop_req[c];
+      seen_high[c] = ctx_cfg[c].high_prio &&
+          (glb_cfg.hp_window == 0 || hp_used[c] < int'(ctx_cfg[c].hp_budget));
+      // Close to a budget edge or a window edge the level is not certain
+      edge_near = glb_cfg.hp_window != 0 &&
+          (hp_used[c] + BoundarySlack >= int'(ctx_cfg[c].hp_budget) &&
+           hp_used[c] <= int'(ctx_cfg[c].hp_budget) + BoundarySlack ||
+           window_phase + BoundarySlack >= int'(glb_cfg.hp_window) ||
+           window_phase <= BoundarySlack);
+      seen_high_sure[c] = seen_high[c] && !edge_near;
+      seen_high_maybe[c] = seen_high[c] || (ctx_cfg[c].high_prio && edge_near);
+      seen_stall[c] = seen_ready[c] && !(owner_v && owner_c == CtxW'(c));
+    end
+    seen_slot_open = !pending_v;
+    seen_owner_valid = owner_v;
+    seen_owner_ctx = owner_c;
+    seen_pending_valid = pending_v;
+    seen_pending_ctx = pending_c;
+  endtask
+
+  task automatic close_window(input int a);
+    real share;
+    real expected;
+    int  weight_sum;
+    window_count[a]++;
+    if (window_count[a] > 1) begin
+      weight_sum = 0;
+      for (int c = 0; c < NumCtx; c++) if (cmd_enable[c]) weight_sum += weight_of(c);
+      for (int c = 0; c < NumCtx; c++) begin
+        if (!cmd_enable[c]) continue;
+        share = 100.0 * real'(window_charge[a][c]) / real'(window_total[a]);
+        expected = 100.0 * real'(weight_of(c)) / real'(weight_sum);
+        if (share - expected > worst_deviation) worst_deviation = share - expected;
+        if (expected - share > worst_deviation) worst_deviation = expected - share;
+        if (share - expected > FairTolerance || expected - share > FairTolerance) begin
+          fail(
+              $sformatf(
+              "window %0d ctx %0d share %.2f%% expected %.2f%%", window_count[a], c, share, expected
+              ));
+        end
+      end
+    end
+    for (int c = 0; c < NumCtx; c++) window_charge[a][c] = 0;
+    window_total[a] = 0;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Sequence helpers
+  // ----------------------------------------------------------------------------
+
+  task automatic configure_ctx(input int c, input bit enable, input bit high, input int weight,
+                               input int tiles, input int min_len, input int max_len);
+    ctx_cfg[c].enable = enable;
+    ctx_cfg[c].high_prio = high;
+    ctx_cfg[c].weight = WeightW'(weight);
+    cmd_enable[c] = enable;
+    tiles_left[c] = tiles;
+    len_min[c] = min_len;
+    len_max[c] = max_len;
+  endtask
+
+  task automatic do_reset();
+    reset_request = 1;
+    while (rst_n) @(posedge clk);
+    while (!rst_n) @(posedge clk);
+  endtask
+
+  task automatic clear_stats();
+    for (int c = 0; c < NumCtx; c++) begin
+      commits[c] = 0;
+      grants[c] = 0;
+      faults[c] = 0;
+      longest_gap[c] = 0;
+      period_charge[c] = 0;
+    end
+    period_total = 0;
+    cancels = 0;
+    high_start_worst = 0;
+    high_starts = 0;
+  endtask
+
+  task automatic all_idle();
+    for (int c = 0; c < NumCtx; c++) begin
+      configure_ctx(c, 1'b0, 1'b0, 1, 0, 8, 256);
+      ctx_cfg[c].wdog_limit = 0;
+      ctx_cfg[c].hp_budget = 0;
+      wd_mode[c] = WD_OFF;
+      stop_req[c] = 0;
+      dma_wait_req[c] = 0;
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Sequence
+  // ----------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    rst_n = 1'b0;
+    reset_hold = 4;
+    reset_request = 0;
+    fair_check = 0;
+    stats_on = 0;
+    worst_deviation = 0.0;
+    ctx_cfg = '0;
+    glb_cfg = '0;
+    glb_cfg.quantum = 16'(Quantum);
+    glb_cfg.hp_window = 32'd100000;
+    stop = '0;
+    clear = '0;
+    dma_wait = '0;
+    wd_count = '0;
+    for (int c = 0; c < NumCtx; c++) clear_req[c] = 0;
+    all_idle();
+
+    // Fair sharing, 1:1:2:4, mixed tile lengths
+    configure_ctx(0, 1'b1, 1'b0, 1, Infinite, 8, 256);
+    configure_ctx(1, 1'b1, 1'b0, 1, Infinite, 8, 256);
+    configure_ctx(2, 1'b1, 1'b0, 2, Infinite, 8, 256);
+    configure_ctx(3, 1'b1, 1'b0, 4, Infinite, 8, 256);
+    while (!rst_n) @(posedge clk);
+    clear_stats();
+    fair_check = 1;
+    stats_on   = 1;
+    repeat (1100000) @(posedge clk);
+    fair_check = 0;
+    $display("fairness 1:1:2:4: %0d windows, worst deviation %.2f points, utilization %.1f%%",
+             window_count[0] + window_count[1] - 2, worst_deviation,
+             100.0 * real'(period_total) / real'(1100000));
+    if (window_count[0] < 11) fail("fairness run too short");
+    if (cancels != 0) fail("cancel with no high-priority context");
+
+    // Reset in mid-traffic, work offered in the first cycle after it
+    do_reset();
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < 4; c++) commits[c] = 0;
+    repeat (6000) @(posedge clk);
+    for (int c = 0; c < 4; c++)
+    if (commits[c] == 0) fail($sformatf("no tile of ctx %0d after reset", c));
+
+    // High-priority bypass and replacement
+    configure_ctx(4, 1'b1, 1'b1, 4, 0, 32, 128);
+    configure_ctx(5, 1'b1, 1'b1, 1, 0, 8, 64);
+    ctx_cfg[4].hp_budget = 32'd100000;
+    ctx_cfg[5].hp_budget = 32'd100000;
+    do_reset();
+    clear_stats();
+    for (int burst = 0; burst < 20; burst++) begin
+      repeat ($urandom_range(3000, 9000)) @(posedge clk);
+      tiles_left[4] = 4;
+      tiles_left[5] = 2;
+      while (tiles_left[4] != 0 || tiles_left[5] != 0) @(posedge clk);
+    end
+    $display("high priority: %0d tiles in 20 bursts, worst start %0d cycles, %0d cancels",
+             high_starts, high_start_worst, cancels);
+    if (high_starts != 20 * 6) fail("high-priority tiles not all started");
+    // One replacement at most per burst, none between tiles of a burst
+    if (cancels > 20) fail("low-priority tiles granted and replaced inside a burst");
+    configure_ctx(5, 1'b0, 1'b0, 1, 0, 8, 256);
+    if (high_start_worst > HighStartLimit) fail("high-priority start too slow");
+    if (cancels == 0) fail("no pending low-priority tile was replaced");
+
+    // High-priority budget: 20,000 of every 100,000 cycles at the high level
+    configure_ctx(4, 1'b1, 1'b1, 8, Infinite, 8, 256);
+    ctx_cfg[4].hp_budget = 32'd20000;
+    do_reset();
+    clear_stats();
+    for (int w = 0; w < 4; w++) begin
+      for (int c = 0; c < NumCtx; c++) period_charge[c] = 0;
+      period_total = 0;
+      repeat (100000) @(posedge clk);
+      // After its budget ctx 4 shares the rest 8:8 with the low level
+      if (period_charge[4] < 57000 || period_charge[4] > 63000) begin
+        fail($sformatf("hp budget window: ctx 4 charged %0d", period_charge[4]));
+      end
+      for (int c = 0; c < 4; c++) if (period_charge[c] == 0) fail("low-priority context starved");
+    end
+    $display("hp budget: ctx 4 charged %0d in the last window, longest low wait %0d %0d %0d %0d",
+             period_charge[4], longest_gap[0], longest_gap[1], longest_gap[2], longest_gap[3]);
+    for (int c = 0; c < 4; c++) begin
+      // Two budgets back to back, plus one round of the low level
+      if (longest_gap[c] > 2 * (20000 + TileMax + RestoreMax) + 8000)
+        fail("low wait past the bound");
+    end
+
+    // Watchdog: a starved weight-1 context never faults, a real stall does
+    all_idle();
+    for (int c = 0; c < 4; c++) configure_ctx(c, 1'b1, 1'b0, 15, Infinite, 200, 256);
+    configure_ctx(7, 1'b1, 1'b0, 1, Infinite, 200, 256);
+    ctx_cfg[7].wdog_limit = 32'd2000;
+    wd_mode[7] = WD_ALWAYS;
+    configure_ctx(6, 1'b1, 1'b0, 1, 0, 8, 256);
+    ctx_cfg[6].wdog_limit = 32'd1500;
+    do_reset();
+    clear_stats();
+    repeat (500) @(posedge clk);
+    begin
+      int start_cycle;
+      start_cycle = cycle;
+      wd_mode[6]  = WD_ALWAYS;
+      repeat (1600) @(posedge clk);
+      if (faults[6] != 1) fail("stalled context did not fault");
+      if (fault_cycle[6] - start_cycle < 1500 || fault_cycle[6] - start_cycle > 1506) begin
+        fail($sformatf("watchdog fired after %0d cycles", fault_cycle[6] - start_cycle));
+      end
+    end
+    stop_req[6] = 1;
+    repeat (100000) @(posedge clk);
+    if (faults[6] != 1) fail("watchdog fault repeated");
+    if (faults[7] != 0) fail("starved low-weight context faulted");
+    if (commits[7] == 0) fail("low-weight context never ran");
+    $display("watchdog: weight-1 context waited up to %0d cycles without a fault", longest_gap[7]);
+    if (longest_gap[7] < 2000) fail("watchdog case did not starve the context past its limit");
+
+    // Clear, then DMA wait pauses the count and progress restarts it
+    clear_req[6] = 1;
+    repeat (2) @(posedge clk);
+    stop_req[6] = 0;
+    dma_wait_req[6] = 1;
+    repeat (5000) @(posedge clk);
+    if (faults[6] != 1) fail("watchdog counted during a DMA wait");
+    dma_wait_req[6] = 0;
+    repeat (1400) @(posedge clk);
+    if (faults[6] != 1) fail("watchdog fired early after clear");
+    repeat (120) @(posedge clk);
+    if (faults[6] != 2) fail("watchdog did not fire again after clear");
+    wd_mode[6]  = WD_OFF;
+
+    // Stop: no grant to a stopped context, clear restores it
+    stop_req[1] = 1;
+    repeat (10) @(posedge clk);
+    grants[1] = 0;
+    repeat (20000) @(posedge clk);
+    if (grants[1] != 0) fail("grant to a stopped context");
+    clear_req[1] = 1;
+    repeat (2) @(posedge clk);
+    stop_req[1] = 0;
+    repeat (20000) @(posedge clk);
+    if (grants[1] == 0) fail("cleared context never granted");
+
+    $display("TEST ctx_sched PASS");
+    $finish;
+  end
+
+  initial begin
+    #(2 * 3000000);
+    $display("TEST ctx_sched FAIL: watchdog expired");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ctx_sched/scn_ctx_sched_chk.sv

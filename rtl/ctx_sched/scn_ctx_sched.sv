@@ -1,0 +1,338 @@
+// ============================================================================
+// scn_ctx_sched.sv
+// Two-level deficit round-robin context scheduler
+// ============================================================================
+
+module scn_ctx_sched
+  import scn_pkg::*;
+#(
+    parameter int unsigned EMPTY_HOLD = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration and context state
+    input scn_ctx_cfg_t [NumCtx-1:0] host_all_ctx_cfg,
+    input scn_glb_cfg_t              host_all_glb_cfg,
+    input logic         [NumCtx-1:0] fault_all_stop,
+    input logic         [NumCtx-1:0] fault_all_clear,
+
+    // Command processor
+    input  logic [NumCtx-1:0] cmd_sched_tile_ready,
+    output logic              sched_cmd_grant_valid,
+    output logic [  CtxW-1:0] sched_cmd_grant_ctx,
+    input  logic [NumCtx-1:0] cmd_sched_wd_count,
+    input  logic [NumCtx-1:0] cmd_sched_progress,
+
+    // Operand stager
+    input  logic            stg_sched_slot_free,
+    input  logic            stg_sched_pending_valid,
+    input  logic [CtxW-1:0] stg_sched_pending_ctx,
+    input  logic            stg_sched_owner_valid,
+    input  logic [CtxW-1:0] stg_sched_owner_ctx,
+    input  logic            stg_all_commit_valid,
+    input  logic [CtxW-1:0] stg_all_commit_ctx,
+    input  logic            stg_all_cancel_valid,
+    input  logic [CtxW-1:0] stg_all_cancel_ctx,
+    output logic            sched_stg_cancel,
+
+    // DMA engine
+    input logic [NumCtx-1:0] dma_sched_wait,
+
+    // Fault and counter unit
+    output logic                    sched_fault_valid,
+    output scn_fault_t              sched_fault,
+    output logic       [NumCtx-1:0] sched_fault_busy_inc,
+    output logic       [NumCtx-1:0] sched_fault_stall_inc
+);
+
+  localparam int unsigned QuantumW = WeightW + 16;
+  localparam int unsigned DeficitW = QuantumW + 4;
+  localparam int unsigned HoldW = $clog2(EMPTY_HOLD + 1);
+
+  // ----------------------------------------------------------------------------
+  // Context status
+  // ----------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] ctx_ready;
+  logic [NumCtx-1:0] ctx_charge;
+  logic [NumCtx-1:0] ctx_turn_wait;
+  logic [NumCtx-1:0] ctx_uncommitted;
+  logic [NumCtx-1:0] ctx_backlog;
+  logic [NumCtx-1:0] ctx_in_high;
+  logic [NumCtx-1:0] ctx_deficit_pos;
+  logic [NumCtx-1:0] ctx_hold;
+  logic              outstanding_q;
+  logic [  CtxW-1:0] grant_ctx_q;
+
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      ctx_ready[c] = cmd_sched_tile_ready[c] & host_all_ctx_cfg[c].enable & ~fault_all_stop[c] &
+          ~fault_all_clear[c];
+      ctx_charge[c] = stg_sched_owner_valid && (stg_sched_owner_ctx == CtxW'(c));
+      ctx_turn_wait[c] = ctx_ready[c] & ~ctx_charge[c];
+      ctx_uncommitted[c] = (outstanding_q && (grant_ctx_q == CtxW'(c))) ||
+          (stg_sched_pending_valid && (stg_sched_pending_ctx == CtxW'(c)));
+      ctx_backlog[c] = (ctx_ready[c] | ctx_uncommitted[c] | ctx_hold[c]) &
+          host_all_ctx_cfg[c].enable & ~fault_all_stop[c] & ~fault_all_clear[c];
+    end
+  end
+
+  // The command processor raises tile_ready again a few cycles after a
+  // commit or cancel. The context counts as backlogged meanwhile, so it does
+  // not lose its turn and credit in that gap.
+  for (genvar c = 0; c < NumCtx; c++) begin : g_hold
+    logic [HoldW-1:0] hold_q;
+    logic             restart;
+
+    assign restart = (stg_all_commit_valid && (stg_all_commit_ctx == CtxW'(c))) ||
+        (stg_all_cancel_valid && (stg_all_cancel_ctx == CtxW'(c)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q <= '0;
+      end else if (fault_all_clear[c]) begin
+        hold_q <= '0;
+      end else if (restart) begin
+        hold_q <= HoldW'(EMPTY_HOLD);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - HoldW'(1);
+      end
+    end
+
+    assign ctx_hold[c] = restart | (hold_q != '0);
+  end
+
+  // ----------------------------------------------------------------------------
+  // High-priority budget
+  // ----------------------------------------------------------------------------
+
+  scn_ctx_sched_budget u_budget (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_all_ctx_cfg(host_all_ctx_cfg),
+      .host_all_glb_cfg(host_all_glb_cfg),
+      .ctx_charge      (ctx_charge),
+      .fault_all_clear (fault_all_clear),
+      .ctx_in_high     (ctx_in_high)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Turns per level
+  // ----------------------------------------------------------------------------
+
+  logic              high_turn_valid;
+  logic [  CtxW-1:0] high_turn_ctx;
+  logic [NumCtx-1:0] high_turn_start;
+  logic [NumCtx-1:0] high_turn_forfeit;
+  logic              low_turn_valid;
+  logic [  CtxW-1:0] low_turn_ctx;
+  logic [NumCtx-1:0] low_turn_start;
+  logic [NumCtx-1:0] low_turn_forfeit;
+
+  scn_ctx_sched_level u_high_level (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .level_member   (ctx_in_high),
+      .ctx_backlog    (ctx_backlog),
+      .ctx_ready      (ctx_ready),
+      .ctx_deficit_pos(ctx_deficit_pos),
+      .ctx_clear      (fault_all_clear),
+      .turn_valid     (high_turn_valid),
+      .turn_ctx       (high_turn_ctx),
+      .turn_start     (high_turn_start),
+      .turn_forfeit   (high_turn_forfeit)
+  );
+
+  scn_ctx_sched_level u_low_level (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .level_member   (~ctx_in_high),
+      .ctx_backlog    (ctx_backlog),
+      .ctx_ready      (ctx_ready),
+      .ctx_deficit_pos(ctx_deficit_pos),
+      .ctx_clear      (fault_all_clear),
+      .turn_valid     (low_turn_valid),
+      .turn_ctx       (low_turn_ctx),
+      .turn_start     (low_turn_start),
+      .turn_forfeit   (low_turn_forfeit)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Deficits
+  // ----------------------------------------------------------------------------
+
+  // The quantum is weight x QUANTUM array cycles, where a weight or QUANTUM
+  // of 0 counts as 1. It is registered so the deficit stage holds only its
+  // own adder.
+  logic [NumCtx-1:0][QuantumW-1:0] quantum_q;
+  logic [NumCtx-1:0][DeficitW-1:0] deficit_q;
+  logic [      15:0]               quantum_unit;
+
+  assign quantum_unit = (host_all_glb_cfg.quantum == '0) ? 16'd1 : host_all_glb_cfg.quantum;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_deficit
+    logic [ WeightW-1:0] weight;
+    logic [DeficitW-1:0] addend;
+    logic [DeficitW-1:0] base;
+    logic                start;
+    logic                forfeit;
+
+    assign weight = (host_all_ctx_cfg[c].weight == '0) ? WeightW'(1) : host_all_ctx_cfg[c].weight;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quantum_q[c] <= '0;
+      end else begin
+        quantum_q[c] <= QuantumW'(weight) * QuantumW'(quantum_unit);
+      end
+    end
+
+    assign start   = high_turn_start[c] | low_turn_start[c];
+    assign forfeit = (high_turn_forfeit[c] | low_turn_forfeit[c]) & ctx_deficit_pos[c];
+
+    always_comb begin
+      case ({
+        start, ctx_charge[c]
+      })
+        2'b10:   addend = DeficitW'(quantum_q[c]);
+        2'b11:   addend = DeficitW'(quantum_q[c]) - DeficitW'(1);
+        2'b01:   addend = '1;
+        default: addend = '0;
+      endcase
+    end
+
+    assign base = forfeit ? '0 : deficit_q[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deficit_q[c] <= '0;
+      end else if (fault_all_clear[c]) begin
+        deficit_q[c] <= '0;
+      end else begin
+        deficit_q[c] <= base + addend;
+      end
+    end
+
+    assign ctx_deficit_pos[c] = !deficit_q[c][DeficitW-1] && (deficit_q[c] != '0);
+  end
+
+  // ----------------------------------------------------------------------------
+  // Grant
+  // ----------------------------------------------------------------------------
+
+  // A high-priority context with work, even between two of its tiles,
+  // holds the low level back
+  logic            high_present;
+  logic            slot_open;
+  logic            select_valid;
+  logic [CtxW-1:0] select_ctx;
+  logic            select_member;
+  logic            grant_fire;
+  logic            grant_valid_q;
+  logic            tile_arrived;
+
+  assign high_present = |(ctx_backlog & ctx_in_high);
+  assign slot_open = stg_sched_slot_free & ~stg_sched_pending_valid & ~outstanding_q;
+  assign select_valid = high_present ? high_turn_valid : low_turn_valid;
+  assign select_ctx = high_present ? high_turn_ctx : low_turn_ctx;
+  assign select_member = high_present ? ctx_in_high[select_ctx] : ~ctx_in_high[select_ctx];
+  assign grant_fire    = slot_open & select_valid & select_member & ctx_ready[select_ctx] &
+      ctx_deficit_pos[select_ctx];
+
+  // The granted tile is outstanding until the stager holds it or drops it
+  assign tile_arrived = (stg_sched_pending_valid && (stg_sched_pending_ctx == grant_ctx_q)) ||
+      (stg_all_commit_valid && (stg_all_commit_ctx == grant_ctx_q)) ||
+      (stg_all_cancel_valid && (stg_all_cancel_ctx == grant_ctx_q)) || fault_all_clear[grant_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= 1'b0;
+    end else if (grant_fire) begin
+      outstanding_q <= 1'b1;
+    end else if (tile_arrived) begin
+      outstanding_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= 1'b0;
+    end else begin
+      grant_valid_q <= grant_fire;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_ctx_q <= '0;
+    end else if (grant_fire) begin
+      grant_ctx_q <= select_ctx;
+    end
+  end
+
+  assign sched_cmd_grant_valid = grant_valid_q;
+  assign sched_cmd_grant_ctx   = grant_ctx_q;
+
+  // ----------------------------------------------------------------------------
+  // High-priority replacement
+  // ----------------------------------------------------------------------------
+
+  logic cancel_fire;
+  logic cancel_q;
+  logic cancel_sent_q;
+
+  assign cancel_fire = stg_sched_pending_valid & ~cancel_sent_q & (|(ctx_ready & ctx_in_high)) &
+      ~ctx_in_high[stg_sched_pending_ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q      <= 1'b0;
+      cancel_sent_q <= 1'b0;
+    end else begin
+      cancel_q      <= cancel_fire;
+      cancel_sent_q <= stg_sched_pending_valid & (cancel_sent_q | cancel_fire);
+    end
+  end
+
+  assign sched_stg_cancel = cancel_q;
+
+  // ----------------------------------------------------------------------------
+  // Counter pulses
+  // ----------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] busy_inc_q;
+  logic [NumCtx-1:0] stall_inc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_inc_q  <= '0;
+      stall_inc_q <= '0;
+    end else begin
+      busy_inc_q  <= ctx_charge;
+      stall_inc_q <= ctx_turn_wait;
+    end
+  end
+
+  assign sched_fault_busy_inc  = busy_inc_q;
+  assign sched_fault_stall_inc = stall_inc_q;
+
+  // ----------------------------------------------------------------------------
+  // Watchdogs
+  // ----------------------------------------------------------------------------
+
+  scn_ctx_sched_wdog u_wdog (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_all_ctx_cfg  (host_all_ctx_cfg),
+      .fault_all_stop    (fault_all_stop),
+      .fault_all_clear   (fault_all_clear),
+      .cmd_sched_wd_count(cmd_sched_wd_count),
+      .cmd_sched_progress(cmd_sched_progress),
+      .dma_sched_wait    (dma_sched_wait),
+      .ctx_turn_wait     (ctx_turn_wait),
+      .sched_fault_valid (sched_fault_valid),
+      .sched_fault       (sched_fault)
+  );
+
+endmodule

@@ -1,0 +1,154 @@
+// ============================================================================
+// scn_ctx_sched_chk.sv
+// Grant, cancel and fault assertions for the scheduler
+// ============================================================================
+
+module scn_ctx_sched_chk
+  import scn_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic       [NumCtx-1:0] fault_all_stop,
+    input logic       [NumCtx-1:0] fault_all_clear,
+    input logic                    stg_sched_slot_free,
+    input logic                    stg_sched_pending_valid,
+    input logic                    stg_all_commit_valid,
+    input logic                    stg_all_cancel_valid,
+    input logic                    sched_cmd_grant_valid,
+    input logic                    sched_stg_cancel,
+    input logic                    sched_fault_valid,
+    input scn_fault_t              sched_fault,
+    input logic       [NumCtx-1:0] sched_fault_busy_inc,
+    input logic       [NumCtx-1:0] sched_fault_stall_inc,
+    input logic                    grant_fire,
+    input logic       [  CtxW-1:0] select_ctx,
+    input logic       [NumCtx-1:0] ctx_ready,
+    input logic       [NumCtx-1:0] ctx_in_high,
+    input logic                    outstanding_q
+);
+
+  // ----------------------------------------------------------------------------
+  // Grants
+  // ----------------------------------------------------------------------------
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        sched_cmd_grant_valid,
+        sched_stg_cancel,
+        sched_fault_valid,
+        sched_fault_busy_inc,
+        sched_fault_stall_inc
+      }
+  ))
+  else $error("%m: unknown output");
+
+  a_grant_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cmd_grant_valid |-> $past(
+      stg_sched_slot_free && !stg_sched_pending_valid
+  ))
+  else $error("%m: grant while the stager slot was taken");
+
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> ctx_ready[select_ctx] && !fault_all_stop[select_ctx])
+  else $error("%m: grant to a context without a ready tile");
+
+  a_grant_high_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire && (|(ctx_ready & ctx_in_high)) |-> ctx_in_high[select_ctx])
+  else $error("%m: low level granted while a high-level context was ready");
+
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> !outstanding_q)
+  else $error("%m: second grant before the first tile arrived");
+
+  a_grant_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_grant_valid |=> !sched_cmd_grant_valid)
+  else $error("%m: grant longer than one cycle");
+
+  // ----------------------------------------------------------------------------
+  // Cancel
+  // ----------------------------------------------------------------------------
+
+  a_cancel_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_stg_cancel |-> $past(
+      stg_sched_pending_valid
+  ))
+  else $error("%m: cancel without a pending tile");
+
+  a_cancel_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_stg_cancel |=> !sched_stg_cancel)
+  else $error("%m: cancel longer than one cycle");
+
+  a_commit_cancel_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(stg_all_commit_valid && stg_all_cancel_valid))
+  else $error("%m: commit and cancel in one cycle");
+
+  // ----------------------------------------------------------------------------
+  // Counters and faults
+  // ----------------------------------------------------------------------------
+
+  a_busy_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_fault_busy_inc))
+  else $error("%m: two contexts charged in one cycle");
+
+  a_busy_not_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sched_fault_busy_inc & sched_fault_stall_inc) == '0)
+  else $error("%m: a context both charged and stalled");
+
+  a_fault_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_fault_valid |-> sched_fault.cause == FAULT_WATCHDOG && sched_fault.unit == UNIT_SCHED &&
+      !$isunknown(
+      sched_fault
+  ))
+  else $error("%m: malformed fault report");
+
+  logic [NumCtx-1:0] reported_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (fault_all_clear[c]) begin
+          reported_q[c] <= 1'b0;
+        end else if (sched_fault_valid && sched_fault.ctx == CtxW'(c)) begin
+          reported_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_fault_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_fault_valid |-> !reported_q[sched_fault.ctx])
+  else $error("%m: second watchdog fault before a clear");
+
+endmodule
+
+bind scn_ctx_sched scn_ctx_sched_chk u_scn_ctx_sched_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .fault_all_stop         (fault_all_stop),
+    .fault_all_clear        (fault_all_clear),
+    .stg_sched_slot_free    (stg_sched_slot_free),
+    .stg_sched_pending_valid(stg_sched_pending_valid),
+    .stg_all_commit_valid   (stg_all_commit_valid),
+    .stg_all_cancel_valid   (stg_all_cancel_valid),
+    .sched_cmd_grant_valid  (sched_cmd_grant_valid),
+    .sched_stg_cancel       (sched_stg_cancel),
+    .sched_fault_valid      (sched_fault_valid),
+    .sched_fault            (sched_fault),
+    .sched_fault_busy_inc   (sched_fault_busy_inc),
+    .sched_fault_stall_inc  (sched_fault_stall_inc),
+    .grant_fire             (grant_fire),
+    .select_ctx             (select_ctx),
+    .ctx_ready              (ctx_ready),
+    .ctx_in_high            (ctx_in_high),
+    .outstanding_q          (outstanding_q)
+);

@@ -1,0 +1,2 @@
+rtl/spad/scn_spad_bank_chk.sv
+rtl/spad/scn_spad_chk.sv
