@@ -1,0 +1,1 @@
+rtl/cmd_proc/scn_cmd_proc_chk.sv
