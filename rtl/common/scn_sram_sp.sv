@@ -30,15 +30,20 @@ module scn_sram_sp #(
   // ----------------------------------------------------------------------------
 
 `ifdef SCN_ASAP7
-  // Arrays up to MaxFlopBits stay in flops on every target
+  // Arrays up to MaxFlopBits stay in flops on every target. Larger ones take
+  // the shallowest macro that holds WORDS, tiled across WIDTH.
   localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned MacroWords = 2048;
-  localparam int unsigned MacroWidth = 39;
-  localparam int unsigned MaxMacros = 4;
+  localparam int unsigned MaxMacros = 8;
+  localparam bit UseMacro = (WORDS * WIDTH > MaxFlopBits);
+  localparam bit UseDeep = (WORDS == 2048);
+  localparam bit UseShallow = (WORDS <= 64);
+  localparam bit UseMedium = !UseDeep && !UseShallow && (WORDS <= 256);
+  localparam int unsigned MacroWords = UseDeep ? 2048 : (UseShallow ? 64 : 256);
+  localparam int unsigned MacroWidth = UseDeep ? 39 : 256;
+  localparam int unsigned MacroAddrW = $clog2(MacroWords);
   localparam int unsigned MacroCount = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PaddedWidth = MacroCount * MacroWidth;
-  localparam bit UseMacro = (WORDS * WIDTH > MaxFlopBits);
-  localparam bit MacroShapeOk = (WORDS == MacroWords) && (MacroCount <= MaxMacros);
+  localparam bit MacroShapeOk = (UseDeep || UseShallow || UseMedium) && (MacroCount <= MaxMacros);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -84,17 +89,40 @@ module scn_sram_sp #(
     logic [PaddedWidth-1:0] macro_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    logic [ MacroAddrW-1:0] macro_addr;
+
     assign macro_wdata = PaddedWidth'(wdata);
+    assign macro_addr  = MacroAddrW'(addr);
 
     for (genvar m = 0; m < MacroCount; m++) begin : g_column
-      fakeram7_2048x39 u_macro (
-          .rd_out (macro_rdata[m*MacroWidth+:MacroWidth]),
-          .addr_in(addr),
-          .we_in  (write_enable),
-          .wd_in  (macro_wdata[m*MacroWidth+:MacroWidth]),
-          .clk    (clk),
-          .ce_in  (access_enable)
-      );
+      if (UseDeep) begin : g_deep
+        fakeram7_2048x39 u_macro (
+            .rd_out (macro_rdata[m*MacroWidth+:MacroWidth]),
+            .addr_in(macro_addr),
+            .we_in  (write_enable),
+            .wd_in  (macro_wdata[m*MacroWidth+:MacroWidth]),
+            .clk    (clk),
+            .ce_in  (access_enable)
+        );
+      end else if (UseShallow) begin : g_shallow
+        fakeram7_64x256 u_macro (
+            .rd_out (macro_rdata[m*MacroWidth+:MacroWidth]),
+            .addr_in(macro_addr),
+            .we_in  (write_enable),
+            .wd_in  (macro_wdata[m*MacroWidth+:MacroWidth]),
+            .clk    (clk),
+            .ce_in  (access_enable)
+        );
+      end else begin : g_medium
+        fakeram7_256x256 u_macro (
+            .rd_out (macro_rdata[m*MacroWidth+:MacroWidth]),
+            .addr_in(macro_addr),
+            .we_in  (write_enable),
+            .wd_in  (macro_wdata[m*MacroWidth+:MacroWidth]),
+            .clk    (clk),
+            .ce_in  (access_enable)
+        );
+      end
     end
 
     assign rdata = macro_rdata[WIDTH-1:0];

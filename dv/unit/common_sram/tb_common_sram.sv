@@ -9,7 +9,7 @@ module tb_common_sram #(
 
   localparam int unsigned Cycles = 30000;
   localparam int unsigned Watchdog = 60000;
-  localparam int unsigned EnvCount = 4;
+  localparam int unsigned EnvCount = 7;
   localparam int unsigned MinChecks = 5000;
 
   logic                       clk;
@@ -71,6 +71,45 @@ module tb_common_sram #(
       .rst_n      (rst_n),
       .read_checks(read_checks[3]),
       .goals_met  (goals_met[3])
+  );
+
+  // Descriptor RAM shape, two shallow macros on ASAP7
+  common_sram_env #(
+      .WORDS      (64),
+      .WIDTH      (512),
+      .SEED_OFFSET(13),
+      .TEST_NAME  (TEST_NAME)
+  ) u_env_shallow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_checks(read_checks[4]),
+      .goals_met  (goals_met[4])
+  );
+
+  // Write buffer shape, fewer words than the shallow macro
+  common_sram_env #(
+      .WORDS      (16),
+      .WIDTH      (512),
+      .SEED_OFFSET(17),
+      .TEST_NAME  (TEST_NAME)
+  ) u_env_partial (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_checks(read_checks[5]),
+      .goals_met  (goals_met[5])
+  );
+
+  // Medium depth with spare bits
+  common_sram_env #(
+      .WORDS      (200),
+      .WIDTH      (300),
+      .SEED_OFFSET(19),
+      .TEST_NAME  (TEST_NAME)
+  ) u_env_medium (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_checks(read_checks[6]),
+      .goals_met  (goals_met[6])
   );
 
   // ----------------------------------------------------------------------------
