@@ -16,7 +16,7 @@ TEST_TIMEOUT ?= 900
 # Top-level cases, run from one shared binary built from TOP_TB_F with
 # +case=<name>
 TOP_TESTS    ?=
-TOP_TB_F     ?= dv/top/tb.f
+TOP_TB_F     ?= dv/tb/tb_top.f
 TOP_MODULE   ?= tb_top
 
 export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE

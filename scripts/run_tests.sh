@@ -18,7 +18,7 @@ SEED=${SEED:-1}
 JOBS=${JOBS:-$(nproc)}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 TOP_TESTS=${TOP_TESTS:-}
-TOP_TB_F=${TOP_TB_F:-dv/top/tb.f}
+TOP_TB_F=${TOP_TB_F:-dv/tb/tb_top.f}
 TOP_MODULE=${TOP_MODULE:-tb_top}
 KNOWN_FAILING=dv/known_failing.txt
 
@@ -60,7 +60,17 @@ run_unit() {
     echo "NOBUILD see $dir/build.log" >"$dir/result"
     return
   fi
-  timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+seed=$SEED" \
+  # Expected values of a unit test may come from the reference model
+  local extra=()
+  if [ -f "dv/unit/$name/gen_vectors.py" ]; then
+    if ! python3 "dv/unit/$name/gen_vectors.py" --out "$dir/vectors.txt" --seed "$SEED" \
+      </dev/null >"$dir/gen.log" 2>&1; then
+      echo "FAIL vector generation, see $dir/gen.log" >"$dir/result"
+      return
+    fi
+    extra=("+vectors=$dir/vectors.txt")
+  fi
+  timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+seed=$SEED" "${extra[@]}" \
     </dev/null >"$dir/run.log" 2>&1
   rc=$?
   classify "$dir" "$name" "$rc"
@@ -154,6 +164,9 @@ if [ ${#models[@]} -gt 0 ]; then
   printf '%s\n' "${models[@]}" | xargs -P "$JOBS" -I{} "$0" --model {}
 fi
 if [ ${#cases[@]} -gt 0 ]; then
+  # A case whose files are missing fails when the testbench opens them
+  mkdir -p build/top
+  python3 dv/model/gen_cases.py --out build/top/cases "${cases[@]}" >build/top/gen.log 2>&1
   build_top
   printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} "$0" --top {}
 fi

@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_vectors.py
+# Quantizer and write-back stimulus and expected writes
+# ============================================================================
+"""Writes the line file read by tb_quantizer. Line kinds:
+
+    P <abort> <ready_percent> <abort_cycles>   phase start
+    E <ctx> <epoch>                            current epoch of a context
+    R <stream> <ctx> <epoch> <hp> <job> <last_block> <out_fmt> <m_valid>
+      <n_valid> <out_addr> <out_pitch16> <out_scale_addr> <row> <last_row>
+      <32 lane words>                          one input row
+    W <word_addr> <data>                       expected 16-byte write
+    D <ctx> <job>                              expected block completion
+    S <ctx>                                    expected save acknowledge
+    X <lo> <hi>                                word range an aborted phase may write
+    Z                                          phase end
+    Q                                          end of file
+
+Every number is hexadecimal."""
+
+import argparse
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from scn_model import numerics as nm  # noqa: E402
+
+LANES = 32
+ROWS = 32
+MX_FORMATS = (nm.OUT_MXFP8_E4M3, nm.OUT_MXFP8_E5M2, nm.OUT_MXFP4)
+TESTED_FORMATS = (nm.OUT_FP32, nm.OUT_INT8) + MX_FORMATS
+ELEMENT_BYTES_X2 = {nm.OUT_FP32: 8, nm.OUT_INT8: 2, nm.OUT_MXFP8_E4M3: 2,
+                    nm.OUT_MXFP8_E5M2: 2, nm.OUT_MXFP4: 1}
+ABORT_BASE = 0xC0000
+
+
+# ----------------------------------------------------------------------------
+# Row values
+# ----------------------------------------------------------------------------
+def f32_bits(sign, biased, mantissa):
+    return (sign << 31) | (biased << 23) | mantissa
+
+
+def row_values(rng, style):
+    if style == "zero":
+        return [rng.choice((0, 0x80000000)) for _ in range(LANES)]
+    if style == "nan":
+        values = row_values(rng, "normal")
+        values[rng.randrange(LANES)] = rng.choice((0x7FC00000, 0xFFA00001, 0x7F800001))
+        return values
+    if style == "inf":
+        values = row_values(rng, "normal")
+        values[rng.randrange(LANES)] = rng.choice((0x7F800000, 0xFF800000))
+        return values
+    if style == "subnormal":
+        return [f32_bits(rng.randrange(2), 0, rng.randrange(1 << rng.randrange(1, 24)))
+                for _ in range(LANES)]
+    if style == "tie":
+        # Few significant bits put many lanes on rounding midpoints
+        base = rng.randrange(100, 150)
+        return [f32_bits(rng.randrange(2), base - rng.randrange(6),
+                         rng.randrange(16) << 19) for _ in range(LANES)]
+    if style == "saturate":
+        base = rng.randrange(60, 190)
+        values = [f32_bits(rng.randrange(2), base - rng.randrange(4), rng.randrange(1 << 23))
+                  for _ in range(LANES)]
+        values[rng.randrange(LANES)] = f32_bits(rng.randrange(2), base, 0x7F0000 | rng.randrange(1 << 16))
+        return values
+    if style == "wide":
+        return [f32_bits(rng.randrange(2), rng.randrange(0, 255), rng.randrange(1 << 23))
+                for _ in range(LANES)]
+    if style == "int":
+        return [nm.f32_to_bits(np.float32(rng.randrange(-300, 300) / rng.choice((1, 2, 4, 8))))
+                for _ in range(LANES)]
+    base = rng.randrange(90, 165)
+    return [f32_bits(rng.randrange(2), base - rng.randrange(12), rng.randrange(1 << 23))
+            for _ in range(LANES)]
+
+
+STYLES = ["normal"] * 6 + ["zero", "nan", "inf", "subnormal", "tie", "tie", "saturate",
+                           "wide", "int", "int"]
+
+
+# ----------------------------------------------------------------------------
+# Independent check of the reference with ml-dtypes
+# ----------------------------------------------------------------------------
+def check_with_ml_dtypes(values, out_fmt, codes, scales):
+    import ml_dtypes
+
+    if out_fmt not in MX_FORMATS:
+        return
+    x = nm.as_f32(np.array(values, dtype=np.uint32)).astype(np.float64)
+    if not np.all(np.isfinite(x)):
+        assert scales[0] == 0xFF and all(code == 0 for code in codes)
+        return
+    amax = np.max(np.abs(x))
+    emax = {nm.OUT_MXFP8_E4M3: 8, nm.OUT_MXFP8_E5M2: 15, nm.OUT_MXFP4: 2}[out_fmt]
+    shared = -127 if amax == 0 else max(-127, min(127, int(np.frexp(amax)[1]) - 1 - emax))
+    assert scales[0] == shared + 127
+    dtype, largest = {
+        nm.OUT_MXFP8_E4M3: (ml_dtypes.float8_e4m3fn, 448.0),
+        nm.OUT_MXFP8_E5M2: (ml_dtypes.float8_e5m2, 57344.0),
+        nm.OUT_MXFP4: (ml_dtypes.float4_e2m1fn, 6.0),
+    }[out_fmt]
+    scaled = np.clip(np.ldexp(x, -shared), -largest, largest)
+    reference = np.array(scaled, dtype=dtype)
+    bits = reference.view(np.uint8)
+    for lane, code in enumerate(codes):
+        expect = int(bits[lane])
+        if out_fmt == nm.OUT_MXFP4:
+            expect &= 0xF
+        assert expect == code, (lane, hex(values[lane]), out_fmt, code, expect)
+
+
+# ----------------------------------------------------------------------------
+# Blocks
+# ----------------------------------------------------------------------------
+class Writer:
+    def __init__(self, handle):
+        self.handle = handle
+        self.expect_lines = []
+
+    def line(self, text):
+        self.handle.write(text + "\n")
+
+    def word(self, word_addr, data):
+        self.expect_lines.append(f"W {word_addr:x} {int.from_bytes(data, 'little'):032x}")
+
+    def flush_expect(self):
+        for text in self.expect_lines:
+            self.line(text)
+        self.expect_lines = []
+
+
+def epilogue_block(rng, writer, region, ctx, epoch, stale, job, out_fmt, checked):
+    m_valid = rng.choice((32, 32, rng.randrange(1, 33)))
+    n_valid = rng.choice((32, 32, rng.randrange(1, 33)))
+    row_bytes = 16 * ELEMENT_BYTES_X2[out_fmt]
+    pitch16 = row_bytes // 16 + rng.randrange(3)
+    out_addr = region
+    out_scale_addr = region + ROWS * pitch16 * 16
+    last_block = rng.randrange(2)
+    scales = []
+    for row in range(ROWS):
+        style = rng.choice(STYLES)
+        if out_fmt == nm.OUT_INT8 and rng.randrange(2):
+            style = "int"
+        values = row_values(rng, style)
+        masked = [value if lane < n_valid else 0 for lane, value in enumerate(values)]
+        codes, row_scales = nm.quantize_row(masked, out_fmt)
+        check_with_ml_dtypes(masked, out_fmt, codes, row_scales)
+        data = nm.pack_elements(codes, out_fmt)
+        scales.append(row_scales[0] if (row_scales and row < m_valid) else 0)
+        if checked and not stale and row < m_valid:
+            for word in range(len(data) // 16):
+                writer.word(out_addr // 16 + row * pitch16 + word, data[16 * word:16 * word + 16])
+        writer.line(f"R 0 {ctx:x} {epoch:x} {rng.randrange(2):x} {job:x} {last_block:x} {out_fmt:x} "
+                    f"{m_valid:x} {n_valid:x} {out_addr:x} {pitch16:x} {out_scale_addr:x} "
+                    f"{row:x} {int(row == ROWS - 1):x} " + " ".join(f"{v:x}" for v in values))
+    if checked and not stale and out_fmt in MX_FORMATS:
+        run = bytes(scales)
+        writer.word(out_scale_addr // 16, run[:16])
+        writer.word(out_scale_addr // 16 + 1, run[16:])
+    if checked and not stale:
+        writer.line(f"D {ctx:x} {job:x}")
+    return out_scale_addr + 32 + 16 * rng.randrange(4)
+
+
+def save_block(rng, writer, region, ctx, epoch, stale, checked):
+    for row in range(ROWS):
+        values = [rng.getrandbits(32) for _ in range(LANES)]
+        if rng.randrange(4) == 0:
+            values[rng.randrange(LANES)] = 0x7FA00001
+        data = b"".join(v.to_bytes(4, "little") for v in values)
+        if checked and not stale:
+            for word in range(8):
+                writer.word(region // 16 + row * 8 + word, data[16 * word:16 * word + 16])
+        writer.line(f"R 1 {ctx:x} {epoch:x} {rng.randrange(2):x} 0 0 0 20 20 {region:x} 0 0 "
+                    f"{row:x} {int(row == ROWS - 1):x} " + " ".join(f"{v:x}" for v in values))
+    if checked and not stale:
+        writer.line(f"S {ctx:x}")
+    return region + ROWS * 128
+
+
+def phase(rng, writer, region, blocks, abort, ready_percent, formats):
+    epochs = [rng.randrange(16) for _ in range(8)]
+    abort_cycles = rng.randrange(40, 400) if abort else 0
+    writer.line(f"P {int(abort)} {ready_percent:x} {abort_cycles:x}")
+    for ctx, epoch in enumerate(epochs):
+        writer.line(f"E {ctx:x} {epoch:x}")
+    start = region
+    job = rng.randrange(1 << 12)
+    for _ in range(blocks):
+        ctx = rng.randrange(8)
+        stale = rng.randrange(6) == 0
+        epoch = (epochs[ctx] + 1) % 16 if stale else epochs[ctx]
+        job = (job + 1) % (1 << 12)
+        if rng.randrange(3) == 0:
+            region = save_block(rng, writer, region, ctx, epoch, stale, not abort)
+        else:
+            region = epilogue_block(rng, writer, region, ctx, epoch, stale, job,
+                                    rng.choice(formats), not abort)
+    if abort:
+        writer.line(f"X {start // 16:x} {region // 16:x}")
+    writer.flush_expect()
+    writer.line("Z")
+    return region
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    with open(args.out, "w") as handle:
+        writer = Writer(handle)
+        region = 0
+        # Every format alone at full lane rate, then mixed with stalls
+        for out_fmt in TESTED_FORMATS:
+            region = phase(rng, writer, region, 3, False, 100, (out_fmt,))
+        region = phase(rng, writer, region, 12, False, 60, TESTED_FORMATS)
+        region = phase(rng, writer, region, 10, False, 25, TESTED_FORMATS)
+        phase(rng, writer, ABORT_BASE, 6, True, 70, TESTED_FORMATS)
+        region = phase(rng, writer, region, 10, False, 80, TESTED_FORMATS)
+        assert region < ABORT_BASE
+        writer.line("Q")
+
+
+if __name__ == "__main__":
+    main()

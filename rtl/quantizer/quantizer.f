@@ -1,0 +1,3 @@
+rtl/quantizer/scn_quant_lane.sv
+rtl/quantizer/scn_quant_wb.sv
+rtl/quantizer/scn_quantizer.sv

@@ -1,0 +1,1 @@
+rtl/quantizer/scn_quantizer_chk.sv

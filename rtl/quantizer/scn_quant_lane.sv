@@ -1,0 +1,200 @@
+// ============================================================================
+// scn_quant_lane.sv
+// One lane of element rounding and encoding
+// ============================================================================
+
+module scn_quant_lane
+  import scn_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     quant_lane_enable_s3,
+    input  scn_out_fmt_e             quant_lane_fmt_s3,
+    input  logic         [Fp32W-1:0] quant_lane_value_s3,
+    input  logic         [      8:0] quant_lane_log2_s3,
+    input  logic                     quant_lane_keep_s3,
+    input  logic signed  [      9:0] quant_lane_shared_s3,
+    input  logic                     quant_lane_enable_s4,
+    output logic         [      7:0] quant_lane_code_s5,
+    output logic         [Fp32W-1:0] quant_lane_fp32_s5
+);
+
+  localparam int unsigned SigW = 24;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned MaxShift = 25;
+  localparam int unsigned QuotW = 9;
+  localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
+
+  // ----------------------------------------------------------------------------
+  // Format constants
+  // ----------------------------------------------------------------------------
+
+  logic        [1:0] mant_bits;
+  logic signed [9:0] elem_emin;
+  logic signed [9:0] elem_bias;
+  logic        [7:0] max_code;
+  logic              int_out;
+
+  always_comb begin
+    mant_bits = 2'd3;
+    elem_emin = -10'sd6;
+    elem_bias = 10'sd7;
+    max_code  = 8'h7E;
+    int_out   = 1'b0;
+    unique case (quant_lane_fmt_s3)
+      OUT_MXFP8_E5: begin
+        mant_bits = 2'd2;
+        elem_emin = -10'sd14;
+        elem_bias = 10'sd15;
+        max_code  = 8'h7B;
+      end
+      OUT_MXFP4, OUT_NVFP4: begin
+        mant_bits = 2'd1;
+        elem_emin = 10'sd0;
+        elem_bias = 10'sd1;
+        max_code  = 8'h07;
+      end
+      OUT_INT8: begin
+        int_out  = 1'b1;
+        max_code = 8'h7F;
+      end
+      default: ;
+    endcase
+  end
+
+  // ----------------------------------------------------------------------------
+  // Shift and exponent field
+  // ----------------------------------------------------------------------------
+
+  logic        [       7:0] biased_exp;
+  logic signed [       9:0] exp_eff;
+  logic signed [       9:0] log2_value;
+  logic signed [       9:0] top_exp;
+  logic                     normal_result;
+  logic signed [       9:0] shift_full;
+  logic        [ShiftW-1:0] shift_s3;
+  logic        [       7:0] exp_field_s3;
+  logic                     saturate_s3;
+
+  assign biased_exp    = quant_lane_value_s3[30:23];
+  assign exp_eff       = (biased_exp == 8'd0) ? 10'sd1 : $signed({2'b00, biased_exp});
+  // The log2 input is biased by 150 and is zero for a zero lane
+  assign log2_value    = $signed({1'b0, quant_lane_log2_s3}) - 10'sd150;
+  assign top_exp       = log2_value - quant_lane_shared_s3;
+  assign normal_result = top_exp >= elem_emin;
+
+  always_comb begin
+    if (int_out) begin
+      shift_full = 10'sd150 - exp_eff;
+    end else if (normal_result) begin
+      shift_full = log2_value - exp_eff + 10'sd150 - $signed({8'd0, mant_bits});
+    end else begin
+      shift_full = elem_emin - $signed({8'd0, mant_bits}) + quant_lane_shared_s3 - exp_eff +
+          10'sd150;
+    end
+  end
+
+  always_comb begin
+    if (shift_full < 10'sd0) begin
+      shift_s3 = '0;
+    end else if (shift_full > 10'(MaxShift)) begin
+      shift_s3 = ShiftW'(MaxShift);
+    end else begin
+      shift_s3 = shift_full[ShiftW-1:0];
+    end
+  end
+
+  assign exp_field_s3 = (!int_out && normal_result) ? 8'(top_exp + elem_bias - 10'sd1) : 8'd0;
+  assign saturate_s3  = int_out && (exp_eff >= 10'sd134);
+
+  // ----------------------------------------------------------------------------
+  // Stage 4 registers
+  // ----------------------------------------------------------------------------
+
+  scn_out_fmt_e              fmt_s4;
+  logic         [ Fp32W-1:0] value_s4;
+  logic         [ShiftW-1:0] shift_s4;
+  logic         [       7:0] exp_field_s4;
+  logic                      saturate_s4;
+  logic         [       1:0] mant_bits_s4;
+  logic         [       7:0] max_code_s4;
+  logic                      keep_s4;
+
+  always_ff @(posedge clk) begin
+    if (quant_lane_enable_s3) begin
+      fmt_s4       <= quant_lane_fmt_s3;
+      value_s4     <= quant_lane_value_s3;
+      shift_s4     <= shift_s3;
+      exp_field_s4 <= exp_field_s3;
+      saturate_s4  <= saturate_s3;
+      mant_bits_s4 <= mant_bits;
+      max_code_s4  <= max_code;
+      keep_s4      <= quant_lane_keep_s3;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Round to nearest even
+  // ----------------------------------------------------------------------------
+
+  logic [  SigW-1:0] significand;
+  logic [2*SigW-1:0] shifted;
+  logic [ QuotW-1:0] quotient;
+  logic              round_bit;
+  logic              sticky_bit;
+  logic [ QuotW-1:0] rounded;
+  logic              is_nan;
+  logic              sign;
+
+  assign significand = {value_s4[30:23] != 8'd0, value_s4[22:0]};
+  assign shifted     = {significand, {SigW{1'b0}}} >> shift_s4;
+  assign quotient    = shifted[SigW+QuotW-1:SigW];
+  assign round_bit   = shifted[SigW-1];
+  assign sticky_bit  = |shifted[SigW-2:0];
+  assign rounded     = quotient + QuotW'(round_bit && (sticky_bit || quotient[0]));
+  assign is_nan      = value_s4[30:23] == 8'hFF && value_s4[22:0] != '0;
+  assign sign        = value_s4[31];
+
+  // ----------------------------------------------------------------------------
+  // Encode
+  // ----------------------------------------------------------------------------
+
+  // Infinity needs no case of its own. It saturates on the INT8 path, and
+  // the MX paths zero every code of a block that holds it.
+
+  logic [10:0] magnitude;
+  logic [ 6:0] magnitude_sat;
+  logic [ 7:0] int_magnitude;
+  logic [ 7:0] code_s4;
+
+  assign magnitude     = ({3'd0, exp_field_s4} << mant_bits_s4) + 11'(rounded);
+  assign magnitude_sat = (magnitude > 11'(max_code_s4)) ? max_code_s4[6:0] : magnitude[6:0];
+  assign int_magnitude = (saturate_s4 || rounded > 9'd127) ? 8'd127 : rounded[7:0];
+
+  always_comb begin
+    unique case (fmt_s4)
+      OUT_INT8: begin
+        if (is_nan) begin
+          code_s4 = 8'd0;
+        end else if (sign) begin
+          code_s4 = 8'(-int_magnitude);
+        end else begin
+          code_s4 = int_magnitude;
+        end
+      end
+      OUT_MXFP4, OUT_NVFP4: begin
+        code_s4 = {4'd0, sign, magnitude_sat[2:0]};
+      end
+      default: begin
+        code_s4 = {sign, magnitude_sat};
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (quant_lane_enable_s4) begin
+      quant_lane_code_s5 <= code_s4;
+      quant_lane_fp32_s5 <= (is_nan && !keep_s4) ? CanonicalNan : value_s4;
+    end
+  end
+
+endmodule

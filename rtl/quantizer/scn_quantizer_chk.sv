@@ -1,0 +1,71 @@
+// ============================================================================
+// scn_quantizer_chk.sv
+// Quantizer and write-back assertions
+// ============================================================================
+
+module scn_quantizer_chk
+  import scn_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          vec_quant_row_valid,
+    input logic                          vec_quant_row_ready,
+    input scn_acc_row_t                  vec_quant_row,
+    input logic                          arr_quant_save_valid,
+    input logic                          arr_quant_save_ready,
+    input logic          [WbWrLanes-1:0] wb_spad_req_valid,
+    input scn_spad_req_t [WbWrLanes-1:0] wb_spad_req,
+    input logic          [WbWrLanes-1:0] spad_wb_req_ready,
+    input logic                          active_stale,
+    input logic                          quant_cmd_blk_done_valid,
+    input logic                          quant_stg_save_ack_valid
+);
+
+  a_one_input :
+  assert property (@(posedge clk) disable iff (!rst_n) !(vec_quant_row_ready && arr_quant_save_ready))
+  else $error("%m: both inputs ready in one cycle");
+
+  a_input_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_quant_row_valid && !vec_quant_row_ready |=> vec_quant_row_valid && $stable(
+      vec_quant_row
+  ))
+  else $error("%m: epilogue row changed before it was taken");
+
+  a_one_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(quant_cmd_blk_done_valid && quant_stg_save_ack_valid))
+  else $error("%m: block completion and save acknowledge together");
+
+  for (genvar lane = 0; lane < WbWrLanes; lane++) begin : g_lane
+    a_write_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_spad_req_valid[lane] |-> wb_spad_req[lane].write)
+    else $error("%m: write-back lane issued a read");
+
+    a_hold_until_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_spad_req_valid[lane] && !spad_wb_req_ready[lane] && !active_stale
+        |=> wb_spad_req_valid[lane] && $stable(
+        wb_spad_req[lane]
+    ))
+    else $error("%m: write request dropped before its grant");
+  end
+
+endmodule
+
+bind scn_quantizer scn_quantizer_chk u_scn_quantizer_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .vec_quant_row_valid     (vec_quant_row_valid),
+    .vec_quant_row_ready     (vec_quant_row_ready),
+    .vec_quant_row           (vec_quant_row),
+    .arr_quant_save_valid    (arr_quant_save_valid),
+    .arr_quant_save_ready    (arr_quant_save_ready),
+    .wb_spad_req_valid       (wb_spad_req_valid),
+    .wb_spad_req             (wb_spad_req),
+    .spad_wb_req_ready       (spad_wb_req_ready),
+    .active_stale            (u_wb.active_stale),
+    .quant_cmd_blk_done_valid(quant_cmd_blk_done_valid),
+    .quant_stg_save_ack_valid(quant_stg_save_ack_valid)
+);

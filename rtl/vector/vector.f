@@ -1,0 +1,4 @@
+rtl/vector/scn_vec_convert.sv
+rtl/vector/scn_vec_add.sv
+rtl/vector/scn_vec_fetch.sv
+rtl/vector/scn_vector.sv

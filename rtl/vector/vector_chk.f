@@ -1,0 +1,1 @@
+rtl/vector/scn_vector_chk.sv
