@@ -1,0 +1,18 @@
+-f rtl/scn_npu.f
+-f rtl/common/common_chk.f
+-f rtl/host_if/host_if_chk.f
+-f rtl/cmd_proc/cmd_proc_chk.f
+-f rtl/ctx_sched/ctx_sched_chk.f
+-f rtl/dma/dma_chk.f
+-f rtl/spad/spad_chk.f
+-f rtl/operand_stager/operand_stager_chk.f
+-f rtl/mac_array/mac_array_chk.f
+-f rtl/fault_ctr/fault_ctr_chk.f
+dv/tb/tb_top_pkg.sv
+dv/tb/tb_host.sv
+dv/tb/tb_mem.sv
+dv/tb/tb_axi_chk.sv
+dv/tb/tb_axil_chk.sv
+dv/tb/tb_irq_mon.sv
+dv/tb/tb_watchdog.sv
+dv/tb/tb_top.sv

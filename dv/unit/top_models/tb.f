@@ -1,0 +1,1 @@
+-f dv/tb/tb_top_models.f
