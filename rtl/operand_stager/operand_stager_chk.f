@@ -1,0 +1,1 @@
+rtl/operand_stager/scn_operand_stager_chk.sv

@@ -1,0 +1,192 @@
+// ============================================================================
+// scn_operand_stager_chk.sv
+// Operand stager handshake and invariant checks
+// ============================================================================
+
+module scn_operand_stager_chk
+  import scn_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           cmd_stg_tile_valid,
+    input logic                           cmd_stg_tile_ready,
+    input scn_tile_cmd_t                  cmd_stg_tile,
+    input logic                           stg_all_commit_valid,
+    input logic                           stg_all_cancel_valid,
+    input logic                           stg_sched_slot_free,
+    input logic                           stg_sched_pending_valid,
+    input logic          [StgRdLanes-1:0] stg_spad_req_valid,
+    input scn_spad_req_t [StgRdLanes-1:0] stg_spad_req,
+    input logic          [StgRdLanes-1:0] spad_stg_req_ready,
+    // Only the corner lane flags are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scn_a_lane_t                    stg_arr_a0,
+    input scn_b_lane_t                    stg_arr_b0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           stg_arr_blk_valid,
+    input logic                           stg_arr_restore_valid,
+    input logic                           arr_stg_restore_ready,
+    input logic                           restore_abort,
+    input logic          [           1:0] slot_valid_q,
+    input logic                           str_active_q,
+    input logic                           str_slot_q,
+    input logic                           pend_ptr_q,
+    input logic                           dead_valid_q,
+    input logic                           emit,
+    input logic                           flush,
+    input logic                           emit_boundary,
+    input logic                           chain_ok,
+    input logic          [StgRdLanes-3:0] meta_push,
+    input logic          [StgRdLanes-3:0] meta_in_ready
+);
+
+  // --------------------------------------------------------------------------
+  // Tile command handshake
+  // --------------------------------------------------------------------------
+
+  a_tile_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stg_tile_valid && !cmd_stg_tile_ready |=> cmd_stg_tile_valid)
+  else $error("%m: tile command dropped before accept");
+
+  a_tile_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stg_tile_valid && !cmd_stg_tile_ready |=> $stable(
+      cmd_stg_tile
+  ))
+  else $error("%m: tile command changed while held");
+
+  a_tile_k_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stg_tile_valid |-> (cmd_stg_tile.k_len != '0) && (cmd_stg_tile.k_len <= TileKW'(TileKMax)))
+  else $error("%m: tile K length out of range");
+
+  a_tile_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stg_tile_valid |-> (cmd_stg_tile.a_addr[3:0] == 4'd0) && (cmd_stg_tile.b_addr[3:0] == 4'd0)
+      && (cmd_stg_tile.a_scale_addr[3:0] == 4'd0) && (cmd_stg_tile.b_scale_addr[3:0] == 4'd0))
+  else $error("%m: tile address not word aligned");
+
+  a_tile_valid_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stg_tile_valid |-> (cmd_stg_tile.blk.m_valid != '0) && (cmd_stg_tile.blk.m_valid <= 6'(ArrayRows))
+      && (cmd_stg_tile.blk.n_valid != '0) && (cmd_stg_tile.blk.n_valid <= 6'(ArrayCols)))
+  else $error("%m: tile valid rows or columns out of range");
+
+  // --------------------------------------------------------------------------
+  // Slots, commit and cancel
+  // --------------------------------------------------------------------------
+
+  a_commit_cancel_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(stg_all_commit_valid && stg_all_cancel_valid))
+  else $error("%m: commit and cancel in one cycle");
+
+  a_free_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_sched_slot_free |-> !slot_valid_q[pend_ptr_q] && !dead_valid_q)
+  else $error("%m: slot reported free while occupied");
+
+  a_pending_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_sched_slot_free |-> !stg_sched_pending_valid)
+  else $error("%m: pending tile reported with a free slot");
+
+  a_stream_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_active_q |-> slot_valid_q[str_slot_q] && (str_slot_q != pend_ptr_q))
+  else $error("%m: streaming tile lost its slot");
+
+  // --------------------------------------------------------------------------
+  // Wavefronts
+  // --------------------------------------------------------------------------
+
+  a_boundary_needs_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) (emit_boundary || flush) |-> chain_ok)
+  else $error("%m: boundary sent while the chain is busy");
+
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(emit && flush))
+  else $error("%m: flush and data wavefront together");
+
+  a_edge_kind_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stg_arr_a0.valid == stg_arr_b0.valid) && (stg_arr_a0.boundary == stg_arr_b0.boundary))
+  else $error("%m: A and B corner lanes disagree");
+
+  a_blk_with_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_arr_blk_valid |-> stg_arr_a0.boundary)
+  else $error("%m: block description without a boundary");
+
+  a_restore_with_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_arr_a0.restore |-> stg_arr_a0.boundary && stg_arr_a0.valid)
+  else $error("%m: restore flag without a data boundary");
+
+  // --------------------------------------------------------------------------
+  // Scratchpad lanes
+  // --------------------------------------------------------------------------
+
+  for (genvar l = 0; l < StgRdLanes; l++) begin : g_lane
+    scn_hs_chk #(
+        .WIDTH($bits(scn_spad_req_t))
+    ) u_hs (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(stg_spad_req_valid[l]),
+        .ready(spad_stg_req_ready[l]),
+        .data (stg_spad_req[l])
+    );
+
+    a_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stg_spad_req_valid[l] |-> !stg_spad_req[l].write)
+    else $error("%m: stager lane issued a write");
+  end
+
+  a_meta_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (meta_push & ~meta_in_ready) == '0)
+  else $error("%m: read metadata FIFO overflow");
+
+  // --------------------------------------------------------------------------
+  // Restore rows
+  // --------------------------------------------------------------------------
+
+  a_restore_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_arr_restore_valid && !arr_stg_restore_ready && !restore_abort |=> stg_arr_restore_valid)
+  else $error("%m: restore row dropped before accept");
+
+endmodule
+
+bind scn_operand_stager scn_operand_stager_chk u_scn_operand_stager_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cmd_stg_tile_valid     (cmd_stg_tile_valid),
+    .cmd_stg_tile_ready     (cmd_stg_tile_ready),
+    .cmd_stg_tile           (cmd_stg_tile),
+    .stg_all_commit_valid   (stg_all_commit_valid),
+    .stg_all_cancel_valid   (stg_all_cancel_valid),
+    .stg_sched_slot_free    (stg_sched_slot_free),
+    .stg_sched_pending_valid(stg_sched_pending_valid),
+    .stg_spad_req_valid     (stg_spad_req_valid),
+    .stg_spad_req           (stg_spad_req),
+    .spad_stg_req_ready     (spad_stg_req_ready),
+    .stg_arr_a0             (stg_arr_a[0]),
+    .stg_arr_b0             (stg_arr_b[0]),
+    .stg_arr_blk_valid      (stg_arr_blk_valid),
+    .stg_arr_restore_valid  (stg_arr_restore_valid),
+    .arr_stg_restore_ready  (arr_stg_restore_ready),
+    .restore_abort          (restore_abort),
+    .slot_valid_q           (slot_valid_q),
+    .str_active_q           (str_active_q),
+    .str_slot_q             (str_slot_q),
+    .pend_ptr_q             (pend_ptr_q),
+    .dead_valid_q           (dead_valid_q),
+    .emit                   (emit),
+    .flush                  (flush),
+    .emit_boundary          (emit_boundary),
+    .chain_ok               (chain_ok),
+    .meta_push              (meta_push),
+    .meta_in_ready          (meta_in_ready)
+);
