@@ -23,8 +23,10 @@ TOP_MODULE=${TOP_MODULE:-tb_top}
 KNOWN_FAILING=dv/known_failing.txt
 
 # Never add -march=native here, gcc miscompiles under it on some hosts
+# The generated C++ of the larger units takes many minutes to compile with
+# optimization, so it is compiled without
 VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
-  --x-initial unique --x-assign unique -j 2)
+  --x-initial unique --x-assign unique -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0")
 
 # ----------------------------------------------------------------------------
 # One test
@@ -32,15 +34,15 @@ VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
 
 # classify <dir> <name> <exit code>: writes <dir>/result
 classify() {
-  local dir=$1 name=$2 rc=$3 reason
+  local dir=$1 name=$2 rc=$3 log=${4:-$1/run.log} reason
   if [ "$rc" -eq 124 ]; then
     echo "FAIL wall-clock timeout" >"$dir/result"
-  elif reason=$(grep -m1 "^TEST $name FAIL" "$dir/run.log"); then
+  elif reason=$(grep -m1 "^TEST $name FAIL" "$log"); then
     echo "FAIL ${reason#TEST $name FAIL: }" >"$dir/result"
   elif [ "$rc" -ne 0 ]; then
-    reason=$(grep -m1 -E '%Error|Assertion failed' "$dir/run.log")
+    reason=$(grep -m1 -E '%Error|Assertion failed' "$log")
     echo "FAIL exit code $rc ${reason}" >"$dir/result"
-  elif grep -qx "TEST $name PASS" "$dir/run.log"; then
+  elif grep -qx "TEST $name PASS" "$log"; then
     echo "PASS" >"$dir/result"
   else
     echo "FAIL no PASS line" >"$dir/result"
@@ -70,10 +72,23 @@ run_unit() {
     fi
     extra=("+vectors=$dir/vectors.txt")
   fi
-  timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+seed=$SEED" "${extra[@]}" \
-    </dev/null >"$dir/run.log" 2>&1
-  rc=$?
-  classify "$dir" "$name" "$rc"
+  # A runs.txt holds one set of plusargs per line, each run on its own, and
+  # the test passes only when every run passes
+  local runs=("")
+  if [ -f "dv/unit/$name/runs.txt" ]; then
+    mapfile -t runs < <(grep -v '^\s*\(#\|$\)' "dv/unit/$name/runs.txt")
+  fi
+  local args
+  : >"$dir/run.log"
+  for args in "${runs[@]}"; do
+    # shellcheck disable=SC2086
+    timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+seed=$SEED" "${extra[@]}" $args \
+      </dev/null >"$dir/run_one.log" 2>&1
+    rc=$?
+    cat "$dir/run_one.log" >>"$dir/run.log"
+    classify "$dir" "$name" "$rc" "$dir/run_one.log"
+    grep -q '^PASS' "$dir/result" || break
+  done
 }
 
 run_top_case() {

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/common/common_chk.f
+-f rtl/dma/dma.f
+-f rtl/dma/dma_chk.f
+dv/unit/dma/tb_dma.sv

@@ -1,0 +1,3 @@
+rtl/dma/scn_dma_chk.sv
+rtl/dma/scn_dma_rd_chk.sv
+rtl/dma/scn_dma_wr_chk.sv

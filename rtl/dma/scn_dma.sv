@@ -1,0 +1,984 @@
+// ============================================================================
+// scn_dma.sv
+// DMA engine top, job intake, issue and completion
+// ============================================================================
+
+module scn_dma
+  import scn_pkg::*;
+  import scn_dma_pkg::*;
+(
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    // AXI4 master, write address
+    output logic                                              m_axi_awvalid,
+    input  logic                                              m_axi_awready,
+    output logic           [    MemIdW-1:0]                   m_axi_awid,
+    output logic           [  MemAddrW-1:0]                   m_axi_awaddr,
+    output logic           [   MemLenW-1:0]                   m_axi_awlen,
+    output logic           [           2:0]                   m_axi_awsize,
+    output logic           [           1:0]                   m_axi_awburst,
+    output logic                                              m_axi_awlock,
+    output logic           [           3:0]                   m_axi_awcache,
+    output logic           [           2:0]                   m_axi_awprot,
+    output logic           [  MemUserW-1:0]                   m_axi_awuser,
+    // AXI4 master, write data and response
+    output logic                                              m_axi_wvalid,
+    input  logic                                              m_axi_wready,
+    output logic           [  MemDataW-1:0]                   m_axi_wdata,
+    output logic           [  MemStrbW-1:0]                   m_axi_wstrb,
+    output logic                                              m_axi_wlast,
+    input  logic                                              m_axi_bvalid,
+    output logic                                              m_axi_bready,
+    input  logic           [    MemIdW-1:0]                   m_axi_bid,
+    input  logic           [           1:0]                   m_axi_bresp,
+    // AXI4 master, read address and data
+    output logic                                              m_axi_arvalid,
+    input  logic                                              m_axi_arready,
+    output logic           [    MemIdW-1:0]                   m_axi_arid,
+    output logic           [  MemAddrW-1:0]                   m_axi_araddr,
+    output logic           [   MemLenW-1:0]                   m_axi_arlen,
+    output logic           [           2:0]                   m_axi_arsize,
+    output logic           [           1:0]                   m_axi_arburst,
+    output logic                                              m_axi_arlock,
+    output logic           [           3:0]                   m_axi_arcache,
+    output logic           [           2:0]                   m_axi_arprot,
+    output logic           [  MemUserW-1:0]                   m_axi_aruser,
+    input  logic                                              m_axi_rvalid,
+    output logic                                              m_axi_rready,
+    input  logic           [    MemIdW-1:0]                   m_axi_rid,
+    input  logic           [  MemDataW-1:0]                   m_axi_rdata,
+    input  logic           [           1:0]                   m_axi_rresp,
+    input  logic                                              m_axi_rlast,
+    // Command processor
+    input  logic                                              cmd_dma_fetch_valid,
+    output logic                                              cmd_dma_fetch_ready,
+    input  scn_fetch_req_t                                    cmd_dma_fetch,
+    output logic                                              dma_cmd_fetch_valid,
+    output scn_fetch_rsp_t                                    dma_cmd_fetch,
+    input  logic                                              cmd_dma_job_valid,
+    output logic                                              cmd_dma_job_ready,
+    input  scn_dma_cmd_t                                      cmd_dma_job,
+    output logic           [    NumCtx-1:0]                   dma_cmd_slot_free,
+    output logic                                              dma_cmd_done_valid,
+    output scn_dma_done_t                                     dma_cmd_done,
+    // Configuration and context control
+    input  scn_ctx_cfg_t   [    NumCtx-1:0]                   host_all_ctx_cfg,
+    // Only the tag caps of the global configuration concern the engine
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  scn_glb_cfg_t                                      host_all_glb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [    NumCtx-1:0]                   fault_all_stop,
+    input  logic           [    NumCtx-1:0][      EpochW-1:0] fault_all_epoch,
+    input  logic           [    NumCtx-1:0]                   fault_all_clear,
+    // Faults, status and counters
+    output logic                                              dma_fault_valid,
+    output scn_fault_t                                        dma_fault,
+    output logic           [    NumCtx-1:0]                   dma_fault_busy,
+    output logic           [    NumCtx-1:0]                   dma_sched_wait,
+    output logic                                              dma_fault_read_bytes_valid,
+    output logic           [      CtxW-1:0]                   dma_fault_read_bytes_ctx,
+    output logic           [ByteCountW-1:0]                   dma_fault_read_bytes,
+    output logic                                              dma_fault_write_bytes_valid,
+    output logic           [      CtxW-1:0]                   dma_fault_write_bytes_ctx,
+    output logic           [ByteCountW-1:0]                   dma_fault_write_bytes,
+    // Scratchpad read lanes (store data)
+    output logic           [DmaRdLanes-1:0]                   dma_spad_rd_req_valid,
+    output scn_spad_req_t  [DmaRdLanes-1:0]                   dma_spad_rd_req,
+    input  logic           [DmaRdLanes-1:0]                   spad_dma_rd_req_ready,
+    input  logic           [DmaRdLanes-1:0]                   spad_dma_rd_rdata_valid,
+    input  logic           [DmaRdLanes-1:0][SpadWordBits-1:0] spad_dma_rd_rdata,
+    // Scratchpad write lanes (load data)
+    output logic           [DmaWrLanes-1:0]                   dma_spad_wr_req_valid,
+    output scn_spad_req_t  [DmaWrLanes-1:0]                   dma_spad_wr_req,
+    input  logic           [DmaWrLanes-1:0]                   spad_dma_wr_req_ready
+);
+
+  localparam logic [2:0] BeatSize = 3'd6;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheValue = 4'b0011;
+  localparam logic [2:0] ProtValue = 3'b010;
+  localparam int unsigned RdCountW = 6;
+  localparam int unsigned WrCountW = 5;
+  localparam int unsigned ReservedHpTags = 2;
+
+  // --------------------------------------------------------------------------
+  // Configuration views
+  // --------------------------------------------------------------------------
+  logic [NumCtx-1:0] ctx_high;
+  logic [NumCtx-1:0] ctx_low;
+  logic              any_high_q;
+
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      ctx_high[c] = host_all_ctx_cfg[c].high_prio;
+      ctx_low[c]  = ~host_all_ctx_cfg[c].high_prio;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_high_q <= 1'b0;
+    end else begin
+      any_high_q <= 1'b0;
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (host_all_ctx_cfg[c].enable & host_all_ctx_cfg[c].high_prio) begin
+          any_high_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Job intake
+  // --------------------------------------------------------------------------
+  logic                          job_in_valid_q;
+  scn_dma_cmd_t                  job_in_q;
+  logic                          job_in_accept;
+  logic                          job_in_stale;
+  logic                          job_in_start;
+  logic                          job_in_drop;
+  logic         [    NumCtx-1:0] walker_idle;
+  logic         [    NumCtx-1:0] walker_busy;
+  logic         [    NumCtx-1:0] job_slot_q;
+  logic         [NumDmaJobs-1:0] entry_valid_q;
+  logic         [   DmaJobW-1:0] job_in_entry;
+
+  // Intake readies stay low until the first edge after reset
+  logic                          intake_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_enable_q <= 1'b0;
+    end else begin
+      intake_enable_q <= 1'b1;
+    end
+  end
+
+  assign cmd_dma_job_ready = intake_enable_q & ~job_in_valid_q;
+  assign job_in_accept = cmd_dma_job_valid & cmd_dma_job_ready;
+  assign job_in_entry = {job_in_q.ctx, job_slot_q[job_in_q.ctx]};
+  assign job_in_stale      = fault_all_stop[job_in_q.ctx] |
+                             (job_in_q.epoch != fault_all_epoch[job_in_q.ctx]);
+  assign job_in_drop = job_in_valid_q & job_in_stale;
+  assign job_in_start      = job_in_valid_q & ~job_in_stale & walker_idle[job_in_q.ctx] &
+                             ~entry_valid_q[job_in_entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_in_valid_q <= 1'b0;
+    end else if (job_in_accept) begin
+      job_in_valid_q <= 1'b1;
+    end else if (job_in_start | job_in_drop) begin
+      job_in_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_in_accept) begin
+      job_in_q <= cmd_dma_job;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_slot_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (fault_all_clear[c]) begin
+          job_slot_q[c] <= 1'b0;
+        end else if (job_in_start & (job_in_q.ctx == CtxW'(c))) begin
+          job_slot_q[c] <= ~job_slot_q[c];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Context walkers
+  // --------------------------------------------------------------------------
+  logic           [NumCtx-1:0]              head_valid;
+  scn_dma_burst_t [NumCtx-1:0]              head;
+  logic           [NumCtx-1:0]              head_pop;
+  logic           [NumCtx-1:0]              head_drop;
+  logic           [NumCtx-1:0]              push_valid;
+  logic           [NumCtx-1:0][DmaJobW-1:0] push_job;
+  logic           [NumCtx-1:0]              gen_end_valid;
+  logic           [NumCtx-1:0][DmaJobW-1:0] gen_end_job;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_walk
+    logic walk_start;
+
+    assign walk_start = job_in_start & (job_in_q.ctx == CtxW'(c));
+
+    scn_dma_walk u_walk (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start_valid  (walk_start),
+        .start_job    (job_in_q),
+        .start_slot   (job_slot_q[c]),
+        .stop         (fault_all_stop[c]),
+        .window       (host_all_ctx_cfg[c].window),
+        .idle         (walker_idle[c]),
+        .busy         (walker_busy[c]),
+        .head_valid   (head_valid[c]),
+        .head         (head[c]),
+        .head_pop     (head_pop[c]),
+        .push_valid   (push_valid[c]),
+        .push_job     (push_job[c]),
+        .gen_end_valid(gen_end_valid[c]),
+        .gen_end_job  (gen_end_job[c])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Fetch intake and per-context fetch slots
+  // --------------------------------------------------------------------------
+  logic                                        fetch_in_valid_q;
+  scn_fetch_req_t                              fetch_in_q;
+  logic                                        fetch_in_accept;
+  logic                                        fetch_in_load;
+  logic                                        fetch_in_drop;
+  logic           [NumCtx-1:0]                 fetch_valid_q;
+  logic           [NumCtx-1:0]                 fetch_checked_q;
+  logic           [NumCtx-1:0]                 fetch_window_ok_q;
+  logic           [NumCtx-1:0]                 fetch_out_q;
+  logic           [NumCtx-1:0][  MemAddrW-1:0] fetch_addr_q;
+  logic           [NumCtx-1:0][BeatCountW-1:0] fetch_left_q;
+  logic           [NumCtx-1:0][BeatCountW-1:0] fetch_beats_q;
+  logic           [NumCtx-1:0]                 fetch_issue;
+  logic           [NumCtx-1:0]                 fetch_fault;
+  logic           [NumCtx-1:0]                 fetch_done;
+
+  assign cmd_dma_fetch_ready = intake_enable_q & ~fetch_in_valid_q;
+  assign fetch_in_accept = cmd_dma_fetch_valid & cmd_dma_fetch_ready;
+  assign fetch_in_drop = fetch_in_valid_q & fault_all_stop[fetch_in_q.ctx];
+  assign fetch_in_load       = fetch_in_valid_q & ~fault_all_stop[fetch_in_q.ctx] &
+                               ~fetch_valid_q[fetch_in_q.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_in_valid_q <= 1'b0;
+    end else if (fetch_in_accept) begin
+      fetch_in_valid_q <= 1'b1;
+    end else if (fetch_in_load | fetch_in_drop) begin
+      fetch_in_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_in_accept) begin
+      fetch_in_q <= cmd_dma_fetch;
+    end
+  end
+
+  logic                       rd_free_valid;
+  scn_dma_free_t              rd_free;
+  logic          [NumCtx-1:0] halted_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_fetch
+    logic [     PageW-1:0] fetch_page;
+    logic [NumWindows-1:0] fetch_hit;
+    logic [           6:0] page_beats;
+    logic                  fetch_start;
+    logic                  fetch_freed;
+
+    assign fetch_page = fetch_addr_q[c][MemAddrW-1:12];
+    assign page_beats = 7'd64 - 7'(fetch_addr_q[c][11:6]);
+    assign fetch_start = fetch_in_load & (fetch_in_q.ctx == CtxW'(c));
+    assign fetch_freed = rd_free_valid & rd_free.fetch & (rd_free.ctx == CtxW'(c));
+    assign fetch_done[c] = fetch_valid_q[c] & ~fetch_out_q[c] &
+                           ((fetch_left_q[c] == '0) | fault_all_stop[c]);
+
+    always_comb begin
+      for (int w = 0; w < int'(NumWindows); w++) begin
+        fetch_hit[w] = host_all_ctx_cfg[c].window[w].read_en &
+                       (fetch_page >= host_all_ctx_cfg[c].window[w].base_page) &
+                       (fetch_page <= host_all_ctx_cfg[c].window[w].limit_page);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_valid_q[c]   <= 1'b0;
+        fetch_checked_q[c] <= 1'b0;
+        fetch_out_q[c]     <= 1'b0;
+      end else begin
+        if (fetch_start) begin
+          fetch_valid_q[c]   <= 1'b1;
+          fetch_checked_q[c] <= 1'b0;
+        end else if (fetch_done[c] | fetch_fault[c]) begin
+          fetch_valid_q[c] <= 1'b0;
+        end else if (fetch_issue[c]) begin
+          fetch_checked_q[c] <= 1'b0;
+        end else if (fetch_valid_q[c]) begin
+          fetch_checked_q[c] <= 1'b1;
+        end
+        if (fetch_issue[c]) begin
+          fetch_out_q[c] <= 1'b1;
+        end else if (fetch_freed) begin
+          fetch_out_q[c] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fetch_start) begin
+        fetch_addr_q[c] <= {fetch_in_q.addr[MemAddrW-1:BeatOffW], BeatOffW'(0)};
+        fetch_left_q[c] <= fetch_in_q.beats;
+      end else if (fetch_issue[c]) begin
+        fetch_addr_q[c] <= fetch_addr_q[c] + MemAddrW'({fetch_beats_q[c], BeatOffW'(0)});
+        fetch_left_q[c] <= fetch_left_q[c] - fetch_beats_q[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fetch_valid_q[c] & ~fetch_checked_q[c]) begin
+        fetch_window_ok_q[c] <= |fetch_hit;
+        fetch_beats_q[c]     <= (7'(fetch_left_q[c]) < page_beats) ? fetch_left_q[c] :
+                                                                     BeatCountW'(page_beats);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tag accounting
+  // --------------------------------------------------------------------------
+  logic          [ NumReadTags-1:0] rd_tag_valid;
+  logic          [NumWriteTags-1:0] wr_tag_valid;
+  logic          [    ReadTagW-1:0] rd_alloc_tag;
+  logic          [   WriteTagW-1:0] wr_alloc_tag;
+  logic          [    RdCountW-1:0] rd_used_q;
+  logic          [    RdCountW-1:0] rd_low_used_q;
+  logic          [    WrCountW-1:0] wr_used_q;
+  logic          [    WrCountW-1:0] wr_low_used_q;
+  logic                             rd_ok_high;
+  logic                             rd_ok_low;
+  logic                             wr_ok_high;
+  logic                             wr_ok_low;
+  logic                             wr_free_valid;
+  // Records below are read only in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_dma_free_t                    wr_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             rd_alloc;
+  logic                             rd_alloc_low;
+  logic                             wr_alloc;
+  logic                             wr_alloc_low;
+
+  always_comb begin
+    rd_alloc_tag = '0;
+    for (int t = int'(NumReadTags) - 1; t >= 0; t--) begin
+      if (~rd_tag_valid[t]) begin
+        rd_alloc_tag = ReadTagW'(t);
+      end
+    end
+    wr_alloc_tag = '0;
+    for (int t = int'(NumWriteTags) - 1; t >= 0; t--) begin
+      if (~wr_tag_valid[t]) begin
+        wr_alloc_tag = WriteTagW'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_used_q     <= '0;
+      rd_low_used_q <= '0;
+      wr_used_q     <= '0;
+      wr_low_used_q <= '0;
+    end else begin
+      rd_used_q <= rd_used_q + RdCountW'(rd_alloc) - RdCountW'(rd_free_valid);
+      rd_low_used_q <= rd_low_used_q + RdCountW'(rd_alloc & rd_alloc_low) -
+                       RdCountW'(rd_free_valid & rd_free.low_class);
+      wr_used_q <= wr_used_q + WrCountW'(wr_alloc) - WrCountW'(wr_free_valid);
+      wr_low_used_q <= wr_low_used_q + WrCountW'(wr_alloc & wr_alloc_low) -
+                       WrCountW'(wr_free_valid & wr_free.low_class);
+    end
+  end
+
+  // Two read tags stay reserved for high-priority contexts while any is
+  // enabled, and the low class is capped by the global limits
+  assign rd_ok_high = (rd_used_q < RdCountW'(NumReadTags));
+  assign rd_ok_low  = rd_ok_high &
+                      (~any_high_q | ((rd_low_used_q < host_all_glb_cfg.lp_read_tags) &
+                                      (rd_used_q < RdCountW'(NumReadTags - ReservedHpTags))));
+  assign wr_ok_high = (wr_used_q < WrCountW'(NumWriteTags));
+  assign wr_ok_low = wr_ok_high & (~any_high_q | (wr_low_used_q < host_all_glb_cfg.lp_write_tags));
+
+  // --------------------------------------------------------------------------
+  // Token buckets
+  // --------------------------------------------------------------------------
+  logic [NumCtx-1:0] token_ok;
+  logic [NumCtx-1:0] burst_issue;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_bucket
+    scn_dma_tbkt u_tbkt (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (fault_all_clear[c]),
+        .rate        (host_all_ctx_cfg[c].tb_rate),
+        .depth       (host_all_ctx_cfg[c].tb_depth),
+        .charge_valid(burst_issue[c]),
+        .charge_beats(head[c].beats),
+        .ok          (token_ok[c])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue arbitration
+  // --------------------------------------------------------------------------
+  logic              ar_free;
+  logic              wr_slot_free;
+  logic [NumCtx-1:0] fetch_ready;
+  logic [NumCtx-1:0] fetch_eligible;
+  logic [NumCtx-1:0] burst_ready;
+  logic [NumCtx-1:0] burst_eligible;
+  logic [NumCtx-1:0] fetch_grant;
+  logic [  CtxW-1:0] fetch_grant_index;
+  logic              fetch_grant_valid;
+  logic [NumCtx-1:0] burst_grant;
+  logic [  CtxW-1:0] burst_grant_index;
+  logic              burst_grant_valid;
+  logic              issue_fetch;
+  logic              issue_burst;
+  logic              arvalid_q;
+
+  assign ar_free = ~arvalid_q | m_axi_arready;
+
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      fetch_ready[c] = fetch_valid_q[c] & fetch_checked_q[c] & fetch_window_ok_q[c] &
+                       ~fetch_out_q[c] & (fetch_left_q[c] != '0) & ~fault_all_stop[c] &
+                       ~halted_q[c];
+      fetch_eligible[c] = fetch_ready[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high);
+      burst_ready[c] = head_valid[c] & head[c].window_ok & ~fault_all_stop[c] & ~halted_q[c];
+      burst_eligible[c] = burst_ready[c] & token_ok[c] &
+                          (head[c].store ?
+                           (wr_slot_free & (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
+                           (ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
+    end
+  end
+
+  scn_rr_arb #(
+      .N(NumCtx)
+  ) u_fetch_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (fetch_eligible),
+      .grant_accept(issue_fetch),
+      .grant       (fetch_grant),
+      .grant_index (fetch_grant_index),
+      .grant_valid (fetch_grant_valid)
+  );
+
+  scn_prio_rr_arb #(
+      .N(NumCtx)
+  ) u_burst_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (burst_eligible),
+      .req_high    (ctx_high),
+      .grant_accept(issue_burst),
+      .grant       (burst_grant),
+      .grant_index (burst_grant_index),
+      .grant_valid (burst_grant_valid)
+  );
+
+  assign issue_fetch = fetch_grant_valid;
+  assign issue_burst = ~fetch_grant_valid & burst_grant_valid;
+  assign fetch_issue = issue_fetch ? fetch_grant : '0;
+  assign burst_issue = issue_burst ? burst_grant : '0;
+
+  // --------------------------------------------------------------------------
+  // Issued burst
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_dma_burst_t                            grant_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_ctx_cfg_t                              grant_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [  CtxW-1:0]               grant_ctx;
+  logic           [NumCtx-1:0][ReadTagW-1:0] last_rd_tag_q;
+  scn_dma_rtag_t                             rd_alloc_entry;
+  scn_dma_store_t                            wr_issue;
+  logic                                      fetch_last;
+
+  assign grant_ctx    = issue_fetch ? fetch_grant_index : burst_grant_index;
+  assign grant_burst  = head[burst_grant_index];
+  assign grant_cfg    = host_all_ctx_cfg[grant_ctx];
+  assign fetch_last   = (fetch_left_q[fetch_grant_index] == fetch_beats_q[fetch_grant_index]);
+  assign rd_alloc     = issue_fetch | (issue_burst & ~grant_burst.store);
+  assign rd_alloc_low = ctx_low[grant_ctx];
+  assign wr_alloc     = issue_burst & grant_burst.store;
+  assign wr_alloc_low = ctx_low[grant_ctx];
+
+  always_comb begin
+    rd_alloc_entry           = '0;
+    rd_alloc_entry.ctx       = grant_ctx;
+    rd_alloc_entry.high_prio = grant_cfg.high_prio;
+    rd_alloc_entry.low_class = ctx_low[grant_ctx];
+    if (issue_fetch) begin
+      rd_alloc_entry.fetch      = 1'b1;
+      rd_alloc_entry.fetch_last = fetch_last;
+      rd_alloc_entry.mem_addr   = fetch_addr_q[fetch_grant_index];
+      rd_alloc_entry.beats      = fetch_beats_q[fetch_grant_index];
+      rd_alloc_entry.last_end   = BeatEndW'(64);
+    end else begin
+      rd_alloc_entry.job          = grant_burst.job;
+      rd_alloc_entry.desc_idx     = grant_burst.desc_idx;
+      rd_alloc_entry.mem_addr     = grant_burst.mem_addr;
+      rd_alloc_entry.beats        = grant_burst.beats;
+      rd_alloc_entry.first_offset = grant_burst.first_offset;
+      rd_alloc_entry.last_end     = grant_burst.last_end;
+      rd_alloc_entry.beat_base    = grant_burst.beat_base;
+      rd_alloc_entry.row_end      = grant_burst.row_end;
+      rd_alloc_entry.head_seam    = grant_burst.head_seam;
+      rd_alloc_entry.tail_seam    = grant_burst.tail_seam;
+      rd_alloc_entry.prev_tag     = last_rd_tag_q[grant_ctx];
+    end
+  end
+
+  always_comb begin
+    wr_issue              = '0;
+    wr_issue.ctx          = grant_ctx;
+    wr_issue.high_prio    = grant_cfg.high_prio;
+    wr_issue.low_class    = ctx_low[grant_ctx];
+    wr_issue.stream_id    = grant_cfg.stream_id;
+    wr_issue.job          = grant_burst.job;
+    wr_issue.desc_idx     = grant_burst.desc_idx;
+    wr_issue.mem_addr     = grant_burst.mem_addr;
+    wr_issue.len          = grant_burst.len;
+    wr_issue.spad_addr    = grant_burst.spad_addr;
+    wr_issue.beat_base    = grant_burst.beat_base;
+    wr_issue.beats        = grant_burst.beats;
+    wr_issue.first_offset = grant_burst.first_offset;
+    wr_issue.last_end     = grant_burst.last_end;
+    wr_issue.tag          = wr_alloc_tag;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_rd_tag_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (fault_all_clear[c]) begin
+          last_rd_tag_q[c] <= '0;
+        end else if (burst_issue[c] & ~head[c].store) begin
+          last_rd_tag_q[c] <= rd_alloc_tag;
+        end
+      end
+    end
+  end
+
+  // Read address register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arvalid_q <= 1'b0;
+    end else if (rd_alloc) begin
+      arvalid_q <= 1'b1;
+    end else if (m_axi_arready) begin
+      arvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_alloc) begin
+      m_axi_arid   <= MemIdW'(rd_alloc_tag);
+      m_axi_araddr <= {rd_alloc_entry.mem_addr[MemAddrW-1:BeatOffW], BeatOffW'(0)};
+      m_axi_arlen  <= MemLenW'(rd_alloc_entry.beats - BeatCountW'(1));
+      m_axi_aruser <= grant_cfg.stream_id;
+    end
+  end
+
+  assign m_axi_arvalid = arvalid_q;
+  assign m_axi_arsize  = BeatSize;
+  assign m_axi_arburst = BurstIncr;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = CacheValue;
+  assign m_axi_arprot  = ProtValue;
+  assign m_axi_awsize  = BeatSize;
+  assign m_axi_awburst = BurstIncr;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = CacheValue;
+  assign m_axi_awprot  = ProtValue;
+
+  // --------------------------------------------------------------------------
+  // Window faults
+  // --------------------------------------------------------------------------
+  logic                    window_fault_valid_q;
+  scn_fault_t              window_fault_q;
+  logic                    window_fault_ready;
+  logic                    window_fault_take;
+  logic       [NumCtx-1:0] burst_window_bad;
+  logic       [NumCtx-1:0] fetch_window_bad;
+  logic       [NumCtx-1:0] burst_fault;
+  logic       [NumCtx-1:0] fault_pick;
+  logic                    fault_pick_fetch;
+  logic       [  CtxW-1:0] fault_pick_ctx;
+
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      burst_window_bad[c] = head_valid[c] & ~head[c].window_ok & ~fault_all_stop[c] & ~halted_q[c];
+      fetch_window_bad[c] = fetch_valid_q[c] & fetch_checked_q[c] & ~fetch_window_ok_q[c] &
+                            ~fetch_out_q[c] & (fetch_left_q[c] != '0) & ~fault_all_stop[c] &
+                            ~halted_q[c];
+    end
+  end
+
+  // One window fault per cycle, lowest context first
+  always_comb begin
+    fault_pick       = '0;
+    fault_pick_fetch = 1'b0;
+    fault_pick_ctx   = '0;
+    for (int c = int'(NumCtx) - 1; c >= 0; c--) begin
+      if (burst_window_bad[c] | fetch_window_bad[c]) begin
+        fault_pick       = '0;
+        fault_pick[c]    = 1'b1;
+        fault_pick_fetch = fetch_window_bad[c];
+        fault_pick_ctx   = CtxW'(c);
+      end
+    end
+  end
+
+  assign window_fault_take = (|fault_pick) & (~window_fault_valid_q | window_fault_ready);
+  assign fetch_fault = (window_fault_take & fault_pick_fetch) ? fault_pick : '0;
+  assign burst_fault = (window_fault_take & ~fault_pick_fetch) ? fault_pick : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_fault_valid_q <= 1'b0;
+    end else if (window_fault_take) begin
+      window_fault_valid_q <= 1'b1;
+    end else if (window_fault_ready) begin
+      window_fault_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_fault_take) begin
+      window_fault_q.ctx <= fault_pick_ctx;
+      window_fault_q.cause <= FAULT_WINDOW;
+      window_fault_q.unit <= UNIT_DMA;
+      window_fault_q.desc_idx <= fault_pick_fetch ? '0 : head[fault_pick_ctx].desc_idx;
+      window_fault_q.addr     <= fault_pick_fetch ? fetch_addr_q[fault_pick_ctx] :
+                                                    head[fault_pick_ctx].mem_addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (fault_all_clear[c]) begin
+          halted_q[c] <= 1'b0;
+        end else if (fault_pick[c] & window_fault_take) begin
+          halted_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Queue pops: issue, window fault or a stopped context
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      head_drop[c] = head_valid[c] & (burst_fault[c] | fault_all_stop[c]);
+      head_pop[c]  = burst_issue[c] | head_drop[c];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read and write paths
+  // --------------------------------------------------------------------------
+  logic                        rd_fault_valid;
+  scn_fault_t                  rd_fault;
+  logic                        rd_fault_ready;
+  logic                        rd_error_valid;
+  logic       [   DmaJobW-1:0] rd_error_job;
+  logic       [    NumCtx-1:0] rd_busy;
+  logic       [NumDmaJobs-1:0] job_words_busy;
+  logic                        read_bytes_valid;
+  logic       [      CtxW-1:0] read_bytes_ctx;
+  logic                        wr_fault_valid;
+  scn_fault_t                  wr_fault;
+  logic                        wr_fault_ready;
+  logic                        wr_error_valid;
+  logic       [   DmaJobW-1:0] wr_error_job;
+  logic       [    NumCtx-1:0] wr_busy;
+
+  scn_dma_rd u_rd (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .alloc_valid          (rd_alloc),
+      .alloc_tag            (rd_alloc_tag),
+      .alloc_entry          (rd_alloc_entry),
+      .stop                 (fault_all_stop),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast),
+      .dma_spad_wr_req_valid(dma_spad_wr_req_valid),
+      .dma_spad_wr_req      (dma_spad_wr_req),
+      .spad_dma_wr_req_ready(spad_dma_wr_req_ready),
+      .dma_cmd_fetch_valid  (dma_cmd_fetch_valid),
+      .dma_cmd_fetch        (dma_cmd_fetch),
+      .read_bytes_valid     (read_bytes_valid),
+      .read_bytes_ctx       (read_bytes_ctx),
+      .fault_valid          (rd_fault_valid),
+      .fault                (rd_fault),
+      .fault_ready          (rd_fault_ready),
+      .error_valid          (rd_error_valid),
+      .error_job            (rd_error_job),
+      .tag_valid            (rd_tag_valid),
+      .free_valid           (rd_free_valid),
+      .free                 (rd_free),
+      .ctx_busy             (rd_busy),
+      .job_words_busy       (job_words_busy)
+  );
+
+  scn_dma_wr u_wr (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .issue_valid            (wr_alloc),
+      .issue                  (wr_issue),
+      .slot_free              (wr_slot_free),
+      .stop                   (fault_all_stop),
+      .dma_spad_rd_req_valid  (dma_spad_rd_req_valid),
+      .dma_spad_rd_req        (dma_spad_rd_req),
+      .spad_dma_rd_req_ready  (spad_dma_rd_req_ready),
+      .spad_dma_rd_rdata_valid(spad_dma_rd_rdata_valid),
+      .spad_dma_rd_rdata      (spad_dma_rd_rdata),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awuser           (m_axi_awuser),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (m_axi_bresp),
+      .write_bytes_valid      (dma_fault_write_bytes_valid),
+      .write_bytes_ctx        (dma_fault_write_bytes_ctx),
+      .write_bytes            (dma_fault_write_bytes),
+      .fault_valid            (wr_fault_valid),
+      .fault                  (wr_fault),
+      .fault_ready            (wr_fault_ready),
+      .error_valid            (wr_error_valid),
+      .error_job              (wr_error_job),
+      .tag_valid              (wr_tag_valid),
+      .free_valid             (wr_free_valid),
+      .free                   (wr_free),
+      .ctx_busy               (wr_busy)
+  );
+
+  assign dma_fault_read_bytes_valid = read_bytes_valid;
+  assign dma_fault_read_bytes_ctx   = read_bytes_ctx;
+  assign dma_fault_read_bytes       = ByteCountW'(BeatBytes);
+
+  // --------------------------------------------------------------------------
+  // Fault port
+  // --------------------------------------------------------------------------
+  logic       fault_out_valid_q;
+  scn_fault_t fault_out_q;
+
+  assign rd_fault_ready     = 1'b1;
+  assign wr_fault_ready     = ~rd_fault_valid;
+  assign window_fault_ready = ~rd_fault_valid & ~wr_fault_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_out_valid_q <= 1'b0;
+    end else begin
+      fault_out_valid_q <= rd_fault_valid | wr_fault_valid | window_fault_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_fault_valid) begin
+      fault_out_q <= rd_fault;
+    end else if (wr_fault_valid) begin
+      fault_out_q <= wr_fault;
+    end else if (window_fault_valid_q) begin
+      fault_out_q <= window_fault_q;
+    end
+  end
+
+  assign dma_fault_valid = fault_out_valid_q;
+  assign dma_fault       = fault_out_q;
+
+  // --------------------------------------------------------------------------
+  // Job completion
+  // --------------------------------------------------------------------------
+  logic          [NumDmaJobs-1:0]                entry_faulted_q;
+  logic          [NumDmaJobs-1:0]                entry_gen_done_q;
+  logic          [NumDmaJobs-1:0][ RingIdxW-1:0] entry_desc_q;
+  logic          [NumDmaJobs-1:0][JobCountW-1:0] entry_count_q;
+  logic          [NumDmaJobs-1:0]                entry_finished;
+  logic          [NumDmaJobs-1:0]                entry_retire;
+  logic          [   DmaJobW-1:0]                done_pick;
+  logic                                          done_any;
+  logic                                          done_valid_q;
+  scn_dma_done_t                                 done_q;
+
+  always_comb begin
+    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      entry_finished[j] = entry_valid_q[j] & entry_gen_done_q[j] &
+                          (entry_count_q[j] == '0) & ~job_words_busy[j];
+    end
+    done_pick = '0;
+    done_any  = 1'b0;
+    for (int j = int'(NumDmaJobs) - 1; j >= 0; j--) begin
+      if (entry_finished[j] & ~entry_faulted_q[j]) begin
+        done_pick = DmaJobW'(j);
+        done_any  = 1'b1;
+      end
+    end
+    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      entry_retire[j] = entry_finished[j] &
+                        (entry_faulted_q[j] | (done_any & (done_pick == DmaJobW'(j))));
+    end
+  end
+
+  logic [NumDmaJobs-1:0]                entry_count_en;
+  logic [NumDmaJobs-1:0][JobCountW-1:0] entry_count_next;
+  logic [NumDmaJobs-1:0]                entry_fault_hit;
+  logic [NumDmaJobs-1:0]                entry_gen_hit;
+
+  // Burst count per job: one generated, up to three finished per cycle
+  always_comb begin
+    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      logic [CtxW-1:0] owner;
+      logic            push_hit;
+      logic            drop_hit;
+      logic            rd_hit;
+      logic            wr_hit;
+      owner = CtxW'(j / int'(JobsPerCtx));
+      push_hit = push_valid[owner] & (push_job[owner] == DmaJobW'(j));
+      drop_hit = head_drop[owner] & (head[owner].job == DmaJobW'(j));
+      rd_hit = rd_free_valid & ~rd_free.fetch & (rd_free.job == DmaJobW'(j));
+      wr_hit = wr_free_valid & (wr_free.job == DmaJobW'(j));
+      entry_count_en[j] = push_hit | drop_hit | rd_hit | wr_hit;
+      entry_count_next[j] = entry_count_q[j] + JobCountW'(push_hit) - JobCountW'(drop_hit) -
+                            JobCountW'(rd_hit) - JobCountW'(wr_hit);
+      entry_fault_hit[j]  = fault_all_stop[owner] |
+                            (burst_fault[owner] & (head[owner].job == DmaJobW'(j))) |
+                            (rd_error_valid & (rd_error_job == DmaJobW'(j))) |
+                            (wr_error_valid & (wr_error_job == DmaJobW'(j)));
+      entry_gen_hit[j] = gen_end_valid[owner] & (gen_end_job[owner] == DmaJobW'(j));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q    <= '0;
+      entry_faulted_q  <= '0;
+      entry_gen_done_q <= '0;
+      entry_count_q    <= '0;
+    end else begin
+      for (int j = 0; j < int'(NumDmaJobs); j++) begin
+        if (fault_all_clear[j/JobsPerCtx]) begin
+          entry_valid_q[j]    <= 1'b0;
+          entry_faulted_q[j]  <= 1'b0;
+          entry_gen_done_q[j] <= 1'b0;
+          entry_count_q[j]    <= '0;
+        end else if (job_in_start & (job_in_entry == DmaJobW'(j))) begin
+          entry_valid_q[j]    <= 1'b1;
+          entry_faulted_q[j]  <= 1'b0;
+          entry_gen_done_q[j] <= 1'b0;
+          entry_count_q[j]    <= '0;
+        end else begin
+          if (entry_retire[j]) begin
+            entry_valid_q[j] <= 1'b0;
+          end
+          if (entry_fault_hit[j]) begin
+            entry_faulted_q[j] <= 1'b1;
+          end
+          if (entry_gen_hit[j]) begin
+            entry_gen_done_q[j] <= 1'b1;
+          end
+          if (entry_count_en[j]) begin
+            entry_count_q[j] <= entry_count_next[j];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_in_start) begin
+      entry_desc_q[job_in_entry] <= job_in_q.desc_idx;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= done_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_any) begin
+      done_q.ctx      <= CtxW'(done_pick / DmaJobW'(JobsPerCtx));
+      done_q.desc_idx <= entry_desc_q[done_pick];
+    end
+  end
+
+  assign dma_cmd_done_valid = done_valid_q;
+  assign dma_cmd_done       = done_q;
+
+  // --------------------------------------------------------------------------
+  // Context status
+  // --------------------------------------------------------------------------
+  logic [NumCtx-1:0] slot_free_q;
+  logic [NumCtx-1:0] busy_q;
+  logic [NumCtx-1:0] wait_q;
+  logic [NumCtx-1:0] slot_free_d;
+  logic [NumCtx-1:0] busy_d;
+  logic [NumCtx-1:0] wait_d;
+
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      logic [DmaJobW-1:0] next_entry;
+      logic               intake_here;
+      next_entry = {CtxW'(c), job_slot_q[c]};
+      intake_here    = (job_in_valid_q & (job_in_q.ctx == CtxW'(c))) |
+                       (job_in_accept & (cmd_dma_job.ctx == CtxW'(c)));
+      slot_free_d[c] = walker_idle[c] & ~entry_valid_q[next_entry] & ~fault_all_stop[c] &
+                       ~intake_here;
+      busy_d[c]      = walker_busy[c] | (entry_valid_q[2*c+:JobsPerCtx] != '0) |
+                       fetch_valid_q[c] | intake_here |
+                       (fetch_in_valid_q & (fetch_in_q.ctx == CtxW'(c))) |
+                       rd_busy[c] | wr_busy[c] |
+                       (window_fault_valid_q & (window_fault_q.ctx == CtxW'(c)));
+      wait_d[c] = (burst_ready[c] & ~burst_issue[c]) | (fetch_ready[c] & ~fetch_issue[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_q <= '0;
+      busy_q      <= '0;
+      wait_q      <= '0;
+    end else begin
+      slot_free_q <= slot_free_d;
+      busy_q      <= busy_d;
+      wait_q      <= wait_d;
+    end
+  end
+
+  assign dma_cmd_slot_free = slot_free_q;
+  assign dma_fault_busy    = busy_q;
+  assign dma_sched_wait    = wait_q;
+
+endmodule

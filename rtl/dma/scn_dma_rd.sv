@@ -1,0 +1,556 @@
+// ============================================================================
+// scn_dma_rd.sv
+// Read tags, beat realignment and seam merge
+// ============================================================================
+
+module scn_dma_rd
+  import scn_pkg::*;
+  import scn_dma_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             alloc_valid,
+    input  logic           [   ReadTagW-1:0] alloc_tag,
+    input  scn_dma_rtag_t                    alloc_entry,
+    input  logic           [     NumCtx-1:0] stop,
+    input  logic                             m_axi_rvalid,
+    output logic                             m_axi_rready,
+    input  logic           [     MemIdW-1:0] m_axi_rid,
+    input  logic           [   MemDataW-1:0] m_axi_rdata,
+    input  logic           [            1:0] m_axi_rresp,
+    input  logic                             m_axi_rlast,
+    output logic           [ DmaWrLanes-1:0] dma_spad_wr_req_valid,
+    output scn_spad_req_t  [ DmaWrLanes-1:0] dma_spad_wr_req,
+    input  logic           [ DmaWrLanes-1:0] spad_dma_wr_req_ready,
+    output logic                             dma_cmd_fetch_valid,
+    output scn_fetch_rsp_t                   dma_cmd_fetch,
+    output logic                             read_bytes_valid,
+    output logic           [       CtxW-1:0] read_bytes_ctx,
+    output logic                             fault_valid,
+    output scn_fault_t                       fault,
+    input  logic                             fault_ready,
+    output logic                             error_valid,
+    output logic           [    DmaJobW-1:0] error_job,
+    output logic           [NumReadTags-1:0] tag_valid,
+    output logic                             free_valid,
+    output scn_dma_free_t                    free,
+    output logic           [     NumCtx-1:0] ctx_busy,
+    output logic           [ NumDmaJobs-1:0] job_words_busy
+);
+
+  localparam int unsigned WinWords = 5;
+  localparam int unsigned WinBytes = WinWords * SpadWordB;
+  localparam int unsigned LaneW = 2;
+
+  typedef struct packed {
+    logic [MemIdW-1:0]   id;
+    logic [MemDataW-1:0] data;
+    logic [1:0]          resp;
+    logic                last;
+  } rbeat_t;
+
+  typedef struct packed {
+    scn_spad_req_t      req;
+    logic [DmaJobW-1:0] job;
+  } lane_word_t;
+
+  // --------------------------------------------------------------------------
+  // Read data input buffer
+  // --------------------------------------------------------------------------
+  // RLAST is redundant with the beat count and is only checked
+  rbeat_t rbeat_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rbeat_t beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   beat_valid;
+  logic   beat_take;
+
+  assign rbeat_in = '{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast};
+
+  scn_skid #(
+      .WIDTH($bits(rbeat_t))
+  ) u_r_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_rvalid),
+      .in_ready (m_axi_rready),
+      .in_data  (rbeat_in),
+      .out_valid(beat_valid),
+      .out_ready(beat_take),
+      .out_data (beat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Tag table
+  // --------------------------------------------------------------------------
+  scn_dma_rtag_t                    tag_q          [NumReadTags];
+  logic          [ NumReadTags-1:0] tag_valid_q;
+  logic          [  BeatCountW-1:0] beat_count_q   [NumReadTags];
+  logic          [ NumReadTags-1:0] beats_done_q;
+  logic          [ NumReadTags-1:0] error_q;
+  logic          [ NumReadTags-1:0] seam_pending_q;
+  logic          [ NumReadTags-1:0] lo_done_q;
+  logic          [ NumReadTags-1:0] hi_done_q;
+  logic          [SpadWordBits-1:0] carry_q        [NumReadTags];
+  logic          [SpadWordBits-1:0] seam_q         [NumReadTags];
+
+  // --------------------------------------------------------------------------
+  // Beat decode
+  // --------------------------------------------------------------------------
+  logic          [    ReadTagW-1:0] tag;
+  logic          [    ReadTagW-1:0] prev;
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_dma_rtag_t                    entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [  BeatCountW-1:0] beat_index;
+  logic                             first_beat;
+  logic                             last_beat;
+  logic                             beat_error;
+  logic                             discard;
+  logic          [             3:0] rot;
+  logic          [    BeatEndW-1:0] lo_byte;
+  logic          [    BeatEndW-1:0] hi_byte;
+  logic          [    BeatEndW-1:0] start_byte;
+  logic          [    BeatEndW-1:0] finish_byte;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [    BeatEndW-1:0] finish_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [             2:0] first_word;
+  logic          [             2:0] last_word;
+  logic                             start_partial;
+  logic                             finish_partial;
+  logic          [  WinBytes*8-1:0] window_data;
+  logic          [    WinBytes-1:0] byte_valid;
+  logic          [SpadWordBits-1:0] lower_src;
+  logic          [SpadWordBits-1:0] upper_src;
+  logic                             lower_ready;
+  logic                             upper_ready;
+  logic                             upper_to_carry;
+  logic          [SpadWordBits-1:0] word_data      [   WinWords];
+  logic          [    WinWords-1:0] word_active;
+  logic          [    WinWords-1:0] word_write;
+  logic                             head_resolve;
+  logic                             head_park;
+  logic                             tail_resolve;
+  logic                             tail_park;
+  logic                             carry_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [   SpadAddrW-1:0] beat_spad;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tag            = beat.id;
+  assign entry          = tag_q[tag];
+  assign prev           = entry.prev_tag;
+  assign beat_index     = beat_count_q[tag];
+  assign first_beat     = (beat_index == '0);
+  assign last_beat      = (beat_index == entry.beats - BeatCountW'(1));
+  assign beat_error     = beat.resp[1];
+  assign discard        = stop[entry.ctx] | error_q[tag] | beat_error | entry.fetch;
+  assign rot            = entry.beat_base[3:0];
+  assign lo_byte        = first_beat ? BeatEndW'(entry.first_offset) : '0;
+  assign hi_byte        = last_beat ? entry.last_end : BeatEndW'(64);
+  assign start_byte     = lo_byte + BeatEndW'(rot);
+  assign finish_byte    = hi_byte + BeatEndW'(rot);
+  assign finish_last    = finish_byte - BeatEndW'(1);
+  assign first_word     = start_byte[6:4];
+  assign last_word      = finish_last[6:4];
+  assign start_partial  = (start_byte[3:0] != 4'd0);
+  assign finish_partial = (finish_byte[3:0] != 4'd0);
+  assign beat_spad      = entry.beat_base + SpadAddrW'({beat_index, 6'd0});
+
+  // Rotate the beat into a five-word window aligned to scratchpad words
+  assign window_data    = {{(WinBytes * 8 - MemDataW) {1'b0}}, beat.data} << {rot, 3'b000};
+
+  always_comb begin
+    for (int b = 0; b < int'(WinBytes); b++) begin
+      byte_valid[b] = (BeatEndW'(b) >= start_byte) & (BeatEndW'(b) < finish_byte);
+    end
+  end
+
+  // Lower part comes from this burst's previous beat, or for a head seam
+  // from the tail that the previous burst parked in its own carry slot
+  assign lower_src      = first_beat ? carry_q[prev] : carry_q[tag];
+  assign lower_ready    = first_beat ? lo_done_q[prev] : 1'b1;
+
+  // Upper part is zero fill at a row end, the next burst's parked head at a
+  // tail seam, or nothing yet when the word carries into the next beat
+  assign upper_src      = (last_beat & entry.tail_seam) ? seam_q[tag] : '0;
+  assign upper_ready    = last_beat & (entry.row_end | hi_done_q[tag]);
+  assign upper_to_carry = ~last_beat | (entry.tail_seam & ~hi_done_q[tag]);
+
+  always_comb begin
+    for (int k = 0; k < int'(WinWords); k++) begin
+      for (int b = 0; b < int'(SpadWordB); b++) begin
+        if (byte_valid[k*SpadWordB+b]) begin
+          word_data[k][b*8+:8] = window_data[(k*SpadWordB+b)*8+:8];
+        end else if (BeatEndW'(k * SpadWordB + b) < start_byte) begin
+          word_data[k][b*8+:8] = lower_src[b*8+:8];
+        end else begin
+          word_data[k][b*8+:8] = upper_src[b*8+:8];
+        end
+      end
+      word_active[k] = (3'(k) >= first_word) & (3'(k) <= last_word);
+      word_write[k]  = word_active[k] & ~discard &
+                       ~((3'(k) == first_word) & start_partial & ~lower_ready) &
+                       ~((3'(k) == last_word) & finish_partial & ~upper_ready);
+    end
+  end
+
+  assign head_resolve = ~discard & first_beat & entry.head_seam & lo_done_q[prev];
+  assign head_park    = ~discard & first_beat & entry.head_seam & ~lo_done_q[prev];
+  assign carry_write  = ~discard & finish_partial & upper_to_carry;
+  assign tail_resolve = ~discard & last_beat & entry.tail_seam & hi_done_q[tag];
+  assign tail_park    = ~discard & last_beat & entry.tail_seam & ~hi_done_q[tag];
+
+  // --------------------------------------------------------------------------
+  // Beat acceptance
+  // --------------------------------------------------------------------------
+  logic       emit_free;
+  logic       fault_needed;
+  logic       beat_fire;
+  logic       fault_valid_q;
+  scn_fault_t fault_q;
+
+  assign fault_needed = beat_error & ~error_q[tag] & ~stop[entry.ctx];
+  assign beat_take    = emit_free & (~fault_needed | ~fault_valid_q | fault_ready);
+  assign beat_fire    = beat_valid & beat_take;
+
+  // --------------------------------------------------------------------------
+  // Tag state updates
+  // --------------------------------------------------------------------------
+  logic [   ReadTagW-1:0] free_tag;
+  logic                   free_any;
+  logic [NumReadTags-1:0] free_ready;
+
+  always_comb begin
+    for (int t = 0; t < int'(NumReadTags); t++) begin
+      free_ready[t] = tag_valid_q[t] & beats_done_q[t] & (~seam_pending_q[t] | stop[tag_q[t].ctx]);
+    end
+  end
+
+  always_comb begin
+    free_tag = '0;
+    for (int t = int'(NumReadTags) - 1; t >= 0; t--) begin
+      if (free_ready[t]) begin
+        free_tag = ReadTagW'(t);
+      end
+    end
+  end
+
+  assign free_any = |free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q    <= '0;
+      beats_done_q   <= '0;
+      error_q        <= '0;
+      seam_pending_q <= '0;
+      lo_done_q      <= '0;
+      hi_done_q      <= '0;
+    end else begin
+      if (free_any) begin
+        tag_valid_q[free_tag] <= 1'b0;
+      end
+      if (beat_fire) begin
+        if (last_beat) begin
+          beats_done_q[tag] <= 1'b1;
+        end
+        if (beat_error) begin
+          error_q[tag] <= 1'b1;
+        end
+        if (head_resolve) begin
+          seam_pending_q[prev] <= 1'b0;
+        end
+        if (head_park) begin
+          hi_done_q[prev] <= 1'b1;
+        end
+        if (tail_resolve) begin
+          seam_pending_q[tag] <= 1'b0;
+        end
+        if (tail_park) begin
+          lo_done_q[tag] <= 1'b1;
+        end
+      end
+      if (alloc_valid) begin
+        tag_valid_q[alloc_tag]    <= 1'b1;
+        beats_done_q[alloc_tag]   <= 1'b0;
+        error_q[alloc_tag]        <= 1'b0;
+        seam_pending_q[alloc_tag] <= alloc_entry.tail_seam;
+        lo_done_q[alloc_tag]      <= 1'b0;
+        hi_done_q[alloc_tag]      <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < int'(NumReadTags); t++) begin
+        beat_count_q[t] <= '0;
+      end
+    end else begin
+      if (beat_fire) begin
+        beat_count_q[tag] <= beat_index + BeatCountW'(1);
+      end
+      if (alloc_valid) begin
+        beat_count_q[alloc_tag] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      tag_q[alloc_tag] <= alloc_entry;
+    end
+  end
+
+  // Carry and seam words
+  always_ff @(posedge clk) begin
+    if (beat_fire & carry_write) begin
+      carry_q[tag] <= word_data[last_word];
+    end
+    if (beat_fire & head_park) begin
+      seam_q[prev] <= word_data[first_word];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bus error report
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_valid_q <= 1'b0;
+    end else if (beat_fire & fault_needed) begin
+      fault_valid_q <= 1'b1;
+    end else if (fault_ready) begin
+      fault_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire & fault_needed) begin
+      fault_q.ctx      <= entry.ctx;
+      fault_q.cause    <= (beat.resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
+      fault_q.unit     <= UNIT_DMA;
+      fault_q.desc_idx <= entry.desc_idx;
+      fault_q.addr     <= entry.mem_addr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fetch responses and byte counts
+  // --------------------------------------------------------------------------
+  logic fetch_valid_q;
+  logic read_bytes_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q      <= 1'b0;
+      read_bytes_valid_q <= 1'b0;
+    end else begin
+      fetch_valid_q      <= beat_fire & entry.fetch & ~stop[entry.ctx];
+      read_bytes_valid_q <= beat_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      dma_cmd_fetch.ctx   <= entry.ctx;
+      dma_cmd_fetch.last  <= last_beat & entry.fetch_last;
+      dma_cmd_fetch.error <= beat_error | error_q[tag];
+      dma_cmd_fetch.data  <= beat.data;
+      read_bytes_ctx      <= entry.ctx;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Word emission stage
+  // --------------------------------------------------------------------------
+  // A beat can touch five words. Words 0 to 3 go out together on distinct
+  // lanes, and word 4 takes a second cycle because it shares word 0's lane.
+  logic                           emit_valid_q;
+  logic                           emit_phase_q;
+  logic       [     WinWords-1:0] emit_write_q;
+  logic       [ SpadWordBits-1:0] emit_data_q      [  WinWords];
+  logic       [SpadWordAddrW-1:0] emit_base_q;
+  logic       [         CtxW-1:0] emit_ctx_q;
+  logic                           emit_high_prio_q;
+  logic       [      DmaJobW-1:0] emit_job_q;
+  logic       [   DmaWrLanes-1:0] lane_push;
+  logic       [   DmaWrLanes-1:0] lane_in_ready;
+  lane_word_t                     lane_in          [DmaWrLanes];
+  logic                           emit_done;
+
+  logic       [   DmaWrLanes-1:0] lane_want;
+  logic                           lane_all_ready;
+
+  always_comb begin
+    lane_want = '0;
+    for (int l = 0; l < int'(DmaWrLanes); l++) begin
+      logic [LaneW-1:0] k;
+      k = LaneW'(l) - emit_base_q[LaneW-1:0];
+      lane_in[l].job = emit_job_q;
+      lane_in[l].req = '{
+          ctx: emit_ctx_q,
+          high_prio: emit_high_prio_q,
+          write: 1'b1,
+          word_addr: emit_base_q + SpadWordAddrW'(k),
+          wdata: emit_data_q[3'(k)]
+      };
+      if (emit_phase_q) begin
+        if (LaneW'(l) == emit_base_q[LaneW-1:0]) begin
+          lane_in[l].req.word_addr = emit_base_q + SpadWordAddrW'(4);
+          lane_in[l].req.wdata     = emit_data_q[4];
+          lane_want[l]             = emit_valid_q & emit_write_q[4];
+        end
+      end else begin
+        lane_want[l] = emit_valid_q & emit_write_q[3'(k)];
+      end
+    end
+  end
+
+  // Words of one phase enter their lanes together, so none is pushed twice
+  assign lane_all_ready = ((lane_want & ~lane_in_ready) == '0);
+  assign lane_push      = lane_all_ready ? lane_want : '0;
+  assign emit_done      = emit_valid_q & lane_all_ready & (emit_phase_q | ~emit_write_q[4]);
+  assign emit_free      = ~emit_valid_q | emit_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_valid_q <= 1'b0;
+      emit_phase_q <= 1'b0;
+    end else begin
+      if (beat_fire) begin
+        emit_valid_q <= (word_write != '0);
+        emit_phase_q <= 1'b0;
+      end else if (emit_done) begin
+        emit_valid_q <= 1'b0;
+        emit_phase_q <= 1'b0;
+      end else if (emit_valid_q & lane_all_ready) begin
+        emit_phase_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      emit_write_q     <= word_write;
+      emit_base_q      <= beat_spad[SpadAddrW-1:4];
+      emit_ctx_q       <= entry.ctx;
+      emit_high_prio_q <= entry.high_prio;
+      emit_job_q       <= entry.job;
+      for (int k = 0; k < int'(WinWords); k++) begin
+        emit_data_q[k] <= word_data[k];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write lanes
+  // --------------------------------------------------------------------------
+  lane_word_t [DmaWrLanes-1:0] lane_out;
+  logic       [DmaWrLanes-1:0] lane_out_valid;
+  logic       [DmaWrLanes-1:0] lane_grant;
+
+  for (genvar l = 0; l < DmaWrLanes; l++) begin : g_lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [2:0] lane_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic       lane_almost_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    scn_fifo #(
+        .WIDTH($bits(lane_word_t)),
+        .DEPTH(4)
+    ) u_lane_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (lane_push[l]),
+        .in_ready   (lane_in_ready[l]),
+        .in_data    (lane_in[l]),
+        .out_valid  (lane_out_valid[l]),
+        .out_ready  (spad_dma_wr_req_ready[l]),
+        .out_data   (lane_out[l]),
+        .count      (lane_count),
+        .almost_full(lane_almost_full)
+    );
+
+    assign dma_spad_wr_req_valid[l] = lane_out_valid[l];
+    assign dma_spad_wr_req[l]       = lane_out[l].req;
+    assign lane_grant[l]            = lane_out_valid[l] & spad_dma_wr_req_ready[l];
+  end
+
+  // --------------------------------------------------------------------------
+  // Words in flight per job
+  // --------------------------------------------------------------------------
+  logic [WordCountW-1:0] job_words_q[NumDmaJobs];
+  logic [           2:0] beat_words;
+
+  always_comb begin
+    beat_words = '0;
+    for (int k = 0; k < int'(WinWords); k++) begin
+      beat_words = beat_words + 3'(word_write[k]);
+    end
+  end
+
+  logic [WordCountW-1:0] job_words_granted[NumDmaJobs];
+  logic [WordCountW-1:0] job_words_added  [NumDmaJobs];
+
+  always_comb begin
+    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      job_words_granted[j] = '0;
+      for (int l = 0; l < int'(DmaWrLanes); l++) begin
+        if (lane_grant[l] & (lane_out[l].job == DmaJobW'(j))) begin
+          job_words_granted[j] = job_words_granted[j] + WordCountW'(1);
+        end
+      end
+      job_words_added[j] = (beat_fire & (entry.job == DmaJobW'(j))) ? WordCountW'(beat_words) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < int'(NumDmaJobs); j++) begin
+        job_words_q[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < int'(NumDmaJobs); j++) begin
+        if ((job_words_granted[j] != '0) | (job_words_added[j] != '0)) begin
+          job_words_q[j] <= job_words_q[j] + job_words_added[j] - job_words_granted[j];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  always_comb begin
+    ctx_busy = '0;
+    for (int t = 0; t < int'(NumReadTags); t++) begin
+      if (tag_valid_q[t]) begin
+        ctx_busy[tag_q[t].ctx] = 1'b1;
+      end
+    end
+    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      job_words_busy[j] = (job_words_q[j] != '0);
+      if (job_words_busy[j]) begin
+        ctx_busy[j/JobsPerCtx] = 1'b1;
+      end
+    end
+  end
+
+  assign tag_valid           = tag_valid_q;
+  assign free_valid          = free_any;
+  assign free.ctx            = tag_q[free_tag].ctx;
+  assign free.low_class      = tag_q[free_tag].low_class;
+  assign free.fetch          = tag_q[free_tag].fetch;
+  assign free.job            = tag_q[free_tag].job;
+  assign dma_cmd_fetch_valid = fetch_valid_q;
+  assign read_bytes_valid    = read_bytes_valid_q;
+  assign error_valid         = beat_fire & beat_error & ~entry.fetch;
+  assign error_job           = entry.job;
+  assign fault_valid         = fault_valid_q;
+  assign fault               = fault_q;
+
+endmodule

@@ -1,0 +1,742 @@
+// ============================================================================
+// scn_dma_wr.sv
+// Store path with write buffer, AW, W and B
+// ============================================================================
+
+module scn_dma_wr
+  import scn_pkg::*;
+  import scn_dma_pkg::*;
+(
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                issue_valid,
+    input  scn_dma_store_t                                      issue,
+    output logic                                                slot_free,
+    input  logic           [      NumCtx-1:0]                   stop,
+    output logic           [  DmaRdLanes-1:0]                   dma_spad_rd_req_valid,
+    output scn_spad_req_t  [  DmaRdLanes-1:0]                   dma_spad_rd_req,
+    input  logic           [  DmaRdLanes-1:0]                   spad_dma_rd_req_ready,
+    input  logic           [  DmaRdLanes-1:0]                   spad_dma_rd_rdata_valid,
+    input  logic           [  DmaRdLanes-1:0][SpadWordBits-1:0] spad_dma_rd_rdata,
+    output logic                                                m_axi_awvalid,
+    input  logic                                                m_axi_awready,
+    output logic           [      MemIdW-1:0]                   m_axi_awid,
+    output logic           [    MemAddrW-1:0]                   m_axi_awaddr,
+    output logic           [     MemLenW-1:0]                   m_axi_awlen,
+    output logic           [   StreamIdW-1:0]                   m_axi_awuser,
+    output logic                                                m_axi_wvalid,
+    input  logic                                                m_axi_wready,
+    output logic           [    MemDataW-1:0]                   m_axi_wdata,
+    output logic           [    MemStrbW-1:0]                   m_axi_wstrb,
+    output logic                                                m_axi_wlast,
+    input  logic                                                m_axi_bvalid,
+    output logic                                                m_axi_bready,
+    input  logic           [      MemIdW-1:0]                   m_axi_bid,
+    input  logic           [             1:0]                   m_axi_bresp,
+    output logic                                                write_bytes_valid,
+    output logic           [        CtxW-1:0]                   write_bytes_ctx,
+    output logic           [  ByteCountW-1:0]                   write_bytes,
+    output logic                                                fault_valid,
+    output scn_fault_t                                          fault,
+    input  logic                                                fault_ready,
+    output logic                                                error_valid,
+    output logic           [     DmaJobW-1:0]                   error_job,
+    output logic           [NumWriteTags-1:0]                   tag_valid,
+    output logic                                                free_valid,
+    output scn_dma_free_t                                       free,
+    output logic           [      NumCtx-1:0]                   ctx_busy
+);
+
+  localparam int unsigned RespDepth = 8;
+  localparam int unsigned CreditW = 4;
+  localparam int unsigned LaneW = 2;
+  localparam int unsigned WinWords = 5;
+  localparam int unsigned RelW = 8;
+  localparam int unsigned BeatIdxW = 4;
+  localparam int unsigned WDepth = 4;
+
+  typedef struct packed {
+    scn_dma_store_t           burst;
+    logic [SpadWordAddrW-1:0] first_word;
+    logic [SpadWordAddrW-1:0] last_word;
+    logic [RelW-1:0]          first_rel;
+    logic [RelW-1:0]          last_rel;
+  } slot_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]          ctx;
+    logic                     high_prio;
+    logic [SpadWordAddrW-1:0] word_addr;
+  } rd_req_t;
+
+  typedef struct packed {
+    logic [MemDataW-1:0]   data;
+    logic [MemStrbW-1:0]   strb;
+    logic                  last;
+    logic [ByteCountW-1:0] bytes;
+    logic [CtxW-1:0]       ctx;
+  } wbeat_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic                low_class;
+    logic [DmaJobW-1:0]  job;
+    logic [RingIdxW-1:0] desc_idx;
+    logic [MemAddrW-1:0] mem_addr;
+  } wtag_t;
+
+  // --------------------------------------------------------------------------
+  // Slot ring
+  // --------------------------------------------------------------------------
+  slot_t                 slot_q             [WrSlots];
+  logic  [  WrSlots-1:0] slot_valid_q;
+  logic  [  WrSlots-1:0] slot_req_done_q;
+  logic  [  WrSlots-1:0] slot_filled_q;
+  logic  [  WrSlots-1:0] slot_aw_q;
+  logic  [  WrSlots-1:0] slot_aw_accepted_q;
+  logic  [  WrSlotW-1:0] aw_out_slot_q;
+  logic  [  WrSlots-1:0] slot_drop_q;
+  logic  [  WrSlotW-1:0] alloc_ptr_q;
+  logic  [  WrSlotW-1:0] req_ptr_q;
+  logic  [  WrSlotW-1:0] fill_ptr_q;
+  logic  [  WrSlotW-1:0] aw_ptr_q;
+  logic  [  WrSlotW-1:0] w_ptr_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [SpadAddrW-1:0] issue_spad_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [          7:0] issue_phase;
+  slot_t                 issue_slot;
+
+  assign issue_spad_last = issue.spad_addr + SpadAddrW'(issue.len) - SpadAddrW'(1);
+  assign issue_phase     = 8'(issue.spad_addr[3:0]) - 8'(issue.first_offset);
+
+  // first_rel is the window word of beat 0, counted from the first word read,
+  // and lies between -4 and 0
+  always_comb begin
+    issue_slot.burst      = issue;
+    issue_slot.first_word = issue.spad_addr[SpadAddrW-1:4];
+    issue_slot.last_word  = issue_spad_last[SpadAddrW-1:4];
+    issue_slot.first_rel  = RelW'($signed(issue_phase) >>> 4);
+    issue_slot.last_rel   = RelW'(issue_spad_last[SpadAddrW-1:4] - issue.spad_addr[SpadAddrW-1:4]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      slot_q[alloc_ptr_q] <= issue_slot;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scratchpad read requests
+  // --------------------------------------------------------------------------
+  logic                      req_started_q;
+  logic  [SpadWordAddrW-1:0] req_cur_q;
+  logic  [SpadWordAddrW-1:0] req_word;
+  logic  [SpadWordAddrW-3:0] req_block;
+  logic                      req_active;
+  logic                      req_last_block;
+  logic  [   DmaRdLanes-1:0] req_want;
+  logic  [   DmaRdLanes-1:0] req_fifo_ready;
+  logic                      req_step;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t                     req_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign req_slot       = slot_q[req_ptr_q];
+  assign req_active     = slot_valid_q[req_ptr_q] & ~slot_req_done_q[req_ptr_q];
+  assign req_word       = req_started_q ? req_cur_q : req_slot.first_word;
+  assign req_block      = req_word[SpadWordAddrW-1:2];
+  assign req_last_block = (req_block == req_slot.last_word[SpadWordAddrW-1:2]);
+
+  always_comb begin
+    for (int l = 0; l < int'(DmaRdLanes); l++) begin
+      req_want[l] = req_active & (LaneW'(l) >= req_word[1:0]) &
+                    (~req_last_block | (LaneW'(l) <= req_slot.last_word[1:0]));
+    end
+  end
+
+  assign req_step = req_active & ((req_want & ~req_fifo_ready) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_started_q <= 1'b0;
+      req_ptr_q     <= '0;
+    end else if (req_step) begin
+      req_started_q <= ~req_last_block;
+      if (req_last_block) begin
+        req_ptr_q <= req_ptr_q + WrSlotW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_step) begin
+      req_cur_q <= {req_block + (SpadWordAddrW - 2)'(1), 2'b00};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read lanes
+  // --------------------------------------------------------------------------
+  logic [DmaRdLanes-1:0]                   lane_pop;
+  logic [DmaRdLanes-1:0]                   resp_valid;
+  logic [DmaRdLanes-1:0][SpadWordBits-1:0] resp_data;
+
+  for (genvar l = 0; l < DmaRdLanes; l++) begin : g_lane
+    rd_req_t               req_in;
+    rd_req_t               req_out;
+    logic                  req_out_valid;
+    logic                  req_grant;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic    [        1:0] req_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  req_almost_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    [CreditW-1:0] reserved_q;
+    logic                  credit_ok;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  resp_in_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic    [        3:0] resp_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  resp_almost_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign req_in = '{
+            ctx: req_slot.burst.ctx,
+            high_prio: req_slot.burst.high_prio,
+            word_addr: {req_block, LaneW'(l)}
+        };
+
+    scn_fifo #(
+        .WIDTH($bits(rd_req_t)),
+        .DEPTH(2)
+    ) u_req_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (req_step & req_want[l]),
+        .in_ready   (req_fifo_ready[l]),
+        .in_data    (req_in),
+        .out_valid  (req_out_valid),
+        .out_ready  (req_grant),
+        .out_data   (req_out),
+        .count      (req_count),
+        .almost_full(req_almost_full)
+    );
+
+    // A request goes out only with a response entry reserved for it
+    assign credit_ok = (reserved_q < CreditW'(RespDepth));
+    assign dma_spad_rd_req_valid[l] = req_out_valid & credit_ok;
+    assign dma_spad_rd_req[l] = '{
+            ctx: req_out.ctx,
+            high_prio: req_out.high_prio,
+            write: 1'b0,
+            word_addr: req_out.word_addr,
+            wdata: '0
+        };
+    assign req_grant = dma_spad_rd_req_valid[l] & spad_dma_rd_req_ready[l];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserved_q <= '0;
+      end else if (req_grant ^ lane_pop[l]) begin
+        reserved_q <= req_grant ? reserved_q + CreditW'(1) : reserved_q - CreditW'(1);
+      end
+    end
+
+    scn_fifo #(
+        .WIDTH(SpadWordBits),
+        .DEPTH(RespDepth)
+    ) u_resp_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (spad_dma_rd_rdata_valid[l]),
+        .in_ready   (resp_in_ready),
+        .in_data    (spad_dma_rd_rdata[l]),
+        .out_valid  (resp_valid[l]),
+        .out_ready  (lane_pop[l]),
+        .out_data   (resp_data[l]),
+        .count      (resp_count),
+        .almost_full(resp_almost_full)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Beat assembly
+  // --------------------------------------------------------------------------
+  // A priming cycle loads window word 0 of beat 0. Every later beat takes
+  // words 1 to 4 from four distinct lanes, and word 4 becomes the next word 0.
+  logic  [             BeatIdxW-1:0] fill_beat_q;
+  logic                              fill_primed_q;
+  logic  [         SpadWordBits-1:0] fill_carry_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t                             fill_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              fill_active;
+  logic  [                LaneW-1:0] fill_lane0;
+  logic  [                 RelW-1:0] fill_rel       [WinWords];
+  logic  [             WinWords-1:0] fill_real;
+  logic  [                LaneW-1:0] fill_lane      [WinWords];
+  logic  [         SpadWordBits-1:0] fill_word      [WinWords];
+  logic                              fill_ready;
+  logic                              fill_prime;
+  logic                              fill_step;
+  logic                              fill_last;
+  logic  [WinWords*SpadWordBits-1:0] fill_window;
+  logic  [             MemDataW-1:0] fill_beat_data;
+  logic  [                      3:0] fill_rot;
+
+  assign fill_slot   = slot_q[fill_ptr_q];
+  assign fill_active = slot_valid_q[fill_ptr_q] & ~slot_filled_q[fill_ptr_q];
+  assign fill_lane0  = fill_slot.first_word[1:0];
+  assign fill_rot    = fill_slot.burst.beat_base[3:0];
+  assign fill_last   = (BeatCountW'(fill_beat_q) == fill_slot.burst.beats - BeatCountW'(1));
+
+  always_comb begin
+    for (int k = 0; k < int'(WinWords); k++) begin
+      fill_rel[k]  = fill_slot.first_rel + RelW'({fill_beat_q, 2'b00}) + RelW'(k);
+      fill_real[k] = ~fill_rel[k][RelW-1] & (fill_rel[k] <= fill_slot.last_rel);
+      fill_lane[k] = fill_lane0 + LaneW'(fill_slot.first_rel) + LaneW'(k);
+      fill_word[k] = fill_real[k] ? resp_data[fill_lane[k]] : '0;
+    end
+  end
+
+  always_comb begin
+    fill_ready = 1'b1;
+    lane_pop   = '0;
+    if (fill_primed_q) begin
+      for (int k = 1; k < int'(WinWords); k++) begin
+        if (fill_real[k] & ~resp_valid[fill_lane[k]]) begin
+          fill_ready = 1'b0;
+        end
+      end
+      for (int k = 1; k < int'(WinWords); k++) begin
+        if (fill_real[k]) begin
+          lane_pop[fill_lane[k]] = fill_active & fill_ready;
+        end
+      end
+    end else begin
+      if (fill_real[0] & ~resp_valid[fill_lane[0]]) begin
+        fill_ready = 1'b0;
+      end
+      if (fill_real[0]) begin
+        lane_pop[fill_lane[0]] = fill_active & fill_ready;
+      end
+    end
+  end
+
+  assign fill_prime = fill_active & fill_ready & ~fill_primed_q;
+  assign fill_step = fill_active & fill_ready & fill_primed_q;
+  assign fill_window = {fill_word[4], fill_word[3], fill_word[2], fill_word[1], fill_carry_q};
+  assign fill_beat_data = MemDataW'(fill_window >> {fill_rot, 3'b000});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_beat_q   <= '0;
+      fill_primed_q <= 1'b0;
+      fill_ptr_q    <= '0;
+    end else if (fill_prime) begin
+      fill_primed_q <= 1'b1;
+    end else if (fill_step) begin
+      if (fill_last) begin
+        fill_beat_q   <= '0;
+        fill_primed_q <= 1'b0;
+        fill_ptr_q    <= fill_ptr_q + WrSlotW'(1);
+      end else begin
+        fill_beat_q <= fill_beat_q + BeatIdxW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_prime) begin
+      fill_carry_q <= fill_word[0];
+    end else if (fill_step) begin
+      fill_carry_q <= fill_word[4];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Address channel
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t       aw_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        aw_candidate;
+  logic        aw_drop;
+  logic        aw_issue;
+  logic        aw_free;
+  logic  [1:0] aw_open_q;
+  logic        awvalid_q;
+  logic        w_last_fire;
+  logic        b_event;
+
+  assign aw_slot = slot_q[aw_ptr_q];
+  assign aw_candidate = slot_valid_q[aw_ptr_q] & slot_filled_q[aw_ptr_q] &
+                        ~slot_aw_q[aw_ptr_q] & ~slot_drop_q[aw_ptr_q];
+  assign aw_free = ~awvalid_q | m_axi_awready;
+  assign aw_drop = aw_candidate & stop[aw_slot.burst.ctx] & ~b_event;
+  assign aw_issue = aw_candidate & ~stop[aw_slot.burst.ctx] & aw_free & (aw_open_q <= 2'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awvalid_q <= 1'b0;
+      aw_ptr_q  <= '0;
+      aw_open_q <= '0;
+    end else begin
+      if (aw_issue) begin
+        awvalid_q <= 1'b1;
+      end else if (m_axi_awready) begin
+        awvalid_q <= 1'b0;
+      end
+      if (aw_issue | aw_drop) begin
+        aw_ptr_q <= aw_ptr_q + WrSlotW'(1);
+      end
+      if (aw_issue & ~w_last_fire) begin
+        aw_open_q <= aw_open_q + 2'd1;
+      end else if (~aw_issue & w_last_fire) begin
+        aw_open_q <= aw_open_q - 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_issue) begin
+      m_axi_awid <= MemIdW'(aw_slot.burst.tag);
+      m_axi_awaddr <= {aw_slot.burst.mem_addr[MemAddrW-1:BeatOffW], BeatOffW'(0)};
+      m_axi_awlen <= MemLenW'(aw_slot.burst.beats - BeatCountW'(1));
+      m_axi_awuser <= aw_slot.burst.stream_id;
+      aw_out_slot_q <= aw_ptr_q;
+    end
+  end
+
+  assign m_axi_awvalid = awvalid_q;
+
+  // --------------------------------------------------------------------------
+  // Write data drain
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t                 w_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  w_active;
+  logic                  w_skip;
+  logic                  w_read;
+  logic                  w_read_last;
+  logic   [BeatIdxW-1:0] w_beat_q;
+  logic                  w_inflight_q;
+  wbeat_t                w_meta_q;
+  wbeat_t                w_meta;
+  wbeat_t                w_in;
+  wbeat_t                w_out;
+  // The read credit keeps the W FIFO from overflowing, so its ready is only checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  w_fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  w_fifo_out_valid;
+  logic   [         2:0] w_fifo_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  w_fifo_almost_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [BeatEndW-1:0] w_lo;
+  logic   [BeatEndW-1:0] w_hi;
+  logic   [MemDataW-1:0] ram_rdata          [WrSlots];
+  logic   [ WrSlotW-1:0] w_read_slot_q;
+
+  assign w_slot      = slot_q[w_ptr_q];
+  assign w_skip      = slot_valid_q[w_ptr_q] & slot_drop_q[w_ptr_q];
+  assign w_active    = slot_valid_q[w_ptr_q] & slot_aw_accepted_q[w_ptr_q];
+  assign w_read      = w_active & ((3'(w_fifo_count) + 3'(w_inflight_q)) < 3'(WDepth));
+  assign w_read_last = (BeatCountW'(w_beat_q) == w_slot.burst.beats - BeatCountW'(1));
+  assign w_lo        = (w_beat_q == '0) ? BeatEndW'(w_slot.burst.first_offset) : '0;
+  assign w_hi        = w_read_last ? w_slot.burst.last_end : BeatEndW'(64);
+
+  always_comb begin
+    w_meta       = '0;
+    w_meta.last  = w_read_last;
+    w_meta.bytes = ByteCountW'(w_hi - w_lo);
+    w_meta.ctx   = w_slot.burst.ctx;
+    for (int b = 0; b < int'(MemStrbW); b++) begin
+      w_meta.strb[b] = (BeatEndW'(b) >= w_lo) & (BeatEndW'(b) < w_hi);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beat_q     <= '0;
+      w_ptr_q      <= '0;
+      w_inflight_q <= 1'b0;
+    end else begin
+      w_inflight_q <= w_read;
+      if (w_read) begin
+        w_beat_q <= w_read_last ? '0 : w_beat_q + BeatIdxW'(1);
+      end
+      if ((w_read & w_read_last) | w_skip) begin
+        w_ptr_q <= w_ptr_q + WrSlotW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_read) begin
+      w_meta_q      <= w_meta;
+      w_read_slot_q <= w_ptr_q;
+    end
+  end
+
+  always_comb begin
+    w_in      = w_meta_q;
+    w_in.data = ram_rdata[w_read_slot_q];
+  end
+
+  scn_fifo #(
+      .WIDTH($bits(wbeat_t)),
+      .DEPTH(WDepth)
+  ) u_w_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (w_inflight_q),
+      .in_ready   (w_fifo_in_ready),
+      .in_data    (w_in),
+      .out_valid  (w_fifo_out_valid),
+      .out_ready  (m_axi_wready),
+      .out_data   (w_out),
+      .count      (w_fifo_count),
+      .almost_full(w_fifo_almost_full)
+  );
+
+  assign m_axi_wvalid = w_fifo_out_valid;
+  assign m_axi_wdata  = w_out.data;
+  assign m_axi_wstrb  = w_out.strb;
+  assign m_axi_wlast  = w_out.last;
+  assign w_last_fire  = w_fifo_out_valid & m_axi_wready & w_out.last;
+
+  // --------------------------------------------------------------------------
+  // Write buffer
+  // --------------------------------------------------------------------------
+  // The slot being filled is never the slot being drained, so each slot RAM
+  // sees one access per cycle.
+  for (genvar s = 0; s < WrSlots; s++) begin : g_buffer
+    logic                ram_fill;
+    logic                ram_drain;
+    logic                ram_ce;
+    logic [BeatIdxW-1:0] ram_addr;
+
+    assign ram_fill  = fill_step & (fill_ptr_q == WrSlotW'(s));
+    assign ram_drain = w_read & (w_ptr_q == WrSlotW'(s));
+    assign ram_ce    = ram_fill | ram_drain;
+    assign ram_addr  = ram_fill ? fill_beat_q : w_beat_q;
+
+    scn_sram_sp #(
+        .WORDS(MaxBurstBeat),
+        .WIDTH(MemDataW)
+    ) u_buffer (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .ce   (ram_ce),
+        .we   (ram_fill),
+        .addr (ram_addr),
+        .wdata(fill_beat_data),
+        .rdata(ram_rdata[s])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot flags
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q       <= '0;
+      slot_req_done_q    <= '0;
+      slot_filled_q      <= '0;
+      slot_aw_q          <= '0;
+      slot_aw_accepted_q <= '0;
+      slot_drop_q        <= '0;
+      alloc_ptr_q        <= '0;
+    end else begin
+      if (issue_valid) begin
+        slot_valid_q[alloc_ptr_q]       <= 1'b1;
+        slot_req_done_q[alloc_ptr_q]    <= 1'b0;
+        slot_filled_q[alloc_ptr_q]      <= 1'b0;
+        slot_aw_q[alloc_ptr_q]          <= 1'b0;
+        slot_aw_accepted_q[alloc_ptr_q] <= 1'b0;
+        slot_drop_q[alloc_ptr_q]        <= 1'b0;
+        alloc_ptr_q                     <= alloc_ptr_q + WrSlotW'(1);
+      end
+      if (req_step & req_last_block) begin
+        slot_req_done_q[req_ptr_q] <= 1'b1;
+      end
+      if (fill_step & fill_last) begin
+        slot_filled_q[fill_ptr_q] <= 1'b1;
+      end
+      if (aw_issue) begin
+        slot_aw_q[aw_ptr_q]          <= 1'b1;
+        slot_aw_accepted_q[aw_ptr_q] <= 1'b0;
+      end
+      // W data of a burst starts only after its address is accepted
+      if (awvalid_q & m_axi_awready) begin
+        slot_aw_accepted_q[aw_out_slot_q] <= 1'b1;
+      end
+      if (aw_drop) begin
+        slot_drop_q[aw_ptr_q] <= 1'b1;
+      end
+      if ((w_read & w_read_last) | w_skip) begin
+        slot_valid_q[w_ptr_q] <= 1'b0;
+      end
+    end
+  end
+
+  assign slot_free = ~slot_valid_q[alloc_ptr_q];
+
+  // --------------------------------------------------------------------------
+  // Write tags and responses
+  // --------------------------------------------------------------------------
+  wtag_t                         wtag_q         [NumWriteTags];
+  logic       [NumWriteTags-1:0] wtag_valid_q;
+  logic                          b_valid;
+  logic                          b_take;
+  logic       [      MemIdW+1:0] b_in;
+  logic       [      MemIdW+1:0] b_out;
+  logic       [   WriteTagW-1:0] b_tag;
+  logic       [             1:0] b_resp;
+  logic                          b_fault_needed;
+  logic                          fault_valid_q;
+  scn_fault_t                    fault_q;
+  wtag_t                         b_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wtag_t                         drop_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign b_in = {m_axi_bid, m_axi_bresp};
+
+  scn_skid #(
+      .WIDTH(MemIdW + 2)
+  ) u_b_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_bvalid),
+      .in_ready (m_axi_bready),
+      .in_data  (b_in),
+      .out_valid(b_valid),
+      .out_ready(b_take),
+      .out_data (b_out)
+  );
+
+  assign b_tag          = WriteTagW'(b_out[MemIdW+1:2]);
+  assign b_resp         = b_out[1:0];
+  assign b_entry        = wtag_q[b_tag];
+  assign drop_entry     = wtag_q[aw_slot.burst.tag];
+  assign b_fault_needed = b_resp[1] & ~stop[b_entry.ctx];
+  assign b_take         = ~b_fault_needed | ~fault_valid_q | fault_ready;
+  assign b_event        = b_valid & b_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wtag_valid_q <= '0;
+    end else begin
+      if (b_event) begin
+        wtag_valid_q[b_tag] <= 1'b0;
+      end
+      if (aw_drop) begin
+        wtag_valid_q[aw_slot.burst.tag] <= 1'b0;
+      end
+      if (issue_valid) begin
+        wtag_valid_q[issue.tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      wtag_q[issue.tag] <= '{
+          ctx: issue.ctx,
+          low_class: issue.low_class,
+          job: issue.job,
+          desc_idx: issue.desc_idx,
+          mem_addr: issue.mem_addr
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_valid_q <= 1'b0;
+    end else if (b_event & b_fault_needed) begin
+      fault_valid_q <= 1'b1;
+    end else if (fault_ready) begin
+      fault_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_event & b_fault_needed) begin
+      fault_q.ctx      <= b_entry.ctx;
+      fault_q.cause    <= (b_resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
+      fault_q.unit     <= UNIT_DMA;
+      fault_q.desc_idx <= b_entry.desc_idx;
+      fault_q.addr     <= b_entry.mem_addr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Byte counts
+  // --------------------------------------------------------------------------
+  logic write_bytes_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_bytes_valid_q <= 1'b0;
+    end else begin
+      write_bytes_valid_q <= m_axi_wvalid & m_axi_wready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_wvalid & m_axi_wready) begin
+      write_bytes_ctx <= w_out.ctx;
+      write_bytes     <= w_out.bytes;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  always_comb begin
+    ctx_busy = '0;
+    for (int t = 0; t < int'(NumWriteTags); t++) begin
+      if (wtag_valid_q[t]) begin
+        ctx_busy[wtag_q[t].ctx] = 1'b1;
+      end
+    end
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      if (slot_valid_q[s]) begin
+        ctx_busy[slot_q[s].burst.ctx] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    free_valid = b_event | aw_drop;
+    free       = '0;
+    if (b_event) begin
+      free.ctx       = b_entry.ctx;
+      free.low_class = b_entry.low_class;
+      free.job       = b_entry.job;
+    end else begin
+      free.ctx       = drop_entry.ctx;
+      free.low_class = drop_entry.low_class;
+      free.job       = drop_entry.job;
+    end
+  end
+
+  assign tag_valid         = wtag_valid_q;
+  assign write_bytes_valid = write_bytes_valid_q;
+  assign error_valid       = b_event & b_resp[1];
+  assign error_job         = b_entry.job;
+  assign fault_valid       = fault_valid_q;
+  assign fault             = fault_q;
+
+endmodule
