@@ -15,7 +15,7 @@ TEST_TIMEOUT ?= 900
 
 # Top-level cases, run from one shared binary built from TOP_TB_F with
 # +case=<name>
-TOP_TESTS    ?=
+TOP_TESTS    ?= $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
 TOP_TB_F     ?= dv/tb/tb_top.f
 TOP_MODULE   ?= tb_top
 
@@ -25,7 +25,7 @@ export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: check lint test elab mutants clean
+.PHONY: check lint test elab formal mutants clean
 
 check:
 	@scripts/check.sh
@@ -38,6 +38,9 @@ test:
 
 elab:
 	@scripts/elab.sh
+
+formal:
+	@scripts/formal.sh
 
 mutants:
 	@scripts/mutants_run.sh

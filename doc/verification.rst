@@ -254,3 +254,137 @@ installs numpy, ml-dtypes and onnxruntime with pip, because the pyenv shim on
 the path depends on the caller's ``HOME``. The environment is placed first on
 the path, and ``make check`` then runs. The closing line of the run is the
 summed ``N passed, N failed`` line of ``make check``.
+
+8. Formal proofs
+================
+
+``make formal`` runs ``scripts/formal.sh``, which starts SymbiYosys on every
+``dv/formal/*.sby`` from within ``dv/formal`` and writes its work to
+``build/formal/``. Each proof prints ``PASS`` or ``FAIL`` with its run time,
+and the script ends with ``N passed, N failed``. Only a final ``PASS`` of
+SymbiYosys counts, so an undecided proof, an error or a missing tool is a
+failure.
+
+The unit RTL is read unchanged with ``read_slang``, and sizes are set by
+parameter override. SymbiYosys takes only immediate assertions or a clocked
+assertion of one expression, so each harness keeps explicit history
+registers, and the same properties are written again as concurrent SVA for
+simulation (section 8.3). A harness register with an initial value holds
+reset low in the first step. It exists only in the proof. RAMs behind
+``scn_sram_sp`` are replaced by cut points, so their read data is free.
+
+8.1 Results
+-----------
+
+The proofs and their measured results are listed in the following table.
+Times are wall-clock on a shared, loaded host.
+
+======================= ================= ============================== ================ ========== ====== ====
+Proof                   Unit              Size                           Engine           Depth      Result Time
+======================= ================= ============================== ================ ========== ====== ====
+``scn_spad_partition``  ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   58 s
+                                          per requester class,           k-induction      k = 8
+                                          ``AGE_LIMIT`` 4
+``scn_dma_window``      ``scn_dma_walk``  One context walker, full width smtbmc yices     unbounded, pass   3 s
+                                                                         k-induction      k = 8
+``scn_dma_rd_steer``    ``scn_dma_rd``    32 read tags, full width       smtbmc bitwuzla  unbounded, pass   56 s
+                                                                         k-induction      k = 3
+``scn_ctx_sched_bound`` ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices BMC bounded,   pass   14 s
+                        and stager model  ``QUANTUM`` 3, weights 1 to 2                   40 cycles
+======================= ================= ============================== ================ ========== ====== ====
+
+A bank of 64 words is the smallest that the scratchpad accepts, because a
+bank must hold more than one row per granule. The whole target took 2 min
+11 s (1 min 36 s on a quieter run).
+
+8.2 Properties
+--------------
+
+The properties of each proof are given in the following table, together
+with the assumptions on the environment.
+
+======================= =============================================================================
+Proof                   Properties and assumptions
+======================= =============================================================================
+``scn_spad_partition``  At most one passing request is taken per bank and cycle. Every RAM access
+                        of a bank is the row, direction and write data of a request taken in the
+                        cycle before whose granule bit was set in the mask of its context at
+                        arbitration, or a zero write of the scrub into a granule of the scrub mask.
+                        Every such request reaches its RAM. A failing read returns zero four
+                        cycles later. Masks may change in any cycle. A scrub request waits for the
+                        done pulse of the previous one.
+``scn_dma_window``      Every burst entering the walker queue has ``window_ok`` set exactly when
+                        the AXI burst it becomes (whole beats from the aligned start) lies in a
+                        window with the permission of its direction. Every burst stays in one
+                        4 KiB page, has 1 to 16 beats, and its beats cover its bytes. Windows are
+                        held constant, and a job starts only on an idle walker.
+``scn_dma_rd_steer``    The valid tags are exactly the outstanding bursts. Every read beat is
+                        steered to an outstanding tag and to the context recorded at allocation.
+                        A tag is freed once, after its last beat, and its free record names that
+                        context. The engine allocates only free tags with 1 to 16 beats, and the
+                        memory returns exactly the allocated beats of each ID in any order, with
+                        RLAST on the last beat and R held while RREADY is low.
+``scn_ctx_sched_bound`` A context that keeps ``cmd_sched_tile_ready`` high is granted within 30
+                        cycles. The stager model takes a granted tile into its slot one cycle
+                        after the grant, commits it when the stream is idle, streams it for one
+                        cycle and reads free one cycle after the slot empties. The owner (charged
+                        context) is the streaming or pending context. Every enabled context is
+                        backlogged, both are low priority, and there are no faults or cancels.
+======================= =============================================================================
+
+The bound of 30 cycles covers one turn of the other context (at most three
+tiles at one tile per five cycles, plus the turn change), the first turn of
+the waiting context lost after reset (section 8.4) and the grant latency.
+Waits of 21 cycles are reached, because the same proof with a bound of 20
+fails at step 23. The depth of 40 cycles checks only waits that begin in the
+first 10 cycles after reset.
+
+Bursts are issued only with ``window_ok`` set (``burst_ready`` in
+``scn_dma``), but that wiring, the fetch window check, AW and B are proved
+only in simulation (section 8.3). A bounded proof of the whole engine at full
+width reached 8 cycles in more than two minutes.
+
+8.3 Assertions in simulation
+----------------------------
+
+Each property is also written as concurrent SVA in a checker bound with
+``bind``. ``dv/formal/formal_chk.f`` lists the three checkers, which are added
+to a simulation build after the unit file lists. The checkers keep registered
+history instead of ``$past`` inside ``|=>``, which Verilator evaluated
+against a different sample.
+
+============================== ================= =================================================
+Checker                        Bound to          Properties
+============================== ================= =================================================
+``scn_spad_formal_chk``        ``scn_spad``      As ``scn_spad_partition``, at any size
+``scn_dma_formal_chk``         ``scn_dma``       AR and AW inside a window of the context named by
+                                                 AxUSER with the right permission and in one page,
+                                                 no ID reused while outstanding, R and B steered to
+                                                 a live tag of the issuing context, read tag freed
+                                                 after its last beat
+``scn_ctx_sched_formal_chk``   ``scn_ctx_sched`` Grant within ``WAIT_BOUND`` (default 7 x (15 x 256
+                                                 + 2 x 256 + 64) cycles), checked only while no
+                                                 high-priority context is enabled, ``QUANTUM`` is
+                                                 256 and no stop, clear or cancel occurs
+============================== ================= =================================================
+
+When two contexts share a stream ID, ``scn_dma_formal_chk`` accepts a
+window of either and skips the owner checks for that burst. With the
+checkers added, the ``spad``, ``dma`` and ``ctx_sched`` unit tests pass.
+
+8.4 Findings
+------------
+
+The scheduler registers the quantum (``quantum_q``), which is zero in the
+first cycle after reset. A context whose turn starts in that cycle gains no
+credit and passes its turn, so it waits one more round after reset.
+
+A context is charged for pending and streaming cycles, so a tile can cost
+more than one quantum when ``QUANTUM`` is small. The context then skips
+whole rounds until its deficit is positive again. With ``QUANTUM`` 2 and
+tiles of two cycles, waits above 50 cycles were found with two contexts.
+The default ``QUANTUM`` of 256 equals the longest tile, which keeps the
+overshoot within one quantum apart from restore waits.
+
+An unbounded proof of the grant bound with ``abc pdr`` did not converge
+within five minutes, so the proof above is bounded.

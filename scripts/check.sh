@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ============================================================================
 # check.sh
-# Run lint, test, elab and mutants and sum the results
+# Run lint, test, elab, formal and mutants and sum the results
 # ============================================================================
 
 set -uo pipefail
@@ -10,21 +10,44 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 mkdir -p build
 
-total_passed=0
-total_failed=0
+stage_command() {
+  case "$1" in
+    lint) echo scripts/lint.sh ;;
+    test) echo scripts/run_tests.sh ;;
+    elab) echo scripts/elab.sh ;;
+    formal) echo scripts/formal.sh ;;
+    mutants) echo scripts/mutants_run.sh ;;
+  esac
+}
+
+# Elaboration and the proofs are single-threaded, so they run beside the
+# tests. Their output is shown when they are collected.
+for stage in elab formal; do
+  ( $(stage_command "$stage") >"build/$stage.log" 2>&1; echo $? >"build/$stage.status" ) &
+done
+
+for stage in lint test; do
+  echo "==== $stage"
+  $(stage_command "$stage") 2>&1 | tee "build/$stage.log"
+  echo "${PIPESTATUS[0]}" >"build/$stage.status"
+done
+wait
+
+for stage in elab formal; do
+  echo "==== $stage"
+  cat "build/$stage.log"
+done
+
+echo "==== mutants"
+scripts/mutants_run.sh 2>&1 | tee build/mutants.log
+echo "${PIPESTATUS[0]}" >build/mutants.status
 
 # A stage that ends without a count line, or exits non-zero with no failure
 # counted, adds one failure
-for stage in lint test elab mutants; do
-  case "$stage" in
-    lint) command=(scripts/lint.sh) ;;
-    test) command=(scripts/run_tests.sh) ;;
-    elab) command=(scripts/elab.sh) ;;
-    mutants) command=(scripts/mutants_run.sh) ;;
-  esac
-  echo "==== $stage"
-  "${command[@]}" 2>&1 | tee "build/$stage.log"
-  status=${PIPESTATUS[0]}
+total_passed=0
+total_failed=0
+for stage in lint test elab formal mutants; do
+  status=$(cat "build/$stage.status" 2>/dev/null || echo 1)
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "build/$stage.log" | tail -1)
   if [ -z "$counts" ]; then
     passed=0

@@ -26,7 +26,7 @@ KNOWN_FAILING=dv/known_failing.txt
 # The generated C++ of the larger units takes many minutes to compile with
 # optimization, so it is compiled without
 VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
-  --x-initial unique --x-assign unique -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0")
+  --x-initial unique --x-assign unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0")
 
 # ----------------------------------------------------------------------------
 # One test
@@ -57,7 +57,7 @@ run_unit() {
     echo "FAIL no dv/unit/$name/tb.f" >"$dir/result"
     return
   fi
-  if ! verilator "${VERILATOR_FLAGS[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+  if ! verilator "${VERILATOR_FLAGS[@]}" -j 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     --Mdir "$dir/obj" -o ../sim >"$dir/build.log" 2>&1; then
     echo "NOBUILD see $dir/build.log" >"$dir/result"
     return
@@ -118,7 +118,7 @@ run_model() {
 build_top() {
   mkdir -p build/top
   rm -f build/top/sim
-  verilator "${VERILATOR_FLAGS[@]}" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
+  verilator "${VERILATOR_FLAGS[@]}" -j "$JOBS" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
     --Mdir build/top/obj -o ../sim >build/top/build.log 2>&1
 }
 

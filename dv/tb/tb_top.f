@@ -8,6 +8,8 @@
 -f rtl/operand_stager/operand_stager_chk.f
 -f rtl/mac_array/mac_array_chk.f
 -f rtl/fault_ctr/fault_ctr_chk.f
+-f rtl/vector/vector_chk.f
+-f rtl/quantizer/quantizer_chk.f
 dv/tb/tb_top_pkg.sv
 dv/tb/tb_host.sv
 dv/tb/tb_mem.sv

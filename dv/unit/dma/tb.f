@@ -2,4 +2,5 @@
 -f rtl/common/common_chk.f
 -f rtl/dma/dma.f
 -f rtl/dma/dma_chk.f
+dv/formal/scn_dma_formal_chk.sv
 dv/unit/dma/tb_dma.sv

@@ -1,0 +1,24 @@
+# ============================================================================
+# scn_ctx_sched_bound.sby
+# Scheduler grant bound with a modelled stager, bounded
+# ============================================================================
+
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top scn_ctx_sched_formal_top scn_pkg.sv scn_rr_arb.sv scn_ctx_sched_level.sv scn_ctx_sched_budget.sv scn_ctx_sched_wdog.sv scn_ctx_sched.sv scn_ctx_sched_formal_top.sv
+prep -top scn_ctx_sched_formal_top
+
+[files]
+../../rtl/common/scn_pkg.sv
+../../rtl/common/scn_rr_arb.sv
+../../rtl/ctx_sched/scn_ctx_sched_level.sv
+../../rtl/ctx_sched/scn_ctx_sched_budget.sv
+../../rtl/ctx_sched/scn_ctx_sched_wdog.sv
+../../rtl/ctx_sched/scn_ctx_sched.sv
+scn_ctx_sched_formal_top.sv
