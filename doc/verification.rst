@@ -216,7 +216,12 @@ fails when any of these passes is missing from the Yosys log.
 6. Mutants
 ==========
 
-The mutant table ``dv/mutants/mutants.tsv`` has one row per one-line fault
+6.1 Rules
+---------
+
+A mutant is a deliberate one-line fault in the RTL. It is applied only to a
+copy of the tree under ``build/mutants/<id>/`` and never to the shipped
+sources. The mutant table ``dv/mutants/mutants.tsv`` has one row per fault
 with the columns id, unit, file, line, old text, new text and test. Rows are
 drawn by ``scripts/mutants_draw.sh <unit> <rows> <test>``, which takes lines
 from ``rtl/<unit>/`` (packages, checkers and bind files excluded) with
@@ -224,26 +229,98 @@ from ``rtl/<unit>/`` (packages, checkers and bind files excluded) with
 line gets one fault from a fixed operator list: a flipped comparison
 (``==``, ``!=``, ``<``, ``>``, ``>=``), a swapped logic or arithmetic
 operator, a flipped constant bit, an inverted ``if`` condition or swapped
-arms of ``?:``. Lines that are already in the table are not drawn again, and
-later draws only add rows.
+arms of ``?:``. The table is committed before any run. Lines that are
+already in the table are not drawn again, later draws only add rows, and a
+row leaves the table only when it does not build or its line is gone.
 
-``make mutants`` first runs every test named in the table on an unchanged
-copy of the tree, then applies each row to its own copy under
-``build/mutants/<id>/`` and runs the named test there. The outcomes are
-listed in the following table.
+A surviving mutant must be killed by a stronger test or proved equivalent
+with eqy, and at most two survivors may be waived, each with a reason in
+``dv/mutants/waivers.tsv``.
+
+6.2 Running
+-----------
+
+``make mutants`` runs ``scripts/mutants_run.sh``. Every test named in the
+table runs on its own unchanged copy of the tree, in the same job pool as
+the mutants, and a row whose baseline test fails is counted as failed. A
+survivor with a proof script ``dv/mutants/eqy/<id>.eqy`` is then compared
+with an unchanged copy of its module by eqy. The outcomes are listed in the
+following table.
 
 ============ ========================================================= ==========
 Status       Condition                                                 Counted as
 ============ ========================================================= ==========
 killed       The test failed, its cycle watchdog included              passed
+equivalent   The test passed and eqy proved the module unchanged       passed
 survived     The test passed                                           failed
 timeout      Wall-clock timeout, which is not a kill                   failed
 nobuild      The mutant did not build, so the row must leave the table failed
 gone         The line no longer holds the old text                     failed
+baseline     The named test fails on the unchanged tree                failed
 ============ ========================================================= ==========
 
-A survivor may be waived in ``dv/mutants/waivers.tsv`` (id and reason), and
-at most two waivers count.
+6.3 Results
+-----------
+
+The following table gives the outcome of every row as measured by
+``make mutants`` with ``SEED`` 1.
+
+===== ============== ======================== ========== ================ ==================================================
+Id    Unit           Operator                 Result     Test             First failing check
+===== ============== ======================== ========== ================ ==================================================
+M001  host_if        inverted ``if``          killed     host_if          counter word read back as zero
+M002  host_if        inverted ``if``          killed     host_if          interrupt status after a page write
+M003  host_if        ``==`` to ``!=``         killed     host_if          interrupt status not cleared
+M004  fault_ctr      inverted ``if``          killed     fault_ctr        context state after enable
+M005  fault_ctr      inverted ``if``          killed     fault_ctr        scrub request context and mask
+M006  fault_ctr      ``&&`` to ``||``         killed     fault_ctr        context state after a fault
+M007  spad           inverted ``if``          killed     spad             read data against the reference memory
+M008  spad           inverted ``if``          killed     spad             scrub against a saturated bank, time bound
+M009  spad           ``&&`` to ``||``         killed     spad             checker, no grant in the first cycle after reset
+M010  ctx_sched      ``&`` to ``|``           killed     ctx_sched        stall pulses
+M011  ctx_sched      inverted ``if``          killed     ctx_sched        weighted share per window
+M012  ctx_sched      ``&`` to ``|``           killed     ctx_sched        priority level order
+M013  cmd_proc       ``<`` to ``<=``          equivalent cmd_proc         eqy proof ``M013.eqy``
+M014  cmd_proc       inverted ``if``          killed     cmd_proc         context did not drain
+M015  cmd_proc       ``==`` to ``!=``         killed     cmd_proc         tile fields against the model
+M016  vector         inverted ``if``          killed     vector           row data against the model
+M017  vector         inverted ``if``          killed     vector           row data against the model
+M018  vector         ``==`` to ``!=``         killed     vector           sign of zero
+M019  quantizer      inverted ``if``          killed     quantizer        packed word against the model
+M020  quantizer      inverted ``if``          killed     quantizer        write-back stuck, watchdog
+M021  quantizer      swapped ``?:`` arms      killed     quantizer        packed word against the model
+M022  operand_stager inverted ``if``          killed     operand_stager   B column data
+M023  operand_stager inverted ``if``          killed     operand_stager   checker, stream handshake
+M024  operand_stager ``==`` to ``!=``         killed     operand_stager   A row data
+M025  mac_array      inverted ``if``          killed     block_acc        block result against the model
+M026  mac_array      inverted ``if``          killed     mac_array        block description of a drained row
+M027  mac_array      ``-`` to ``+``           killed     block_acc        block result against the model
+M028  dma            inverted ``if``          killed     dma              stored bytes against memory image
+M029  dma            inverted ``if``          killed     dma              no progress, watchdog
+M030  dma            ``&`` to ``|``           survived   dma              none
+===== ============== ======================== ========== ================ ==================================================
+
+M008 survived the first run. It keeps the scrub of a bank from ageing while
+lanes hold the bank, so the scrub can starve. The ``spad`` test now scrubs
+one granule while nine lanes saturate one bank and fails when the scrub
+takes longer than 64 rows of 17 cycles, the wait bound of any request plus
+its grant. On the unchanged design it takes about 650 cycles.
+
+M013 clamps the burst length to the ring end with ``<=`` instead of ``<``.
+Both assign the same value when the two are equal, and ``M013.eqy`` proves
+``scn_cmd_fetch`` unchanged with one merged partition. A variant that
+changes the clamp value fails the same proof.
+
+M030 is not equivalent. It makes the store fill stage start on a slot that
+is not allocated, which after reset holds stale or random fields. The
+``dma`` test kills it from four of six other random initial states
+(``+verilator+seed``) but not from the default one, so the test still needs
+a case that reaches this state.
+
+The whole run of 30 mutants and 11 baselines took 20 minutes of wall-clock
+time on 8 cores shared with other builds (51 minutes of CPU time). Nearly
+all of it is the Verilator C++ build of each copy, up to 5 minutes for
+``host_if``. Simulation took under two minutes in total.
 
 7. Continuous integration
 =========================

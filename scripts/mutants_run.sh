@@ -7,6 +7,7 @@
 # Usage: scripts/mutants_run.sh [id ...]
 # A mutant is killed when its test fails, the testbench watchdog included.
 # A build error is "nobuild" and a wall-clock timeout is not a kill.
+# A survivor with dv/mutants/eqy/<id>.eqy that eqy proves is "equivalent".
 # Survivors may be waived in dv/mutants/waivers.tsv (id, reason), two at most.
 
 set -uo pipefail
@@ -16,12 +17,13 @@ cd "$ROOT"
 
 TABLE=dv/mutants/mutants.tsv
 WAIVERS=dv/mutants/waivers.tsv
+EQY_DIR=dv/mutants/eqy
 WORK=build/mutants
 JOBS=${JOBS:-$(nproc)}
 MAX_WAIVED=2
 
 # ----------------------------------------------------------------------------
-# One mutant
+# One job
 # ----------------------------------------------------------------------------
 
 # copy_tree <dir>: the work tree without build products and history
@@ -29,6 +31,18 @@ copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$1"
+}
+
+# The baseline of each test runs in its own unchanged copy, beside the mutants
+run_base() {
+  local test=$1 dir=$WORK/base/$1
+  copy_tree "$dir"
+  if (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1); then
+    echo "pass" >"$dir/status"
+  else
+    echo "fail" >"$dir/status"
+  fi
+  rm -rf "$dir/build/unit/$test/obj" "$dir/build/top/obj"
 }
 
 run_one() {
@@ -55,15 +69,31 @@ run_one() {
       FAIL*) status="killed" ;;
       *) status="nobuild" ;;
     esac
+
+    # The proof reads the unchanged module from the copy of the tree root
+    if [ "$status" = "survived" ] && [ -f "$EQY_DIR/$id.eqy" ]; then
+      copy_tree "$dir/gold"
+      if (cd "$dir" && eqy -f "$ROOT/$EQY_DIR/$id.eqy" -d eqy -j 2 >eqy.log 2>&1) &&
+        grep -q "DONE (PASS" "$dir/eqy.log"; then
+        status="equivalent"
+      fi
+      rm -rf "$dir/gold"
+    fi
   fi
   echo "$status" >"$dir/status"
   rm -rf "$dir/build/unit/$test/obj" "$dir/build/top/obj"
 }
 
-if [ "${1:-}" = "--one" ]; then
-  run_one "$2"
-  exit 0
-fi
+case "${1:-}" in
+  --base)
+    run_base "$2"
+    exit 0
+    ;;
+  --one)
+    run_one "$2"
+    exit 0
+    ;;
+esac
 
 # ----------------------------------------------------------------------------
 # Table
@@ -81,40 +111,46 @@ else
   mapfile -t ids < <(awk -F'\t' 'NR > 1 && $1 != "" { print $1 }' "$TABLE")
 fi
 
-failed=0
-
-# Every test named in the table must pass on the unchanged tree first,
-# otherwise every mutant would count as killed
+# Every test named in the table must also pass on the unchanged tree,
+# otherwise its mutants would count as killed. Baselines and mutants share
+# one pool, so the slow builds overlap.
 mapfile -t tests < <(for id in "${ids[@]}"; do
   awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$TABLE"
 done | sort -u)
-if [ ${#tests[@]} -gt 0 ]; then
-  copy_tree "$WORK/base"
-  if ! (cd "$WORK/base" && scripts/run_tests.sh "${tests[@]}" >run.log 2>&1); then
-    echo "baseline failed, see $WORK/base/run.log"
-    failed=1
-  fi
-fi
-
-if [ "$failed" -eq 0 ] && [ ${#ids[@]} -gt 0 ]; then
-  printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" --one {}
-fi
+rm -rf "$WORK/base"
+for id in "${ids[@]}"; do rm -f "$WORK/$id/status"; done
+{
+  for test in "${tests[@]}"; do echo "--base $test"; done
+  for id in "${ids[@]}"; do echo "--one $id"; done
+} | xargs -P "$JOBS" -L 1 "$0"
 
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 
+failed=0
+for test in "${tests[@]}"; do
+  if [ "$(cat "$WORK/base/$test/status" 2>/dev/null)" != "pass" ]; then
+    echo "baseline of $test failed, see $WORK/base/$test/run.log"
+  fi
+done
+
 killed=0
+equivalent=0
 survived=0
 nobuild=0
 waived=0
-printf '%-6s %-10s %-32s %6s  %-16s %s\n' id status file line test note
+printf '%-6s %-10s %-38s %6s  %-16s %s\n' id status file line test note
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ _ file line _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
   status=$(cat "$WORK/$id/status" 2>/dev/null || echo "not-run")
+  if [ "$(cat "$WORK/base/$test/status" 2>/dev/null)" != "pass" ]; then
+    status="baseline"
+  fi
   note=""
   case "$status" in
     killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     survived | timeout)
       survived=$((survived + 1))
       note=$(awk -F'\t' -v id="$id" '$1 == id { print "waived: " $2 }' "$WAIVERS" 2>/dev/null)
@@ -122,18 +158,19 @@ for id in "${ids[@]}"; do
       ;;
     *) nobuild=$((nobuild + 1)) ;;
   esac
-  printf '%-6s %-10s %-32s %6s  %-16s %s\n' "$id" "$status" "$file" "$line" "$test" "$note"
+  printf '%-6s %-10s %-38s %6s  %-16s %s\n' "$id" "$status" "$file" "$line" "$test" "$note"
 done
 
-echo "$killed killed, $survived survived, $nobuild nobuild"
+echo "$killed killed, $equivalent equivalent, $survived survived, $nobuild nobuild or not run"
 if [ "$waived" -gt "$MAX_WAIVED" ]; then
   echo "more than $MAX_WAIVED survivors waived"
 fi
 
-# Waived survivors count as passed; others, nobuild and gone rows fail
-passed=$((killed + waived))
-failed=$((failed + survived - waived + nobuild))
+# Waived survivors count as passed; others, nobuild, gone and rows whose
+# baseline failed count as failed
+passed=$((killed + equivalent + waived))
+failed=$((survived - waived + nobuild))
 [ "$waived" -gt "$MAX_WAIVED" ] && failed=$((failed + waived - MAX_WAIVED)) &&
   passed=$((passed - waived + MAX_WAIVED))
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ ${#ids[@]} -gt 0 ]

@@ -21,6 +21,8 @@ module tb_spad;
   localparam int GranuleWords = 2048;
   localparam int GranulesPerCtx = 4;
   localparam int WatchdogLimit = 200000;
+  localparam int ScrubRows = GranuleWords / SpadBanks;
+  localparam int ScrubBusyLimit = ScrubRows * (WaitBound + 1) + 4;
 
   typedef enum int {
     MODE_IDLE,
@@ -460,11 +462,13 @@ module tb_spad;
     if (fault_busy != '0) fail("busy after drain");
   endtask
 
-  task automatic run_scrub(input int c, input logic [NumGranules-1:0] mask,
-                           input mode_e background);
+  // Requests of the scrubbed context already queued must drain first, so the
+  // wait before the scrub covers the longest lane wait.
+  task automatic run_scrub(input int c, input logic [NumGranules-1:0] mask, input mode_e background,
+                           input int limit);
     ctx_blocked[c] = 1;
     mode = background;
-    repeat (8) @(posedge clk);
+    repeat (WaitBound + 2) @(posedge clk);
     scrub_running = 1;
     scrub_start_cycle = cycle + 1;
     scrub_valid <= 1'b1;
@@ -474,7 +478,10 @@ module tb_spad;
     scrub_valid <= 1'b0;
     repeat (8) @(posedge clk);
     if (mask != '0 && !fault_busy[c]) fail("context not busy during its scrub");
-    while (scrub_running) @(posedge clk);
+    while (scrub_running) begin
+      if (cycle - scrub_start_cycle > limit) fail($sformatf("scrub past %0d cycles", limit));
+      @(posedge clk);
+    end
     ctx_blocked[c] = 0;
   endtask
 
@@ -523,13 +530,18 @@ module tb_spad;
     if (phase_max < AgeLimit) fail("hot-bank phase produced no contention");
 
     // Scrub, quiet and under traffic
-    run_scrub(7, (32'h1 << 29) | (32'h1 << 31), MODE_IDLE);
+    run_scrub(7, (32'h1 << 29) | (32'h1 << 31), MODE_IDLE, 2 * ScrubRows + 4);
     $display("scrub of 2 granules, quiet: %0d cycles", scrub_cycles);
-    if (scrub_cycles > 2 * 64 + 4) fail("quiet scrub too slow");
-    run_scrub(3, 32'h1 << 13, MODE_RANDOM);
+    run_scrub(3, 32'h1 << 13, MODE_RANDOM, ScrubBusyLimit);
     $display("scrub of 1 granule under traffic: %0d cycles", scrub_cycles);
     drain();
-    run_scrub(2, '0, MODE_IDLE);
+
+    // Scrub against nine lanes on one bank, where only its age gets it a turn
+    run_scrub(4, 32'h1 << 17, MODE_HOT, ScrubBusyLimit);
+    $display("scrub of 1 granule against the hot bank: %0d cycles", scrub_cycles);
+    if (scrub_cycles <= ScrubRows + 4) fail("hot-bank scrub met no contention");
+    drain();
+    run_scrub(2, '0, MODE_IDLE, 8);
     run_mode(MODE_RANDOM, 3000);
 
     // Reset in mid-traffic, then traffic from the first cycle

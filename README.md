@@ -1,0 +1,120 @@
+# Scioto-NPU
+
+Scioto-NPU is an eight-context microscaling inference accelerator IP written
+in synthesizable SystemVerilog. A 32×32 output-stationary array performs 4,096
+E2M1 or 1,024 INT8 multiply-accumulates per cycle into FP32. A 1 MiB banked
+scratchpad, a 32-lane FP32 vector unit, a quantizer and a 512-bit AXI4 memory
+port complete the datapath. Up to eight virtual machines share the block, each
+through its own context page, descriptor ring, scratchpad partition, memory
+windows and interrupt line.
+
+## Block diagram
+
+```
+           AXI4-Lite host                                    irq[7:0]
+                 |                                               ^
+        +--------v--------+    +------------------+    +---------+--------+
+        | scn_host_if     |--->| scn_cmd_proc     |<-->| scn_fault_ctr    |
+        | manager page,   |    | rings, checks,   |    | faults, epochs,  |
+        | 8 context pages |    | queues, tiles    |    | resets, counters |
+        +-----------------+    +---+---------+----+    +------------------+
+                                   |         |
+                      fetch, jobs  |         | tiles     +----------------+
+                 +-----------------v+       +v-------+   | scn_ctx_sched  |
+  AXI4 512-bit <-| scn_dma          |       | stager |<--| DRR, priority, |
+  memory port  ->| tags, windows,   |       +---+----+   | watchdogs      |
+                 | seams, buckets   |           |        +----------------+
+                 +--------+---------+           v
+                          |           +-------------------+
+                 +--------v---------+ | scn_mac_array     |
+                 | scn_spad         | | 32x32 PEs with    |
+                 | 32 banks x 32 KiB|<| block accumulators|
+                 | granule checks   | +---------+---------+
+                 +--------^---------+           v
+                          |           +-------------------+
+                          +-----------| scn_vector,       |
+                          write-back  | scn_quantizer     |
+                                      +-------------------+
+```
+
+## Features
+
+- AXI4-Lite host port with one manager page and eight 4 KiB context pages,
+  doorbells, ring registers, status, fault syndrome and one level interrupt
+  per context.
+- Descriptor rings with wrap bits, 64-byte descriptors (NOP, DMA_LOAD,
+  DMA_STORE, GEMM), descriptor checks with detail codes, per-context DMA and
+  compute queues, sixteen counting events per context, fences, and the
+  overlap rule between compute jobs.
+- GEMM tiles of 32×32 outputs by up to 512 K-elements, issued M-outer,
+  N-inner, K-innermost by one shared tile generator.
+- Two-level deficit round-robin scheduling on array cycles with a
+  high-priority budget per window and a per-context watchdog.
+- AXI4 master with 32 read and 16 write tags, 3-D strided byte-granular
+  transfers, seam merging of split scratchpad words, four windows and a token
+  bucket per context, and the stream ID on AxUSER.
+- 1 MiB scratchpad in 32 banks with a granule check on every access and a
+  hardware scrub when a context is enabled.
+- MXFP4 (E2M1 with E8M0 scales per 32) and INT8 GEMMs with exact block sums
+  and one round to nearest even per 32 K-elements, NaN scales, subnormals and
+  extended-range scale sums.
+- Epilogue with the INT8 column scale, bias and ReLU, and a quantizer that
+  writes FP32, INT8, MXFP8 (E4M3, E5M2) and MXFP4 outputs with their E8M0
+  block scales.
+- Faults stop only their context. Work in flight carries a per-context
+  epoch, and a context reset completes only when nothing of the context is in
+  flight.
+
+The features that are not built yet are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Repository
+
+| Path | Contents |
+|---|---|
+| `rtl/` | one directory per unit, `rtl/common` with `scn_pkg`, `rtl/scn_npu.f` for the whole design |
+| `dv/unit/` | self-checking unit testbenches |
+| `dv/tb/` | top-level testbench with host, memory and interrupt models |
+| `dv/model/` | Python reference model and case generator |
+| `dv/tests/cases/` | top-level test cases |
+| `dv/mutants/` | the mutant table |
+| `doc/` | interface specification, microarchitecture, verification, design review, known issues |
+| `include/scn_npu_regs.h` | register and descriptor header for software |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+
+## Running the checks
+
+The test command is:
+
+```
+make check
+```
+
+It runs `make lint` (Verible format, Verilator `-Wall` and slang on the
+shipped build), `make test` (unit tests, reference-model tests and top-level
+cases), `make elab` (Yosys latch, loop and driver checks) and `make mutants`,
+and prints `N passed, N failed`. The reference model needs numpy and
+ml-dtypes, which `.ci/run` installs into `build/venv`.
+
+## Measured results
+
+The following results were measured with the make target named in each row.
+
+| Result | Target | Figure | Measured by |
+|---|---|---|---|
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% | 70.2% (missed) | `make test`, case `utilization_mxfp4_256` |
+| Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.60 points, scheduler unit alone | `make test`, unit test `ctx_sched` |
+| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | not measured | |
+| Fault containment, other context's output under a malformed descriptor, a window fault and an SLVERR | unchanged | unchanged | `make test`, cases `fault_isolation`, `slverr_isolation` |
+| Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
+| Formal proofs (partition, DMA windows and read steering, scheduler bound) | pass | 4 of 4 | `make formal` |
+
+Every top-level case and the known failures are listed in
+[doc/test_plan.rst](doc/test_plan.rst) and
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Packages
+
+The reference model uses NumPy, ml-dtypes and onnxruntime from PyPI. The
+simulators, Yosys with slang, SymbiYosys and Verible are expected on the
+machine, as in the OpenROAD flow image.
