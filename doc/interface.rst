@@ -15,8 +15,9 @@ fetches and checks the descriptors, moves tensors between memory and the
 1 MiB scratchpad, and runs GEMM jobs on a 32×32 output-stationary array.
 
 This document specifies everything that is seen at the ports and in the
-registers. The numerics are specified in section 7. Unit internals are
-described in the microarchitecture document.
+registers. The numerics are specified in section 7, and the outcome of
+requests that meet on one register, address or resource in section 8. Unit
+internals are described in the microarchitecture document.
 
 2. Ports
 ========
@@ -452,7 +453,7 @@ A GEMM computes ``C[m][n] = Σ_k A[m][k] × B[n][k]`` for M rows, N columns and
 K products, with the block scales of section 7 and an optional epilogue. A is
 stored row-major (M rows of K elements). B is stored N×K row-major, or K×N
 when B_KN is set. C is stored row-major in whole rows of 32 elements per
-output tile (section 6.6). The following tables give the fields of words 1 to
+output tile (section 6.8). The following tables give the fields of words 1 to
 15.
 
 ====== ======== ======================= ========================================
@@ -492,14 +493,365 @@ scale mode 2, and word 15 is reserved unless the scale mode is 2. Bits of
 words 1 to 13 that the table does not name are reserved. Scale and bias
 fields of a job that does not use them are ignored and not checked.
 
-6.5 CONV, ATTN and VECTOR
--------------------------
+6.5 CONV
+--------
 
-The opcodes CONV (4), ATTN (5) and VECTOR (6) are assigned, but their fields
-are not yet defined and the block does not run them. A descriptor with one of
-these opcodes is a malformed-descriptor fault with detail code OPCODE.
+A CONV descriptor computes a 2-D convolution over an HWC input as one GEMM
+per group. The operand stager forms the A operand on the fly from the input
+image (implicit im2col), so the image is stored once. The opcodes CONV,
+ATTN and VECTOR are specified in sections 6.5 to 6.7 but not yet built. The
+block currently rejects all three as malformed descriptors with detail code
+OPCODE.
 
-6.6 Tensor layout and tiles
+The input holds IH rows of IW pixels. Each pixel holds GROUPS runs of
+CH_PITCH channels, and every channel of a run enters the product. The
+channel pitch is a multiple of 32 elements, which is a whole number of
+blocks in every scale mode and a whole number of 16-byte words in every
+format, so a block never straddles two kernel positions. Channels that a
+layer does not use must hold zero in the weights and a finite value in the
+input. The output size is
+
+* ``OH = floor((IH + PAD_TOP + PAD_BOTTOM − DILATION_H × (KH − 1) − 1) / STRIDE_H) + 1``
+* ``OW = floor((IW + PAD_LEFT + PAD_RIGHT − DILATION_W × (KW − 1) − 1) / STRIDE_W) + 1``
+
+Each group ``g`` is the GEMM of section 6.4 with M = OH × OW, N = OC and
+K = KH × KW × CH_PITCH. Output row ``m = oy × OW + ox`` is the output pixel
+``(oy, ox)``, and the K index of input channel ``c`` at kernel position
+``(ky, kx)`` is ``k = (ky × KW + kx) × CH_PITCH + c``. With ``iy = oy ×
+STRIDE_H + ky × DILATION_H − PAD_TOP`` and ``ix = ox × STRIDE_W + kx ×
+DILATION_W − PAD_LEFT``, the element ``A[m][k]`` is channel ``g × CH_PITCH +
+c`` of input pixel ``(iy, ix)``. A position with ``iy`` outside 0 to IH − 1
+or ``ix`` outside 0 to IW − 1 is padding. It holds a zero element with a unit
+scale (E8M0 0x7F or E4M3 0x38), and nothing is read for it. The result is
+bit for bit the GEMM of section 7.5 on this im2col matrix, so a NaN weight
+scale or an infinite weight still makes its span NaN at a padded position.
+
+Scratchpad addresses in CONV, ATTN and VECTOR descriptors are 16-bit fields
+in 16-byte units, and pitches are in 16-byte units as in GEMM. The
+following table gives the fields of words 1 to 15.
+
+====== ======== ======================= ================================================
+Word   Bits     Field                   Meaning
+====== ======== ======================= ================================================
+1      [2:0]    ``IN_FMT``              element format of the input (section 7.1)
+1      [5:3]    ``W_FMT``               element format of the weights
+1      [7:6]    ``SCALE_MODE``          as GEMM
+1      [11:8]   ``OUT_FMT``             output format (section 7.2)
+1      [13]     ``BIAS_EN``             add the FP32 bias of each output channel
+1      [14]     ``COL_SCALE_EN``        multiply by the FP32 scale of each output channel (INT8 only)
+1      [15]     ``RELU``                apply ReLU
+1      [16]     ``GELU``                apply GELU
+2      [15:0]   ``IH``                  input rows
+2      [31:16]  ``IW``                  input columns
+3      [15:0]   ``OC``                  output channels per group (N)
+3      [31:16]  ``GROUPS``              groups
+4      [7:0]    ``KH``                  kernel rows
+4      [15:8]   ``KW``                  kernel columns
+4      [19:16]  ``STRIDE_H``            vertical stride
+4      [23:20]  ``STRIDE_W``            horizontal stride
+4      [27:24]  ``DILATION_H``          vertical dilation
+4      [31:28]  ``DILATION_W``          horizontal dilation
+5      [7:0]    ``PAD_TOP``             rows of padding above the image
+5      [15:8]   ``PAD_BOTTOM``          rows of padding below the image
+5      [23:16]  ``PAD_LEFT``            columns of padding left of the image
+5      [31:24]  ``PAD_RIGHT``           columns of padding right of the image
+6      [15:0]   ``CH_PITCH``            channels per group and pixel, in elements
+6      [31:16]  ``IN_PIXEL_PITCH``      bytes between input pixels, 16-byte units
+7      [15:0]   ``IN_ADDR``             input, 16-byte units
+7      [31:16]  ``IN_ROW_PITCH``        bytes between input rows, 16-byte units
+8      [15:0]   ``W_ADDR``              weights, 16-byte units
+8      [31:16]  ``W_PITCH``             bytes between weight rows, 16-byte units
+9      [15:0]   ``OUT_ADDR``            output, 16-byte units
+9      [31:16]  ``OUT_PITCH``           bytes between output pixels, 16-byte units
+10     [15:0]   ``IN_SCALE_ADDR``       input scales, 16-byte units
+10     [31:16]  ``IN_SCALE_PITCH``      bytes between input scale planes, 16-byte units
+11     [15:0]   ``W_SCALE_ADDR``        weight scales, 16-byte units
+11     [31:16]  ``W_SCALE_PITCH``       bytes between weight scale blocks, 16-byte units
+12     [15:0]   ``OUT_SCALE_ADDR``      output scales, 16-byte units
+12     [31:16]  ``OUT_SCALE_PITCH``     bytes between output scale planes, 16-byte units
+13     [15:0]   ``BIAS_ADDR``           FP32 bias vector, 16-byte units
+13     [31:16]  ``COL_SCALE_ADDR``      FP32 output-channel scales (INT8), 16-byte units
+14     [31:0]   ``TENSOR_SCALE_IN``     FP32 tensor scale of the input (scale mode 2 only)
+15     [31:0]   ``TENSOR_SCALE_W``      FP32 tensor scale of the weights (scale mode 2 only)
+====== ======== ======================= ================================================
+
+Bit 12 and bits [31:17] of word 1 are reserved. Words 14 and 15 are reserved
+unless the scale mode is 2. Scale, bias and column-scale fields of a job that
+does not use them are ignored and not checked.
+
+Group ``g`` owns the output channels ``g × OCP`` to ``g × OCP + OC − 1``,
+where OCP is OC rounded up to 32, so every group starts a new run of 32
+lanes. The layout of each tensor is given in the following table, with byte
+addresses, ``size`` as in section 6.8, ``BS`` the block size (32, or 16 in
+scale mode 2) and ``BSO`` the output block size (32, or 16 for output format
+5).
+
+=================== ==========================================================================
+Tensor              Byte address
+=================== ==========================================================================
+input element       ``IN_ADDR×16 + iy × IN_ROW_PITCH×16 + ix × IN_PIXEL_PITCH×16 + (g × CH_PITCH + c) × size``
+input scale         ``IN_SCALE_ADDR×16 + (g × CH_PITCH/BS + q) × IN_SCALE_PITCH×16 + iy × IW + ix`` for channel block ``q``
+weight element      ``W_ADDR×16 + (g × OCP + n) × W_PITCH×16 + k × size``
+weight scale        ``W_SCALE_ADDR×16 + b × W_SCALE_PITCH×16 + g × OCP + n`` for K block ``b``
+output element      ``OUT_ADDR×16 + m × OUT_PITCH×16 + (g × OCP + n) × size``
+output scale        ``OUT_SCALE_ADDR×16 + (g × OCP/BSO + j) × OUT_SCALE_PITCH×16 + m`` for column block ``j``
+bias, column scale  ``BIAS_ADDR×16 + (g × OCP + n) × 4``, ``COL_SCALE_ADDR×16 + (g × OCP + n) × 4``
+=================== ==========================================================================
+
+The output and its scales therefore have the layout of a CONV input with
+CH_PITCH = GROUPS × OCP and one group, so layers chain without a copy.
+Groups run in increasing order. Within a group, tiles follow section 6.8,
+with the output cut into tiles of 32 pixels by 32 channels. The epilogue is
+that of section 7.6.1.
+
+A CONV descriptor is malformed, with the detail code of section 6.9, when
+any of the following holds:
+
+* DIMENSION: IH, IW, OC, GROUPS, KH, KW, a stride, a dilation or CH_PITCH
+  is zero, a padding is at least the kernel extent of its axis
+  (``DILATION_H × (KH − 1) + 1`` for top and bottom, ``DILATION_W × (KW −
+  1) + 1`` for left and right), the padded input is smaller than the kernel
+  extent on either axis, or M = OH × OW or K = KH × KW × CH_PITCH exceeds
+  65,535.
+* FORMAT: the input and weight formats, the scale mode and the output format
+  are not a supported combination of section 7.2, or RELU and GELU are both
+  set.
+* ALIGN: CH_PITCH is not a multiple of 32.
+* SCALE_PITCH: with scales on the input, ``IN_SCALE_PITCH × 16`` is below IH
+  × IW. With scales on the weights, ``W_SCALE_PITCH × 16`` is below GROUPS
+  × OCP. With scales on the output, ``OUT_SCALE_PITCH × 16`` is below M
+  rounded up to 32.
+* PARTITION: a range of the following list leaves the partition.
+
+The partition ranges of a CONV run from the first byte of each tensor to the
+last byte that the table above gives, rounded up to a whole 16-byte word.
+The input range ends with the last channel of pixel ``(IH − 1, IW − 1)`` in
+group GROUPS − 1. The weight range ends with element K − 1 of row
+``(GROUPS − 1) × OCP + OC − 1``. The output range ends with lane OCP − 1 of
+group GROUPS − 1 in row M − 1. The scale ranges end in the last plane or
+block, after IH × IW bytes (input), GROUPS × OCP bytes (weights) and M
+rounded up to 32 bytes (output). The bias and column-scale ranges hold
+GROUPS × OCP × 4 bytes.
+
+6.6 ATTN
+--------
+
+An ATTN descriptor computes the attention of one head, ``O = softmax(score
+scale × Q Kᵀ) V``, as flash attention over 32-query by 32-key tiles. Q holds
+LQ rows, K and V hold LK rows, and every row holds D elements, with D a
+multiple of 32. The output holds LQ rows of D elements in the output format.
+The running softmax values and a resident FP32 copy of the output block are
+kept in a scratch area in the scratchpad, so nothing is spilled to memory.
+
+Query blocks of 32 rows run in increasing order. For query block ``i`` the
+command processor issues, for every key tile ``t`` of 32 keys in increasing
+order:
+
+1. The S tile ``S = Q Kᵀ`` on the array, with M up to 32 queries, N up to 32
+   keys and K = D, in K ranges of at most 512 elements and 256 array cycles
+   as in GEMM. Its epilogue takes the key tile steps 1 to 6 of section 7.6.8,
+   with ``score_scale`` = SOFTMAX_SCALE and L = min(32, LK − 32t). It writes
+   P as MXFP8 E4M3 with one E8M0 scale per row (section 7.7.1), and the
+   running maximum, sum and rescale factor of every row, into the scratch
+   area.
+2. One PV tile for every 32 columns ``j`` of D, with A = P (32 queries by
+   the L keys of the tile, padded with zero elements to 32) and B = the V rows
+   of the tile, read K×N. Its epilogue reads the resident output block and
+   takes step 7 of section 7.6.8, ``O_i = O_i × c`` and ``O_i = O_i + PV_i``,
+   and writes O back to the scratch area.
+
+The first PV tile of a key tile is issued only after the write-back of its P
+tile, its scales and the row values has completed. Blocks of one job are
+written back in tile order, so the output block of the previous key tile has
+then landed as well. Every other tile of the job issues as soon as the tile
+before it has entered the array. For key tile 0 the running maximum is
+-Inf, the sum is +0.0 and the output block is +0.0 in every lane, and none of
+them is read from the scratch area. In the PV epilogue of the last key tile,
+``r = recip(s)`` and ``y_i = O_i × r`` follow step 7, and ``y`` is quantized
+to OUT_FMT (section 7.7) and written to the output instead of the scratch
+area. Output rows past LQ are not written.
+
+The following table gives the fields of words 1 to 15.
+
+====== ======== ======================= ================================================
+Word   Bits     Field                   Meaning
+====== ======== ======================= ================================================
+1      [2:0]    ``Q_FMT``               element format of Q
+1      [5:3]    ``K_FMT``               element format of K
+1      [7:6]    ``SCALE_MODE``          must be 1 (E8M0 per 32)
+1      [11:8]   ``OUT_FMT``             output format (section 7.2)
+1      [14:12]  ``V_FMT``               element format of V, E4M3 or E5M2
+2      [15:0]   ``LQ``                  query rows
+2      [31:16]  ``LK``                  key rows (sequence length)
+3      [15:0]   ``D``                   head dimension, a multiple of 32
+4      [15:0]   ``Q_ADDR``              Q, 16-byte units
+4      [31:16]  ``Q_PITCH``             bytes between Q rows, 16-byte units
+5      [15:0]   ``K_ADDR``              K, 16-byte units
+5      [31:16]  ``K_PITCH``             bytes between K rows, 16-byte units
+6      [15:0]   ``V_ADDR``              V, 16-byte units
+6      [31:16]  ``V_PITCH``             bytes between V rows, 16-byte units
+7      [15:0]   ``OUT_ADDR``            output, 16-byte units
+7      [31:16]  ``OUT_PITCH``           bytes between output rows, 16-byte units
+8      [15:0]   ``Q_SCALE_ADDR``        Q scales, 16-byte units
+8      [31:16]  ``Q_SCALE_PITCH``       bytes between Q scale blocks, 16-byte units
+9      [15:0]   ``K_SCALE_ADDR``        K scales, 16-byte units
+9      [31:16]  ``K_SCALE_PITCH``       bytes between K scale blocks, 16-byte units
+10     [15:0]   ``V_SCALE_ADDR``        V scales, 16-byte units
+10     [31:16]  ``V_SCALE_PITCH``       bytes between V scale blocks, 16-byte units
+11     [15:0]   ``OUT_SCALE_ADDR``      output scales, 16-byte units
+11     [31:16]  ``OUT_SCALE_PITCH``     bytes between output scale blocks, 16-byte units
+12     [31:0]   ``SOFTMAX_SCALE``       FP32 factor applied to every score
+13     [15:0]   ``SCRATCH_ADDR``        scratch area, 16-byte units
+====== ======== ======================= ================================================
+
+Bits of words 1 to 13 that the table does not name are reserved, and so are
+words 14 and 15. The Q and K pair must be MXFP8 or MXFP4 (section 7.2).
+
+Q, K, V and the output are row-major with the pitch of their field. The
+scales of Q and K are block-major along D as in GEMM: the scale of row ``r``
+in block ``b`` is at ``Q_SCALE_ADDR×16 + b × Q_SCALE_PITCH×16 + r``, and
+likewise for K. The V scales run along the keys, which are the K dimension of
+PV, so the scale of column ``d`` in key block ``t`` is at ``V_SCALE_ADDR×16 +
+t × V_SCALE_PITCH×16 + d``. Output scales follow section 6.8 with the pitch
+OUT_SCALE_PITCH.
+
+The scratch area holds ``0x800 + 128 × D`` bytes at ``SCRATCH_ADDR×16``, laid
+out as given in the following table.
+
+=========== ================== ==================================================
+Offset      Size in bytes      Contents
+=========== ================== ==================================================
+0x000       1,024              P, row ``r`` at ``32 × r``, E4M3
+0x400       32                 P scales, byte ``r``, E8M0
+0x600       512                row values, row ``r`` at ``0x600 + 16 × r``: running maximum, running sum and rescale factor (FP32), then 4 bytes of zero
+0x800       128 × D            output block, row ``r`` at ``0x800 + 4 × D × r``, FP32
+=========== ================== ==================================================
+
+The scratch area must not overlap Q, K, V or the output, and its contents
+after the job are not specified.
+
+An ATTN descriptor is malformed, with the detail code of section 6.9, when
+any of the following holds:
+
+* DIMENSION: LQ, LK or D is zero, or D is not a multiple of 32.
+* FORMAT: the scale mode is not 1, Q and K are not a supported pair, V is
+  not E4M3 or E5M2, or the output format is not supported.
+* SCALE_PITCH: ``Q_SCALE_PITCH × 16`` is below LQ rounded up to 32,
+  ``K_SCALE_PITCH × 16`` is below LK rounded up to 32, ``V_SCALE_PITCH × 16``
+  is below D, or, with scales on the output, ``OUT_SCALE_PITCH × 16`` is
+  below LQ rounded up to 32.
+* PARTITION: a range leaves the partition. The ranges are the LQ rows of Q
+  and of the output, the LK rows of K and of V, the scale runs of Q and K
+  (D/32 blocks of LQ or LK rounded up to 32 bytes), the V scales
+  (LK/32 rounded up, blocks of D bytes), the output scales as in GEMM, and
+  the scratch area.
+
+6.7 VECTOR
+----------
+
+A VECTOR descriptor runs the vector unit on a tensor in the scratchpad,
+without the array. The operation is chosen by ``SUBOP`` in the header, as
+given in the following table.
+
+====== ================ ==================================================================
+SUBOP  Operation        Result
+====== ================ ==================================================================
+1      ELEMENTWISE      the scale, bias, ReLU and GELU steps of section 7.6.1 that word 1 enables
+2      SOFTMAX          the row softmax of section 7.6.8 over the COLS lanes of each row
+3      LAYERNORM        the layer normalization of section 7.6.9 over the COLS lanes of each row
+4      DWCONV           depthwise convolution of an HWC image, then the ELEMENTWISE steps
+====== ================ ==================================================================
+
+ELEMENTWISE, SOFTMAX and LAYERNORM read ROWS rows of COLS values and write
+rows of the same shape. Each row is processed in runs of 32 lanes, and lanes
+past COLS enter as +0.0 and are written as zero. A tile is 32 rows by one
+run of 32 lanes, and tiles run with rows outer. SOFTMAX and LAYERNORM work on
+one run, so COLS is at most 32. With SCALE_EN the per-column scale is read
+from ``PARAM_A_ADDR``, and with BIAS_EN the per-column bias from
+``PARAM_B_ADDR``, both as FP32 vectors of COLS values. LAYERNORM reads gamma
+from ``PARAM_A_ADDR`` and beta from ``PARAM_B_ADDR`` in the same way, and
+takes ``eps`` from word 12.
+
+DWCONV convolves every channel of an image of IH × IW pixels with its own
+KH × KW FP32 kernel, with stride, dilation and padding as in CONV, and
+produces an image of OH × OW pixels with the formulas of section 6.5. The
+channels are processed in lane groups of 32, one lane per channel, and lanes
+past CHANNELS are written as zero. For output pixel ``(oy, ox)`` and channel
+``c`` each kernel position gives ``p = x × w``, where ``x`` is the input
+value at ``(iy, ix)`` of section 6.5, or +0.0 at a padded position. The sum
+is ``acc = p`` for the first kernel position and ``acc = acc + p`` for each
+later one, with ``ky`` outer and ``kx`` inner, every operation rounded to
+binary32 (section 7.6). The ELEMENTWISE steps that word 1 enables follow,
+with per-channel scale and bias.
+
+The following table gives the fields of words 1 to 15.
+
+====== ======== ======================= ================================================
+Word   Bits     Field                   Meaning
+====== ======== ======================= ================================================
+1      [3:0]    ``IN_FMT``              input format, 0 FP32, 2, 3 or 4 (section 7.2 codes)
+1      [11:8]   ``OUT_FMT``             output format (section 7.2)
+1      [13]     ``BIAS_EN``             add the FP32 bias of each column or channel
+1      [14]     ``SCALE_EN``            multiply by the FP32 scale of each column or channel
+1      [15]     ``RELU``                apply ReLU
+1      [16]     ``GELU``                apply GELU
+2      [15:0]   ``ROWS``                rows, or input rows IH for DWCONV
+2      [31:16]  ``COLS``                columns, or input columns IW for DWCONV
+3      [15:0]   ``CHANNELS``            channels (DWCONV only)
+4      [31:0]   kernel                  KH, KW, strides and dilations as CONV word 4 (DWCONV only)
+5      [31:0]   padding                 as CONV word 5 (DWCONV only)
+6      [15:0]   ``IN_ADDR``             input, 16-byte units
+6      [31:16]  ``IN_PITCH``            bytes between input rows, 16-byte units
+7      [15:0]   ``OUT_ADDR``            output, 16-byte units
+7      [31:16]  ``OUT_PITCH``           bytes between output rows (DWCONV: pixels), 16-byte units
+8      [15:0]   ``IN_SCALE_ADDR``       input scales, 16-byte units
+8      [31:16]  ``IN_SCALE_PITCH``      bytes between input scale blocks, 16-byte units
+9      [15:0]   ``OUT_SCALE_ADDR``      output scales, 16-byte units
+9      [31:16]  ``OUT_SCALE_PITCH``     bytes between output scale blocks, 16-byte units
+10     [15:0]   ``PARAM_A_ADDR``        column scale or gamma, FP32, 16-byte units
+10     [31:16]  ``PARAM_B_ADDR``        bias or beta, FP32, 16-byte units
+11     [15:0]   ``W_ADDR``              DWCONV kernels, FP32, 16-byte units
+11     [31:16]  ``IN_PIXEL_PITCH``      bytes between input pixels (DWCONV), 16-byte units
+12     [31:0]   ``EPS``                 FP32 epsilon (LAYERNORM only)
+====== ======== ======================= ================================================
+
+Bits of words 1 to 12 that the table does not name are reserved, and so are
+words 13 to 15. Fields that the subop does not use are ignored and not
+checked.
+
+An MX input (formats 2 to 4) carries one E8M0 scale per 32 columns, or per
+32 channels for DWCONV, and each value enters the vector unit as
+``RNE_f32(element × 2^(scale − 127))`` (section 7.4). A scale of 0xFF, or a
+NaN element, gives NaN, and an E5M2 infinity gives an infinity. The input and
+output rows have the layout of section 6.8, with row ``r`` at ``IN_ADDR×16 +
+r × IN_PITCH×16``. Input scales and output scales are block-major as GEMM
+output scales, so the scale of row ``r`` in column block ``j`` is at
+``IN_SCALE_ADDR×16 + j × IN_SCALE_PITCH×16 + r``. For DWCONV the input pixel
+``(iy, ix)`` is at ``IN_ADDR×16 + iy × IN_PITCH×16 + ix × IN_PIXEL_PITCH×16``
+with channel ``c`` at ``c × size`` from there, its scale in channel block ``q`` is at ``IN_SCALE_ADDR×16 + q ×
+IN_SCALE_PITCH×16 + iy × IW + ix``, the output pixel ``m = oy × OW + ox`` is
+output row ``m``, and the weight of channel ``c`` at kernel position ``(ky,
+kx)`` is the FP32 value at ``W_ADDR×16 + ((ky × KW + kx) × CP + c) × 4``,
+where CP is CHANNELS rounded up to 32.
+
+A VECTOR descriptor is malformed, with the detail code of section 6.9, when
+any of the following holds:
+
+* OPCODE: SUBOP is not 1 to 4.
+* DIMENSION: ROWS or COLS is zero, COLS exceeds 32 for SOFTMAX or
+  LAYERNORM, or, for DWCONV, any check of section 6.5 on IH, IW, CHANNELS
+  (as OC), the kernel, the strides, the dilations and the padding fails.
+* FORMAT: IN_FMT is not 0, 2, 3 or 4, the output format is not supported, or
+  RELU and GELU are both set.
+* SCALE_PITCH: with scales on the input, ``IN_SCALE_PITCH × 16`` is below
+  ROWS rounded up to 32 (IH × IW for DWCONV). With scales on the output,
+  ``OUT_SCALE_PITCH × 16`` is below the output rows rounded up to 32.
+* PARTITION: a range leaves the partition. The ranges are the input and
+  output rows with their padded runs, their scale runs, the parameter
+  vectors of COLS (or CP) FP32 values rounded up to 128 bytes, and for
+  DWCONV the KH × KW × CP × 4 bytes of kernels.
+
+6.8 Tensor layout and tiles
 ---------------------------
 
 An element row occupies ``K × size`` bytes, where the size is one byte for
@@ -538,7 +890,7 @@ cycles, so E2M1 tiles take 512 elements and INT8 and FP8 tiles take 256.
 Tiles of one output block run in increasing K order. The numerical result
 does not depend on the tiling (section 7).
 
-6.7 Descriptor checks
+6.9 Descriptor checks
 ---------------------
 
 Every descriptor is checked before dispatch. A descriptor that fails a check
@@ -576,8 +928,8 @@ The scale pitch check requires ``A_SCALE_PITCH × 16`` to be at least M
 rounded up to 32 when A has scales or the output has scales, and
 ``B_SCALE_PITCH × 16`` to be at least N rounded up to 32 when B has scales.
 
-6.8 Faults
-----------
+6.10 Faults
+-----------
 
 A fault stops only its context. The following table gives the causes
 reported in ``FAULT_CAUSE[3:0]``.
@@ -607,8 +959,8 @@ drains the context's bursts. Other contexts continue untouched, also those
 with bursts in flight at the time of the fault. Only a context reset leaves
 FAULTED.
 
-6.9 Scheduling
---------------
+6.11 Scheduling
+---------------
 
 The array is granted one tile at a time. A ready high-priority context wins
 over low-priority ones. Within a priority level, contexts share array cycles
@@ -631,3 +983,180 @@ flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
 fault.
 
 .. include:: numerics.rst
+
+
+8. Ordering and concurrent requests
+===================================
+
+Requests of one context are ordered by the rules of section 6.2, and
+requests of different contexts never share scratchpad bytes, because their
+partitions are disjoint. This section gives the outcome wherever requests can
+still meet on one register, address or resource. Where it says that the
+order is free, either order can occur, and a test must accept both.
+
+8.1 Host registers
+------------------
+
+A read and a write in the same cycle are handled as in section 2.2, so the
+read returns the new value. The outcome of a register write that meets
+activity of its context is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Request
+     - Outcome
+   * - Isolation register write while the context is enabled
+     - SLVERR, no change (section 5.2)
+   * - ``ENABLE`` cleared while BUSY
+     - SLVERR, no change (section 5.2)
+   * - Ring or ``SAVE_BASE`` write while the ring is not idle
+     - SLVERR, no change (section 5.3)
+   * - WEIGHT, ``WDOG_LIMIT``, ``TB_RATE``, ``TB_DEPTH``, ``HP_BUDGET`` or a global register
+     - Accepted. Every decision from the eighth cycle after the write response on uses the new value. The order is free for decisions before that.
+   * - Context-page write other than ``IRQ_STATUS`` while RESETTING
+     - SLVERR, no change (section 3.2)
+   * - ``IRQ_STATUS`` clear and a new set in the same cycle
+     - The bit stays set (section 5.3)
+
+8.2 Doorbells
+-------------
+
+A doorbell may arrive while a fetch of the same context is outstanding or
+while the ring wraps. The new tail only extends the range still to be
+fetched, so a burst in flight is neither repeated nor cut short, and the next
+burst starts at ``HEAD``. A range that crosses the end of the ring is fetched
+as two bursts, the second starting at index 0. The outcome of other doorbell
+values and states is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Doorbell
+     - Outcome
+   * - New tail equal to ``TAIL``
+     - No effect
+   * - New tail more than ``2^RING_SIZE`` entries ahead of ``RETIRE``
+     - OVERRUN fault, ``TAIL`` unchanged (section 5.5)
+   * - New tail behind ``HEAD``, that is nearer to ``RETIRE``
+     - OVERRUN fault, ``TAIL`` unchanged, because fetched descriptors cannot be taken back
+   * - Context DISABLED
+     - Ignored with an OKAY response (section 5.4)
+   * - Context SCRUBBING
+     - Kept and acted on when the context becomes ACTIVE (section 5.4)
+   * - Context RESETTING
+     - SLVERR, no change (section 3.2)
+   * - First cycle after a context reset completes
+     - Accepted normally (section 3.2)
+
+Two doorbells of one context are handled in the order of their write
+responses, and the later value is the tail.
+
+8.3 Events
+----------
+
+A wait tests the event count before the signal of the same cycle. A signal
+and a wait of the same event in the same cycle leave the count unchanged,
+and the signal is then never an EVENT_OVF fault, also at a count of 15.
+Signals of one context are applied one per cycle.
+
+8.4 Faults
+----------
+
+A fault changes nothing outside its own context. Bursts of other contexts
+that are in flight when a context faults complete normally, each response
+returns to the context that owns its tag, and no output bit of another
+context changes. Faults of different contexts in the same cycle are recorded
+each in its own context. Several first faults of one context in the same
+cycle record the one with the lowest unit code and set OVERFLOW. A fault
+that arrives while the context is FAULTED sets OVERFLOW, and a fault while it
+is RESETTING, DISABLED or SCRUBBING is not recorded.
+
+A fault of a context with a tile on the array lets the tile finish without
+writing its output. The faulting context's read data still arriving is
+discarded, and its write bursts whose address was issued complete, so memory
+may receive their data after the fault.
+
+8.5 Context reset with work in flight
+-------------------------------------
+
+A context reset may be requested while the context has fetches, bursts,
+tiles or write-backs in flight. From the request on, the context issues no
+new fetch, burst or tile, none of its work in flight writes the scratchpad,
+and its read data is discarded. Write bursts whose address was issued
+complete, so memory may receive their data before the reset completes. The
+reset completes when nothing of the context is left in the block
+(section 3.2). A reset request in the same cycle as a fault of the context
+wins, and the fault is not recorded. A further reset request while the
+context is RESETTING restarts the wait for the drain and has no other
+effect. Other contexts are not delayed beyond the normal sharing of the
+array and the memory port.
+
+8.6 Preemption
+--------------
+
+A context can lose the array at any tile boundary. The route of the outgoing
+output block is decided only by whether its last tile carried the final K
+range. A block whose last tile carried it goes to the epilogue, and a block
+whose last tile did not is saved to the save area. The time of the
+preemption request plays no part. A preemption that arrives in the cycle a
+job's last tile ends therefore finds no partial block, saves nothing, and
+the job completes normally.
+
+The choice of the next tile commits when its first operand enters the array.
+A high-priority request that arrives before that replaces the pending tile.
+When that tile needed a restore, the restore is abandoned and the save area
+is left intact. The replaced tile is not committed, so it is issued again at
+the next grant of its context, and its restore starts again from the save
+area. A context whose save has not yet been written back is not eligible for
+a restore, so a restore never reads a save area ahead of its save.
+
+8.7 Scratchpad and memory data
+------------------------------
+
+Where requests of one context meet on the same bytes without a fence or an
+event between them, the order is free in the cases given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests on the same bytes
+     - Outcome
+   * - Two DMA loads of one context writing the same scratchpad bytes, or two stores writing the same memory bytes
+     - Free. Each byte holds the value of one of the writes. A descriptor of the DMA queue starts after the one before it, but their bursts overlap and return in any order.
+   * - A DMA load and a later store of the same scratchpad bytes
+     - Free. The store reads the old or the new bytes.
+   * - A compute job and a DMA descriptor
+     - Free. A fence or an event is required (section 6.2).
+   * - Two compute jobs, the later one reading the output of the earlier one
+     - Ordered. The later job waits (section 6.2).
+   * - Stores of two contexts to the same memory bytes
+     - Free. Windows of different contexts may overlap.
+   * - Two rows of one DMA descriptor on the same bytes
+     - Free (section 6.3).
+
+A bank performs one whole-word access per cycle, so a read of a word that is
+also being written returns either the whole old or the whole new word.
+
+8.8 Scratchpad bank conflicts
+-----------------------------
+
+Each bank serves one word per cycle. When several lanes request one bank in
+the same cycle, the bank grants in the following order:
+
+1. requests that have waited 8 cycles or more (aged), in rotating order among
+   themselves,
+2. requests of high-priority contexts,
+3. all other requests.
+
+Within a class the lanes are taken in a fixed order: operand stager,
+write-back, vector unit, DMA reads, DMA writes, and the scrub of a newly
+enabled context last. A request waits at most 8 + K − 1 cycles when K lanes
+contend for one bank, because it ages after 8 cycles and then waits behind
+at most K − 1 other aged requests. Arbitration changes timing only. A result
+never depends on the grant order, except where the order is free under
+section 8.7.

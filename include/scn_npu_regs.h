@@ -190,6 +190,62 @@
 #define SCN_FMT_GELU                (1u << 16)
 
 /* ----------------------------------------------------------------------------
+ * Scratchpad fields of CONV, ATTN and VECTOR (16-bit, 16-byte units)
+ * ----------------------------------------------------------------------------
+ */
+#define SCN_SPAD_UNITS(a)           (((uint32_t)(a) >> 4) & 0xFFFFu)
+#define SCN_PACK16(lo, hi)          (((uint32_t)(lo) & 0xFFFFu) | (((uint32_t)(hi) & 0xFFFFu) << 16))
+#define SCN_ADDR_PITCH(a, p)        SCN_PACK16(SCN_SPAD_UNITS(a), (p))
+
+/* ----------------------------------------------------------------------------
+ * CONV fields (word 1 uses the GEMM format macros, without B_KN)
+ * ----------------------------------------------------------------------------
+ */
+#define SCN_CONV_IH_IW(h, w)        SCN_PACK16((h), (w))
+#define SCN_CONV_OC_GROUPS(n, g)    SCN_PACK16((n), (g))
+#define SCN_CONV_KERNEL(kh, kw, sh, sw, dh, dw) \
+  (((uint32_t)(kh) & 0xFFu) | (((uint32_t)(kw) & 0xFFu) << 8) | \
+   (((uint32_t)(sh) & 0xFu) << 16) | (((uint32_t)(sw) & 0xFu) << 20) | \
+   (((uint32_t)(dh) & 0xFu) << 24) | (((uint32_t)(dw) & 0xFu) << 28))
+#define SCN_CONV_PAD(t, b, l, r) \
+  (((uint32_t)(t) & 0xFFu) | (((uint32_t)(b) & 0xFFu) << 8) | \
+   (((uint32_t)(l) & 0xFFu) << 16) | (((uint32_t)(r) & 0xFFu) << 24))
+#define SCN_CONV_CH_PITCH_ALIGN     32u
+
+/* Output size along one axis of CONV and DWCONV */
+#define SCN_CONV_OUT_DIM(in, pad_lo, pad_hi, k, stride, dil) \
+  (((uint32_t)(in) + (uint32_t)(pad_lo) + (uint32_t)(pad_hi) - \
+    (uint32_t)(dil) * ((uint32_t)(k) - 1u) - 1u) / (uint32_t)(stride) + 1u)
+
+/* ----------------------------------------------------------------------------
+ * ATTN fields
+ * ----------------------------------------------------------------------------
+ */
+#define SCN_ATTN_V_FMT(f)           (((uint32_t)(f) & 0x7u) << 12)
+#define SCN_ATTN_LQ_LK(q, k)        SCN_PACK16((q), (k))
+#define SCN_ATTN_TILE               32u
+
+#define SCN_ATTN_SCRATCH_P          0x000u
+#define SCN_ATTN_SCRATCH_P_SCALE    0x400u
+#define SCN_ATTN_SCRATCH_ROWS       0x600u
+#define SCN_ATTN_SCRATCH_OUT        0x800u
+#define SCN_ATTN_SCRATCH_BYTES(d)   (0x800u + 128u * (uint32_t)(d))
+
+/* ----------------------------------------------------------------------------
+ * VECTOR fields (BIAS_EN, RELU and GELU as in GEMM word 1)
+ * ----------------------------------------------------------------------------
+ */
+#define SCN_VEC_ELEMENTWISE         1u
+#define SCN_VEC_SOFTMAX             2u
+#define SCN_VEC_LAYERNORM           3u
+#define SCN_VEC_DWCONV              4u
+
+#define SCN_VEC_IN_FMT(f)           (((uint32_t)(f) & 0xFu) << 0)
+#define SCN_VEC_SCALE_EN            (1u << 14)
+#define SCN_VEC_ROWS_COLS(r, c)     SCN_PACK16((r), (c))
+#define SCN_VEC_ROW_LANES_MAX       32u
+
+/* ----------------------------------------------------------------------------
  * Descriptor images
  * ----------------------------------------------------------------------------
  */
@@ -226,9 +282,66 @@ typedef struct {
   uint32_t tensor_scale_b;
 } scn_desc_gemm_t;
 
+typedef struct {
+  uint32_t hdr;
+  uint32_t fmt;
+  uint32_t ih_iw;              /* [15:0] IH, [31:16] IW */
+  uint32_t oc_groups;          /* [15:0] OC per group, [31:16] GROUPS */
+  uint32_t kernel;             /* KH, KW, strides, dilations */
+  uint32_t pad;                /* top, bottom, left, right */
+  uint32_t ch_pixel_pitch;     /* [15:0] CH_PITCH, [31:16] input pixel pitch */
+  uint32_t in;                 /* [15:0] address, [31:16] row pitch */
+  uint32_t w;                  /* [15:0] address, [31:16] row pitch */
+  uint32_t out;                /* [15:0] address, [31:16] pixel pitch */
+  uint32_t in_scale;           /* [15:0] address, [31:16] plane pitch */
+  uint32_t w_scale;            /* [15:0] address, [31:16] block pitch */
+  uint32_t out_scale;          /* [15:0] address, [31:16] plane pitch */
+  uint32_t bias_col_scale;     /* [15:0] bias, [31:16] column scales */
+  uint32_t tensor_scale_in;
+  uint32_t tensor_scale_w;
+} scn_desc_conv_t;
+
+typedef struct {
+  uint32_t hdr;
+  uint32_t fmt;
+  uint32_t lq_lk;              /* [15:0] LQ, [31:16] LK */
+  uint32_t d;                  /* [15:0] head dimension */
+  uint32_t q;                  /* [15:0] address, [31:16] row pitch */
+  uint32_t k;
+  uint32_t v;
+  uint32_t out;
+  uint32_t q_scale;            /* [15:0] address, [31:16] block pitch */
+  uint32_t k_scale;
+  uint32_t v_scale;
+  uint32_t out_scale;
+  uint32_t softmax_scale;      /* FP32 */
+  uint32_t scratch;            /* [15:0] address */
+  uint32_t reserved[2];
+} scn_desc_attn_t;
+
+typedef struct {
+  uint32_t hdr;                /* SUBOP in [31:24] */
+  uint32_t fmt;
+  uint32_t rows_cols;          /* [15:0] ROWS or IH, [31:16] COLS or IW */
+  uint32_t channels;           /* [15:0] DWCONV channels */
+  uint32_t kernel;             /* DWCONV, as CONV */
+  uint32_t pad;                /* DWCONV, as CONV */
+  uint32_t in;                 /* [15:0] address, [31:16] row pitch */
+  uint32_t out;                /* [15:0] address, [31:16] row pitch */
+  uint32_t in_scale;           /* [15:0] address, [31:16] block pitch */
+  uint32_t out_scale;          /* [15:0] address, [31:16] block pitch */
+  uint32_t param;              /* [15:0] scale or gamma, [31:16] bias or beta */
+  uint32_t w_pixel_pitch;      /* [15:0] DWCONV kernels, [31:16] pixel pitch */
+  uint32_t eps;                /* FP32 */
+  uint32_t reserved[3];
+} scn_desc_vector_t;
+
 #if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L
 _Static_assert(sizeof(scn_desc_dma_t) == 64, "DMA descriptor is 64 bytes");
 _Static_assert(sizeof(scn_desc_gemm_t) == 64, "GEMM descriptor is 64 bytes");
+_Static_assert(sizeof(scn_desc_conv_t) == 64, "CONV descriptor is 64 bytes");
+_Static_assert(sizeof(scn_desc_attn_t) == 64, "ATTN descriptor is 64 bytes");
+_Static_assert(sizeof(scn_desc_vector_t) == 64, "VECTOR descriptor is 64 bytes");
 #endif
 
 #endif /* SCN_NPU_REGS_H */
