@@ -32,14 +32,14 @@ Component            Behavior
 The memory model has the latency profiles in the following table. A case
 selects one with ``LATENCY``.
 
-============== ========= ============== ============== =========== ============
-Profile        Ready     Read latency   Write latency  Beat gaps   Interleave
-============== ========= ============== ============== =========== ============
-``fast``       always    2 to 6         2 to 6         none        yes
-``random``     75 %      5 to 60        5 to 60        20 %        yes
-``backpressure`` 30 %    20 to 150      20 to 150      50 %        yes
-``fixed200``   always    200            200            none        no
-============== ========= ============== ============== =========== ============
+================ ========= ============== ============== =========== ============
+Profile          Ready     Read latency   Write latency  Beat gaps   Interleave
+================ ========= ============== ============== =========== ============
+``fast``         always    2 to 6         2 to 6         none        yes
+``random``       75 %      5 to 60        5 to 60        20 %        yes
+``backpressure`` 30 %      20 to 150      20 to 150      50 %        yes
+``fixed200``     always    200            200            none        no
+================ ========= ============== ============== =========== ============
 
 Latencies are in cycles from the address handshake to the first read beat, or
 from the last write beat to the response. With ``fixed200`` a burst keeps the
