@@ -25,7 +25,7 @@ export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: check lint test elab formal mutants clean
+.PHONY: check lint test elab formal mutants synth pnr clean
 
 check:
 	@scripts/check.sh
@@ -41,6 +41,13 @@ elab:
 
 formal:
 	@scripts/formal.sh
+
+# Outside CI: the OpenROAD flow on ASAP7
+synth:
+	@scripts/flow.sh synth
+
+pnr:
+	@scripts/flow.sh pnr
 
 mutants:
 	@scripts/mutants_run.sh

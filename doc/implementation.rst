@@ -1,0 +1,232 @@
+=====================================
+Scioto-NPU Implementation
+=====================================
+
+1. Flow
+=======
+
+The design is implemented with the stock OpenROAD flow scripts on the ASAP7
+PDK. One flow configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``) serve every build. The module to build is chosen
+with ``SCN_TOP``, its sources come from ``rtl/scn_npu.f`` through
+``scripts/flist.sh``, and ``SCN_PARAMS`` overrides top-level parameters for
+reduced builds. Yosys reads the sources with the slang frontend and
+``SCN_ASAP7`` defined, so every ``scn_sram_sp`` instance of more than 4,096
+bits becomes a ``fakeram7_2048x39``, ``fakeram7_256x256`` or
+``fakeram7_64x256`` macro.
+
+``scripts/flow.sh`` drives the flow. The commands are listed in the
+following table.
+
+============================== ================================================
+Command                        Result
+============================== ================================================
+``scripts/flow.sh synth``      Full ``scn_npu_top`` synthesized and timed
+``scripts/flow.sh unit <top>`` One unit synthesized and timed
+``scripts/flow.sh pnr``        Every unit placed, routed and timed at both
+                               corners (``finish`` target)
+``scripts/flow.sh pnr <top>``  The named units only
+============================== ================================================
+
+Synthesis timing is reported by ``syn/timing.tcl`` on the synthesized
+netlist with ideal clocks. Resets are not yet buffered at that point, so
+only register data pins and outputs are timed. Build products are written to
+``build/syn/<top>/``.
+
+2. Constraints
+==============
+
+The block runs on one clock. Every port faces flops of the surrounding SoC
+on the same clock, so each side of a port path is given a share of the
+period. The values are listed in the following table.
+
+=========================== ============ ======================================
+Constraint                  Value        Applies to
+=========================== ============ ======================================
+Clock period                2,500 ps     ``clk`` (400 MHz)
+Clock uncertainty           50 ps        ``clk``
+Input delay, maximum        750 ps       all inputs except ``clk``, ``rst_n``
+Input delay, minimum        125 ps       all inputs except ``clk``, ``rst_n``
+Output delay, maximum       750 ps       all outputs
+Output delay, minimum       125 ps       all outputs
+False path                  --           from ``rst_n``
+Setup corner                WC           SS libraries, 0.63 V
+Hold corner                 BC           FF libraries
+=========================== ============ ======================================
+
+The ``rst_n`` exception is the only one. The port asserts asynchronously
+and its release passes the ``scn_rst_sync`` wrapper, whose output is timed
+like any other net.
+
+A combinational path from an input to an output of a unit is left 950 ps
+by these budgets. At the top level the same path continues into the logic
+of both neighbouring units, so it is treated as failing when it misses the
+unit budget.
+
+3. Synthesis run time
+=====================
+
+Technology mapping runs ABC with the flow's speed script. Its structural
+choice commands (``&dch`` and ``&synch2``) prove equivalences with SAT, and on
+wide register multiplexers they take minutes per call. The script calls them
+six times per module. The following table lists measurements taken by
+running ``yosys-abc`` on the input that ``scripts/flow.sh unit scn_host_if``
+hands to ABC.
+
+================================================ ============== ==============
+Step on ``scn_host_if`` (23,406 gates, 6,929 PI)  Time           Result
+================================================ ============== ==============
+``strash; map`` and sizing, no choices           25 s           31,564 gates
+``&dch``, once                                   191 s          13,324 choices
+Speed script, ``&dch`` and five ``&synch2``      over 15 min    not finished
+Area script (``ABC_AREA = 1``), ``dch``          over 150 s     not finished
+================================================ ============== ==============
+
+The stall follows the structure of the logic, not the environment. ABC
+writes its files under ``/tmp`` on a local disk, ``TERM`` only changes the
+colour of its log, and the netlist is small. ``SYNTH_ARGS = -noabc`` removes
+only the generic ABC pass inside the Yosys ``synth`` command, never the
+mapping to the liberty cells, and ``ABC_AREA`` selects a script that also
+computes choices. The flow has no setting that drops the choice step, so the
+cure is in the RTL (section 5). ``SYNTH_HIERARCHICAL = 1`` is kept because it
+gives ABC one module at a time, which bounds the run time of the full design.
+
+The read path of ``scn_dma_rd`` (44,561 gates) shows the same behaviour, and
+``scripts/flow.sh unit scn_dma`` did not finish within 20 minutes. The same
+input maps without choices in 65 s. ``scripts/flow.sh unit
+scn_operand_stager`` was stopped after 25 minutes, ten of them in ABC on
+``scn_stg_wave`` (112,965 gates) on a heavily loaded machine. Whether that
+module stalls in the same way was not measured.
+
+4. Unit results
+===============
+
+Each unit was synthesized with ``scripts/flow.sh unit <top>`` and timed at
+the slow corner against 2,500 ps. The results are listed in the following
+table. Cells include macros, and slack is in picoseconds. A stalled unit
+did not get through ABC (section 3), a stopped one was ended by its time
+limit, and a refused one failed the flow's memory check.
+
+====================== ============ ======== ======= ========= ========= =======
+Unit                   Parameters   Cells    Flops   Worst     Worst     Result
+                                                     slack     reg to
+                                                               reg slack
+====================== ============ ======== ======= ========= ========= =======
+``scn_block_acc``      full         5,928    646     193.2     1,579.8   met
+``scn_pe``             full         6,872    842     1,514.9   1,514.9   met
+``scn_quantizer``      full         83,097   10,569  -5,266.8  -5,266.8  failed
+``scn_vector``         full         --       --      --        --        refused
+``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
+``scn_dma``            full         --       --      --        --        stalled
+``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
+``scn_ctx_sched``      full         11,612   980     198.7     907.7     met
+``scn_operand_stager`` full         --       --      --        --        stopped
+``scn_host_if``        full         --       --      --        --        stalled
+``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
+====================== ============ ======== ======= ========= ========= =======
+
+``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
+``scn_cmd_proc`` holds two ``fakeram7_64x256``. Hold slack
+before clock tree synthesis lies between -5 and -52 ps on every unit. These
+are flop-to-flop paths without logic under an ideal clock, which the hold
+repair after clock tree synthesis is expected to fix.
+
+5. Failing paths
+================
+
+The failing paths are listed in the following table. Each is reported with
+the unit command that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 10 46
+
+   * - Unit
+     - Start and end
+     - Slack
+     - Logic on the path
+   * - ``scn_quantizer``
+     - ``log2_s2`` to ``shared_s3``
+     - -5,266.8
+     - The block maximum is a chain of 32 compare-and-select steps in one
+       stage, followed by the subtract and clamp of the shared exponent.
+       About 120 cells deep, 7.7 ns. A comparator tree over two stages
+       would fit. Total negative slack is -52,346 ps.
+   * - ``scn_spad``
+     - input ``dma_spad_rd_req`` to output ``spad_dma_rd_req_ready``
+     - -474.0
+     - The ready is formed in the same cycle from the request, through the
+       bank decode and arbitration of each bank. It must come from
+       registered state (a skid buffer at the requester port) so that no
+       valid-to-ready path crosses the unit.
+   * - ``scn_host_if``
+     - no netlist
+     - --
+     - ABC does not finish (section 3). The register write merges the byte
+       strobes into the word read back through the read multiplexer shared
+       by every context page, so each register input depends on the whole
+       multiplexer. This is the likely cause but was not confirmed. Merging
+       against the register's own value removes that cone.
+   * - ``scn_dma``
+     - no netlist
+     - --
+     - ``scn_dma_rd`` stalls ABC in the same way. Its timing is unknown.
+   * - ``scn_vector``
+     - no netlist
+     - --
+     - The stage metadata ``meta_q`` (4 entries of 1,184 bits) is inferred
+       as a 4,736-bit memory, and the flow refuses memories over 4,096 bits
+       outside ``scn_sram_sp``. Per-stage registers avoid the inference.
+
+The worst paths of the units that met timing are listed in the following
+table for reference.
+
+====================== ============================================== ========
+Unit                   Worst path                                     Slack
+====================== ============================================== ========
+``scn_pe``             ``active_q`` through the 32-bit adder of the   1,514.9
+                       block accumulator to ``pe_south_shadow``
+``scn_block_acc``      input ``pe_bacc_acc`` through the same adder   193.2
+                       to output ``bacc_pe_final``
+``scn_ctx_sched``      input ``host_all_glb_cfg`` to ``deficit_q``    198.7
+``scn_ctx_sched``      ``budget_left_q`` to ``deficit_q``             907.7
+``scn_cmd_proc``       input ``quant_cmd_blk_done`` to the progress   667.2
+                       flag of a context
+``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
+``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
+====================== ============================================== ========
+
+6. Layout
+=========
+
+``scn_ctx_sched`` was taken through the layout flow with ``scripts/flow.sh
+pnr scn_ctx_sched`` at full size. The core is kept at 30% utilization and
+pins may sit on every track, because the unit has 4,427 pins on about
+1,550 um² of cells. At 45% utilization and the default pin spacing the pins
+did not fit on the die edge. The figures after each stage are listed in the
+following table. Slack is the worst over both corners, in picoseconds.
+
+====================== ============ ============ ============ ================
+Stage                  Instances    Setup slack  Hold slack   Other
+====================== ============ ============ ============ ================
+Detailed placement     13,649       -34.7        -11.5        31.8% utilized
+Clock tree synthesis   14,847       126.3        0.0
+Global routing         14,847       45.5         1.8          no antenna
+                                                              violation
+====================== ============ ============ ============ ================
+
+The negative slack after placement is repaired by the timing repair of the
+clock tree stage. Detailed routing was started but stopped by the run's
+time limit during its first iteration, so routed DRC, the final timing at
+both corners and the ``finish`` stage are not known for this unit. No other
+unit was laid out.
+
+7. What was not run
+===================
+
+``scripts/flow.sh synth`` was not run. The full design holds 1,024 ``scn_pe``
+instances of about 6,900 cells each, about seven million cells in total, and
+its ``scn_host_if`` and ``scn_dma`` modules do not get through ABC. The
+full-design cell count and slack are therefore not known. ``scn_mac_array``
+was not synthesized as a whole, and the gate-level test of a synthesized
+netlist in Icarus was not run.

@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# ============================================================================
+# flow.sh
+# OpenROAD flow runs for synth and pnr
+# ============================================================================
+#
+# scripts/flow.sh synth                 full scn_npu_top, cells and slack
+# scripts/flow.sh unit <top>            one unit to synthesis and timing
+# scripts/flow.sh pnr [<top> ...]       units to routed, DRC and timing
+
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+BUILD=${BUILD:-$ROOT/build/syn}
+FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+export NUM_CORES=${NUM_CORES:-3}
+
+# ----------------------------------------------------------------------------
+# Layout builds
+# ----------------------------------------------------------------------------
+# Units past 40,000 cells are built at reduced parameters, given as Tcl name
+# and value pairs. The vector unit and quantizer take their lane count from
+# the array width, so only the row count of the array can shrink.
+declare -A PARAMS=(
+  [scn_spad]="NUM_BANKS 4"
+  [scn_mac_array]="ROWS 4"
+)
+
+PNR_UNITS=(
+  scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_proc scn_dma scn_spad
+  scn_operand_stager scn_mac_array scn_vector scn_quantizer
+)
+
+orfs() {
+  local top=$1
+  shift
+  mkdir -p "$BUILD/$top"
+  make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$ROOT/syn/config.mk" \
+    WORK_HOME="$BUILD/$top" \
+    SCN_TOP="$top" \
+    SCN_PARAMS="${PARAMS[$top]:-}" \
+    "$@"
+}
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+synth_report() {
+  local top=$1
+  orfs "$top" run RUN_SCRIPT="$ROOT/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
+    >"$BUILD/$top/timing.log" 2>&1
+  grep -E '^(scn_|worst slack|tns)' "$BUILD/$top/timing.log"
+  grep -E 'Chip area for' "$BUILD/$top/reports/asap7/$top/base/synth_stat.txt" |
+    tail -n 1
+}
+
+route_report() {
+  local top=$1
+  local logs=$BUILD/$top/logs/asap7/$top/base
+  grep -h -E 'violations|Total wire length' "$logs/5_2_route.log" | tail -n 3
+  python3 - "$logs" <<'EOF'
+import json, pathlib, sys
+metrics = {}
+for name in ("5_2_route.json", "6_report.json"):
+    metrics.update(json.loads(pathlib.Path(sys.argv[1], name).read_text()))
+words = ("__ws", "__tns", "drc_errors", "instance__count", "antenna")
+failed = False
+for key in sorted(metrics):
+    stage = key.split("__")[0]
+    if stage in ("detailedroute", "finish") and any(word in key for word in words):
+        print(f"{key:60s} {metrics[key]}")
+        if key.endswith("__ws") and metrics[key] < 0:
+            failed = True
+        if "drc_errors" in key and metrics[key] > 0:
+            failed = True
+sys.exit(1 if failed else 0)
+EOF
+}
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+case "${1:-}" in
+  synth)
+    orfs scn_npu_top synth >"$BUILD/scn_npu_top.synth.log" 2>&1
+    synth_report scn_npu_top
+    ;;
+  unit)
+    orfs "$2" synth >"$BUILD/$2.synth.log" 2>&1
+    synth_report "$2"
+    ;;
+  pnr)
+    shift
+    units=("$@")
+    [ ${#units[@]} -eq 0 ] && units=("${PNR_UNITS[@]}")
+    status=0
+    for top in "${units[@]}"; do
+      echo "== $top"
+      if ! orfs "$top" finish >"$BUILD/$top.pnr.log" 2>&1; then
+        echo "$top: flow failed, see $BUILD/$top.pnr.log"
+        status=1
+        continue
+      fi
+      route_report "$top" || status=1
+    done
+    exit $status
+    ;;
+  *)
+    echo "usage: $0 synth | unit <top> | pnr [<top> ...]" >&2
+    exit 2
+    ;;
+esac

@@ -1,0 +1,53 @@
+# ============================================================================
+# config.mk
+# OpenROAD flow settings for Scioto-NPU on ASAP7
+# ============================================================================
+
+# SCN_TOP names the module to build and SCN_FLIST its file list. SCN_PARAMS
+# holds top-level parameter overrides for reduced layout builds.
+SCN_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SCN_TOP    ?= scn_npu_top
+SCN_FLIST  ?= $(SCN_ROOT)/rtl/scn_npu.f
+SCN_PARAMS ?=
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(SCN_TOP)
+export DESIGN_NICKNAME     = $(SCN_TOP)
+export VERILOG_FILES       = $(shell $(SCN_ROOT)/scripts/flist.sh $(SCN_FLIST))
+export VERILOG_DEFINES     = -D SCN_ASAP7
+export VERILOG_TOP_PARAMS  = $(SCN_PARAMS)
+export SDC_FILE            = $(SCN_ROOT)/syn/constraint.sdc
+
+# -noabc drops only the generic ABC pass of the Yosys synth command. Cell
+# mapping still runs the speed script, one kept module at a time.
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+SCN_MACROS                 = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS     = $(foreach m,$(SCN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(SCN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+# Unit builds have thousands of pins on a small core, so the core is kept
+# sparse and pins may sit on every track.
+export CORE_UTILIZATION    ?= 30
+export PLACE_DENSITY       ?= 0.60
+export PLACE_PINS_ARGS     ?= -min_distance 1 -min_distance_in_tracks
+export SKIP_LAST_GASP      ?= 1

@@ -1,0 +1,29 @@
+# ============================================================================
+# timing.tcl
+# Setup and hold report of a synthesized netlist
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Resets are still unbuffered here, so only data pins and outputs are timed.
+set endpoints [concat [all_registers -data_pins] [all_outputs]]
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+set cell_count [llength [get_cells -hierarchical *]]
+puts "scn_cells           $cell_count"
+puts "scn_flops           [llength [all_registers]]"
+report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
+report_tns -max -digits 1
+
+# ----------------------------------------------------------------------------
+# Worst paths
+# ----------------------------------------------------------------------------
+report_checks -path_delay max -corner WC -to $endpoints -group_path_count 5 \
+  -unique_paths_to_endpoint -fields {fanout slew cap} -digits 1
+report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -fields {fanout} -digits 1
+report_checks -path_delay min -corner BC -to $endpoints -digits 1
