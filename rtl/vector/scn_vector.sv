@@ -93,9 +93,21 @@ module scn_vector
   logic       release_slot;
   logic       release_index;
 
+  // The array drains a block from its last row up, so the first row of a
+  // block is found from the stream rather than from its row index
+  logic       in_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block_q <= 1'b0;
+    end else if (row_valid_s0 && row_ready_s0) begin
+      in_block_q <= !row_s0.last_row;
+    end
+  end
+
   assign need_scale_s0 = row_s0.info.int_acc && row_s0.info.col_scale_en;
   assign need_bias_s0 = row_s0.info.bias_en;
-  assign block_start_s0 = row_s0.row == 5'd0 && (need_scale_s0 || need_bias_s0);
+  assign block_start_s0 = !in_block_q && (need_scale_s0 || need_bias_s0);
   assign launch         = row_valid_s0 && advance && block_start_s0 && fetch_idle
                        && !slot_busy_q[next_slot_q];
   assign row_ready_s0 = advance && (!block_start_s0 || launch);

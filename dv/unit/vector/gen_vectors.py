@@ -75,7 +75,9 @@ def block(rng, out, region):
     for word, data in enumerate(vector_words(biases)):
         out.append(f"M {bias_addr // 16 + word:x} {data:032x}")
     expect = []
-    for row in range(ROWS):
+    # The array drains a block from its last row up; both orders are sent
+    order = list(range(ROWS)) if rng.random() < 0.5 else list(range(ROWS - 1, -1, -1))
+    for row in order:
         if int_acc:
             acc = [random_int(rng) for _ in range(LANES)]
             raw = [value & 0xFFFFFFFF for value in acc]
@@ -87,7 +89,7 @@ def block(rng, out, region):
                              bias_bits=biases if bias else None,
                              activation=nm.ACT_RELU if relu else nm.ACT_NONE)
         out.append(f"R {ctx:x} {int_acc:x} {int(bool(col_scale)):x} {bias:x} {relu:x} "
-                   f"{scale_addr:x} {bias_addr:x} {row:x} {int(row == ROWS - 1):x} "
+                   f"{scale_addr:x} {bias_addr:x} {row:x} {int(row == order[-1]):x} "
                    + " ".join(f"{v:x}" for v in raw))
         expect.append("O " + " ".join(f"{int(v):x}" for v in result))
     return region + 256, expect
