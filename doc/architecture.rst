@@ -249,3 +249,107 @@ final K tile has entered and no next tile is committed. ``stg_arr_blk`` is
 presented with the boundary wavefront and describes the block that the
 boundary ends, with ``save`` set when its last tile did not carry the final K
 range.
+
+3. Pipelines and storage
+========================
+
+3.1 Control path
+----------------
+
+The host interface registers every AXI4-Lite channel and applies one write
+or read at a time. A write is followed by four idle cycles before the next
+access, so the reactions of other units (zeroed ring pointers, a new state)
+are visible to the next read. The command processor fetches descriptors in
+bursts of at most eight beats per context, one burst outstanding per
+context, into a descriptor RAM of 64 entries of 512 bits. Checks run in a
+pipeline with the range multiplies split into 16×16 steps. The tile
+generator needs about six cycles from a grant to a tile command.
+
+The scheduler keeps a deficit per context and level, a budget counter per
+high-priority context and a watchdog counter per context. A context counts
+as still having work for four cycles after a commit or cancel, because the
+command processor raises its tile-ready again only after its job state has
+advanced.
+
+3.2 Memory path
+---------------
+
+The DMA engine has one 3-D walker and burst queue per context. Bursts are
+cut at 1 KiB memory boundaries. Read beats are steered by their ID to the
+tag table, rotated to 16-byte words and written on four scratchpad lanes.
+Words that span two bursts wait in a carry and seam table of 32 entries.
+Store data is read into one of four 16-beat write buffers before the AW is
+sent. The scratchpad registers each lane request, arbitrates per bank, and
+returns read data exactly ``SpadRdLatency`` (4) cycles after the grant. The
+grant is combinational in the request cycle.
+
+3.3 Compute path
+----------------
+
+The stager reads A rows on lanes 0 to 3, B columns (or K rows of a K×N
+operand) on lanes 4 to 7, A and B scales on lanes 8 and 9, and restore data
+on lanes 10 and 11. Per-row and per-column word buffers feed the wavefront
+register, and a triangular register array applies the skew. For the E4M3
+mode with tensor scales, a table of the tensor-scale product and its
+multiples forms the combined B scale.
+
+Each PE registers its operands, forms four E2M1 products or one INT8 product,
+sums a span in the block accumulator, and adds it to the FP32 accumulator
+through an 11-stage scale-and-add pipeline with one rounding. An operand at a
+PE input exchanges the accumulators 14 cycles later. After a boundary has
+reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
+from the last row up, and the buffer feeds the epilogue or the save path.
+Restore rows enter the top of the chain in the same order.
+
+The vector unit is an 18-stage pipeline that converts INT32 accumulators with
+their column scale, adds the bias and applies ReLU. Bias and column scales are
+fetched once per block into one of two 4,096-bit slots. The quantizer finds
+the block maximum and the shared exponent, rounds each lane and packs the row,
+and the write-back issues the row's words on eight lanes together.
+
+3.4 RAMs
+--------
+
+Every memory larger than 4,096 bits is an ``scn_sram_sp`` instance. The
+following table lists them.
+
+==================== ================= ============== ==============================
+Unit                 Use               Shape          ASAP7 macros
+==================== ================= ============== ==============================
+Scratchpad           banks             32 × 2048×128  four ``fakeram7_2048x39`` each
+Command processor    descriptor RAM    64×512         two ``fakeram7_64x256``
+DMA engine           write buffers     4 × 16×512     two ``fakeram7_64x256`` each
+==================== ================= ============== ==============================
+
+The stager's restore buffer (eight banks of 32×128), the DMA carry and seam
+tables and the drain buffer stay in flops, because each of their arrays holds
+at most 4,096 bits.
+
+4. Budgets
+==========
+
+The following table gives the budgets that the design relies on, with the
+figure measured so far where one exists. Each figure names the make target
+that measured it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Plan
+     - Measured
+   * - Array cycles, 256×256×2048 MXFP4 at 200-cycle latency
+     - 32,768 compute cycles of about 35,000
+     - 33,234 busy of 47,320 (``make test``, case ``utilization_mxfp4_256``)
+   * - Tile issue within a context
+     - back to back
+     - about 6 cycles from grant to tile command, read from the command
+       processor design, not measured
+   * - Scratchpad wait per request
+     - 16 cycles
+     - 8 + K − 1 cycles for K lanes on one bank by design, 15 cycles
+       measured with 36 lanes (``make test``, unit test ``spad``)
+   * - Logic per stage
+     - one 32-bit add or one 16×16 product
+     - the quantizer's block maximum misses 2.5 ns by 5.3 ns
+       (``scripts/flow.sh unit scn_quantizer``)

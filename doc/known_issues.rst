@@ -52,9 +52,23 @@ its features and no known data corruption or hang.
    * - Context reset at the top level
      - Tested in the fault unit, DMA and quantizer unit tests. No top-level
        case resets a context in the middle of a tile.
-   * - Synthesis and layout
-     - ``make synth`` and ``make pnr`` have not completed on this design, so
-       the 400 MHz target is not shown by a timing report.
+   * - Timing of the quantizer
+     - The block maximum is a chain of 32 compare-and-select steps in one
+       stage and misses 2.5 ns by 5.3 ns after synthesis
+       (``scripts/flow.sh unit scn_quantizer``). It needs a two-stage tree.
+   * - Timing of the scratchpad ready
+     - The lane ready is formed combinationally through bank decode and
+       arbitration and misses 2.5 ns by 0.47 ns at four banks
+       (``scripts/flow.sh unit scn_spad``).
+   * - Synthesis of the host interface, DMA engine, stager and vector unit
+     - The flow's ABC mapping stalls on ``scn_host_if`` and ``scn_dma_rd``,
+       the stager was stopped after 25 minutes, and the vector unit's 4,736-bit
+       stage register is refused as a memory outside ``scn_sram_sp``. Their
+       timing is unknown.
+   * - Synthesis and layout of the whole design
+     - ``make synth`` has not been run on the full design (about seven million
+       cells), and ``make pnr`` has not completed detailed routing on any unit.
+       No synthesized netlist has run a top-level test.
    * - CI run time
      - ``make check`` takes well over the ten minutes aimed at, because the
        full-size top (1,024 PEs) takes several minutes to build and its
