@@ -55,9 +55,10 @@ windows and interrupt line.
   bucket per context, and the stream ID on AxUSER.
 - 1 MiB scratchpad in 32 banks with a granule check on every access and a
   hardware scrub when a context is enabled.
-- MXFP4 (E2M1 with E8M0 scales per 32) and INT8 GEMMs with exact block sums
-  and one round to nearest even per 32 K-elements, NaN scales, subnormals and
-  extended-range scale sums.
+- MXFP4 GEMMs (E2M1 with E8M0 scales per 32) end to end, with exact block
+  sums and one round to nearest even per 32 K-elements, NaN scales,
+  subnormals and extended-range scale sums. The INT8 path is built and tested
+  in the array and epilogue unit tests, with no top-level INT8 case yet.
 - Epilogue with the INT8 column scale, bias and ReLU, and a quantizer that
   writes FP32, INT8, MXFP8 (E4M3, E5M2) and MXFP4 outputs with their E8M0
   block scales.
