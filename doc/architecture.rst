@@ -304,7 +304,8 @@ Restore rows enter the top of the chain in the same order.
 The vector unit is an 18-stage pipeline that converts INT32 accumulators with
 their column scale, adds the bias and applies ReLU. Bias and column scales are
 fetched once per block into one of two 4,096-bit slots. The quantizer finds
-the block maximum and the shared exponent, rounds each lane and packs the row,
+the block maximum with a comparator tree over three stages and the shared
+exponent, rounds each lane and packs the row,
 and the write-back issues the row's words on eight lanes together.
 
 3.4 RAMs
@@ -351,5 +352,6 @@ that measured it.
        measured with 36 lanes (``make test``, unit test ``spad``)
    * - Logic per stage
      - one 32-bit add or one 16×16 product
-     - the quantizer's block maximum misses 2.5 ns by 5.3 ns
-       (``scripts/flow.sh unit scn_quantizer``)
+     - the scratchpad's lane ready misses 2.5 ns by 0.47 ns at four banks
+       (``scripts/flow.sh unit scn_spad``), and the other synthesized units
+       meet it (doc/implementation.rst)

@@ -114,7 +114,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ====================== ============ ======== ======= ========= ========= =======
 ``scn_block_acc``      full         5,928    646     193.2     1,579.8   met
 ``scn_pe``             full         6,872    842     1,514.9   1,514.9   met
-``scn_quantizer``      full         83,097   10,569  -5,266.8  -5,266.8  failed
+``scn_quantizer``      full         91,603   13,609  1,003.8   --        met
 ``scn_vector``         full         --       --      --        --        refused
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
 ``scn_dma``            full         --       --      --        --        stalled
@@ -145,13 +145,14 @@ the unit command that measured it.
      - Start and end
      - Slack
      - Logic on the path
-   * - ``scn_quantizer``
+   * - ``scn_quantizer`` (before the fix)
      - ``log2_s2`` to ``shared_s3``
      - -5,266.8
-     - The block maximum is a chain of 32 compare-and-select steps in one
+     - The block maximum was a chain of 32 compare-and-select steps in one
        stage, followed by the subtract and clamp of the shared exponent.
-       About 120 cells deep, 7.7 ns. A comparator tree over two stages
-       would fit. Total negative slack is -52,346 ps.
+       It is now a comparator tree over three stages, and the unit meets
+       2.5 ns with 1,003.8 ps of slack (figure in the table above, from the
+       same command).
    * - ``scn_spad``
      - input ``dma_spad_rd_req`` to output ``spad_dma_rd_req_ready``
      - -474.0

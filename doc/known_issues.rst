@@ -52,10 +52,6 @@ its features and no known data corruption or hang.
    * - Context reset at the top level
      - Tested in the fault unit, DMA and quantizer unit tests. No top-level
        case resets a context in the middle of a tile.
-   * - Timing of the quantizer
-     - The block maximum is a chain of 32 compare-and-select steps in one
-       stage and misses 2.5 ns by 5.3 ns after synthesis
-       (``scripts/flow.sh unit scn_quantizer``). It needs a two-stage tree.
    * - Timing of the scratchpad ready
      - The lane ready is formed combinationally through bank decode and
        arbitration and misses 2.5 ns by 0.47 ns at four banks

@@ -12,17 +12,17 @@ module scn_quant_wb
     input logic clk,
     input logic rst_n,
 
-    // Quantized row, stage 5
-    input  logic                                         quant_wb_valid_s5,
-    output logic                                         wb_quant_ready_s5,
-    input  scn_blk_info_t                                quant_wb_info_s5,
-    input  logic          [              4:0]            quant_wb_row_s5,
-    input  logic                                         quant_wb_last_row_s5,
-    input  logic          [SpadWordAddrW-1:0]            quant_wb_row_word_s5,
-    input  logic          [        LANES-1:0][Fp32W-1:0] quant_wb_fp32_s5,
-    input  logic          [        LANES-1:0][      7:0] quant_wb_code_s5,
-    input  logic          [              7:0]            quant_wb_scale_s5,
-    input  logic                                         quant_wb_special_s5,
+    // Quantized row, stage 7
+    input  logic                                         quant_wb_valid_s7,
+    output logic                                         wb_quant_ready_s7,
+    input  scn_blk_info_t                                quant_wb_info_s7,
+    input  logic          [              4:0]            quant_wb_row_s7,
+    input  logic                                         quant_wb_last_row_s7,
+    input  logic          [SpadWordAddrW-1:0]            quant_wb_row_word_s7,
+    input  logic          [        LANES-1:0][Fp32W-1:0] quant_wb_fp32_s7,
+    input  logic          [        LANES-1:0][      7:0] quant_wb_code_s7,
+    input  logic          [              7:0]            quant_wb_scale_s7,
+    input  logic                                         quant_wb_special_s7,
 
     // Scratchpad write lanes
     output logic          [WR_LANES-1:0] wb_spad_req_valid,
@@ -64,31 +64,31 @@ module scn_quant_wb
   logic                  mx_out;
   logic                  byte_out;
   logic                  nibble_out;
-  logic                  take_s5;
+  logic                  take_s7;
   logic [      7:0]      row_scale;
 
-  assign mx_out = quant_wb_info_s5.out_fmt == OUT_MXFP8_E4
-               || quant_wb_info_s5.out_fmt == OUT_MXFP8_E5
-               || quant_wb_info_s5.out_fmt == OUT_MXFP4;
-  assign byte_out = quant_wb_info_s5.out_fmt == OUT_INT8
-                 || quant_wb_info_s5.out_fmt == OUT_MXFP8_E4
-                 || quant_wb_info_s5.out_fmt == OUT_MXFP8_E5;
-  assign nibble_out = quant_wb_info_s5.out_fmt == OUT_MXFP4;
-  assign take_s5 = quant_wb_valid_s5 && wb_quant_ready_s5;
-  assign row_scale = ({1'b0, quant_wb_row_s5} < quant_wb_info_s5.m_valid) ? quant_wb_scale_s5
+  assign mx_out = quant_wb_info_s7.out_fmt == OUT_MXFP8_E4
+               || quant_wb_info_s7.out_fmt == OUT_MXFP8_E5
+               || quant_wb_info_s7.out_fmt == OUT_MXFP4;
+  assign byte_out = quant_wb_info_s7.out_fmt == OUT_INT8
+                 || quant_wb_info_s7.out_fmt == OUT_MXFP8_E4
+                 || quant_wb_info_s7.out_fmt == OUT_MXFP8_E5;
+  assign nibble_out = quant_wb_info_s7.out_fmt == OUT_MXFP4;
+  assign take_s7 = quant_wb_valid_s7 && wb_quant_ready_s7;
+  assign row_scale = ({1'b0, quant_wb_row_s7} < quant_wb_info_s7.m_valid) ? quant_wb_scale_s7
                                                                            : 8'd0;
 
   // Every block sends all of its rows, so each byte is rewritten before the
   // last row reads it and the collector needs no reset.
   always_ff @(posedge clk) begin
-    if (take_s5 && !quant_wb_info_s5.save && mx_out) begin
-      scale_q[quant_wb_row_s5] <= row_scale;
+    if (take_s7 && !quant_wb_info_s7.save && mx_out) begin
+      scale_q[quant_wb_row_s7] <= row_scale;
     end
   end
 
   always_comb begin
     scale_run = scale_q;
-    scale_run[quant_wb_row_s5] = row_scale;
+    scale_run[quant_wb_row_s7] = row_scale;
   end
 
   // ----------------------------------------------------------------------------
@@ -100,9 +100,9 @@ module scn_quant_wb
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      codes[lane] = (mx_out && quant_wb_special_s5) ? 8'd0 : quant_wb_code_s5[lane];
+      codes[lane] = (mx_out && quant_wb_special_s7) ? 8'd0 : quant_wb_code_s7[lane];
     end
-    word_data = quant_wb_fp32_s5;
+    word_data = quant_wb_fp32_s7;
     if (byte_out) begin
       word_data = '0;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -125,45 +125,45 @@ module scn_quant_wb
   // Group of words for one row
   // ----------------------------------------------------------------------------
 
-  logic                     stale_s5;
+  logic                     stale_s7;
   logic                     row_written;
-  wb_group_t                group_s5;
-  logic      [WR_LANES-1:0] group_pend_s5;
+  wb_group_t                group_s7;
+  logic      [WR_LANES-1:0] group_pend_s7;
 
-  assign stale_s5 = quant_wb_info_s5.epoch != fault_all_epoch[quant_wb_info_s5.ctx];
-  assign row_written = quant_wb_info_s5.save
-                    || ({1'b0, quant_wb_row_s5} < quant_wb_info_s5.m_valid);
+  assign stale_s7 = quant_wb_info_s7.epoch != fault_all_epoch[quant_wb_info_s7.ctx];
+  assign row_written = quant_wb_info_s7.save
+                    || ({1'b0, quant_wb_row_s7} < quant_wb_info_s7.m_valid);
 
   always_comb begin
-    group_s5 = '0;
-    group_pend_s5 = '0;
-    group_s5.info = quant_wb_info_s5;
-    group_s5.block_end = quant_wb_last_row_s5 && !stale_s5;
+    group_s7 = '0;
+    group_pend_s7 = '0;
+    group_s7.info = quant_wb_info_s7;
+    group_s7.block_end = quant_wb_last_row_s7 && !stale_s7;
     for (int lane = 0; lane < WR_LANES; lane++) begin
-      group_s5.req[lane].ctx       = quant_wb_info_s5.ctx;
-      group_s5.req[lane].high_prio = quant_wb_info_s5.high_prio;
-      group_s5.req[lane].write     = 1'b1;
-      group_s5.req[lane].word_addr = quant_wb_row_word_s5 + SpadWordAddrW'(lane);
-      group_s5.req[lane].wdata     = word_data[lane];
+      group_s7.req[lane].ctx       = quant_wb_info_s7.ctx;
+      group_s7.req[lane].high_prio = quant_wb_info_s7.high_prio;
+      group_s7.req[lane].write     = 1'b1;
+      group_s7.req[lane].word_addr = quant_wb_row_word_s7 + SpadWordAddrW'(lane);
+      group_s7.req[lane].wdata     = word_data[lane];
     end
     if (row_written) begin
-      if (quant_wb_info_s5.save || quant_wb_info_s5.out_fmt == OUT_FP32) begin
-        group_pend_s5 = '1;
+      if (quant_wb_info_s7.save || quant_wb_info_s7.out_fmt == OUT_FP32) begin
+        group_pend_s7 = '1;
       end else if (byte_out) begin
-        group_pend_s5[1:0] = 2'b11;
+        group_pend_s7[1:0] = 2'b11;
       end else begin
-        group_pend_s5[0] = 1'b1;
+        group_pend_s7[0] = 1'b1;
       end
     end
-    if (!quant_wb_info_s5.save && mx_out && quant_wb_last_row_s5) begin
-      group_pend_s5[ScaleLane+:ScaleWords] = '1;
+    if (!quant_wb_info_s7.save && mx_out && quant_wb_last_row_s7) begin
+      group_pend_s7[ScaleLane+:ScaleWords] = '1;
       for (int word = 0; word < ScaleWords; word++) begin
-        group_s5.req[ScaleLane+word].word_addr = quant_wb_info_s5.out_scale_addr[SpadAddrW-1:4]
+        group_s7.req[ScaleLane+word].word_addr = quant_wb_info_s7.out_scale_addr[SpadAddrW-1:4]
                                                + SpadWordAddrW'(word);
       end
     end
-    if (stale_s5) begin
-      group_pend_s5 = '0;
+    if (stale_s7) begin
+      group_pend_s7 = '0;
     end
   end
 
@@ -193,17 +193,17 @@ module scn_quant_wb
 
   // Rows enter only while the skid entry is empty, so the ready is a flop
   // and a stall of one lane never reaches back through a long path.
-  assign wb_quant_ready_s5 = run_q && !skid_valid_q;
+  assign wb_quant_ready_s7 = run_q && !skid_valid_q;
   assign active_load = !active_valid_q || active_retire;
-  assign skid_load = take_s5 && !active_load;
+  assign skid_load = take_s7 && !active_load;
 
   always_comb begin
     active_next = skid_q;
     active_pend_next = skid_stale ? '0 : skid_pend_q;
     active_next.block_end = skid_q.block_end && !skid_stale;
     if (!skid_valid_q) begin
-      active_next = group_s5;
-      active_pend_next = group_pend_s5;
+      active_next = group_s7;
+      active_pend_next = group_pend_s7;
     end
   end
 
@@ -216,8 +216,8 @@ module scn_quant_wb
     end else begin
       run_q <= 1'b1;
       if (active_load) begin
-        active_valid_q <= skid_valid_q || take_s5;
-        active_pend_q  <= (skid_valid_q || take_s5) ? active_pend_next : '0;
+        active_valid_q <= skid_valid_q || take_s7;
+        active_pend_q  <= (skid_valid_q || take_s7) ? active_pend_next : '0;
       end else begin
         active_pend_q <= active_stale ? '0 : (active_pend_q & ~spad_wb_req_ready);
       end
@@ -230,14 +230,14 @@ module scn_quant_wb
   end
 
   always_ff @(posedge clk) begin
-    if (active_load && (skid_valid_q || take_s5)) begin
+    if (active_load && (skid_valid_q || take_s7)) begin
       active_q.req       <= active_next.req;
       active_q.block_end <= active_next.block_end;
       active_q.info      <= active_next.info;
     end
     if (skid_load) begin
-      skid_q      <= group_s5;
-      skid_pend_q <= group_pend_s5;
+      skid_q      <= group_s7;
+      skid_pend_q <= group_pend_s7;
     end
   end
 

@@ -38,9 +38,15 @@ module scn_quantizer
 );
 
   localparam int unsigned Log2W = 9;
+  localparam int unsigned MaxGroupsS3 = LANES / 4;
+  localparam int unsigned MaxHalves = MaxGroupsS3 / 4;
 
   if (LANES != ArrayCols) begin : g_lane_check
     $error("scn_quantizer: the lane count must match the row width");
+  end
+
+  if (MaxHalves != 2 || MaxGroupsS3 * 4 != LANES) begin : g_tree_check
+    $error("scn_quantizer: the maximum tree is built for 32 lanes");
   end
 
   typedef struct packed {
@@ -169,25 +175,109 @@ module scn_quantizer
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 3: shared exponent and row address
+  // Stage 3: block maximum, first two tree levels
   // ----------------------------------------------------------------------------
 
-  logic [Log2W-1:0] log2_max;
-  logic signed [9:0] elem_emax;
-  logic signed [9:0] shared_raw;
-  logic signed [9:0] shared_exp;
+  function automatic logic [Log2W-1:0] log2_larger(input logic [Log2W-1:0] first,
+                                                   input logic [Log2W-1:0] second);
+    return (second > first) ? second : first;
+  endfunction
+
+  logic [2*MaxGroupsS3-1:0][Log2W-1:0] max_pair_s2;
+  logic [  MaxGroupsS3-1:0][Log2W-1:0] max_group_s2;
 
   always_comb begin
-    log2_max = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (log2_s2[lane] > log2_max) begin
-        log2_max = log2_s2[lane];
-      end
+    for (int pair = 0; pair < 2 * MaxGroupsS3; pair++) begin
+      max_pair_s2[pair] = log2_larger(log2_s2[2*pair], log2_s2[2*pair+1]);
+    end
+    for (int group = 0; group < MaxGroupsS3; group++) begin
+      max_group_s2[group] = log2_larger(max_pair_s2[2*group], max_pair_s2[2*group+1]);
     end
   end
 
+  logic                                       valid_s3;
+  quant_meta_t                                meta_s3;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s3;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s3;
+  logic        [  MaxGroupsS3-1:0][Log2W-1:0] max_group_s3;
+  logic                                       special_s3;
+  logic        [SpadWordAddrW-1:0]            row_word_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else if (advance) begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_s2) begin
+      meta_s3      <= meta_s2;
+      value_s3     <= value_s2;
+      log2_s3      <= log2_s2;
+      max_group_s3 <= max_group_s2;
+      special_s3   <= |special_s2;
+      row_word_s3  <= meta_s2.info.out_addr[SpadAddrW-1:4] + row_offset_s2;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 4: block maximum, next two tree levels
+  // ----------------------------------------------------------------------------
+
+  logic [2*MaxHalves-1:0][Log2W-1:0] max_quarter_s3;
+  logic [  MaxHalves-1:0][Log2W-1:0] max_half_s3;
+
   always_comb begin
-    unique case (meta_s2.info.out_fmt)
+    for (int quarter = 0; quarter < 2 * MaxHalves; quarter++) begin
+      max_quarter_s3[quarter] = log2_larger(max_group_s3[2*quarter], max_group_s3[2*quarter+1]);
+    end
+    for (int half = 0; half < MaxHalves; half++) begin
+      max_half_s3[half] = log2_larger(max_quarter_s3[2*half], max_quarter_s3[2*half+1]);
+    end
+  end
+
+  logic                                       valid_s4;
+  quant_meta_t                                meta_s4;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s4;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s4;
+  logic        [    MaxHalves-1:0][Log2W-1:0] max_half_s4;
+  logic                                       special_s4;
+  logic        [SpadWordAddrW-1:0]            row_word_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else if (advance) begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_s3) begin
+      meta_s4     <= meta_s3;
+      value_s4    <= value_s3;
+      log2_s4     <= log2_s3;
+      max_half_s4 <= max_half_s3;
+      special_s4  <= special_s3;
+      row_word_s4 <= row_word_s3;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 5: last tree level and shared exponent
+  // ----------------------------------------------------------------------------
+
+  logic        [Log2W-1:0] log2_max;
+  logic signed [      9:0] elem_emax;
+  logic signed [      9:0] shared_raw;
+  logic signed [      9:0] shared_exp;
+
+  assign log2_max = log2_larger(max_half_s4[0], max_half_s4[1]);
+
+  always_comb begin
+    unique case (meta_s4.info.out_fmt)
       OUT_MXFP8_E4: elem_emax = 10'sd8;
       OUT_MXFP8_E5: elem_emax = 10'sd15;
       OUT_MXFP4:    elem_emax = 10'sd2;
@@ -207,84 +297,13 @@ module scn_quantizer
     end
   end
 
-  logic                                       valid_s3;
-  quant_meta_t                                meta_s3;
-  logic        [        LANES-1:0][Fp32W-1:0] value_s3;
-  logic        [        LANES-1:0][Log2W-1:0] log2_s3;
-  logic signed [              9:0]            shared_s3;
-  logic                                       special_s3;
-  logic        [SpadWordAddrW-1:0]            row_word_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3 <= 1'b0;
-    end else if (advance) begin
-      valid_s3 <= valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_s2) begin
-      meta_s3     <= meta_s2;
-      value_s3    <= value_s2;
-      log2_s3     <= log2_s2;
-      shared_s3   <= shared_exp;
-      special_s3  <= |special_s2;
-      row_word_s3 <= meta_s2.info.out_addr[SpadAddrW-1:4] + row_offset_s2;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stages 4 and 5: element rounding
-  // ----------------------------------------------------------------------------
-
-  logic                            valid_s4;
-  quant_meta_t                     meta_s4;
-  logic signed [              9:0] shared_s4;
-  logic                            special_s4;
-  logic        [SpadWordAddrW-1:0] row_word_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s4 <= 1'b0;
-    end else if (advance) begin
-      valid_s4 <= valid_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_s3) begin
-      meta_s4     <= meta_s3;
-      shared_s4   <= shared_s3;
-      special_s4  <= special_s3;
-      row_word_s4 <= row_word_s3;
-    end
-  end
-
-  logic [LANES-1:0][      7:0] code_s5;
-  logic [LANES-1:0][Fp32W-1:0] fp32_s5;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    scn_quant_lane u_lane (
-        .clk                 (clk),
-        .quant_lane_enable_s3(advance && valid_s3),
-        .quant_lane_fmt_s3   (meta_s3.info.out_fmt),
-        .quant_lane_value_s3 (value_s3[lane]),
-        .quant_lane_log2_s3  (log2_s3[lane]),
-        .quant_lane_keep_s3  (meta_s3.info.save),
-        .quant_lane_shared_s3(shared_s3),
-        .quant_lane_enable_s4(advance && valid_s4),
-        .quant_lane_code_s5  (code_s5[lane]),
-        .quant_lane_fp32_s5  (fp32_s5[lane])
-    );
-  end
-
-  logic                            valid_s5;
-  quant_meta_t                     meta_s5;
-  logic        [              7:0] scale_s5;
-  logic                            special_s5;
-  logic        [SpadWordAddrW-1:0] row_word_s5;
-  logic                            wb_ready_s5;
+  logic                                       valid_s5;
+  quant_meta_t                                meta_s5;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s5;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s5;
+  logic signed [              9:0]            shared_s5;
+  logic                                       special_s5;
+  logic        [SpadWordAddrW-1:0]            row_word_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,15 +316,86 @@ module scn_quantizer
   always_ff @(posedge clk) begin
     if (advance && valid_s4) begin
       meta_s5     <= meta_s4;
-      scale_s5    <= special_s4 ? 8'hFF : 8'(shared_s4 + 10'sd127);
+      value_s5    <= value_s4;
+      log2_s5     <= log2_s4;
+      shared_s5   <= shared_exp;
       special_s5  <= special_s4;
       row_word_s5 <= row_word_s4;
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Stages 6 and 7: element rounding
+  // ----------------------------------------------------------------------------
+
+  logic                            valid_s6;
+  quant_meta_t                     meta_s6;
+  logic signed [              9:0] shared_s6;
+  logic                            special_s6;
+  logic        [SpadWordAddrW-1:0] row_word_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else if (advance) begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_s5) begin
+      meta_s6     <= meta_s5;
+      shared_s6   <= shared_s5;
+      special_s6  <= special_s5;
+      row_word_s6 <= row_word_s5;
+    end
+  end
+
+  logic [LANES-1:0][      7:0] code_s7;
+  logic [LANES-1:0][Fp32W-1:0] fp32_s7;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    scn_quant_lane u_lane (
+        .clk                 (clk),
+        .quant_lane_enable_s5(advance && valid_s5),
+        .quant_lane_fmt_s5   (meta_s5.info.out_fmt),
+        .quant_lane_value_s5 (value_s5[lane]),
+        .quant_lane_log2_s5  (log2_s5[lane]),
+        .quant_lane_keep_s5  (meta_s5.info.save),
+        .quant_lane_shared_s5(shared_s5),
+        .quant_lane_enable_s6(advance && valid_s6),
+        .quant_lane_code_s7  (code_s7[lane]),
+        .quant_lane_fp32_s7  (fp32_s7[lane])
+    );
+  end
+
+  logic                            valid_s7;
+  quant_meta_t                     meta_s7;
+  logic        [              7:0] scale_s7;
+  logic                            special_s7;
+  logic        [SpadWordAddrW-1:0] row_word_s7;
+  logic                            wb_ready_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else if (advance) begin
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_s6) begin
+      meta_s7     <= meta_s6;
+      scale_s7    <= special_s6 ? 8'hFF : 8'(shared_s6 + 10'sd127);
+      special_s7  <= special_s6;
+      row_word_s7 <= row_word_s6;
+    end
+  end
+
   // The whole pipeline moves together, and it holds only while the
   // write-back skid entry is full.
-  assign advance = wb_ready_s5;
+  assign advance = wb_ready_s7;
 
   // ----------------------------------------------------------------------------
   // Write-back
@@ -319,16 +409,16 @@ module scn_quantizer
   ) u_wb (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .quant_wb_valid_s5       (valid_s5),
-      .wb_quant_ready_s5       (wb_ready_s5),
-      .quant_wb_info_s5        (meta_s5.info),
-      .quant_wb_row_s5         (meta_s5.row),
-      .quant_wb_last_row_s5    (meta_s5.last_row),
-      .quant_wb_row_word_s5    (row_word_s5),
-      .quant_wb_fp32_s5        (fp32_s5),
-      .quant_wb_code_s5        (code_s5),
-      .quant_wb_scale_s5       (scale_s5),
-      .quant_wb_special_s5     (special_s5),
+      .quant_wb_valid_s7       (valid_s7),
+      .wb_quant_ready_s7       (wb_ready_s7),
+      .quant_wb_info_s7        (meta_s7.info),
+      .quant_wb_row_s7         (meta_s7.row),
+      .quant_wb_last_row_s7    (meta_s7.last_row),
+      .quant_wb_row_word_s7    (row_word_s7),
+      .quant_wb_fp32_s7        (fp32_s7),
+      .quant_wb_code_s7        (code_s7),
+      .quant_wb_scale_s7       (scale_s7),
+      .quant_wb_special_s7     (special_s7),
       .wb_spad_req_valid       (wb_spad_req_valid),
       .wb_spad_req             (wb_spad_req),
       .spad_wb_req_ready       (spad_wb_req_ready),
@@ -353,6 +443,8 @@ module scn_quantizer
     if (valid_s3) busy_d[meta_s3.info.ctx] = 1'b1;
     if (valid_s4) busy_d[meta_s4.info.ctx] = 1'b1;
     if (valid_s5) busy_d[meta_s5.info.ctx] = 1'b1;
+    if (valid_s6) busy_d[meta_s6.info.ctx] = 1'b1;
+    if (valid_s7) busy_d[meta_s7.info.ctx] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
