@@ -39,7 +39,7 @@ for stage in elab formal; do
 done
 
 echo "==== mutants"
-scripts/mutants_run.sh 2>&1 | tee build/mutants.log
+$(stage_command mutants) 2>&1 | tee build/mutants.log
 echo "${PIPESTATUS[0]}" >build/mutants.status
 
 # A stage that ends without a count line, or exits non-zero with no failure
