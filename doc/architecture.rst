@@ -141,6 +141,8 @@ Signal                          Dir   Type                         Meaning
 ``stg_all_cancel_ctx``          in    ``CtxW``                     its context
 ``quant_cmd_blk_done_valid``    in    1                            pulse, an output block is written back
 ``quant_cmd_blk_done``          in    ``scn_blk_info_t``           its description
+``cmd_vec_job_valid/ready``     out   stream                       VECTOR tile for the vector unit
+``cmd_vec_job``                 out   ``scn_vec_cmd_t``            tile
 ``cmd_sched_wd_count[c]``       out   1                            the watchdog of ``c`` may count this cycle
 ``cmd_sched_progress[c]``       out   1                            pulse, work of ``c`` completed or committed
 =============================== ===== ============================ ==================================================
@@ -151,6 +153,20 @@ change job state. The job state of a context advances when the stager reports
 the commit of its tile. A cancelled tile is issued again at the next grant of
 its context. The scheduler grants a tile only while the stager's pending slot
 is empty, so each context has at most one uncommitted tile.
+
+CONV, ATTN and VECTOR jobs reuse these ports. A CONV tile sets ``conv`` in
+``scn_tile_cmd_t``, and the stager forms A from the HWC image with the
+window geometry ``geom`` (``scn_conv_geom_t``) and the K start ``ky_first``,
+``kx_first`` and ``c_first``. ``a_addr`` then points at channel 0 of the
+group in pixel (0, 0), and ``a_scale_addr`` at the first scale plane of the
+group. B is the weight block of the group as in GEMM. Every output block of
+an ATTN job carries ``scn_attn_info_t`` in its description, and its epilogue
+operation (``EPI_ATTN_S``, ``EPI_ATTN_PV`` or ``EPI_ATTN_LAST``) selects the
+softmax step or the output update in the vector unit. The PV tile reads P
+from the scratch area as an ordinary MXFP8 E4M3 A operand and V as a K×N B
+operand. VECTOR tiles bypass the scheduler and the array. They go straight to
+the vector unit, which takes rows from the drain buffer first, and complete
+through ``quant_cmd_blk_done`` like array blocks.
 
 2.4 Context scheduler
 ---------------------

@@ -133,6 +133,22 @@ package scn_pkg;
     OUT_NVFP4    = 4'd5
   } scn_out_fmt_e;
 
+  // Epilogue of an output block
+  typedef enum logic [1:0] {
+    EPI_GEMM      = 2'd0,
+    EPI_ATTN_S    = 2'd1,
+    EPI_ATTN_PV   = 2'd2,
+    EPI_ATTN_LAST = 2'd3
+  } scn_epi_op_e;
+
+  // VECTOR subops, as the descriptor header encodes them
+  typedef enum logic [2:0] {
+    VOP_ELEMENTWISE = 3'd1,
+    VOP_SOFTMAX     = 3'd2,
+    VOP_LAYERNORM   = 3'd3,
+    VOP_DWCONV      = 3'd4
+  } scn_vec_op_e;
+
   // --------------------------------------------------------------------------
   // Context state and faults
   // --------------------------------------------------------------------------
@@ -359,6 +375,22 @@ package scn_pkg;
   } scn_spad_req_t;
 
   // --------------------------------------------------------------------------
+  // Attention state of an output block
+  // --------------------------------------------------------------------------
+  // scratch_addr is the byte address of the job's scratch area. o_addr and
+  // o_pitch16 locate row 0 of the resident FP32 output block for the tile's
+  // 32 columns of D. keys_valid is L, the keys of the key tile (1 to 32).
+  typedef struct packed {
+    scn_epi_op_e          op;
+    logic                 first_key;
+    logic [5:0]           keys_valid;
+    logic [Fp32W-1:0]     softmax_scale;
+    logic [SpadAddrW-1:0] scratch_addr;
+    logic [SpadAddrW-1:0] o_addr;
+    logic [Pitch16W-1:0]  o_pitch16;
+  } scn_attn_info_t;
+
+  // --------------------------------------------------------------------------
   // Output block description, carried with every drained row
   // --------------------------------------------------------------------------
   typedef struct packed {
@@ -381,6 +413,7 @@ package scn_pkg;
     logic [SpadAddrW-1:0] out_scale_addr;
     logic [SpadAddrW-1:0] bias_addr;
     logic [SpadAddrW-1:0] col_scale_addr;
+    scn_attn_info_t       attn;
   } scn_blk_info_t;
 
   typedef struct packed {
@@ -389,6 +422,29 @@ package scn_pkg;
     logic                            last_row;
     logic [ArrayCols-1:0][Fp32W-1:0] data;
   } scn_acc_row_t;
+
+  // --------------------------------------------------------------------------
+  // Convolution window geometry, shared by im2col and DWCONV
+  // --------------------------------------------------------------------------
+  // oy_first and ox_first give the output pixel of tile row 0. Later rows
+  // step through the output image in raster order, so no unit divides.
+  typedef struct packed {
+    logic [DimW-1:0]     ih;
+    logic [DimW-1:0]     iw;
+    logic [DimW-1:0]     ow;
+    logic [7:0]          kh;
+    logic [7:0]          kw;
+    logic [3:0]          stride_h;
+    logic [3:0]          stride_w;
+    logic [3:0]          dilation_h;
+    logic [3:0]          dilation_w;
+    logic [7:0]          pad_top;
+    logic [7:0]          pad_left;
+    logic [Pitch16W-1:0] row_pitch16;
+    logic [Pitch16W-1:0] pixel_pitch16;
+    logic [DimW-1:0]     oy_first;
+    logic [DimW-1:0]     ox_first;
+  } scn_conv_geom_t;
 
   // --------------------------------------------------------------------------
   // Tile command, command processor to operand stager
@@ -415,8 +471,39 @@ package scn_pkg;
     logic                 first_k;
     logic                 last_k;
     logic [SpadAddrW-1:0] save_addr;
+    logic                 conv;
+    scn_conv_geom_t       geom;
+    logic [DimW-1:0]      ch_pitch;
+    logic [7:0]           ky_first;
+    logic [7:0]           kx_first;
+    logic [DimW-1:0]      c_first;
     scn_blk_info_t        blk;
   } scn_tile_cmd_t;
+
+  // --------------------------------------------------------------------------
+  // Vector job tile, command processor to vector unit
+  // --------------------------------------------------------------------------
+  // A tile is 32 rows (DWCONV: 32 output pixels) by one run of 32 lanes.
+  // in_addr, in_scale_addr, param_a_addr and param_b_addr already point at
+  // the tile's first row and run. The output side, context and job are in
+  // blk, as for an array block.
+  typedef struct packed {
+    scn_vec_op_e          op;
+    logic [3:0]           in_fmt;
+    logic [SpadAddrW-1:0] in_addr;
+    logic [Pitch16W-1:0]  in_pitch16;
+    logic [SpadAddrW-1:0] in_scale_addr;
+    logic [Pitch16W-1:0]  in_scale_pitch16;
+    logic [5:0]           cols_valid;
+    logic [SpadAddrW-1:0] param_a_addr;
+    logic [SpadAddrW-1:0] param_b_addr;
+    logic                 scale_en;
+    logic [Fp32W-1:0]     eps;
+    scn_conv_geom_t       geom;
+    logic [SpadAddrW-1:0] w_addr;
+    logic [DimW-1:0]      channel_pitch;
+    scn_blk_info_t        blk;
+  } scn_vec_cmd_t;
 
   // --------------------------------------------------------------------------
   // Operand lanes, stager to array edge
