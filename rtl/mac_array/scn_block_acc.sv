@@ -9,10 +9,10 @@ module scn_block_acc
     input logic clk,
     input logic rst_n,
 
-    // Operands registered by the PE. The half-span fields and the wide B
-    // scale belong to the E4M3-scaled mode, which this datapath leaves out.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Operands registered by the PE. The B lane's span fields repeat the A
+    // lane's and are only checked.
     input scn_a_lane_t pe_bacc_a_p1,
+    /* verilator lint_off UNUSEDSIGNAL */
     input scn_b_lane_t pe_bacc_b_p1,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -33,20 +33,45 @@ module scn_block_acc
   // Widths and constants
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned SumW = 14;
-  localparam int unsigned WinW = 24;
-  localparam int unsigned ExpW = 12;
   localparam int unsigned BeatW = 32;
   localparam int unsigned CountW = 6;
   localparam int unsigned E2m1Pairs = 4;
-  localparam int unsigned E2m1Beats = 8;
+  localparam int unsigned SumW = 100;
+  localparam int unsigned TermW = 32;
+  localparam int unsigned ExpW = 12;
+  localparam int unsigned TokW = 14;
+  localparam int unsigned DigitW = 18;
+  localparam int unsigned Digits = 4;
+  localparam int unsigned DigitBits = 13;
+  localparam int unsigned Fp8Delay = 4;
+  localparam int unsigned TagDelay = 5;
 
-  // Span sums of E2M1 pairs are in units of 2^-2
-  localparam int signed E2m1Frac = 2;
+  // Beats per span, or per half span in the E4M3-scaled mode
+  localparam logic [CountW-1:0] E2m1SpanBeats = 6'd8;
+  localparam logic [CountW-1:0] HalfBeats = 6'd4;
+  localparam logic [CountW-1:0] Fp8SpanBeats = 6'd32;
+
+  // LSB exponents: E2M1 sums in units of 2^-2, E4M3 elements 2^-9, E5M2
+  // elements 2^-16, and the E8M0 bias counted twice
+  localparam int signed E2m1Lsb = -2;
+  localparam int signed E4m3Lsb = -9;
+  localparam int signed E5m2Lsb = -16;
   localparam int signed E8m0Bias2 = 254;
-  localparam logic signed [ExpW-1:0] E2m1Offset = ExpW'(int'(SumW) - 2 - E8m0Bias2 - E2m1Frac);
+
+  // The combined B scale of the E4M3 mode is sig * 2^(exp - 310), and a half
+  // carries the A scale's 2^-10 and the E2M1 units, so the span LSB is the
+  // tensor part of exp less 320.
+  localparam int signed HalfLsbOffset = -320;
 
   localparam logic [7:0] E8m0Nan = 8'hFF;
+  localparam logic [10:0] ScaleExpInf = 11'h7FF;
+
+  typedef enum logic [1:0] {
+    KIND_INT8 = 2'd0,
+    KIND_E2M1 = 2'd1,
+    KIND_HALF = 2'd2,
+    KIND_FP8  = 2'd3
+  } kind_e;
 
   typedef struct packed {
     logic restore;
@@ -55,8 +80,26 @@ module scn_block_acc
 
   localparam int unsigned TagW = $bits(tag_t);
 
+  typedef logic signed [ExpW-1:0] exp_t;
+
+  typedef struct packed {
+    logic           sign;
+    logic [3:0]     sig;
+    logic [4:0]     shift;
+    logic           zero;
+    logic infinite;
+    logic           nan;
+  } fp8_elem_t;
+
+  typedef struct packed {
+    logic              first;
+    logic              last;
+    logic signed [9:0] value;
+    logic [5:0]        shift;
+  } fp8_term_t;
+
   // ----------------------------------------------------------------------------
-  // E2M1 products from 2x2-bit integers
+  // Element decode
   // ----------------------------------------------------------------------------
 
   // An E2M1 code is a 2-bit integer significand shifted left by the exponent
@@ -79,59 +122,155 @@ module scn_block_acc
     return (a_code[3] ^ b_code[3]) ? -10'(magnitude) : 10'(magnitude);
   endfunction
 
+  // FP8 elements as an integer significand shifted by the exponent less one
+  function automatic fp8_elem_t fp8_decode(input logic [7:0] code, input scn_elem_fmt_e fmt);
+    fp8_elem_t elem;
+    logic [4:0] exponent;
+    logic [2:0] mantissa;
+    elem.sign = code[7];
+    if (fmt == ELEM_E5M2) begin
+      exponent = code[6:2];
+      mantissa = {1'b0, code[1:0]};
+      elem.sig = {1'b0, exponent != 5'd0, code[1:0]};
+      elem.nan = (exponent == 5'h1F) && (code[1:0] != 2'd0);
+      elem.infinite = (exponent == 5'h1F) && (code[1:0] == 2'd0);
+    end else begin
+      exponent = {1'b0, code[6:3]};
+      mantissa = code[2:0];
+      elem.sig = {exponent != 5'd0, code[2:0]};
+      elem.nan = (code[6:0] == 7'h7F);
+      elem.infinite = 1'b0;
+    end
+    elem.shift = (exponent == 5'd0) ? 5'd0 : exponent - 5'd1;
+    elem.zero  = (exponent == 5'd0) && (mantissa == 3'd0);
+    return elem;
+  endfunction
+
+  function automatic int fp8_lsb(input scn_elem_fmt_e fmt);
+    return (fmt == ELEM_E5M2) ? E5m2Lsb : E4m3Lsb;
+  endfunction
+
+  // E4M3 scale significand and exponent, subnormals at exponent one
+  function automatic logic [3:0] e4m3_sig(input logic [6:0] code);
+    return {code[6:3] != 4'd0, code[2:0]};
+  endfunction
+
+  function automatic logic [3:0] e4m3_exp(input logic [6:3] code);
+    return (code[6:3] == 4'd0) ? 4'd1 : code[6:3];
+  endfunction
+
   // ----------------------------------------------------------------------------
   // Multiply stage
   // ----------------------------------------------------------------------------
 
-  logic                    beat_valid_p1;
-  logic signed [BeatW-1:0] e2m1_sum_p1;
-  logic signed [     15:0] int8_product_p1;
-  logic signed [BeatW-1:0] beat_value_p1;
-  logic                    beat_int_p1;
+  logic  beat_valid_p1;
+  kind_e beat_kind_p1;
+  logic  beat_unit_start_p1;
 
-  assign beat_valid_p1   = pe_bacc_a_p1.valid && pe_bacc_b_p1.valid;
-  assign beat_int_p1     = (pe_bacc_a_p1.fmt == ELEM_INT8);
-  assign int8_product_p1 = $signed(pe_bacc_a_p1.data[7:0]) * $signed(pe_bacc_b_p1.data[7:0]);
+  assign beat_valid_p1 = pe_bacc_a_p1.valid && pe_bacc_b_p1.valid;
 
   always_comb begin
-    e2m1_sum_p1 = '0;
-    for (int pair = 0; pair < E2m1Pairs; pair++) begin
-      e2m1_sum_p1 = e2m1_sum_p1 +
-          BeatW'(e2m1_product(pe_bacc_a_p1.data[4*pair+:4], pe_bacc_b_p1.data[4*pair+:4]));
+    if (pe_bacc_a_p1.fmt == ELEM_INT8) begin
+      beat_kind_p1 = KIND_INT8;
+    end else if (pe_bacc_a_p1.fmt != ELEM_E2M1) begin
+      beat_kind_p1 = KIND_FP8;
+    end else if (pe_bacc_a_p1.scale_mode == SCALE_E4M3_16) begin
+      beat_kind_p1 = KIND_HALF;
+    end else begin
+      beat_kind_p1 = KIND_E2M1;
     end
   end
 
-  assign beat_value_p1 = beat_int_p1 ? BeatW'(int8_product_p1) : e2m1_sum_p1;
+  assign beat_unit_start_p1 = beat_valid_p1 &&
+      ((beat_kind_p1 == KIND_HALF) ? pe_bacc_a_p1.half_start : pe_bacc_a_p1.span_start);
 
   logic                    beat_valid_p2;
   logic                    beat_boundary_p2;
   logic                    beat_restore_p2;
+  logic                    beat_unit_start_p2;
   logic                    beat_span_start_p2;
-  logic                    beat_int_p2;
+  kind_e                   beat_kind_p2;
   logic signed [BeatW-1:0] beat_value_p2;
-  logic        [      7:0] beat_scale_a_p2;
-  logic        [      7:0] beat_scale_b_p2;
+  logic signed [      9:0] fp8_value_p2;
+  logic        [      5:0] fp8_shift_p2;
+  logic                    fp8_nan_p2;
+  logic                    fp8_pos_inf_p2;
+  logic                    fp8_neg_inf_p2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_p2      <= 1'b0;
       beat_boundary_p2   <= 1'b0;
       beat_restore_p2    <= 1'b0;
+      beat_unit_start_p2 <= 1'b0;
       beat_span_start_p2 <= 1'b0;
     end else begin
       beat_valid_p2      <= beat_valid_p1;
       beat_boundary_p2   <= pe_bacc_a_p1.boundary;
       beat_restore_p2    <= pe_bacc_a_p1.boundary && pe_bacc_a_p1.restore;
+      beat_unit_start_p2 <= beat_unit_start_p1;
       beat_span_start_p2 <= beat_valid_p1 && pe_bacc_a_p1.span_start;
     end
   end
 
+  // Only the product of the beat's own format is formed
   always_ff @(posedge clk) begin
     if (beat_valid_p1) begin
-      beat_int_p2     <= beat_int_p1;
-      beat_value_p2   <= beat_value_p1;
-      beat_scale_a_p2 <= pe_bacc_a_p1.scale;
-      beat_scale_b_p2 <= pe_bacc_b_p1.scale;
+      beat_kind_p2 <= beat_kind_p1;
+      unique case (beat_kind_p1)
+        KIND_INT8: begin
+          beat_value_p2 <= BeatW'($signed(pe_bacc_a_p1.data[7:0])) *
+              BeatW'($signed(pe_bacc_b_p1.data[7:0]));
+        end
+        KIND_FP8: begin
+          fp8_elem_t       a_elem;
+          fp8_elem_t       b_elem;
+          logic      [7:0] magnitude;
+          logic            nan;
+          a_elem = fp8_decode(pe_bacc_a_p1.data[7:0], pe_bacc_a_p1.fmt);
+          b_elem = fp8_decode(pe_bacc_b_p1.data[7:0], pe_bacc_b_p1.fmt);
+          magnitude = a_elem.sig * b_elem.sig;
+          nan            = a_elem.nan || b_elem.nan || (a_elem.infinite && b_elem.zero) ||
+                           (b_elem.infinite && a_elem.zero);
+          fp8_value_p2 <= (a_elem.sign ^ b_elem.sign) ? -10'(magnitude) : 10'(magnitude);
+          fp8_shift_p2 <= 6'(a_elem.shift) + 6'(b_elem.shift);
+          fp8_nan_p2 <= nan;
+          fp8_pos_inf_p2 <= !nan && (a_elem.infinite || b_elem.infinite) && !(a_elem.sign ^ b_elem.sign);
+          fp8_neg_inf_p2 <= !nan && (a_elem.infinite || b_elem.infinite) && (a_elem.sign ^ b_elem.sign);
+        end
+        default: begin
+          logic signed [BeatW-1:0] e2m1_sum;
+          e2m1_sum = '0;
+          for (int pair = 0; pair < E2m1Pairs; pair++) begin
+            e2m1_sum = e2m1_sum +
+                BeatW'(e2m1_product(pe_bacc_a_p1.data[4*pair+:4], pe_bacc_b_p1.data[4*pair+:4]));
+          end
+          beat_value_p2 <= e2m1_sum;
+        end
+      endcase
+    end
+  end
+
+  // Scales of the span or half span, from its first beat
+  logic          [ 7:0] scale_a_q;
+  logic          [ 7:0] scale_b_q;
+  logic          [51:0] scale_b_sig_q;
+  logic          [10:0] scale_b_exp_q;
+  logic                 scale_b_sign_q;
+  logic                 scale_b_nan_q;
+  scn_elem_fmt_e        fmt_a_q;
+  scn_elem_fmt_e        fmt_b_q;
+
+  always_ff @(posedge clk) begin
+    if (beat_unit_start_p1) begin
+      scale_a_q      <= pe_bacc_a_p1.scale;
+      scale_b_q      <= pe_bacc_b_p1.scale;
+      scale_b_sig_q  <= pe_bacc_b_p1.scale_sig;
+      scale_b_exp_q  <= pe_bacc_b_p1.scale_exp;
+      scale_b_sign_q <= pe_bacc_b_p1.scale_sign;
+      scale_b_nan_q  <= pe_bacc_b_p1.scale_nan;
+      fmt_a_q        <= pe_bacc_a_p1.fmt;
+      fmt_b_q        <= pe_bacc_b_p1.fmt;
     end
   end
 
@@ -140,131 +279,371 @@ module scn_block_acc
   // ----------------------------------------------------------------------------
 
   // INT8 blocks never close a span. Their sum runs from boundary to boundary
-  // and wraps at 32 bits.
+  // and wraps at 32 bits. E2M1 beats are summed here per span or half span,
+  // and FP8 products go to the wide term sum.
   logic                     int_mode_q;
-  logic        [CountW-1:0] span_count_q;
+  logic        [CountW-1:0] unit_count_q;
+  logic                     half_second_q;
   logic signed [ BeatW-1:0] span_sum_q;
-  logic        [       7:0] span_scale_a_q;
-  logic        [       7:0] span_scale_b_q;
   logic signed [ BeatW-1:0] int_hold_q;
+  logic                     span_nan_q;
+  logic                     fp8_nan_q;
+  logic                     fp8_pos_inf_q;
+  logic                     fp8_neg_inf_q;
 
-  logic                     span_fresh_p2;
-  logic signed [ BeatW-1:0] span_base_p2;
+  logic                     beat_int_p2;
+  logic                     unit_fresh_p2;
   logic signed [ BeatW-1:0] span_sum_p2;
-  logic        [CountW-1:0] span_count_p2;
-  logic                     span_close_p2;
-  logic        [       7:0] scale_a_p2;
-  logic        [       7:0] scale_b_p2;
+  logic        [CountW-1:0] unit_count_p2;
+  logic        [CountW-1:0] unit_beats_p2;
+  logic                     unit_close_p2;
+  logic                     half_second_p2;
 
-  assign span_fresh_p2 = beat_boundary_p2 || (beat_span_start_p2 && !beat_int_p2);
-  assign span_base_p2  = span_fresh_p2 ? '0 : span_sum_q;
-  assign span_sum_p2   = span_base_p2 + beat_value_p2;
-  assign span_count_p2 = (span_fresh_p2 ? '0 : span_count_q) + CountW'(1);
-  assign span_close_p2 = beat_valid_p2 && !beat_int_p2 && (span_count_p2 == CountW'(E2m1Beats));
-  assign scale_a_p2    = beat_span_start_p2 ? beat_scale_a_p2 : span_scale_a_q;
-  assign scale_b_p2    = beat_span_start_p2 ? beat_scale_b_p2 : span_scale_b_q;
+  assign beat_int_p2 = (beat_kind_p2 == KIND_INT8);
+  assign unit_fresh_p2 = beat_boundary_p2 || (beat_unit_start_p2 && !beat_int_p2);
+  assign span_sum_p2 = (unit_fresh_p2 ? '0 : span_sum_q) + beat_value_p2;
+  assign unit_count_p2 = (unit_fresh_p2 ? '0 : unit_count_q) + CountW'(1);
+  assign half_second_p2 = beat_unit_start_p2 ? !beat_span_start_p2 : half_second_q;
+
+  always_comb begin
+    unique case (beat_kind_p2)
+      KIND_HALF: unit_beats_p2 = HalfBeats;
+      KIND_FP8:  unit_beats_p2 = Fp8SpanBeats;
+      default:   unit_beats_p2 = E2m1SpanBeats;
+    endcase
+  end
+
+  assign unit_close_p2 = beat_valid_p2 && !beat_int_p2 && (unit_count_p2 == unit_beats_p2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      int_mode_q   <= 1'b0;
-      span_count_q <= '0;
+      int_mode_q    <= 1'b0;
+      unit_count_q  <= '0;
+      half_second_q <= 1'b0;
     end else begin
       if (beat_valid_p2) begin
-        int_mode_q   <= beat_int_p2;
-        span_count_q <= (span_close_p2 || beat_int_p2) ? '0 : span_count_p2;
+        int_mode_q    <= beat_int_p2;
+        unit_count_q  <= (unit_close_p2 || beat_int_p2) ? '0 : unit_count_p2;
+        half_second_q <= half_second_p2;
       end else if (beat_boundary_p2) begin
-        span_count_q <= '0;
+        unit_count_q <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid_p2) begin
+    if (beat_valid_p2 && (beat_kind_p2 != KIND_FP8)) begin
       span_sum_q <= span_sum_p2;
     end else if (beat_boundary_p2) begin
       span_sum_q <= '0;
-    end
-    if (beat_span_start_p2) begin
-      span_scale_a_q <= beat_scale_a_p2;
-      span_scale_b_q <= beat_scale_b_p2;
     end
     if (beat_boundary_p2) begin
       int_hold_q <= span_sum_q;
     end
   end
 
+  // FP8 special values of the span
+  logic fp8_nan_p2_span;
+  logic fp8_pos_inf_p2_span;
+  logic fp8_neg_inf_p2_span;
+
+  assign fp8_nan_p2_span     = (!unit_fresh_p2 && fp8_nan_q) || fp8_nan_p2;
+  assign fp8_pos_inf_p2_span = (!unit_fresh_p2 && fp8_pos_inf_q) || fp8_pos_inf_p2;
+  assign fp8_neg_inf_p2_span = (!unit_fresh_p2 && fp8_neg_inf_q) || fp8_neg_inf_p2;
+
+  always_ff @(posedge clk) begin
+    if (beat_valid_p2 && (beat_kind_p2 == KIND_FP8)) begin
+      fp8_nan_q     <= fp8_nan_p2_span;
+      fp8_pos_inf_q <= fp8_pos_inf_p2_span;
+      fp8_neg_inf_q <= fp8_neg_inf_p2_span;
+    end
+  end
+
   // ----------------------------------------------------------------------------
-  // Launch into the scale-and-add pipeline
+  // Span exponent and flags
   // ----------------------------------------------------------------------------
 
-  logic                   launch_valid_s1;
-  logic signed [SumW-1:0] launch_sum_s1;
-  logic        [     8:0] launch_scale_s1;
-  logic signed [ExpW-1:0] launch_offset_s1;
-  logic                   launch_nan_s1;
-  logic                   launch_tag_valid_s1;
-  tag_t                   launch_tag_s1;
+  // Loaded when a span closes and read when its last term is added, five
+  // cycles later. Spans close at least eight cycles apart.
+  logic half_nan_p2;
+  exp_t e8m0_lsb_p2;
+  exp_t half_lsb_p2;
+  logic span_close_p2;
+  exp_t info_lsb_exp_q;
+  logic info_nan_q;
+  logic info_pos_inf_q;
+  logic info_neg_inf_q;
+
+  assign half_nan_p2 = (scale_a_q[6:0] == 7'h7F) || scale_b_nan_q || (scale_b_exp_q == ScaleExpInf);
+  assign e8m0_lsb_p2 = exp_t'({1'b0, scale_a_q}) + exp_t'({1'b0, scale_b_q}) - exp_t'(E8m0Bias2);
+  assign half_lsb_p2 = exp_t'({1'b0, scale_b_exp_q}) - exp_t'({1'b0, e4m3_exp(
+      scale_b_q[6:3]
+  )}) + exp_t'(HalfLsbOffset);
+  assign span_close_p2 = unit_close_p2 && ((beat_kind_p2 != KIND_HALF) || half_second_p2);
+
+  always_ff @(posedge clk) begin
+    if (unit_close_p2 && (beat_kind_p2 == KIND_HALF)) begin
+      span_nan_q <= (half_second_p2 && span_nan_q) || half_nan_p2;
+    end
+    if (span_close_p2) begin
+      unique case (beat_kind_p2)
+        KIND_FP8: begin
+          info_lsb_exp_q <= e8m0_lsb_p2 + exp_t'(fp8_lsb(fmt_a_q) + fp8_lsb(fmt_b_q));
+          info_nan_q     <= (scale_a_q == E8m0Nan) || (scale_b_q == E8m0Nan) || fp8_nan_p2_span;
+          info_pos_inf_q <= fp8_pos_inf_p2_span;
+          info_neg_inf_q <= fp8_neg_inf_p2_span;
+        end
+        KIND_HALF: begin
+          info_lsb_exp_q <= half_lsb_p2;
+          info_nan_q     <= span_nan_q || half_nan_p2;
+          info_pos_inf_q <= 1'b0;
+          info_neg_inf_q <= 1'b0;
+        end
+        default: begin
+          info_lsb_exp_q <= e8m0_lsb_p2 + exp_t'(E2m1Lsb);
+          info_nan_q     <= (scale_a_q == E8m0Nan) || (scale_b_q == E8m0Nan);
+          info_pos_inf_q <= 1'b0;
+          info_neg_inf_q <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // E2M1 span and half-span tokens
+  // ----------------------------------------------------------------------------
+
+  // A half-span sum is multiplied by the A scale times the combined B scale
+  // as four 13-bit digits of the B significand, one digit product per cycle.
+  // An E8M0-scaled span is one token with the single digit one.
+  logic                                 tok_close_p2;
+  logic signed [  TokW-1:0]             tok_value_q;
+  logic        [Digits-1:0][DigitW-1:0] tok_digit_q;
+  logic        [       4:0]             tok_shift_q;
+  logic                                 tok_first_q;
+  logic                                 tok_last_q;
+  logic        [       1:0]             part_q;
+  logic                                 part_active_q;
+
+  assign tok_close_p2 = unit_close_p2 && (beat_kind_p2 != KIND_FP8);
+
+  always_ff @(posedge clk) begin
+    if (tok_close_p2) begin
+      tok_value_q <= span_sum_p2[TokW-1:0];
+      if (beat_kind_p2 == KIND_HALF) begin
+        for (int digit = 0; digit < Digits; digit++) begin
+          logic [DigitW-1:0] magnitude;
+          magnitude = DigitW'(e4m3_sig(scale_a_q[6:0])) *
+              DigitW'(scale_b_sig_q[digit*DigitBits+:DigitBits]);
+          tok_digit_q[digit] <= (scale_a_q[7] ^ scale_b_sign_q) ? -magnitude : magnitude;
+        end
+        tok_shift_q <= 5'(e4m3_exp(scale_a_q[6:3])) + 5'(e4m3_exp(scale_b_q[6:3])) - 5'd2;
+        tok_first_q <= !half_second_p2;
+        tok_last_q  <= half_second_p2;
+      end else begin
+        tok_digit_q    <= '0;
+        tok_digit_q[0] <= DigitW'(1);
+        tok_shift_q    <= '0;
+        tok_first_q    <= 1'b1;
+        tok_last_q     <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      launch_valid_s1     <= 1'b0;
-      launch_tag_valid_s1 <= 1'b0;
+      part_q        <= '0;
+      part_active_q <= 1'b0;
+    end else if (tok_close_p2) begin
+      part_q        <= '0;
+      part_active_q <= 1'b1;
+    end else if (part_active_q) begin
+      part_q        <= part_q + 2'd1;
+      part_active_q <= (part_q != 2'd3);
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // FP8 term delay
+  // ----------------------------------------------------------------------------
+
+  // FP8 products wait four cycles, so that every format adds its last term
+  // five cycles after its span closes.
+  logic      [Fp8Delay-1:0] fp8_valid_q;
+  fp8_term_t                fp8_term_q  [Fp8Delay];
+  fp8_term_t                fp8_term_p2;
+
+  assign fp8_term_p2.first = unit_fresh_p2;
+  assign fp8_term_p2.last  = unit_close_p2;
+  assign fp8_term_p2.value = fp8_value_p2;
+  assign fp8_term_p2.shift = fp8_shift_p2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp8_valid_q <= '0;
     end else begin
-      launch_valid_s1     <= span_close_p2;
-      launch_tag_valid_s1 <= beat_boundary_p2;
+      fp8_valid_q <= {fp8_valid_q[Fp8Delay-2:0], beat_valid_p2 && (beat_kind_p2 == KIND_FP8)};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (span_close_p2) begin
-      launch_sum_s1    <= span_sum_p2[SumW-1:0];
-      launch_scale_s1  <= {1'b0, scale_a_p2} + {1'b0, scale_b_p2};
-      launch_offset_s1 <= E2m1Offset;
-      launch_nan_s1    <= (scale_a_p2 == E8m0Nan) || (scale_b_p2 == E8m0Nan);
+    if (beat_valid_p2 && (beat_kind_p2 == KIND_FP8)) begin
+      fp8_term_q[0] <= fp8_term_p2;
     end
-    if (beat_boundary_p2) begin
-      launch_tag_s1.restore  <= beat_restore_p2;
-      launch_tag_s1.int_mode <= int_mode_q;
+    for (int stage = 1; stage < Fp8Delay; stage++) begin
+      if (fp8_valid_q[stage-1]) begin
+        fp8_term_q[stage] <= fp8_term_q[stage-1];
+      end
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Term register
+  // ----------------------------------------------------------------------------
+
+  logic                    term_valid_q;
+  logic                    term_first_q;
+  logic                    term_last_q;
+  logic signed [TermW-1:0] term_value_q;
+  logic        [      6:0] term_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= part_active_q || fp8_valid_q[Fp8Delay-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (part_active_q) begin
+      term_value_q <= TermW'(tok_value_q) * TermW'($signed(tok_digit_q[part_q]));
+      term_shift_q <= 7'(tok_shift_q) + 7'(part_q) * 7'(DigitBits);
+      term_first_q <= tok_first_q && (part_q == 2'd0);
+      term_last_q  <= tok_last_q && (part_q == 2'd3);
+    end else if (fp8_valid_q[Fp8Delay-1]) begin
+      term_value_q <= TermW'(fp8_term_q[Fp8Delay-1].value);
+      term_shift_q <= 7'(fp8_term_q[Fp8Delay-1].shift);
+      term_first_q <= fp8_term_q[Fp8Delay-1].first;
+      term_last_q  <= fp8_term_q[Fp8Delay-1].last;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Boundary tag
+  // ----------------------------------------------------------------------------
+
+  // The tag enters the span pipeline one cycle after the last span that the
+  // boundary can follow, and six cycles ahead of the first span behind it.
+  logic [TagDelay-1:0] tag_valid_q;
+  tag_t                tag_q       [TagDelay];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[TagDelay-2:0], beat_boundary_p2};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_boundary_p2) begin
+      tag_q[0].restore  <= beat_restore_p2;
+      tag_q[0].int_mode <= int_mode_q;
+    end
+    for (int stage = 1; stage < TagDelay; stage++) begin
+      if (tag_valid_q[stage-1]) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Span sum and normalization
+  // ----------------------------------------------------------------------------
+
+  logic                   norm_valid;
+  logic                   norm_sign;
+  logic                   norm_zero;
+  logic        [SumW-1:0] norm_sig;
+  logic signed [ExpW-1:0] norm_exp;
+  logic                   norm_nan;
+  logic                   norm_inf;
+  logic                   norm_inf_sign;
+  logic                   norm_tag_valid;
+  logic        [TagW-1:0] norm_tag;
+
+  scn_block_acc_norm #(
+      .SUM_W (SumW),
+      .TERM_W(TermW),
+      .TAG_W (TagW),
+      .EXP_W (ExpW)
+  ) u_norm (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bacc_norm_term_valid(term_valid_q),
+      .bacc_norm_term_first(term_first_q),
+      .bacc_norm_term_last (term_last_q),
+      .bacc_norm_term      (term_value_q),
+      .bacc_norm_term_shift(term_shift_q),
+      .bacc_norm_lsb_exp   (info_lsb_exp_q),
+      .bacc_norm_nan       (info_nan_q),
+      .bacc_norm_pos_inf   (info_pos_inf_q),
+      .bacc_norm_neg_inf   (info_neg_inf_q),
+      .bacc_norm_tag_valid (tag_valid_q[TagDelay-1]),
+      .bacc_norm_tag       (tag_q[TagDelay-1]),
+      .norm_add_valid      (norm_valid),
+      .norm_add_sign       (norm_sign),
+      .norm_add_zero       (norm_zero),
+      .norm_add_sig        (norm_sig),
+      .norm_add_exp        (norm_exp),
+      .norm_add_nan        (norm_nan),
+      .norm_add_inf        (norm_inf),
+      .norm_add_inf_sign   (norm_inf_sign),
+      .norm_add_tag_valid  (norm_tag_valid),
+      .norm_add_tag        (norm_tag)
+  );
 
   // ----------------------------------------------------------------------------
   // Scale and add
   // ----------------------------------------------------------------------------
 
-  logic            tag_valid_s11;
-  logic [TagW-1:0] tag_bits_s11;
-  tag_t            tag_s11;
+  logic            tag_valid_r;
+  logic [TagW-1:0] tag_bits_r;
+  tag_t            tag_r;
 
   scn_block_acc_add #(
-      .SUM_W(SumW),
-      .WIN_W(WinW),
-      .TAG_W(TagW)
+      .SIG_W(SumW),
+      .TAG_W(TagW),
+      .EXP_W(ExpW)
   ) u_add (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .bacc_add_valid_s1    (launch_valid_s1),
-      .bacc_add_sum_s1      (launch_sum_s1),
-      .bacc_add_scale_s1    (launch_scale_s1),
-      .bacc_add_offset_s1   (launch_offset_s1),
-      .bacc_add_nan_s1      (launch_nan_s1),
-      .bacc_add_tag_valid_s1(launch_tag_valid_s1),
-      .bacc_add_tag_s1      (launch_tag_s1),
-      .pe_add_acc           (pe_bacc_acc),
-      .add_pe_acc_valid_s11 (bacc_pe_acc_valid),
-      .add_pe_acc_s11       (bacc_pe_acc),
-      .add_pe_tag_valid_s11 (tag_valid_s11),
-      .add_pe_tag_s11       (tag_bits_s11)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .norm_add_valid_a    (norm_valid),
+      .norm_add_sign_a     (norm_sign),
+      .norm_add_zero_a     (norm_zero),
+      .norm_add_sig_a      (norm_sig),
+      .norm_add_exp_a      (norm_exp),
+      .norm_add_nan_a      (norm_nan),
+      .norm_add_inf_a      (norm_inf),
+      .norm_add_inf_sign_a (norm_inf_sign),
+      .norm_add_tag_valid_a(norm_tag_valid),
+      .norm_add_tag_a      (norm_tag),
+      .pe_add_acc          (pe_bacc_acc),
+      .add_pe_acc_valid_r  (bacc_pe_acc_valid),
+      .add_pe_acc_r        (bacc_pe_acc),
+      .add_pe_tag_valid_r  (tag_valid_r),
+      .add_pe_tag_r        (tag_bits_r)
   );
 
-  assign tag_s11 = tag_t'(tag_bits_s11);
+  assign tag_r = tag_t'(tag_bits_r);
 
   // ----------------------------------------------------------------------------
   // Exchange
   // ----------------------------------------------------------------------------
 
-  assign bacc_pe_exchange = tag_valid_s11;
-  assign bacc_pe_restore  = tag_s11.restore;
-  assign bacc_pe_final    = tag_s11.int_mode ? (pe_bacc_acc + int_hold_q) : pe_bacc_acc;
+  assign bacc_pe_exchange = tag_valid_r;
+  assign bacc_pe_restore  = tag_r.restore;
+  assign bacc_pe_final    = tag_r.int_mode ? (pe_bacc_acc + int_hold_q) : pe_bacc_acc;
 
 endmodule

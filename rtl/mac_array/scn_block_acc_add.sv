@@ -1,137 +1,131 @@
 // ============================================================================
 // scn_block_acc_add.sv
-// Scaled span add into FP32 with one rounding
+// Exact span add into FP32 with one rounding
 // ============================================================================
 
 module scn_block_acc_add #(
-    parameter  int unsigned SUM_W = 14,
-    parameter  int unsigned WIN_W = 24,
-    parameter  int unsigned TAG_W = 3,
-    localparam int unsigned ExpW  = 12,
-    localparam int unsigned MagW  = SUM_W - 1
+    parameter  int unsigned SIG_W  = 100,
+    parameter  int unsigned TAG_W  = 2,
+    parameter  int unsigned EXP_W  = 12,
+    localparam int unsigned FrameW = SIG_W + 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Span token from the span stage
-    input logic                    bacc_add_valid_s1,
-    input logic signed [SUM_W-1:0] bacc_add_sum_s1,
-    input logic        [      8:0] bacc_add_scale_s1,
-    input logic signed [ ExpW-1:0] bacc_add_offset_s1,
-    input logic                    bacc_add_nan_s1,
-    input logic                    bacc_add_tag_valid_s1,
-    input logic        [TAG_W-1:0] bacc_add_tag_s1,
+    // Normalized span value, read with the accumulator in stage A
+    input logic                    norm_add_valid_a,
+    input logic                    norm_add_sign_a,
+    input logic                    norm_add_zero_a,
+    input logic        [SIG_W-1:0] norm_add_sig_a,
+    input logic signed [EXP_W-1:0] norm_add_exp_a,
+    input logic                    norm_add_nan_a,
+    input logic                    norm_add_inf_a,
+    input logic                    norm_add_inf_sign_a,
+    input logic                    norm_add_tag_valid_a,
+    input logic        [TAG_W-1:0] norm_add_tag_a,
 
-    // Active accumulator, read in the compare stage
+    // Active accumulator of the PE
     input logic [31:0] pe_add_acc,
 
-    // Result and tag of stage 11
-    output logic             add_pe_acc_valid_s11,
-    output logic [     31:0] add_pe_acc_s11,
-    output logic             add_pe_tag_valid_s11,
-    output logic [TAG_W-1:0] add_pe_tag_s11
+    // Result and tag, five cycles after stage A
+    output logic             add_pe_acc_valid_r,
+    output logic [     31:0] add_pe_acc_r,
+    output logic             add_pe_tag_valid_r,
+    output logic [TAG_W-1:0] add_pe_tag_r
 );
 
   // ----------------------------------------------------------------------------
   // Widths and constants
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned ExtW = WIN_W + 3;
-  localparam int unsigned ResW = ExtW + 1;
-  localparam int unsigned LzW = $clog2(ResW + 1);
-  localparam int unsigned MlzW = $clog2(MagW + 1);
+  localparam int unsigned Chunks = 4;
+  localparam int unsigned ChunkW = FrameW / Chunks;
+  localparam int unsigned ShiftW = $clog2(FrameW + 1);
   localparam int unsigned FpSig = 24;
   localparam int signed Emin = -126;
   localparam int signed Emax = 127;
   localparam int signed Bias = 127;
+  localparam int unsigned GuardW = 3;
 
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
 
-  typedef logic signed [ExpW-1:0] exp_t;
+  typedef logic signed [EXP_W-1:0] exp_t;
+  typedef logic [FrameW-1:0] frame_t;
+
+  typedef struct packed {
+    logic nan;
+    logic infinite;
+    logic inf_sign;
+  } special_t;
 
   // ----------------------------------------------------------------------------
   // Helpers
   // ----------------------------------------------------------------------------
 
-  function automatic logic [MlzW-1:0] mag_lzc(input logic [MagW-1:0] value);
-    logic [MlzW-1:0] count;
-    logic            found;
-    count = MlzW'(MagW);
+  function automatic logic [ShiftW-1:0] frame_lzc(input frame_t value);
+    logic [ShiftW-1:0] count;
+    logic              found;
+    count = ShiftW'(FrameW);
     found = 1'b0;
-    for (int i = MagW - 1; i >= 0; i--) begin
+    for (int i = FrameW - 1; i >= 0; i--) begin
       if (value[i] && !found) begin
-        count = MlzW'(MagW - 1 - i);
+        count = ShiftW'(FrameW - 1 - i);
         found = 1'b1;
       end
     end
     return count;
   endfunction
 
-  function automatic logic [LzW-1:0] res_lzc(input logic [ResW-1:0] value);
-    logic [LzW-1:0] count;
-    logic           found;
-    count = LzW'(ResW);
-    found = 1'b0;
-    for (int i = ResW - 1; i >= 0; i--) begin
-      if (value[i] && !found) begin
-        count = LzW'(ResW - 1 - i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
-  // Right shift that folds every bit shifted out into bit 0
-  function automatic logic [ExtW-1:0] shift_sticky(input logic [ExtW-1:0] value,
-                                                   input logic [LzW-1:0] amount);
-    logic [ExtW-1:0] shifted;
-    logic [ExtW-1:0] lost_mask;
-    logic            lost;
-    if (amount >= LzW'(ExtW)) begin
+  // Right shift that ORs every bit shifted out into bit 0. The larger operand
+  // keeps its guard bits at zero, so bit 0 acts as a sticky bit.
+  function automatic frame_t shift_jam(input frame_t value, input logic [ShiftW-1:0] amount);
+    frame_t shifted;
+    frame_t lost_mask;
+    logic   lost;
+    if (amount >= ShiftW'(FrameW)) begin
       shifted = '0;
       lost    = |value;
     end else begin
       shifted   = value >> amount;
-      lost_mask = ~({ExtW{1'b1}} << amount);
+      lost_mask = ~({FrameW{1'b1}} << amount);
       lost      = |(value & lost_mask);
     end
-    return {shifted[ExtW-1:1], shifted[0] | lost};
+    return {shifted[FrameW-1:1], shifted[0] | lost};
   endfunction
 
-  // Clamp a non-negative shift count to the window
-  function automatic logic [LzW-1:0] clamp_shift(input exp_t amount);
+  function automatic logic [ShiftW-1:0] clamp_shift(input exp_t amount);
     if (amount <= 0) begin
       return '0;
-    end else if (amount >= exp_t'(ExtW)) begin
-      return LzW'(ExtW);
+    end else if (amount >= exp_t'(FrameW)) begin
+      return ShiftW'(FrameW);
     end else begin
-      return LzW'(amount);
+      return ShiftW'(amount);
     end
   endfunction
 
   // ----------------------------------------------------------------------------
-  // Stage valid and tag pipeline
+  // Valid and tag pipeline
   // ----------------------------------------------------------------------------
 
-  logic [     11:2] span_valid_q;
-  logic [     11:2] tag_valid_q;
-  logic [TAG_W-1:0] tag_q        [2:11];
+  logic [      5:1] span_valid_q;
+  logic [      5:1] tag_valid_q;
+  logic [TAG_W-1:0] tag_q        [1:5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_valid_q <= '0;
       tag_valid_q  <= '0;
     end else begin
-      span_valid_q <= {span_valid_q[10:2], bacc_add_valid_s1};
-      tag_valid_q  <= {tag_valid_q[10:2], bacc_add_tag_valid_s1};
+      span_valid_q <= {span_valid_q[4:1], norm_add_valid_a};
+      tag_valid_q  <= {tag_valid_q[4:1], norm_add_tag_valid_a};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bacc_add_tag_valid_s1) begin
-      tag_q[2] <= bacc_add_tag_s1;
+    if (norm_add_tag_valid_a) begin
+      tag_q[1] <= norm_add_tag_a;
     end
-    for (int stage = 3; stage <= 11; stage++) begin
+    for (int stage = 2; stage <= 5; stage++) begin
       if (tag_valid_q[stage-1]) begin
         tag_q[stage] <= tag_q[stage-1];
       end
@@ -139,316 +133,225 @@ module scn_block_acc_add #(
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 2: magnitude and span exponent
+  // Stage A: read the accumulator, order by exponent, align
   // ----------------------------------------------------------------------------
 
-  logic            sign_s2;
-  logic [MagW-1:0] mag_s2;
-  exp_t            exp_s2;
-  logic            nan_s2;
-  logic [MagW-1:0] negated_s1;
+  // The frame holds a carry bit, the operand slot and three guard bits. The
+  // operand whose leading position is higher is placed exactly, the other is
+  // shifted right with a sticky bit. A subnormal or zero accumulator takes
+  // position -126, so the frame never starts below the subnormal grid.
+  logic            acc_sign_a;
+  logic     [ 7:0] acc_biased_a;
+  logic     [22:0] acc_frac_a;
+  logic            acc_nan_a;
+  logic            acc_inf_a;
+  exp_t            acc_exp_a;
+  frame_t          acc_frame_a;
+  frame_t          span_frame_a;
+  logic            span_big_a;
+  special_t        special_a;
 
-  assign negated_s1 = -bacc_add_sum_s1[MagW-1:0];
+  assign acc_sign_a = pe_add_acc[31];
+  assign acc_biased_a = pe_add_acc[30:23];
+  assign acc_frac_a = pe_add_acc[22:0];
+  assign acc_nan_a = (acc_biased_a == 8'hFF) && (acc_frac_a != '0);
+  assign acc_inf_a = (acc_biased_a == 8'hFF) && (acc_frac_a == '0);
+  assign acc_exp_a    = (acc_biased_a == 8'h00) ? exp_t'(Emin) :
+      exp_t'({1'b0, acc_biased_a}) - exp_t'(Bias);
+  assign acc_frame_a = {1'b0, (acc_biased_a != 8'h00), acc_frac_a, {(FrameW - FpSig - 1) {1'b0}}};
+  assign span_frame_a = {1'b0, norm_add_sig_a, {GuardW{1'b0}}};
+  assign span_big_a = !norm_add_zero_a && (norm_add_exp_a >= acc_exp_a);
+
+  always_comb begin
+    special_a.nan = norm_add_nan_a || acc_nan_a ||
+        (norm_add_inf_a && acc_inf_a && (norm_add_inf_sign_a != acc_sign_a));
+    special_a.infinite = norm_add_inf_a || acc_inf_a;
+    special_a.inf_sign = acc_inf_a ? acc_sign_a : norm_add_inf_sign_a;
+  end
+
+  frame_t   big_b;
+  frame_t   small_b;
+  logic     subtract_b;
+  logic     sign_b;
+  exp_t     exp_b;
+  special_t special_b;
 
   always_ff @(posedge clk) begin
-    if (bacc_add_valid_s1) begin
-      sign_s2 <= bacc_add_sum_s1[SUM_W-1];
-      mag_s2  <= bacc_add_sum_s1[SUM_W-1] ? negated_s1 : bacc_add_sum_s1[MagW-1:0];
-      exp_s2  <= exp_t'($signed({1'b0, bacc_add_scale_s1})) + bacc_add_offset_s1;
-      nan_s2  <= bacc_add_nan_s1;
+    if (norm_add_valid_a) begin
+      big_b <= span_big_a ? span_frame_a : acc_frame_a;
+      small_b <= span_big_a ? shift_jam(
+          acc_frame_a, clamp_shift(norm_add_exp_a - acc_exp_a)
+      ) : shift_jam(
+          span_frame_a, clamp_shift(acc_exp_a - norm_add_exp_a)
+      );
+      subtract_b <= norm_add_sign_a ^ acc_sign_a;
+      sign_b <= span_big_a ? norm_add_sign_a : acc_sign_a;
+      exp_b <= span_big_a ? norm_add_exp_a : acc_exp_a;
+      special_b <= special_a;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 3: leading zeros of the span magnitude
+  // Stage B: chunk sums with carry in zero and one
   // ----------------------------------------------------------------------------
 
-  logic            sign_s3;
-  logic [MagW-1:0] mag_s3;
-  logic [MlzW-1:0] lz_s3;
-  exp_t            exp_s3;
-  logic            nan_s3;
+  frame_t                          operand_b;
+  logic     [Chunks-1:0][ChunkW:0] sum0_c;
+  logic     [Chunks-1:0][ChunkW:0] sum1_c;
+  logic                            subtract_c;
+  logic                            sign_c;
+  exp_t                            exp_c;
+  special_t                        special_c;
+
+  assign operand_b = subtract_b ? ~small_b : small_b;
+
+  always_ff @(posedge clk) begin
+    if (span_valid_q[1]) begin
+      for (int chunk = 0; chunk < Chunks; chunk++) begin
+        sum0_c[chunk] <= {1'b0, big_b[chunk*ChunkW+:ChunkW]} +
+                         {1'b0, operand_b[chunk*ChunkW+:ChunkW]};
+        sum1_c[chunk] <= {1'b0, big_b[chunk*ChunkW+:ChunkW]} +
+                         {1'b0, operand_b[chunk*ChunkW+:ChunkW]} + (ChunkW + 1)'(1);
+      end
+      subtract_c <= subtract_b;
+      sign_c     <= sign_b;
+      exp_c      <= exp_b;
+      special_c  <= special_b;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage C: carry select, magnitude and normalization distance
+  // ----------------------------------------------------------------------------
+
+  // Chain one carries the subtraction's +1 and chain zero does not, so a
+  // negative difference is the complement of chain zero.
+  frame_t              with_one_c;
+  frame_t              with_zero_c;
+  logic                negative_c;
+  frame_t              magnitude_c;
+  logic   [ShiftW-1:0] lz_c;
+  exp_t                limit_c;
+  logic   [ShiftW-1:0] norm_shift_c;
+
+  always_comb begin
+    logic carry_one;
+    logic carry_zero;
+    carry_one  = subtract_c;
+    carry_zero = 1'b0;
+    for (int chunk = 0; chunk < Chunks; chunk++) begin
+      with_one_c[chunk*ChunkW+:ChunkW] = carry_one ? sum1_c[chunk][ChunkW-1:0] :
+                                                    sum0_c[chunk][ChunkW-1:0];
+      with_zero_c[chunk*ChunkW+:ChunkW] = carry_zero ? sum1_c[chunk][ChunkW-1:0] :
+                                                      sum0_c[chunk][ChunkW-1:0];
+      carry_one = carry_one ? sum1_c[chunk][ChunkW] : sum0_c[chunk][ChunkW];
+      carry_zero = carry_zero ? sum1_c[chunk][ChunkW] : sum0_c[chunk][ChunkW];
+    end
+    negative_c = subtract_c && !carry_one;
+  end
+
+  assign magnitude_c  = negative_c ? ~with_zero_c : with_one_c;
+  assign lz_c         = frame_lzc(magnitude_c);
+  assign limit_c      = exp_c + exp_t'(1 - Emin);
+  assign norm_shift_c = (exp_t'(lz_c) > limit_c) ? ShiftW'(limit_c) : lz_c;
+
+  frame_t                magnitude_d;
+  logic     [ShiftW-1:0] shift_d;
+  exp_t                  exp_d;
+  logic                  sign_d;
+  logic                  zero_d;
+  special_t              special_d;
 
   always_ff @(posedge clk) begin
     if (span_valid_q[2]) begin
-      sign_s3 <= sign_s2;
-      mag_s3  <= mag_s2;
-      lz_s3   <= mag_lzc(mag_s2);
-      exp_s3  <= exp_s2;
-      nan_s3  <= nan_s2;
+      magnitude_d <= magnitude_c;
+      shift_d     <= norm_shift_c;
+      exp_d       <= exp_c;
+      sign_d      <= sign_c ^ negative_c;
+      zero_d      <= (magnitude_c == '0);
+      special_d   <= special_c;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 4: normalize into the window
+  // Stage D: normalize, round and sticky bits
   // ----------------------------------------------------------------------------
 
-  logic             sign_s4;
-  logic [WIN_W-1:0] win_s4;
-  exp_t             exp_s4;
-  exp_t             under_s4;
-  logic             nan_s4;
-  logic [WIN_W-1:0] placed_s3;
+  frame_t normalized_d;
 
-  assign placed_s3 = {mag_s3, {(WIN_W - MagW) {1'b0}}};
+  assign normalized_d = magnitude_d << shift_d;
 
+  logic     [FpSig-1:0] sig_e;
+  logic                 round_e;
+  logic                 sticky_e;
+  exp_t                 exp_e;
+  logic                 sign_e;
+  logic                 zero_e;
+  special_t             special_e;
+
+  // The frame's top bit sits one position above the larger operand
   always_ff @(posedge clk) begin
     if (span_valid_q[3]) begin
-      sign_s4  <= sign_s3;
-      win_s4   <= placed_s3 << lz_s3;
-      exp_s4   <= exp_s3 - exp_t'(lz_s3);
-      under_s4 <= exp_t'(Emin) - exp_s3 + exp_t'(lz_s3);
-      nan_s4   <= nan_s3;
+      sig_e     <= normalized_d[FrameW-1-:FpSig];
+      round_e   <= normalized_d[FrameW-1-FpSig];
+      sticky_e  <= |normalized_d[FrameW-2-FpSig:0];
+      exp_e     <= exp_d + exp_t'(1) - exp_t'(shift_d);
+      sign_e    <= sign_d && !zero_d;
+      zero_e    <= zero_d;
+      special_e <= special_d;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 5: denormalize below the FP32 range
+  // Stage E: round to nearest even and pack
   // ----------------------------------------------------------------------------
 
-  // A span far below the FP32 range is moved onto the subnormal grid here, so
-  // every later stage sees exponents of at least -126 and the final shift
-  // never has to go right. A zero span is placed at Emin for the same reason,
-  // since its normalized exponent is meaningless.
-  logic            sign_s5;
-  logic [ExtW-1:0] ext_s5;
-  exp_t            exp_s5;
-  logic            nan_s5;
+  logic           increment_e;
+  logic [FpSig:0] rounded_e;
+  logic           carry_e;
+  logic           normal_e;
+  logic [    7:0] biased_e;
+  logic [    7:0] biased_carry_e;
+  logic [    7:0] biased_field_e;
+  logic [   22:0] frac_field_e;
+  logic           overflow_e;
+  logic [   31:0] result_e;
+
+  assign increment_e    = round_e && (sticky_e || sig_e[0]);
+  assign rounded_e      = {1'b0, sig_e} + (FpSig + 1)'(increment_e);
+  assign carry_e        = rounded_e[FpSig];
+  assign normal_e       = rounded_e[FpSig] || rounded_e[FpSig-1];
+  assign biased_e       = 8'(exp_e + exp_t'(Bias));
+  assign biased_carry_e = 8'(exp_e + exp_t'(Bias + 1));
+  assign overflow_e     = carry_e ? (exp_e >= exp_t'(Emax)) : (exp_e > exp_t'(Emax));
+  assign biased_field_e = !normal_e ? 8'h00 : carry_e ? biased_carry_e : biased_e;
+  assign frac_field_e   = carry_e ? 23'h0 : rounded_e[22:0];
+
+  always_comb begin
+    if (special_e.nan) begin
+      result_e = CanonicalNan;
+    end else if (special_e.infinite) begin
+      result_e = {special_e.inf_sign, 8'hFF, 23'h0};
+    end else if (zero_e) begin
+      result_e = {sign_e, 31'h0};
+    end else if (overflow_e) begin
+      result_e = {sign_e, 8'hFF, 23'h0};
+    end else begin
+      result_e = {sign_e, biased_field_e, frac_field_e};
+    end
+  end
+
+  logic [31:0] result_r;
 
   always_ff @(posedge clk) begin
     if (span_valid_q[4]) begin
-      sign_s5 <= sign_s4;
-      nan_s5  <= nan_s4;
-      if (!win_s4[WIN_W-1]) begin
-        ext_s5 <= '0;
-        exp_s5 <= exp_t'(Emin);
-      end else if (under_s4 > 0) begin
-        ext_s5 <= shift_sticky({win_s4, 3'b000}, clamp_shift(under_s4));
-        exp_s5 <= exp_t'(Emin);
-      end else begin
-        ext_s5 <= {win_s4, 3'b000};
-        exp_s5 <= exp_s4;
-      end
+      result_r <= result_e;
     end
   end
 
-  // ----------------------------------------------------------------------------
-  // Stage 6: read the accumulator, order the operands
-  // ----------------------------------------------------------------------------
-
-  logic            acc_sign_s5;
-  logic [     7:0] acc_biased_s5;
-  logic [    22:0] acc_frac_s5;
-  logic            acc_nan_s5;
-  logic            acc_inf_s5;
-  logic [ExtW-1:0] acc_ext_s5;
-  exp_t            acc_exp_s5;
-  logic            span_larger_s5;
-  exp_t            span_lead_s5;
-  exp_t            acc_lead_s5;
-
-  assign acc_sign_s5 = pe_add_acc[31];
-  assign acc_biased_s5 = pe_add_acc[30:23];
-  assign acc_frac_s5 = pe_add_acc[22:0];
-  assign acc_nan_s5 = (acc_biased_s5 == 8'hFF) && (acc_frac_s5 != '0);
-  assign acc_inf_s5 = (acc_biased_s5 == 8'hFF) && (acc_frac_s5 == '0);
-  assign acc_ext_s5 = {(acc_biased_s5 != 8'h00), acc_frac_s5, {(ExtW - FpSig) {1'b0}}};
-  assign acc_exp_s5 = (acc_biased_s5 == 8'h00) ? exp_t'(Emin) :
-      exp_t'({1'b0, acc_biased_s5}) - exp_t'(Bias);
-  assign span_lead_s5 = exp_s5 - acc_exp_s5;
-  assign acc_lead_s5 = acc_exp_s5 - exp_s5;
-  assign span_larger_s5 = (exp_s5 > acc_exp_s5) ||
-      ((exp_s5 == acc_exp_s5) && (ext_s5 > acc_ext_s5));
-
-  logic [ExtW-1:0] big_s6;
-  logic [ExtW-1:0] small_s6;
-  logic [ LzW-1:0] shift_s6;
-  exp_t            exp_s6;
-  logic            sign_s6;
-  logic            subtract_s6;
-  logic            nan_s6;
-  logic            inf_s6;
-  logic            inf_sign_s6;
-
-  always_ff @(posedge clk) begin
-    if (span_valid_q[5]) begin
-      big_s6      <= span_larger_s5 ? ext_s5 : acc_ext_s5;
-      small_s6    <= span_larger_s5 ? acc_ext_s5 : ext_s5;
-      shift_s6    <= clamp_shift(span_larger_s5 ? span_lead_s5 : acc_lead_s5);
-      exp_s6      <= span_larger_s5 ? exp_s5 : acc_exp_s5;
-      sign_s6     <= span_larger_s5 ? sign_s5 : acc_sign_s5;
-      subtract_s6 <= sign_s5 ^ acc_sign_s5;
-      nan_s6      <= nan_s5 || acc_nan_s5;
-      inf_s6      <= acc_inf_s5;
-      inf_sign_s6 <= acc_sign_s5;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stage 7: align the smaller operand
-  // ----------------------------------------------------------------------------
-
-  logic [ExtW-1:0] big_s7;
-  logic [ExtW-1:0] small_s7;
-  exp_t            exp_s7;
-  logic            sign_s7;
-  logic            subtract_s7;
-  logic            nan_s7;
-  logic            inf_s7;
-  logic            inf_sign_s7;
-
-  always_ff @(posedge clk) begin
-    if (span_valid_q[6]) begin
-      big_s7      <= big_s6;
-      small_s7    <= shift_sticky(small_s6, shift_s6);
-      exp_s7      <= exp_s6;
-      sign_s7     <= sign_s6;
-      subtract_s7 <= subtract_s6;
-      nan_s7      <= nan_s6;
-      inf_s7      <= inf_s6;
-      inf_sign_s7 <= inf_sign_s6;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stage 8: add or subtract magnitudes
-  // ----------------------------------------------------------------------------
-
-  logic [ResW-1:0] res_s8;
-  exp_t            exp_s8;
-  logic            sign_s8;
-  logic            nan_s8;
-  logic            inf_s8;
-  logic            inf_sign_s8;
-
-  always_ff @(posedge clk) begin
-    if (span_valid_q[7]) begin
-      res_s8      <= subtract_s7 ? ({1'b0, big_s7} - {1'b0, small_s7}) :
-                                   ({1'b0, big_s7} + {1'b0, small_s7});
-      exp_s8 <= exp_s7;
-      sign_s8 <= sign_s7;
-      nan_s8 <= nan_s7;
-      inf_s8 <= inf_s7;
-      inf_sign_s8 <= inf_sign_s7;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stage 9: normalization distance, held above the subnormal grid
-  // ----------------------------------------------------------------------------
-
-  logic [LzW-1:0] lz_s8;
-  exp_t           limit_s8;
-  logic [LzW-1:0] norm_shift_s8;
-
-  assign lz_s8         = res_lzc(res_s8);
-  assign limit_s8      = exp_s8 + exp_t'(1 - Emin);
-  assign norm_shift_s8 = (exp_t'(lz_s8) > limit_s8) ? LzW'(limit_s8) : lz_s8;
-
-  logic [ResW-1:0] res_s9;
-  logic [ LzW-1:0] shift_s9;
-  exp_t            exp_s9;
-  logic            sign_s9;
-  logic            zero_s9;
-  logic            nan_s9;
-  logic            inf_s9;
-  logic            inf_sign_s9;
-
-  always_ff @(posedge clk) begin
-    if (span_valid_q[8]) begin
-      res_s9      <= res_s8;
-      shift_s9    <= norm_shift_s8;
-      exp_s9      <= exp_s8;
-      sign_s9     <= sign_s8;
-      zero_s9     <= (res_s8 == '0);
-      nan_s9      <= nan_s8;
-      inf_s9      <= inf_s8;
-      inf_sign_s9 <= inf_sign_s8;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stage 10: shift, round and sticky bits
-  // ----------------------------------------------------------------------------
-
-  logic [ResW-1:0] norm_s9;
-
-  assign norm_s9 = res_s9 << shift_s9;
-
-  logic [FpSig-1:0] sig_s10;
-  logic             round_s10;
-  logic             sticky_s10;
-  exp_t             exp_s10;
-  logic             sign_s10;
-  logic             zero_s10;
-  logic             nan_s10;
-  logic             inf_s10;
-  logic             inf_sign_s10;
-
-  always_ff @(posedge clk) begin
-    if (span_valid_q[9]) begin
-      sig_s10      <= norm_s9[ResW-1-:FpSig];
-      round_s10    <= norm_s9[ResW-1-FpSig];
-      sticky_s10   <= |norm_s9[ResW-2-FpSig:0];
-      exp_s10      <= exp_s9 + exp_t'(1) - exp_t'(shift_s9);
-      sign_s10     <= sign_s9 && !zero_s9;
-      zero_s10     <= zero_s9;
-      nan_s10      <= nan_s9;
-      inf_s10      <= inf_s9;
-      inf_sign_s10 <= inf_sign_s9;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stage 11: round to nearest even and pack
-  // ----------------------------------------------------------------------------
-
-  logic           increment_s10;
-  logic [FpSig:0] rounded_s10;
-  logic           carry_s10;
-  logic           normal_s10;
-  logic [    7:0] biased_s10;
-  logic [    7:0] biased_carry_s10;
-  logic [    7:0] biased_field_s10;
-  logic [   22:0] frac_field_s10;
-  logic           overflow_s10;
-  logic [   31:0] result_s10;
-
-  assign increment_s10    = round_s10 && (sticky_s10 || sig_s10[0]);
-  assign rounded_s10      = {1'b0, sig_s10} + (FpSig + 1)'(increment_s10);
-  assign carry_s10        = rounded_s10[FpSig];
-  assign normal_s10       = rounded_s10[FpSig] || rounded_s10[FpSig-1];
-  assign biased_s10       = 8'(exp_s10 + exp_t'(Bias));
-  assign biased_carry_s10 = 8'(exp_s10 + exp_t'(Bias + 1));
-  assign overflow_s10     = carry_s10 ? (exp_s10 >= exp_t'(Emax)) : (exp_s10 > exp_t'(Emax));
-  assign biased_field_s10 = !normal_s10 ? 8'h00 : carry_s10 ? biased_carry_s10 : biased_s10;
-  assign frac_field_s10   = carry_s10 ? 23'h0 : rounded_s10[22:0];
-
-  always_comb begin
-    if (nan_s10) begin
-      result_s10 = CanonicalNan;
-    end else if (inf_s10) begin
-      result_s10 = {inf_sign_s10, 8'hFF, 23'h0};
-    end else if (zero_s10) begin
-      result_s10 = {sign_s10, 31'h0};
-    end else if (overflow_s10) begin
-      result_s10 = {sign_s10, 8'hFF, 23'h0};
-    end else begin
-      result_s10 = {sign_s10, biased_field_s10, frac_field_s10};
-    end
-  end
-
-  logic [31:0] result_s11;
-
-  always_ff @(posedge clk) begin
-    if (span_valid_q[10]) begin
-      result_s11 <= result_s10;
-    end
-  end
-
-  assign add_pe_acc_valid_s11 = span_valid_q[11];
-  assign add_pe_acc_s11       = result_s11;
-  assign add_pe_tag_valid_s11 = tag_valid_q[11];
-  assign add_pe_tag_s11       = tag_q[11];
+  assign add_pe_acc_valid_r = span_valid_q[5];
+  assign add_pe_acc_r       = result_r;
+  assign add_pe_tag_valid_r = tag_valid_q[5];
+  assign add_pe_tag_r       = tag_q[5];
 
 endmodule

@@ -46,9 +46,9 @@ module scn_mac_array
   // ----------------------------------------------------------------------------
 
   // Cycles from an operand at a PE input to the shadow holding the exchanged
-  // value: operand register, product register, span stage and the eleven
-  // stages of the scale-and-add pipeline.
-  localparam int unsigned PeExchangeLatency = 14;
+  // value: operand register, product register, five cycles of tag delay, the
+  // five stages of the span sum and normalization and the five of the add.
+  localparam int unsigned PeExchangeLatency = 18;
 
   // The chain counts from the boundary at PE[0][0] until the last PE, at skew
   // ROWS + COLS - 2, has exchanged. The pass starts two cycles after the

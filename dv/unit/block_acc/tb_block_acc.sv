@@ -132,18 +132,20 @@ module tb_block_acc;
   endtask
 
   initial begin
-    string       path;
-    int          file;
-    int          fields;
-    int unsigned kind;
-    int unsigned ctl;
-    int unsigned a_data;
-    int unsigned b_data;
-    int unsigned a_scale;
-    int unsigned b_scale;
-    int unsigned expect_bits;
-    int unsigned restore_bits;
-    int unsigned beats;
+    string              path;
+    int                 file;
+    int                 fields;
+    int unsigned        kind;
+    int unsigned        ctl;
+    int unsigned        a_data;
+    int unsigned        b_data;
+    int unsigned        a_scale;
+    int unsigned        b_scale;
+    logic        [63:0] b_sig;
+    int unsigned        b_exp;
+    int unsigned        expect_bits;
+    int unsigned        restore_bits;
+    int unsigned        beats;
 
     checked = 0;
     dropped = 0;
@@ -165,17 +167,19 @@ module tb_block_acc;
     forever begin
       fields = $fscanf(
           file,
-          "%h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h\n",
           kind,
           ctl,
           a_data,
           b_data,
           a_scale,
           b_scale,
+          b_sig,
+          b_exp,
           expect_bits,
           restore_bits
       );
-      if (fields != 8) begin
+      if (fields != 10) begin
         fail("malformed vector line");
       end
       if (kind == KindEnd) begin
@@ -192,21 +196,26 @@ module tb_block_acc;
       // Drive one beat
       a_lane.valid      <= ctl[0];
       a_lane.span_start <= ctl[1];
-      a_lane.half_start <= 1'b0;
+      a_lane.half_start <= ctl[13];
       a_lane.boundary   <= ctl[2];
       a_lane.restore    <= ctl[3];
       a_lane.fmt        <= scn_elem_fmt_e'(ctl[7:5]);
-      a_lane.scale_mode <= (ctl[7:5] == ELEM_INT8) ? SCALE_NONE : SCALE_E8M0_32;
+      a_lane.scale_mode <= scn_scale_mode_e'(ctl[12:11]);
       a_lane.data       <= 16'(a_data);
       a_lane.scale      <= 8'(a_scale);
       b_lane            <= '0;
       b_lane.valid      <= ctl[0];
       b_lane.span_start <= ctl[1];
+      b_lane.half_start <= ctl[13];
       b_lane.boundary   <= ctl[2];
-      b_lane.fmt        <= scn_elem_fmt_e'(ctl[7:5]);
-      b_lane.scale_mode <= (ctl[7:5] == ELEM_INT8) ? SCALE_NONE : SCALE_E8M0_32;
+      b_lane.fmt        <= scn_elem_fmt_e'(ctl[10:8]);
+      b_lane.scale_mode <= scn_scale_mode_e'(ctl[12:11]);
       b_lane.data       <= 16'(b_data);
       b_lane.scale      <= 8'(b_scale);
+      b_lane.scale_sign <= ctl[14];
+      b_lane.scale_nan  <= ctl[15];
+      b_lane.scale_exp  <= 11'(b_exp);
+      b_lane.scale_sig  <= 52'(b_sig);
       if (ctl[2]) begin
         pending.push_back('{ctl[4], expect_bits, ctl[3], restore_bits});
       end
