@@ -45,8 +45,8 @@ The following table lists every finding.
    * - DR-4
      - An MXFP8 output with M=197 and scale pitch 208 writes its last tile row's 32 scales as two words and overwrites the next column block's first scales.
      - high
-     - The descriptor check requires a scale pitch of at least M      p rounded up to 32 and range-checks the padded run.
-     - lanned
+     - The descriptor check requires a scale pitch of at least M rounded up to 32 and range-checks the padded run.
+     - Top-level cases ``gemm_scale_pitch_m197_mxfp4`` (MXFP4 inputs) and ``gemm_scale_pitch_m197`` (MXFP8 inputs, M=197 and M=40 at the smallest legal pitch, and a descriptor with pitch 208 rejected as malformed).
    * - DR-5
      - A high-priority job's store waits behind 12 low-priority write bursts, giving 131% of its standalone latency.
      - high
