@@ -18,6 +18,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+import case_jobs  # noqa: E402
 from scn_model import descriptors as desc  # noqa: E402
 from scn_model import numerics as nm  # noqa: E402
 from scn_model import registers as reg  # noqa: E402
@@ -269,6 +270,8 @@ class ContextBuild:
             self.nop_job(job)
         elif kind == "utilization":
             build_utilization(self, job)
+        elif kind in case_jobs.KINDS:
+            case_jobs.add_job(self, job)
         else:
             raise ValueError(f"unknown job kind {kind}")
 

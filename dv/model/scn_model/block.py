@@ -9,6 +9,7 @@ in this order as in any order the block may choose."""
 import numpy as np
 
 from . import descriptors as desc
+from . import jobs
 from . import numerics as nm
 from . import registers as reg
 from .memory import Scratchpad
@@ -145,6 +146,12 @@ class Npu:
                 self.dma_store(context, d)
             elif d["opcode"] == desc.OP_GEMM:
                 self.gemm(d)
+            elif d["opcode"] == desc.OP_CONV:
+                jobs.conv(self.spad, d)
+            elif d["opcode"] == desc.OP_ATTN:
+                jobs.attn(self.spad, d)
+            elif d["opcode"] == desc.OP_VECTOR:
+                jobs.vector(self.spad, d)
         except Fault as fault:
             context.record_fault(fault.cause, fault.unit, index, fault.addr)
             return

@@ -60,7 +60,7 @@ def test_checks():
     expect(desc.check(desc.decode(words), 1) == reg.DETAIL_RESERVED, "reserved bit accepted")
     words = desc.dma(desc.OP_DMA_LOAD, 0x1000, 0x7FF0, 32)
     expect(desc.check(desc.decode(words), 1) == reg.DETAIL_PARTITION, "load past granule accepted")
-    expect(desc.check(desc.decode([4] + [0] * 15), 1) == reg.DETAIL_OPCODE, "CONV accepted")
+    expect(desc.check(desc.decode([7] + [0] * 15), 1) == reg.DETAIL_OPCODE, "opcode 7 accepted")
 
 
 # ----------------------------------------------------------------------------
