@@ -498,10 +498,7 @@ fields of a job that does not use them are ignored and not checked.
 
 A CONV descriptor computes a 2-D convolution over an HWC input as one GEMM
 per group. The operand stager forms the A operand on the fly from the input
-image (implicit im2col), so the image is stored once. The opcodes CONV,
-ATTN and VECTOR are specified in sections 6.5 to 6.7 but not yet built. The
-block currently rejects all three as malformed descriptors with detail code
-OPCODE.
+image (implicit im2col), so the image is stored once.
 
 The input holds IH rows of IW pixels. Each pixel holds GROUPS runs of
 CH_PITCH channels, and every channel of a run enters the product. The
@@ -770,7 +767,9 @@ one run, so COLS is at most 32. With SCALE_EN the per-column scale is read
 from ``PARAM_A_ADDR``, and with BIAS_EN the per-column bias from
 ``PARAM_B_ADDR``, both as FP32 vectors of COLS values. LAYERNORM reads gamma
 from ``PARAM_A_ADDR`` and beta from ``PARAM_B_ADDR`` in the same way, and
-takes ``eps`` from word 12.
+takes ``eps`` from word 12. BIAS_EN, SCALE_EN, RELU and GELU are used only by
+ELEMENTWISE and DWCONV. SOFTMAX and LAYERNORM ignore them, and their output
+is quantized directly.
 
 DWCONV convolves every channel of an image of IH × IW pixels with its own
 KH × KW FP32 kernel, with stride, dilation and padding as in CONV, and
@@ -782,7 +781,8 @@ value at ``(iy, ix)`` of section 6.5, or +0.0 at a padded position. The sum
 is ``acc = p`` for the first kernel position and ``acc = acc + p`` for each
 later one, with ``ky`` outer and ``kx`` inner, every operation rounded to
 binary32 (section 7.6). The ELEMENTWISE steps that word 1 enables follow,
-with per-channel scale and bias.
+with per-channel scale and bias. Lanes past CHANNELS enter the quantizer as
++0.0, as lanes past N do in GEMM.
 
 The following table gives the fields of words 1 to 15.
 
@@ -840,9 +840,10 @@ any of the following holds:
 * OPCODE: SUBOP is not 1 to 4.
 * DIMENSION: ROWS or COLS is zero, COLS exceeds 32 for SOFTMAX or
   LAYERNORM, or, for DWCONV, any check of section 6.5 on IH, IW, CHANNELS
-  (as OC), the kernel, the strides, the dilations and the padding fails.
+  (as OC), the kernel, the strides, the dilations and the padding fails,
+  or OH × OW exceeds 65,535.
 * FORMAT: IN_FMT is not 0, 2, 3 or 4, the output format is not supported, or
-  RELU and GELU are both set.
+  RELU and GELU are both set in an ELEMENTWISE or DWCONV descriptor.
 * SCALE_PITCH: with scales on the input, ``IN_SCALE_PITCH × 16`` is below
   ROWS rounded up to 32 (IH × IW for DWCONV). With scales on the output,
   ``OUT_SCALE_PITCH × 16`` is below the output rows rounded up to 32.
@@ -850,6 +851,14 @@ any of the following holds:
   output rows with their padded runs, their scale runs, the parameter
   vectors of COLS (or CP) FP32 values rounded up to 128 bytes, and for
   DWCONV the KH × KW × CP × 4 bytes of kernels.
+
+The row ranges cover exactly ROWS input and output rows (OH × OW output
+rows for DWCONV), each of ``ceil(COLS/32)`` whole runs of 32 lanes (CP/32
+runs for DWCONV). The DWCONV input range ends with the last run of pixel
+``(IH − 1, IW − 1)``. The scale ranges hold one block of ROWS rounded up to
+32 bytes per run for the other subops, IH × IW bytes per channel block for
+DWCONV input, and output rows rounded up to 32 bytes per output block. The
+parameter vectors are checked only where the subop reads them.
 
 6.8 Tensor layout and tiles
 ---------------------------
@@ -901,7 +910,7 @@ following table lists the checks.
 ============ ======= ==================================================================
 Detail       Code    Check
 ============ ======= ==================================================================
-OPCODE       1       opcode is 0, 1, 2 or 3
+OPCODE       1       opcode is 0 to 6, and the SUBOP of a VECTOR descriptor is 1 to 4
 RESERVED     2       every reserved bit is zero
 DIMENSION    3       ROW_BYTES, ROWS, PLANES, M, N, K are non-zero
 FORMAT       4       the format pair, scale mode and output format are supported (7.1)
@@ -916,7 +925,8 @@ EVENT_OVF    10      a signal took an event count past 15
 The partition check takes, for each scratchpad tensor of the descriptor, the
 range from its first byte to its last byte and requires every granule that
 the range touches to be in the context's mask and the range to end below
-1 MiB. For a DMA descriptor the range starts at SPAD_ADDR and ends at
+1 MiB. When several checks fail, the lowest detail code is reported. For a
+DMA descriptor the range starts at SPAD_ADDR and ends at
 ``SPAD_ADDR + (PLANES−1) × SPAD_PLANE_STRIDE + (ROWS−1) × SPAD_ROW_STRIDE +
 ceil16(ROW_BYTES) − 1``. For a GEMM the ranges are the rows of A, B and C with
 their pitches (C including the padding of its last tile row and column), the

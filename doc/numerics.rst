@@ -208,7 +208,9 @@ result is ``RNE_f32(acc * s)`` of the exact product. A NaN ``s`` gives NaN, an
 infinite ``s`` gives NaN when ``acc`` is zero and the signed infinity
 otherwise, and an exact zero product takes the IEEE product sign (an ``acc``
 of zero counts as positive). Without the scale the result is ``RNE_f32(acc)``,
-which is exact for magnitudes up to 2^24.
+which is exact for magnitudes up to 2^24. Because K is at most 65,535 and
+every product is at most 2^14 in magnitude, the sum stays below 2^30, so a
+descriptor never reaches the wrap.
 
 7.5.6 Accuracy
 ~~~~~~~~~~~~~~

@@ -172,6 +172,99 @@ stay resident after their first use. The last GEMM of each output row signals
 the store of that row. The store of a row is correct only if the compute jobs
 of a context complete in ring order, which the in-order output path gives.
 
+2.4 Format cases
+----------------
+
+The format cases check every input pairing and every output format without
+running the full cross product. The quantizer sees only FP32 rows, so an
+output format depends on the pairing only through the INT8 path. Each
+pairing therefore gets one case of three jobs with ragged M, N and K, each
+into a different output format, and every output format is reached from at
+least two pairings and from the INT8 path where it applies. The jobs of these
+cases use the job kind ``mm``: every scratchpad tensor is laid out in memory
+as in the scratchpad and moved by one DMA_LOAD, the GEMM waits on the last
+load, and the output and its scales are stored whole, gaps included. The
+matrix is given in the following table.
+
+===================== ====================== ======= ======= ========== ========== ======= ========
+Case                  Pairing                FP32    INT8    MXFP8 E4M3 MXFP8 E5M2 MXFP4   Format 5
+===================== ====================== ======= ======= ========== ========== ======= ========
+``fmt_int8``          INT8, column scales    x       x                                     x
+``fmt_e4m3_e4m3``     E4M3 x E4M3            x               x                     x
+``fmt_e4m3_e5m2``     E4M3 x E5M2            x       x                  x
+``fmt_e5m2_e4m3``     E5M2 x E4M3            x               x                             x
+``fmt_e5m2_e5m2``     E5M2 x E5M2            x                          x          x
+``fmt_mxfp4``         MXFP4                          x                  x                  x
+``fmt_nvfp4``         E2M1, E4M3 per 16      x               x                             x
+===================== ====================== ======= ======= ========== ========== ======= ========
+
+The format 5 job of ``fmt_int8`` adds bias and GELU. K takes values from 37
+to 1,000, most of them not a multiple of 32 or 16 (``fmt_nvfp4`` pads K=200
+to 13 half blocks, so its last span holds 16 elements). Two jobs read B
+stored K×N, and the latency profile alternates between ``random`` and
+``backpressure``.
+
+The directed format cases are listed in the following table.
+
+=========================== ================================================ ========== ===========================
+Case                        Shows                                            Finding    Cover points
+=========================== ================================================ ========== ===========================
+``fmt_nan_scales``          E8M0 0xFF from A and from B, E4M3 scales 0x7F    --         NaN span, NaN block scale
+                            and 0xFF, NaN and infinite tensor scales, NaN                of the output
+                            and infinite INT8 column scales with a zero sum
+``fmt_scale_range``         Scale sums past 2^128 and below 2^-149,          --         overflow to infinity,
+                            subnormal results, subnormal E4M3 scales,                    subnormal sums, quantizer
+                            tensor scales of 2^-125 and 2^104                            with subnormal block maximum
+``fmt_special_elements``    E5M2 infinities of both signs in one span,       --         infinity flags, NaN
+                            infinity times zero, infinities in later spans,
+                            E4M3 and E5M2 NaN elements
+``fmt_int8_extremes``       INT8 sums past 2^24 from -128, -127 and 127,     --         RNE of the INT32 sum,
+                            with and without column scales, INT8 output                  INT8 saturation
+``fmt_large_then_small``    Per format, one span that sets the accumulator   DR-8       one rounding per span,
+                            and then spans just below half an ulp, and an                one rounding of the INT8
+                            INT8 sum of 2^24 + odd with a column scale                   column scale
+=========================== ================================================ ========== ===========================
+
+The INT8 accumulator cannot wrap, because K is at most 65,535 and a product
+is at most 2^14 (section 7.5.5 of the interface specification), so no case
+tries to wrap it.
+
+2.5 CONV, ATTN and VECTOR cases
+-------------------------------
+
+The CONV, ATTN and VECTOR cases are listed in the following table. Channel
+counts that are not a multiple of 32 leave channels unused in the padded
+channel pitch. Those channels hold zero in the weights and random finite
+values in the input.
+
+=============================== ====================================================== ===========================
+Case                            Shows                                                  Cover points
+=============================== ====================================================== ===========================
+``conv_stride2_pad_mxfp8``      3x3, stride 2, padding 1, 0, 2, 1, 40 channels,        padded positions, bias,
+                                E4M3 x E5M2, bias and ReLU, MXFP8 E4M3 out             ReLU
+``conv_dilated_groups2_mxfp4``  3x3, dilation 2, two groups of 20 channels, MXFP4,     groups, dilation, GELU
+                                bias and GELU, FP32 out
+``conv_depthwise_int8``         Six groups of one channel, 3x2, stride 1 and 2,        groups equal to channels,
+                                dilation 2 and 1, INT8 with column scales and bias     INT8 epilogue
+``conv_nvfp4_mixed_stride``     2x3, 48 channels, E2M1 with E4M3 scales and tensor     mode 2 padding scale 0x38,
+                                scales, format 5 out                                   format 5 scale planes
+``conv_e5m2_k_tiles``           3x3 over 33 channels (K=576, tiles end inside the      K tiles across kernel
+                                kernel), E5M2 inputs, MXFP4 and FP32 out               positions
+``attn_seq32_d64_mxfp8``        LQ=LK=32, D=64, E4M3 Q, K and V, FP32 out              one key tile
+``attn_seq77_d128_mxfp4``       LQ=LK=77, D=128, MXFP4 Q and K, E5M2 V, MXFP8 out      masked keys, ragged queries
+``attn_seq256_d64_mxfp8``       LQ=50, LK=256, D=64, E5M2 x E4M3, E5M2 V and out       eight key tiles, rescale
+``attn_seq256_d128_mxfp4``      LQ=33, LK=256, D=128, MXFP4, E4M3 V, format 5 out      two PV tiles per key tile
+``vec_elementwise``             FP32, MXFP4 and MXFP8 E5M2 rows with scale, bias,      MX input decode, ragged
+                                ReLU and GELU, into MXFP8, FP32 and format 5           columns
+``vec_softmax``                 29 FP32 lanes, 32 MXFP8 lanes and a single lane        lane masks of the tree
+``vec_layernorm``               24 FP32 lanes, 32 MXFP8 E5M2 lanes into INT8, 5 lanes  reciprocal of n, eps
+``vec_dwconv``                  FP32 3x3 stride 2 with scale, bias and ReLU, MXFP8     padding, dilation,
+                                E4M3 3x2 dilation 2 into MXFP4                         channels past 32
+=============================== ====================================================== ===========================
+
+The ATTN inputs are normal values quantized by the quantizer rules, with the
+score scale ``1/sqrt(D)``, so that the softmax is neither flat nor one-hot.
+
 3. Model checks
 ===============
 
@@ -184,6 +277,33 @@ GEMMs lies within ``ceil(K/32) * 2^-24`` of the sum of absolute products of the
 dequantized inputs, against NumPy float64 and onnxruntime. It ends with
 ``TEST model_block PASS``.
 
+``dv/model/tests/test_jobs.py`` checks the models of every GEMM pairing, of
+CONV, ATTN and VECTOR, and of their descriptor checks. Operands are decoded
+with ml-dtypes, and graphs are built with the onnx helper and run in
+onnxruntime. The checks are listed in the following table. The script ends
+with ``TEST model_jobs PASS``.
+
+============================== ====================================================================
+Check                          Reference
+============================== ====================================================================
+GEMM in all seven pairings     float64 and onnxruntime MatMul (double) on the dequantized inputs,
+                               each FP32 output within ``ceil(K/32) * 2^-24`` of the sum of
+                               absolute products, INT32 sums equal
+Adversarial patterns           the same bound, and at least one output that differs from the
+                               once-rounded exact sum (from two roundings for INT8)
+CONV                           a direct float64 convolution, itself checked against onnxruntime
+                               Conv (float32, strides, dilation, asymmetric padding, groups of
+                               1, 2 and the channel count), then the bound per group
+Softmax                        onnxruntime Softmax (double), within ``2^-23 (|x - m| + 8)`` of
+                               each value
+ATTN                           float64 attention with onnxruntime Softmax, within 2^-3 of the
+                               largest V value of each column
+VECTOR                         NumPy float32 for ELEMENTWISE, onnxruntime Softmax, float64
+                               layer normalization, onnxruntime Conv for DWCONV, ml-dtypes for
+                               the MX input decode
+Descriptor checks              each detail code of CONV, ATTN and VECTOR
+============================== ====================================================================
+
 The testbench models are checked by ``tb_top_models``, which runs the host
 model against a small register slave and the memory model against a random
 AXI4 master with a scoreboard. It fails unless both address-first and
@@ -193,6 +313,5 @@ error responses and the exact 200-cycle latency were all seen.
 4. Not yet covered
 ==================
 
-INT8, FP8 input pairs at the top level other than the DR-4 case, E2M1 with
-E4M3 scales, preemption, fair sharing, isolation latency, the token bucket,
-the watchdog and context reset under traffic have no top-level case yet.
+Preemption, fair sharing, isolation latency, the token bucket, the watchdog
+and context reset under traffic have no top-level case yet.
