@@ -357,7 +357,7 @@ that measured it.
      - Measured
    * - Array cycles, 256×256×2048 MXFP4 at 200-cycle latency
      - 32,768 compute cycles of about 35,000
-     - 33,234 busy of 47,320 (``make test``, case ``utilization_mxfp4_256``)
+     - 33,150 busy of 37,749 (``make test``, case ``utilization_mxfp4_256``)
    * - Tile issue within a context
      - back to back
      - about 6 cycles from grant to tile command, read from the command

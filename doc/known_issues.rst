@@ -39,12 +39,6 @@ its features and no known data corruption or hang.
        ``gemm_scale_pitch_m197``, which uses MXFP8 inputs, fails for this reason
        and is listed in ``dv/known_failing.txt``. The stager already forms the
        combined B scale of the E4M3 mode.
-   * - Utilization target
-     - The 256×256×2048 MXFP4 GEMM at 200-cycle read latency keeps the array
-       busy for 70.2% of the cycles from doorbell to interrupt (33,234 of
-       47,320), against the required 80%. Measured by ``make test`` (case
-       ``utilization_mxfp4_256``), which fails and is listed in
-       ``dv/known_failing.txt``. This is the first attempt at the target.
    * - Preemption and restore at the top level
      - The save, restore and high-priority replacement paths are tested in the
        stager, array and scheduler unit tests only. No top-level case preempts

@@ -166,7 +166,10 @@ Case                       Shows                                          Findin
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first
-row of GEMMs and each further A panel ahead of its row. Every GEMM waits only
+row of GEMMs. The load of each further A panel is placed in the ring after
+the GEMMs of the row before it and ahead of that row's store. The store waits
+for the row's last GEMM at the head of the DMA queue, so an A panel placed
+behind it would arrive only after the row had drained. Every GEMM waits only
 on the load it needs first, because the compute queue runs in order. B panels
 stay resident after their first use. The last GEMM of each output row signals
 the store of that row. The store of a row is correct only if the compute jobs

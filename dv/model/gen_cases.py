@@ -317,11 +317,11 @@ def build_utilization(build, job):
     b_events = {0: first_event}
     a_events = {0: first_event}
     row_event = 15
+    # The load of the next A panel is queued ahead of this row's store, which
+    # waits for the row's last GEMM, so the panel arrives while the row runs
     for i in range(panels):
-        if i > 0:
-            a_events[i] = build.new_event()
-            build.emit(desc.dma(desc.OP_DMA_LOAD, a_mem + i * panel_bytes, spad_a + i * panel_bytes,
-                                panel_bytes, signal=a_events[i]))
+        if i + 1 < panels:
+            a_events[i + 1] = build.new_event()
         for j in range(panels):
             if i == 0 and j > 0:
                 b_events[j] = build.new_event()
@@ -340,6 +340,9 @@ def build_utilization(build, job):
                  "a_scale_addr": spad_scales + 32 * i, "b_scale_addr": spad_scales + region + 32 * j,
                  "a_scale_pitch": scale_pitch, "b_scale_pitch": scale_pitch}
             build.emit(desc.gemm(g, wait=wait, signal=row_event if j == panels - 1 else None))
+        if i + 1 < panels:
+            build.emit(desc.dma(desc.OP_DMA_LOAD, a_mem + (i + 1) * panel_bytes,
+                                spad_a + (i + 1) * panel_bytes, panel_bytes, signal=a_events[i + 1]))
         build.store(c_spad[i], size * 4, 32, size * 4, row_event, irq=i == panels - 1, signal=False)
     if build.event > 15:
         raise ValueError("utilization submission needs more than 15 events")

@@ -103,7 +103,7 @@ The following results were measured with the make target named in each row.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
-| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% | 70.2% (missed) | `make test`, case `utilization_mxfp4_256` |
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% | 87.8% (33,150 busy of 37,749 cycles) | `make test`, case `utilization_mxfp4_256` |
 | Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.60 points, scheduler unit alone | `make test`, unit test `ctx_sched` |
 | High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | not measured | |
 | Fault containment, other context's output under a malformed descriptor, a window fault and an SLVERR | unchanged | unchanged | `make test`, cases `fault_isolation`, `slverr_isolation` |
