@@ -121,41 +121,60 @@ module scn_ctx_sched
   // Turns per level
   // ----------------------------------------------------------------------------
 
-  logic              high_turn_valid;
-  logic [  CtxW-1:0] high_turn_ctx;
-  logic [NumCtx-1:0] high_turn_start;
-  logic [NumCtx-1:0] high_turn_forfeit;
-  logic              low_turn_valid;
-  logic [  CtxW-1:0] low_turn_ctx;
-  logic [NumCtx-1:0] low_turn_start;
-  logic [NumCtx-1:0] low_turn_forfeit;
+  localparam int unsigned SkipShiftMax = 8;
+  localparam int unsigned SkipW = $clog2(SkipShiftMax + 1);
 
-  scn_ctx_sched_level u_high_level (
+  logic                              high_turn_valid;
+  logic [  CtxW-1:0]                 high_turn_ctx;
+  logic [NumCtx-1:0]                 high_turn_start;
+  logic [NumCtx-1:0]                 high_turn_forfeit;
+  logic [NumCtx-1:0]                 high_skip_ctx;
+  logic [ SkipW-1:0]                 high_skip_shift;
+  logic                              low_turn_valid;
+  logic [  CtxW-1:0]                 low_turn_ctx;
+  logic [NumCtx-1:0]                 low_turn_start;
+  logic [NumCtx-1:0]                 low_turn_forfeit;
+  logic [NumCtx-1:0]                 low_skip_ctx;
+  logic [ SkipW-1:0]                 low_skip_shift;
+  logic [NumCtx-1:0][SkipShiftMax:0] ctx_skip_safe;
+  logic                              quantum_valid_q;
+
+  scn_ctx_sched_level #(
+      .SKIP_SHIFT_MAX(SkipShiftMax)
+  ) u_high_level (
       .clk            (clk),
       .rst_n          (rst_n),
+      .turn_enable    (quantum_valid_q),
       .level_member   (ctx_in_high),
       .ctx_backlog    (ctx_backlog),
-      .ctx_ready      (ctx_ready),
       .ctx_deficit_pos(ctx_deficit_pos),
+      .ctx_skip_safe  (ctx_skip_safe),
       .ctx_clear      (fault_all_clear),
       .turn_valid     (high_turn_valid),
       .turn_ctx       (high_turn_ctx),
       .turn_start     (high_turn_start),
-      .turn_forfeit   (high_turn_forfeit)
+      .turn_forfeit   (high_turn_forfeit),
+      .skip_ctx       (high_skip_ctx),
+      .skip_shift     (high_skip_shift)
   );
 
-  scn_ctx_sched_level u_low_level (
+  scn_ctx_sched_level #(
+      .SKIP_SHIFT_MAX(SkipShiftMax)
+  ) u_low_level (
       .clk            (clk),
       .rst_n          (rst_n),
+      .turn_enable    (quantum_valid_q),
       .level_member   (~ctx_in_high),
       .ctx_backlog    (ctx_backlog),
-      .ctx_ready      (ctx_ready),
       .ctx_deficit_pos(ctx_deficit_pos),
+      .ctx_skip_safe  (ctx_skip_safe),
       .ctx_clear      (fault_all_clear),
       .turn_valid     (low_turn_valid),
       .turn_ctx       (low_turn_ctx),
       .turn_start     (low_turn_start),
-      .turn_forfeit   (low_turn_forfeit)
+      .turn_forfeit   (low_turn_forfeit),
+      .skip_ctx       (low_skip_ctx),
+      .skip_shift     (low_skip_shift)
   );
 
   // ----------------------------------------------------------------------------
@@ -164,19 +183,33 @@ module scn_ctx_sched
 
   // The quantum is weight x QUANTUM array cycles, where a weight or QUANTUM
   // of 0 counts as 1. It is registered so the deficit stage holds only its
-  // own adder.
+  // own adder, and no turn starts before the first quantum is loaded.
   logic [NumCtx-1:0][QuantumW-1:0] quantum_q;
   logic [NumCtx-1:0][DeficitW-1:0] deficit_q;
   logic [      15:0]               quantum_unit;
 
   assign quantum_unit = (host_all_glb_cfg.quantum == '0) ? 16'd1 : host_all_glb_cfg.quantum;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum_valid_q <= 1'b0;
+    end else begin
+      quantum_valid_q <= 1'b1;
+    end
+  end
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_deficit
+    localparam int unsigned SkipSumW = DeficitW + SkipShiftMax;
+
     logic [ WeightW-1:0] weight;
     logic [DeficitW-1:0] addend;
     logic [DeficitW-1:0] base;
+    logic [DeficitW-1:0] debt;
+    logic [DeficitW-1:0] skip_credit;
+    logic [   SkipW-1:0] shift;
     logic                start;
     logic                forfeit;
+    logic                skip;
 
     assign weight = (host_all_ctx_cfg[c].weight == '0) ? WeightW'(1) : host_all_ctx_cfg[c].weight;
 
@@ -188,16 +221,29 @@ module scn_ctx_sched
       end
     end
 
-    assign start   = high_turn_start[c] | low_turn_start[c];
+    // Round skip: 2^k quanta still leave the deficit at or below zero
+    assign debt = deficit_q[c][DeficitW-1] ? (~deficit_q[c] + DeficitW'(1)) : '0;
+
+    for (genvar k = 0; k <= SkipShiftMax; k++) begin : g_safe
+      assign ctx_skip_safe[c][k] = (SkipSumW'(quantum_q[c]) << k) <= SkipSumW'(debt);
+    end
+
+    assign skip = high_skip_ctx[c] | low_skip_ctx[c];
+    assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;
+    assign skip_credit = DeficitW'(quantum_q[c]) << shift;
+
+    assign start = high_turn_start[c] | low_turn_start[c];
     assign forfeit = (high_turn_forfeit[c] | low_turn_forfeit[c]) & ctx_deficit_pos[c];
 
     always_comb begin
       case ({
-        start, ctx_charge[c]
+        start, skip, ctx_charge[c]
       })
-        2'b10:   addend = DeficitW'(quantum_q[c]);
-        2'b11:   addend = DeficitW'(quantum_q[c]) - DeficitW'(1);
-        2'b01:   addend = '1;
+        3'b100:  addend = DeficitW'(quantum_q[c]);
+        3'b101:  addend = DeficitW'(quantum_q[c]) - DeficitW'(1);
+        3'b010:  addend = skip_credit;
+        3'b011:  addend = skip_credit - DeficitW'(1);
+        3'b001:  addend = '1;
         default: addend = '0;
       endcase
     end

@@ -24,7 +24,13 @@ module scn_ctx_sched_chk
     input logic       [  CtxW-1:0] select_ctx,
     input logic       [NumCtx-1:0] ctx_ready,
     input logic       [NumCtx-1:0] ctx_in_high,
-    input logic                    outstanding_q
+    input logic                    outstanding_q,
+    input logic                    quantum_valid_q,
+    input logic       [NumCtx-1:0] high_turn_start,
+    input logic       [NumCtx-1:0] low_turn_start,
+    input logic       [NumCtx-1:0] high_skip_ctx,
+    input logic       [NumCtx-1:0] low_skip_ctx,
+    input logic       [NumCtx-1:0] ctx_deficit_pos
 );
 
   // ----------------------------------------------------------------------------
@@ -67,6 +73,45 @@ module scn_ctx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cmd_grant_valid |=> !sched_cmd_grant_valid)
   else $error("%m: grant longer than one cycle");
+
+  // ----------------------------------------------------------------------------
+  // Turns and round skips
+  // ----------------------------------------------------------------------------
+
+  a_no_turn_before_quantum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !quantum_valid_q |-> (high_turn_start | low_turn_start) == '0)
+  else $error("%m: turn started before the quantum was loaded");
+
+  a_one_start_per_level :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      high_turn_start
+  ) && $onehot0(
+      low_turn_start
+  ))
+  else $error("%m: two turns started in one level");
+
+  a_skip_not_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((high_skip_ctx | low_skip_ctx) & (high_turn_start | low_turn_start)) == '0)
+  else $error("%m: round skip and turn start for one context");
+
+  a_skip_levels_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (high_skip_ctx & low_skip_ctx) == '0)
+  else $error("%m: context skipped in both levels");
+
+  // A skip adds only rounds in which the context stays without credit
+  for (genvar c = 0; c < NumCtx; c++) begin : g_skip
+    a_skip_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (high_skip_ctx[c] || low_skip_ctx[c]) && !fault_all_clear[c] |=> !ctx_deficit_pos[c])
+    else $error("%m: round skip gave a context credit");
+
+    a_skip_without_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        high_skip_ctx[c] || low_skip_ctx[c] |-> !ctx_deficit_pos[c])
+    else $error("%m: round skip while a context had credit");
+  end
 
   // ----------------------------------------------------------------------------
   // Cancel
@@ -150,5 +195,11 @@ bind scn_ctx_sched scn_ctx_sched_chk u_scn_ctx_sched_chk (
     .select_ctx             (select_ctx),
     .ctx_ready              (ctx_ready),
     .ctx_in_high            (ctx_in_high),
-    .outstanding_q          (outstanding_q)
+    .outstanding_q          (outstanding_q),
+    .quantum_valid_q        (quantum_valid_q),
+    .high_turn_start        (high_turn_start),
+    .low_turn_start         (low_turn_start),
+    .high_skip_ctx          (high_skip_ctx),
+    .low_skip_ctx           (low_skip_ctx),
+    .ctx_deficit_pos        (ctx_deficit_pos)
 );

@@ -161,6 +161,18 @@ module tb_ctx_sched;
   longint period_charge[NumCtx];
   longint period_total;
 
+  // Deficit round-robin rule: service per weight unit of backlogged contexts
+  bit rule_check;
+  int rule_bound;
+  longint rule_charge[NumCtx];
+  longint rule_worst;
+
+  // First turn after reset
+  bit first_turn_open;
+  int first_turn_ctx;
+  longint first_turn_charge;
+  int first_turn_checked;
+
   int cycle;
   int since_reset;
   int reset_request;
@@ -284,6 +296,7 @@ module tb_ctx_sched;
       if ((prev_ready & prev_high_sure) != '0 && !prev_high_maybe[c]) begin
         fail($sformatf("ctx %0d granted while a high-level context was ready", c));
       end
+      check_first_turn(c);
       uncommitted[c] = 1;
       deliver_pending = 1;
       deliver_ctx = c;
@@ -322,6 +335,8 @@ module tb_ctx_sched;
     // Charges of this cycle
     if (owner_valid) begin
       hp_used[owner_ctx]++;
+      if (first_turn_open && int'(owner_ctx) == first_turn_ctx) first_turn_charge++;
+      if (rule_check) rule_charge[owner_ctx]++;
       if (fair_check) begin
         for (int a = 0; a < 2; a++) window_charge[a][owner_ctx]++;
       end
@@ -330,6 +345,7 @@ module tb_ctx_sched;
         period_total++;
       end
     end
+    if (rule_check) check_rule();
     if (fair_check) begin
       for (int a = 0; a < 2; a++) begin
         window_total[a]++;
@@ -499,6 +515,51 @@ module tb_ctx_sched;
     window_total[a] = 0;
   endtask
 
+  // Within a level, every backlogged context receives WEIGHT x QUANTUM cycles
+  // per round. A holder overruns its credit by at most the tile it runs and
+  // the one already granted behind it, and the debt is repaid in later
+  // rounds. Service per weight unit of two backlogged contexts therefore
+  // differs by at most two quanta and twice that overrun.
+  task automatic check_rule();
+    longint low;
+    longint high;
+    longint normalized;
+    low  = 64'h7fff_ffff_ffff_ffff;
+    high = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (!cmd_enable[c]) continue;
+      normalized = rule_charge[c] * 64'(720720 / weight_of(c));
+      if (normalized < low) low = normalized;
+      if (normalized > high) high = normalized;
+    end
+    if ((high - low) / 720720 > rule_worst) rule_worst = (high - low) / 720720;
+    if (high - low > 64'(rule_bound) * 720720) begin
+      fail($sformatf("service per weight unit apart by %0d cycles, rule bound %0d",
+                     (high - low) / 720720, rule_bound));
+    end
+  endtask
+
+  // The first turn after reset goes to context 0 and lasts for at least its
+  // full quantum unless it runs out of work
+  task automatic check_first_turn(input int c);
+    if (!first_turn_open) return;
+    if (first_turn_ctx < 0) begin
+      first_turn_ctx = c;
+      for (int o = 0; o < NumCtx; o++) begin
+        if (o < c && prev_ready[o] && ctx_cfg[o].high_prio == ctx_cfg[c].high_prio)
+          fail($sformatf("first turn went to ctx %0d ahead of ready ctx %0d", c, o));
+      end
+    end else if (c != first_turn_ctx) begin
+      if (first_turn_charge < longint'(weight_of(first_turn_ctx)) * longint'(glb_cfg.quantum) &&
+          tiles_left[first_turn_ctx] != 0) begin
+        fail($sformatf("first turn of ctx %0d ended after %0d of %0d cycles", first_turn_ctx,
+                       first_turn_charge, weight_of(first_turn_ctx) * int'(glb_cfg.quantum)));
+      end
+      first_turn_open = 0;
+      first_turn_checked++;
+    end
+  endtask
+
   // ----------------------------------------------------------------------------
   // Sequence helpers
   // ----------------------------------------------------------------------------
@@ -517,7 +578,52 @@ module tb_ctx_sched;
   task automatic do_reset();
     reset_request = 1;
     while (rst_n) @(posedge clk);
+    first_turn_open = 1;
+    first_turn_ctx = -1;
+    first_turn_charge = 0;
     while (!rst_n) @(posedge clk);
+  endtask
+
+  // Four backlogged low-priority contexts weighted 1:1:2:4, from reset
+  task automatic fair_run(input int quantum, input int cycles, input bit mixed);
+    string shape;
+    glb_cfg.quantum = 16'(quantum);
+    all_idle();
+    if (mixed) begin
+      // Short, long, spread and medium tiles
+      configure_ctx(0, 1'b1, 1'b0, 1, Infinite, 8, 32);
+      configure_ctx(1, 1'b1, 1'b0, 1, Infinite, 200, 256);
+      configure_ctx(2, 1'b1, 1'b0, 2, Infinite, 8, 256);
+      configure_ctx(3, 1'b1, 1'b0, 4, Infinite, 64, 128);
+      shape = "per-context tile lengths";
+    end else begin
+      for (int c = 0; c < 4; c++) configure_ctx(c, 1'b1, 1'b0, 1 << (c == 0 ? 0 : c - 1), Infinite, 8, 256);
+      shape = "tiles of 8 to 256 cycles";
+    end
+    do_reset();
+    clear_stats();
+    for (int a = 0; a < 2; a++) begin
+      window_count[a] = 0;
+      window_total[a] = 0;
+      for (int c = 0; c < NumCtx; c++) window_charge[a][c] = 0;
+    end
+    for (int c = 0; c < NumCtx; c++) rule_charge[c] = 0;
+    rule_worst = 0;
+    rule_bound = 2 * quantum + 4 * (TileMax + RestoreMax);
+    worst_deviation = 0.0;
+    fair_check = 1;
+    stats_on = 1;
+    rule_check = 1;
+    // A few cycles more, so the last window closes
+    repeat (cycles + 8) @(posedge clk);
+    fair_check = 0;
+    rule_check = 0;
+    $display("fairness 1:1:2:4, QUANTUM %0d, %s: %0d windows, worst deviation %.2f points",
+             quantum, shape, window_count[0] + window_count[1] - 2, worst_deviation);
+    $display("  rule gap %0d of %0d cycles, utilization %.1f%%", rule_worst, rule_bound,
+             100.0 * real'(period_total) / real'(cycles));
+    if (window_count[0] < cycles / FairWindow) fail("fairness run too short");
+    if (cancels != 0) fail("cancel with no high-priority context");
   endtask
 
   task automatic clear_stats();
@@ -558,6 +664,9 @@ module tb_ctx_sched;
     reset_request = 0;
     fair_check = 0;
     stats_on = 0;
+    rule_check = 0;
+    first_turn_open = 0;
+    first_turn_checked = 0;
     worst_deviation = 0.0;
     ctx_cfg = '0;
     glb_cfg = '0;
@@ -570,24 +679,22 @@ module tb_ctx_sched;
     for (int c = 0; c < NumCtx; c++) clear_req[c] = 0;
     all_idle();
 
-    // Fair sharing, 1:1:2:4, mixed tile lengths
+    // Fair sharing, 1:1:2:4, at the default quantum, below one tile and far
+    // below it
+    fair_run(Quantum, 1100000, 1'b0);
+    fair_run(Quantum, 700000, 1'b1);
+    fair_run(64, 700000, 1'b1);
+    fair_run(16, 700000, 1'b0);
+    fair_run(1, 700000, 1'b1);
+    if (first_turn_checked != 5) fail("first turn not checked after every reset");
+
+    // Reset in mid-traffic, work offered in the first cycle after it
+    glb_cfg.quantum = 16'(Quantum);
     configure_ctx(0, 1'b1, 1'b0, 1, Infinite, 8, 256);
     configure_ctx(1, 1'b1, 1'b0, 1, Infinite, 8, 256);
     configure_ctx(2, 1'b1, 1'b0, 2, Infinite, 8, 256);
     configure_ctx(3, 1'b1, 1'b0, 4, Infinite, 8, 256);
-    while (!rst_n) @(posedge clk);
-    clear_stats();
-    fair_check = 1;
-    stats_on   = 1;
-    repeat (1100000) @(posedge clk);
-    fair_check = 0;
-    $display("fairness 1:1:2:4: %0d windows, worst deviation %.2f points, utilization %.1f%%",
-             window_count[0] + window_count[1] - 2, worst_deviation,
-             100.0 * real'(period_total) / real'(1100000));
-    if (window_count[0] < 11) fail("fairness run too short");
-    if (cancels != 0) fail("cancel with no high-priority context");
-
-    // Reset in mid-traffic, work offered in the first cycle after it
+    repeat (5000) @(posedge clk);
     do_reset();
     repeat (2) @(posedge clk);
     for (int c = 0; c < 4; c++) commits[c] = 0;
@@ -700,7 +807,7 @@ module tb_ctx_sched;
   end
 
   initial begin
-    #(2 * 3000000);
+    #(2 * 6000000);
     $display("TEST ctx_sched FAIL: watchdog expired");
     $fatal(1);
   end
