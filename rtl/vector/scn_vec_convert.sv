@@ -73,7 +73,7 @@ module scn_vec_convert
   end
 
   norm_t norm_s3;
-  norm_t norm_delay_q[DelayStages];
+  norm_t [DelayStages-1:0] norm_delay_q;
 
   always_ff @(posedge clk) begin
     if (vec_conv_enable) begin

@@ -133,8 +133,11 @@ module scn_vector
   // Stage controls
   // ----------------------------------------------------------------------------
 
+  // The stage metadata is one packed shift register. An unpacked array of
+  // this width is inferred as a RAM, which the flow refuses outside the RAM
+  // wrapper.
   logic      [Stages:1] valid_q;
-  vec_meta_t            meta_q  [Stages:1];
+  vec_meta_t [Stages:1] meta_q;
   vec_meta_t            meta_s0;
 
   always_comb begin
