@@ -414,6 +414,9 @@ package scn_pkg;
     logic [SpadAddrW-1:0] bias_addr;
     logic [SpadAddrW-1:0] col_scale_addr;
     scn_attn_info_t       attn;
+    // Pitch of the output scale runs, used by output format 5 for its
+    // second run of 16-column scales
+    logic [Pitch16W-1:0]  out_scale_pitch16;
   } scn_blk_info_t;
 
   typedef struct packed {

@@ -7,15 +7,15 @@ module scn_quant_lane
   import scn_pkg::*;
 (
     input  logic                     clk,
-    input  logic                     quant_lane_enable_s5,
-    input  scn_out_fmt_e             quant_lane_fmt_s5,
-    input  logic         [Fp32W-1:0] quant_lane_value_s5,
-    input  logic         [      8:0] quant_lane_log2_s5,
-    input  logic                     quant_lane_keep_s5,
-    input  logic signed  [      9:0] quant_lane_shared_s5,
-    input  logic                     quant_lane_enable_s6,
-    output logic         [      7:0] quant_lane_code_s7,
-    output logic         [Fp32W-1:0] quant_lane_fp32_s7
+    input  logic                     quant_lane_enable_s25,
+    input  scn_out_fmt_e             quant_lane_fmt_s25,
+    input  logic         [Fp32W-1:0] quant_lane_value_s25,
+    input  logic         [      8:0] quant_lane_log2_s25,
+    input  logic                     quant_lane_keep_s25,
+    input  logic signed  [      9:0] quant_lane_shared_s25,
+    input  logic                     quant_lane_enable_s26,
+    output logic         [      7:0] quant_lane_code_s27,
+    output logic         [Fp32W-1:0] quant_lane_fp32_s27
 );
 
   localparam int unsigned SigW = 24;
@@ -40,7 +40,7 @@ module scn_quant_lane
     elem_bias = 10'sd7;
     max_code  = 8'h7E;
     int_out   = 1'b0;
-    unique case (quant_lane_fmt_s5)
+    unique case (quant_lane_fmt_s25)
       OUT_MXFP8_E5: begin
         mant_bits = 2'd2;
         elem_emin = -10'sd14;
@@ -71,15 +71,15 @@ module scn_quant_lane
   logic signed [       9:0] top_exp;
   logic                     normal_result;
   logic signed [       9:0] shift_full;
-  logic        [ShiftW-1:0] shift_s5;
-  logic        [       7:0] exp_field_s5;
-  logic                     saturate_s5;
+  logic        [ShiftW-1:0] shift_s25;
+  logic        [       7:0] exp_field_s25;
+  logic                     saturate_s25;
 
-  assign biased_exp    = quant_lane_value_s5[30:23];
+  assign biased_exp    = quant_lane_value_s25[30:23];
   assign exp_eff       = (biased_exp == 8'd0) ? 10'sd1 : $signed({2'b00, biased_exp});
   // The log2 input is biased by 150 and is zero for a zero lane
-  assign log2_value    = $signed({1'b0, quant_lane_log2_s5}) - 10'sd150;
-  assign top_exp       = log2_value - quant_lane_shared_s5;
+  assign log2_value    = $signed({1'b0, quant_lane_log2_s25}) - 10'sd150;
+  assign top_exp       = log2_value - quant_lane_shared_s25;
   assign normal_result = top_exp >= elem_emin;
 
   always_comb begin
@@ -88,47 +88,47 @@ module scn_quant_lane
     end else if (normal_result) begin
       shift_full = log2_value - exp_eff + 10'sd150 - $signed({8'd0, mant_bits});
     end else begin
-      shift_full = elem_emin - $signed({8'd0, mant_bits}) + quant_lane_shared_s5 - exp_eff +
+      shift_full = elem_emin - $signed({8'd0, mant_bits}) + quant_lane_shared_s25 - exp_eff +
           10'sd150;
     end
   end
 
   always_comb begin
     if (shift_full < 10'sd0) begin
-      shift_s5 = '0;
+      shift_s25 = '0;
     end else if (shift_full > 10'(MaxShift)) begin
-      shift_s5 = ShiftW'(MaxShift);
+      shift_s25 = ShiftW'(MaxShift);
     end else begin
-      shift_s5 = shift_full[ShiftW-1:0];
+      shift_s25 = shift_full[ShiftW-1:0];
     end
   end
 
-  assign exp_field_s5 = (!int_out && normal_result) ? 8'(top_exp + elem_bias - 10'sd1) : 8'd0;
-  assign saturate_s5  = int_out && (exp_eff >= 10'sd134);
+  assign exp_field_s25 = (!int_out && normal_result) ? 8'(top_exp + elem_bias - 10'sd1) : 8'd0;
+  assign saturate_s25  = int_out && (exp_eff >= 10'sd134);
 
   // ----------------------------------------------------------------------------
-  // Stage 6 registers
+  // Stage 26 registers
   // ----------------------------------------------------------------------------
 
-  scn_out_fmt_e              fmt_s6;
-  logic         [ Fp32W-1:0] value_s6;
-  logic         [ShiftW-1:0] shift_s6;
-  logic         [       7:0] exp_field_s6;
-  logic                      saturate_s6;
-  logic         [       1:0] mant_bits_s6;
-  logic         [       7:0] max_code_s6;
-  logic                      keep_s6;
+  scn_out_fmt_e              fmt_s26;
+  logic         [ Fp32W-1:0] value_s26;
+  logic         [ShiftW-1:0] shift_s26;
+  logic         [       7:0] exp_field_s26;
+  logic                      saturate_s26;
+  logic         [       1:0] mant_bits_s26;
+  logic         [       7:0] max_code_s26;
+  logic                      keep_s26;
 
   always_ff @(posedge clk) begin
-    if (quant_lane_enable_s5) begin
-      fmt_s6       <= quant_lane_fmt_s5;
-      value_s6     <= quant_lane_value_s5;
-      shift_s6     <= shift_s5;
-      exp_field_s6 <= exp_field_s5;
-      saturate_s6  <= saturate_s5;
-      mant_bits_s6 <= mant_bits;
-      max_code_s6  <= max_code;
-      keep_s6      <= quant_lane_keep_s5;
+    if (quant_lane_enable_s25) begin
+      fmt_s26       <= quant_lane_fmt_s25;
+      value_s26     <= quant_lane_value_s25;
+      shift_s26     <= shift_s25;
+      exp_field_s26 <= exp_field_s25;
+      saturate_s26  <= saturate_s25;
+      mant_bits_s26 <= mant_bits;
+      max_code_s26  <= max_code;
+      keep_s26      <= quant_lane_keep_s25;
     end
   end
 
@@ -145,14 +145,14 @@ module scn_quant_lane
   logic              is_nan;
   logic              sign;
 
-  assign significand = {value_s6[30:23] != 8'd0, value_s6[22:0]};
-  assign shifted     = {significand, {SigW{1'b0}}} >> shift_s6;
+  assign significand = {value_s26[30:23] != 8'd0, value_s26[22:0]};
+  assign shifted     = {significand, {SigW{1'b0}}} >> shift_s26;
   assign quotient    = shifted[SigW+QuotW-1:SigW];
   assign round_bit   = shifted[SigW-1];
   assign sticky_bit  = |shifted[SigW-2:0];
   assign rounded     = quotient + QuotW'(round_bit && (sticky_bit || quotient[0]));
-  assign is_nan      = value_s6[30:23] == 8'hFF && value_s6[22:0] != '0;
-  assign sign        = value_s6[31];
+  assign is_nan      = value_s26[30:23] == 8'hFF && value_s26[22:0] != '0;
+  assign sign        = value_s26[31];
 
   // ----------------------------------------------------------------------------
   // Encode
@@ -164,36 +164,36 @@ module scn_quant_lane
   logic [10:0] magnitude;
   logic [ 6:0] magnitude_sat;
   logic [ 7:0] int_magnitude;
-  logic [ 7:0] code_s6;
+  logic [ 7:0] code_s26;
 
-  assign magnitude     = ({3'd0, exp_field_s6} << mant_bits_s6) + 11'(rounded);
-  assign magnitude_sat = (magnitude > 11'(max_code_s6)) ? max_code_s6[6:0] : magnitude[6:0];
-  assign int_magnitude = (saturate_s6 || rounded > 9'd127) ? 8'd127 : rounded[7:0];
+  assign magnitude     = ({3'd0, exp_field_s26} << mant_bits_s26) + 11'(rounded);
+  assign magnitude_sat = (magnitude > 11'(max_code_s26)) ? max_code_s26[6:0] : magnitude[6:0];
+  assign int_magnitude = (saturate_s26 || rounded > 9'd127) ? 8'd127 : rounded[7:0];
 
   always_comb begin
-    unique case (fmt_s6)
+    unique case (fmt_s26)
       OUT_INT8: begin
         if (is_nan) begin
-          code_s6 = 8'd0;
+          code_s26 = 8'd0;
         end else if (sign) begin
-          code_s6 = 8'(-int_magnitude);
+          code_s26 = 8'(-int_magnitude);
         end else begin
-          code_s6 = int_magnitude;
+          code_s26 = int_magnitude;
         end
       end
       OUT_MXFP4, OUT_NVFP4: begin
-        code_s6 = {4'd0, sign, magnitude_sat[2:0]};
+        code_s26 = {4'd0, sign, magnitude_sat[2:0]};
       end
       default: begin
-        code_s6 = {sign, magnitude_sat};
+        code_s26 = {sign, magnitude_sat};
       end
     endcase
   end
 
   always_ff @(posedge clk) begin
-    if (quant_lane_enable_s6) begin
-      quant_lane_code_s7 <= code_s6;
-      quant_lane_fp32_s7 <= (is_nan && !keep_s6) ? CanonicalNan : value_s6;
+    if (quant_lane_enable_s26) begin
+      quant_lane_code_s27 <= code_s26;
+      quant_lane_fp32_s27 <= (is_nan && !keep_s26) ? CanonicalNan : value_s26;
     end
   end
 

@@ -12,17 +12,19 @@ module scn_quant_wb
     input logic clk,
     input logic rst_n,
 
-    // Quantized row, stage 7
-    input  logic                                         quant_wb_valid_s7,
-    output logic                                         wb_quant_ready_s7,
-    input  scn_blk_info_t                                quant_wb_info_s7,
-    input  logic          [              4:0]            quant_wb_row_s7,
-    input  logic                                         quant_wb_last_row_s7,
-    input  logic          [SpadWordAddrW-1:0]            quant_wb_row_word_s7,
-    input  logic          [        LANES-1:0][Fp32W-1:0] quant_wb_fp32_s7,
-    input  logic          [        LANES-1:0][      7:0] quant_wb_code_s7,
-    input  logic          [              7:0]            quant_wb_scale_s7,
-    input  logic                                         quant_wb_special_s7,
+    // Quantized row, stage 27
+    input  logic                                         quant_wb_valid_s27,
+    output logic                                         wb_quant_ready_s27,
+    input  scn_blk_info_t                                quant_wb_info_s27,
+    input  logic          [              4:0]            quant_wb_row_s27,
+    input  logic                                         quant_wb_last_row_s27,
+    input  logic          [SpadWordAddrW-1:0]            quant_wb_row_word_s27,
+    input  logic          [        LANES-1:0][Fp32W-1:0] quant_wb_fp32_s27,
+    input  logic          [        LANES-1:0][      7:0] quant_wb_code_s27,
+    input  logic          [              7:0]            quant_wb_scale_s27,
+    input  logic          [              7:0]            quant_wb_scale_high_s27,
+    input  logic          [SpadWordAddrW-1:0]            quant_wb_scale_word_s27,
+    input  logic                                         quant_wb_special_s27,
 
     // Scratchpad write lanes
     output logic          [WR_LANES-1:0] wb_spad_req_valid,
@@ -44,6 +46,7 @@ module scn_quant_wb
   localparam int unsigned ByteLanes = SpadWordB;
   localparam int unsigned NibbleLanes = 2 * SpadWordB;
   localparam int unsigned ScaleLane = 2;
+  localparam int unsigned ScaleHighLane = ScaleLane + ScaleWords;
 
   if (RowWords != WR_LANES) begin : g_lane_check
     $error("scn_quant_wb: one FP32 row must fill the write lanes");
@@ -60,35 +63,49 @@ module scn_quant_wb
   // ----------------------------------------------------------------------------
 
   logic [LANES-1:0][7:0] scale_q;
+  logic [LANES-1:0][7:0] scale_high_q;
   logic [LANES-1:0][7:0] scale_run;
+  logic [LANES-1:0][7:0] scale_high_run;
   logic                  mx_out;
+  logic                  nv_out;
+  logic                  scaled_out;
   logic                  byte_out;
   logic                  nibble_out;
-  logic                  take_s7;
+  logic                  take_s27;
   logic [      7:0]      row_scale;
+  logic [      7:0]      row_scale_high;
 
-  assign mx_out = quant_wb_info_s7.out_fmt == OUT_MXFP8_E4
-               || quant_wb_info_s7.out_fmt == OUT_MXFP8_E5
-               || quant_wb_info_s7.out_fmt == OUT_MXFP4;
-  assign byte_out = quant_wb_info_s7.out_fmt == OUT_INT8
-                 || quant_wb_info_s7.out_fmt == OUT_MXFP8_E4
-                 || quant_wb_info_s7.out_fmt == OUT_MXFP8_E5;
-  assign nibble_out = quant_wb_info_s7.out_fmt == OUT_MXFP4;
-  assign take_s7 = quant_wb_valid_s7 && wb_quant_ready_s7;
-  assign row_scale = ({1'b0, quant_wb_row_s7} < quant_wb_info_s7.m_valid) ? quant_wb_scale_s7
+  assign mx_out = quant_wb_info_s27.out_fmt == OUT_MXFP8_E4
+               || quant_wb_info_s27.out_fmt == OUT_MXFP8_E5
+               || quant_wb_info_s27.out_fmt == OUT_MXFP4;
+  assign byte_out = quant_wb_info_s27.out_fmt == OUT_INT8
+                 || quant_wb_info_s27.out_fmt == OUT_MXFP8_E4
+                 || quant_wb_info_s27.out_fmt == OUT_MXFP8_E5;
+  assign nv_out = quant_wb_info_s27.out_fmt == OUT_NVFP4;
+  assign scaled_out = mx_out || nv_out;
+  assign nibble_out = quant_wb_info_s27.out_fmt == OUT_MXFP4 || nv_out;
+  assign take_s27 = quant_wb_valid_s27 && wb_quant_ready_s27;
+  assign row_scale = ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid) ? quant_wb_scale_s27
                                                                            : 8'd0;
+  assign row_scale_high = ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid)
+                        ? quant_wb_scale_high_s27 : 8'd0;
 
   // Every block sends all of its rows, so each byte is rewritten before the
   // last row reads it and the collector needs no reset.
   always_ff @(posedge clk) begin
-    if (take_s7 && !quant_wb_info_s7.save && mx_out) begin
-      scale_q[quant_wb_row_s7] <= row_scale;
+    if (take_s27 && !quant_wb_info_s27.save && scaled_out) begin
+      scale_q[quant_wb_row_s27] <= row_scale;
+    end
+    if (take_s27 && !quant_wb_info_s27.save && nv_out) begin
+      scale_high_q[quant_wb_row_s27] <= row_scale_high;
     end
   end
 
   always_comb begin
     scale_run = scale_q;
-    scale_run[quant_wb_row_s7] = row_scale;
+    scale_run[quant_wb_row_s27] = row_scale;
+    scale_high_run = scale_high_q;
+    scale_high_run[quant_wb_row_s27] = row_scale_high;
   end
 
   // ----------------------------------------------------------------------------
@@ -100,9 +117,9 @@ module scn_quant_wb
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      codes[lane] = (mx_out && quant_wb_special_s7) ? 8'd0 : quant_wb_code_s7[lane];
+      codes[lane] = (mx_out && quant_wb_special_s27) ? 8'd0 : quant_wb_code_s27[lane];
     end
-    word_data = quant_wb_fp32_s7;
+    word_data = quant_wb_fp32_s27;
     if (byte_out) begin
       word_data = '0;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -114,9 +131,14 @@ module scn_quant_wb
         word_data[lane/NibbleLanes][4*(lane%NibbleLanes)+:4] = codes[lane][3:0];
       end
     end
-    if (mx_out) begin
+    if (scaled_out) begin
       for (int word = 0; word < ScaleWords; word++) begin
         word_data[ScaleLane+word] = scale_run[word*SpadWordB+:SpadWordB];
+      end
+    end
+    if (nv_out) begin
+      for (int word = 0; word < ScaleWords; word++) begin
+        word_data[ScaleHighLane+word] = scale_high_run[word*SpadWordB+:SpadWordB];
       end
     end
   end
@@ -125,45 +147,52 @@ module scn_quant_wb
   // Group of words for one row
   // ----------------------------------------------------------------------------
 
-  logic                     stale_s7;
+  logic                     stale_s27;
   logic                     row_written;
-  wb_group_t                group_s7;
-  logic      [WR_LANES-1:0] group_pend_s7;
+  wb_group_t                group_s27;
+  logic      [WR_LANES-1:0] group_pend_s27;
 
-  assign stale_s7 = quant_wb_info_s7.epoch != fault_all_epoch[quant_wb_info_s7.ctx];
-  assign row_written = quant_wb_info_s7.save
-                    || ({1'b0, quant_wb_row_s7} < quant_wb_info_s7.m_valid);
+  assign stale_s27 = quant_wb_info_s27.epoch != fault_all_epoch[quant_wb_info_s27.ctx];
+  assign row_written = quant_wb_info_s27.save
+                    || ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid);
 
   always_comb begin
-    group_s7 = '0;
-    group_pend_s7 = '0;
-    group_s7.info = quant_wb_info_s7;
-    group_s7.block_end = quant_wb_last_row_s7 && !stale_s7;
+    group_s27 = '0;
+    group_pend_s27 = '0;
+    group_s27.info = quant_wb_info_s27;
+    group_s27.block_end = quant_wb_last_row_s27 && !stale_s27;
     for (int lane = 0; lane < WR_LANES; lane++) begin
-      group_s7.req[lane].ctx       = quant_wb_info_s7.ctx;
-      group_s7.req[lane].high_prio = quant_wb_info_s7.high_prio;
-      group_s7.req[lane].write     = 1'b1;
-      group_s7.req[lane].word_addr = quant_wb_row_word_s7 + SpadWordAddrW'(lane);
-      group_s7.req[lane].wdata     = word_data[lane];
+      group_s27.req[lane].ctx       = quant_wb_info_s27.ctx;
+      group_s27.req[lane].high_prio = quant_wb_info_s27.high_prio;
+      group_s27.req[lane].write     = 1'b1;
+      group_s27.req[lane].word_addr = quant_wb_row_word_s27 + SpadWordAddrW'(lane);
+      group_s27.req[lane].wdata     = word_data[lane];
     end
     if (row_written) begin
-      if (quant_wb_info_s7.save || quant_wb_info_s7.out_fmt == OUT_FP32) begin
-        group_pend_s7 = '1;
+      if (quant_wb_info_s27.save || quant_wb_info_s27.out_fmt == OUT_FP32) begin
+        group_pend_s27 = '1;
       end else if (byte_out) begin
-        group_pend_s7[1:0] = 2'b11;
+        group_pend_s27[1:0] = 2'b11;
       end else begin
-        group_pend_s7[0] = 1'b1;
+        group_pend_s27[0] = 1'b1;
       end
     end
-    if (!quant_wb_info_s7.save && mx_out && quant_wb_last_row_s7) begin
-      group_pend_s7[ScaleLane+:ScaleWords] = '1;
+    if (!quant_wb_info_s27.save && scaled_out && quant_wb_last_row_s27) begin
+      group_pend_s27[ScaleLane+:ScaleWords] = '1;
       for (int word = 0; word < ScaleWords; word++) begin
-        group_s7.req[ScaleLane+word].word_addr = quant_wb_info_s7.out_scale_addr[SpadAddrW-1:4]
+        group_s27.req[ScaleLane+word].word_addr = quant_wb_info_s27.out_scale_addr[SpadAddrW-1:4]
                                                + SpadWordAddrW'(word);
       end
     end
-    if (stale_s7) begin
-      group_pend_s7 = '0;
+    if (!quant_wb_info_s27.save && nv_out && quant_wb_last_row_s27) begin
+      group_pend_s27[ScaleHighLane+:ScaleWords] = '1;
+      for (int word = 0; word < ScaleWords; word++) begin
+        group_s27.req[ScaleHighLane+word].word_addr = quant_wb_scale_word_s27
+                                                   + SpadWordAddrW'(word);
+      end
+    end
+    if (stale_s27) begin
+      group_pend_s27 = '0;
     end
   end
 
@@ -193,17 +222,17 @@ module scn_quant_wb
 
   // Rows enter only while the skid entry is empty, so the ready is a flop
   // and a stall of one lane never reaches back through a long path.
-  assign wb_quant_ready_s7 = run_q && !skid_valid_q;
+  assign wb_quant_ready_s27 = run_q && !skid_valid_q;
   assign active_load = !active_valid_q || active_retire;
-  assign skid_load = take_s7 && !active_load;
+  assign skid_load = take_s27 && !active_load;
 
   always_comb begin
     active_next = skid_q;
     active_pend_next = skid_stale ? '0 : skid_pend_q;
     active_next.block_end = skid_q.block_end && !skid_stale;
     if (!skid_valid_q) begin
-      active_next = group_s7;
-      active_pend_next = group_pend_s7;
+      active_next = group_s27;
+      active_pend_next = group_pend_s27;
     end
   end
 
@@ -216,8 +245,8 @@ module scn_quant_wb
     end else begin
       run_q <= 1'b1;
       if (active_load) begin
-        active_valid_q <= skid_valid_q || take_s7;
-        active_pend_q  <= (skid_valid_q || take_s7) ? active_pend_next : '0;
+        active_valid_q <= skid_valid_q || take_s27;
+        active_pend_q  <= (skid_valid_q || take_s27) ? active_pend_next : '0;
       end else begin
         active_pend_q <= active_stale ? '0 : (active_pend_q & ~spad_wb_req_ready);
       end
@@ -230,14 +259,14 @@ module scn_quant_wb
   end
 
   always_ff @(posedge clk) begin
-    if (active_load && (skid_valid_q || take_s7)) begin
+    if (active_load && (skid_valid_q || take_s27)) begin
       active_q.req       <= active_next.req;
       active_q.block_end <= active_next.block_end;
       active_q.info      <= active_next.info;
     end
     if (skid_load) begin
-      skid_q      <= group_s7;
-      skid_pend_q <= group_pend_s7;
+      skid_q      <= group_s27;
+      skid_pend_q <= group_pend_s27;
     end
   end
 

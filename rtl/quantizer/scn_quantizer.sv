@@ -40,6 +40,7 @@ module scn_quantizer
   localparam int unsigned Log2W = 9;
   localparam int unsigned MaxGroupsS3 = LANES / 4;
   localparam int unsigned MaxHalves = MaxGroupsS3 / 4;
+  localparam int unsigned PrescaleStages = 20;
 
   if (LANES != ArrayCols) begin : g_lane_check
     $error("scn_quantizer: the lane count must match the row width");
@@ -50,9 +51,10 @@ module scn_quantizer
   end
 
   typedef struct packed {
-    scn_blk_info_t info;
-    logic [4:0]    row;
-    logic          last_row;
+    scn_blk_info_t   info;
+    logic [4:0]      row;
+    logic            last_row;
+    logic [1:0][7:0] nv_scale;
   } quant_meta_t;
 
   // ----------------------------------------------------------------------------
@@ -112,6 +114,7 @@ module scn_quantizer
       meta_s1.info     <= in_row.info;
       meta_s1.row      <= in_row.row;
       meta_s1.last_row <= in_row.last_row;
+      meta_s1.nv_scale <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (in_row.info.save || (lane < int'(in_row.info.n_valid))) begin
           value_s1[lane] <= in_row.data[lane];
@@ -123,7 +126,51 @@ module scn_quantizer
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 2: exponent of every lane, row offset
+  // Stages 2 to 21: E4M3 half-block scales of output format 5
+  // ----------------------------------------------------------------------------
+
+  // Every row takes these stages so that rows stay in order. Rows of other
+  // formats leave them unchanged.
+  logic        [PrescaleStages:1]            valid_pre_q;
+  quant_meta_t [PrescaleStages:1]            meta_pre_q;
+  logic                                      valid_s21;
+  quant_meta_t                               meta_s21;
+  logic        [       LANES-1:0][Fp32W-1:0] value_s21;
+  logic        [             1:0][      7:0] nv_scale_s21;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pre_q <= '0;
+    end else if (advance) begin
+      valid_pre_q <= {valid_pre_q[PrescaleStages-1:1], valid_s1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      meta_pre_q <= {meta_pre_q[PrescaleStages-1:1], meta_s1};
+    end
+  end
+
+  scn_quant_prescale #(
+      .LANES(LANES)
+  ) u_prescale (
+      .clk                     (clk),
+      .prescale_enable         (advance),
+      .quant_prescale_nv_s0    (meta_s1.info.out_fmt == OUT_NVFP4 && !meta_s1.info.save),
+      .quant_prescale_value_s0 (value_s1),
+      .prescale_quant_value_s20(value_s21),
+      .prescale_quant_scale_s20(nv_scale_s21)
+  );
+
+  always_comb begin
+    valid_s21 = valid_pre_q[PrescaleStages];
+    meta_s21 = meta_pre_q[PrescaleStages];
+    meta_s21.nv_scale = nv_scale_s21;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 22: exponent of every lane, row offset
   // ----------------------------------------------------------------------------
 
   // The log2 field is floor(log2|x|) + 150, zero for a zero lane. A
@@ -143,39 +190,39 @@ module scn_quantizer
     return result;
   endfunction
 
-  logic                                       valid_s2;
-  quant_meta_t                                meta_s2;
-  logic        [        LANES-1:0][Fp32W-1:0] value_s2;
-  logic        [        LANES-1:0][Log2W-1:0] log2_s2;
-  logic        [        LANES-1:0]            special_s2;
-  logic        [SpadWordAddrW-1:0]            row_offset_s2;
+  logic                                       valid_s22;
+  quant_meta_t                                meta_s22;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s22;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s22;
+  logic        [        LANES-1:0]            special_s22;
+  logic        [SpadWordAddrW-1:0]            row_offset_s22;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
+      valid_s22 <= 1'b0;
     end else if (advance) begin
-      valid_s2 <= valid_s1;
+      valid_s22 <= valid_s21;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_s1) begin
-      meta_s2  <= meta_s1;
-      value_s2 <= value_s1;
+    if (advance && valid_s21) begin
+      meta_s22  <= meta_s21;
+      value_s22 <= value_s21;
       for (int lane = 0; lane < LANES; lane++) begin
-        log2_s2[lane]    <= lane_log2(value_s1[lane]);
-        special_s2[lane] <= value_s1[lane][30:23] == 8'hFF;
+        log2_s22[lane]    <= lane_log2(value_s21[lane]);
+        special_s22[lane] <= value_s21[lane][30:23] == 8'hFF;
       end
-      if (meta_s1.info.save) begin
-        row_offset_s2 <= SpadWordAddrW'({meta_s1.row, 3'd0});
+      if (meta_s21.info.save) begin
+        row_offset_s22 <= SpadWordAddrW'({meta_s21.row, 3'd0});
       end else begin
-        row_offset_s2 <= SpadWordAddrW'(meta_s1.row * meta_s1.info.out_pitch16);
+        row_offset_s22 <= SpadWordAddrW'(meta_s21.row * meta_s21.info.out_pitch16);
       end
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 3: block maximum, first two tree levels
+  // Stage 23: block maximum, first two tree levels
   // ----------------------------------------------------------------------------
 
   function automatic logic [Log2W-1:0] log2_larger(input logic [Log2W-1:0] first,
@@ -183,90 +230,96 @@ module scn_quantizer
     return (second > first) ? second : first;
   endfunction
 
-  logic [2*MaxGroupsS3-1:0][Log2W-1:0] max_pair_s2;
-  logic [  MaxGroupsS3-1:0][Log2W-1:0] max_group_s2;
+  logic [2*MaxGroupsS3-1:0][Log2W-1:0] max_pair_s22;
+  logic [  MaxGroupsS3-1:0][Log2W-1:0] max_group_s22;
 
   always_comb begin
     for (int pair = 0; pair < 2 * MaxGroupsS3; pair++) begin
-      max_pair_s2[pair] = log2_larger(log2_s2[2*pair], log2_s2[2*pair+1]);
+      max_pair_s22[pair] = log2_larger(log2_s22[2*pair], log2_s22[2*pair+1]);
     end
     for (int group = 0; group < MaxGroupsS3; group++) begin
-      max_group_s2[group] = log2_larger(max_pair_s2[2*group], max_pair_s2[2*group+1]);
+      max_group_s22[group] = log2_larger(max_pair_s22[2*group], max_pair_s22[2*group+1]);
     end
   end
 
-  logic                                       valid_s3;
-  quant_meta_t                                meta_s3;
-  logic        [        LANES-1:0][Fp32W-1:0] value_s3;
-  logic        [        LANES-1:0][Log2W-1:0] log2_s3;
-  logic        [  MaxGroupsS3-1:0][Log2W-1:0] max_group_s3;
-  logic                                       special_s3;
-  logic        [SpadWordAddrW-1:0]            row_word_s3;
+  logic                                       valid_s23;
+  quant_meta_t                                meta_s23;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s23;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s23;
+  logic        [  MaxGroupsS3-1:0][Log2W-1:0] max_group_s23;
+  logic                                       special_s23;
+  logic        [SpadWordAddrW-1:0]            row_word_s23;
+  logic        [SpadWordAddrW-1:0]            scale_word_s23;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3 <= 1'b0;
+      valid_s23 <= 1'b0;
     end else if (advance) begin
-      valid_s3 <= valid_s2;
+      valid_s23 <= valid_s22;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_s2) begin
-      meta_s3      <= meta_s2;
-      value_s3     <= value_s2;
-      log2_s3      <= log2_s2;
-      max_group_s3 <= max_group_s2;
-      special_s3   <= |special_s2;
-      row_word_s3  <= meta_s2.info.out_addr[SpadAddrW-1:4] + row_offset_s2;
+    if (advance && valid_s22) begin
+      meta_s23 <= meta_s22;
+      value_s23 <= value_s22;
+      log2_s23 <= log2_s22;
+      max_group_s23 <= max_group_s22;
+      special_s23 <= |special_s22;
+      row_word_s23 <= meta_s22.info.out_addr[SpadAddrW-1:4] + row_offset_s22;
+      // The second scale run of output format 5 lies one scale pitch on
+      scale_word_s23 <= meta_s22.info.out_scale_addr[SpadAddrW-1:4]
+                      + SpadWordAddrW'(meta_s22.info.out_scale_pitch16);
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 4: block maximum, next two tree levels
+  // Stage 24: block maximum, next two tree levels
   // ----------------------------------------------------------------------------
 
-  logic [2*MaxHalves-1:0][Log2W-1:0] max_quarter_s3;
-  logic [  MaxHalves-1:0][Log2W-1:0] max_half_s3;
+  logic [2*MaxHalves-1:0][Log2W-1:0] max_quarter_s23;
+  logic [  MaxHalves-1:0][Log2W-1:0] max_half_s23;
 
   always_comb begin
     for (int quarter = 0; quarter < 2 * MaxHalves; quarter++) begin
-      max_quarter_s3[quarter] = log2_larger(max_group_s3[2*quarter], max_group_s3[2*quarter+1]);
+      max_quarter_s23[quarter] = log2_larger(max_group_s23[2*quarter], max_group_s23[2*quarter+1]);
     end
     for (int half = 0; half < MaxHalves; half++) begin
-      max_half_s3[half] = log2_larger(max_quarter_s3[2*half], max_quarter_s3[2*half+1]);
+      max_half_s23[half] = log2_larger(max_quarter_s23[2*half], max_quarter_s23[2*half+1]);
     end
   end
 
-  logic                                       valid_s4;
-  quant_meta_t                                meta_s4;
-  logic        [        LANES-1:0][Fp32W-1:0] value_s4;
-  logic        [        LANES-1:0][Log2W-1:0] log2_s4;
-  logic        [    MaxHalves-1:0][Log2W-1:0] max_half_s4;
-  logic                                       special_s4;
-  logic        [SpadWordAddrW-1:0]            row_word_s4;
+  logic                                       valid_s24;
+  quant_meta_t                                meta_s24;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s24;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s24;
+  logic        [    MaxHalves-1:0][Log2W-1:0] max_half_s24;
+  logic                                       special_s24;
+  logic        [SpadWordAddrW-1:0]            row_word_s24;
+  logic        [SpadWordAddrW-1:0]            scale_word_s24;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4 <= 1'b0;
+      valid_s24 <= 1'b0;
     end else if (advance) begin
-      valid_s4 <= valid_s3;
+      valid_s24 <= valid_s23;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_s3) begin
-      meta_s4     <= meta_s3;
-      value_s4    <= value_s3;
-      log2_s4     <= log2_s3;
-      max_half_s4 <= max_half_s3;
-      special_s4  <= special_s3;
-      row_word_s4 <= row_word_s3;
+    if (advance && valid_s23) begin
+      meta_s24       <= meta_s23;
+      value_s24      <= value_s23;
+      log2_s24       <= log2_s23;
+      max_half_s24   <= max_half_s23;
+      special_s24    <= special_s23;
+      row_word_s24   <= row_word_s23;
+      scale_word_s24 <= scale_word_s23;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 5: last tree level and shared exponent
+  // Stage 25: last tree level and shared exponent
   // ----------------------------------------------------------------------------
 
   logic        [Log2W-1:0] log2_max;
@@ -274,10 +327,10 @@ module scn_quantizer
   logic signed [      9:0] shared_raw;
   logic signed [      9:0] shared_exp;
 
-  assign log2_max = log2_larger(max_half_s4[0], max_half_s4[1]);
+  assign log2_max = log2_larger(max_half_s24[0], max_half_s24[1]);
 
   always_comb begin
-    unique case (meta_s4.info.out_fmt)
+    unique case (meta_s24.info.out_fmt)
       OUT_MXFP8_E4: elem_emax = 10'sd8;
       OUT_MXFP8_E5: elem_emax = 10'sd15;
       OUT_MXFP4:    elem_emax = 10'sd2;
@@ -287,8 +340,11 @@ module scn_quantizer
 
   assign shared_raw = $signed({1'b0, log2_max}) - 10'sd150 - elem_emax;
 
+  // Output format 5 rows arrive already divided by their half-block scale
   always_comb begin
-    if (log2_max == '0 || shared_raw < -10'sd127) begin
+    if (meta_s24.info.out_fmt == OUT_NVFP4) begin
+      shared_exp = 10'sd0;
+    end else if (log2_max == '0 || shared_raw < -10'sd127) begin
       shared_exp = -10'sd127;
     end else if (shared_raw > 10'sd127) begin
       shared_exp = 10'sd127;
@@ -297,105 +353,114 @@ module scn_quantizer
     end
   end
 
-  logic                                       valid_s5;
-  quant_meta_t                                meta_s5;
-  logic        [        LANES-1:0][Fp32W-1:0] value_s5;
-  logic        [        LANES-1:0][Log2W-1:0] log2_s5;
-  logic signed [              9:0]            shared_s5;
-  logic                                       special_s5;
-  logic        [SpadWordAddrW-1:0]            row_word_s5;
+  logic                                       valid_s25;
+  quant_meta_t                                meta_s25;
+  logic        [        LANES-1:0][Fp32W-1:0] value_s25;
+  logic        [        LANES-1:0][Log2W-1:0] log2_s25;
+  logic signed [              9:0]            shared_s25;
+  logic                                       special_s25;
+  logic        [SpadWordAddrW-1:0]            row_word_s25;
+  logic        [SpadWordAddrW-1:0]            scale_word_s25;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s5 <= 1'b0;
+      valid_s25 <= 1'b0;
     end else if (advance) begin
-      valid_s5 <= valid_s4;
+      valid_s25 <= valid_s24;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_s4) begin
-      meta_s5     <= meta_s4;
-      value_s5    <= value_s4;
-      log2_s5     <= log2_s4;
-      shared_s5   <= shared_exp;
-      special_s5  <= special_s4;
-      row_word_s5 <= row_word_s4;
+    if (advance && valid_s24) begin
+      meta_s25       <= meta_s24;
+      value_s25      <= value_s24;
+      log2_s25       <= log2_s24;
+      shared_s25     <= shared_exp;
+      special_s25    <= special_s24;
+      row_word_s25   <= row_word_s24;
+      scale_word_s25 <= scale_word_s24;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stages 6 and 7: element rounding
+  // Stages 26 and 27: element rounding
   // ----------------------------------------------------------------------------
 
-  logic                            valid_s6;
-  quant_meta_t                     meta_s6;
-  logic signed [              9:0] shared_s6;
-  logic                            special_s6;
-  logic        [SpadWordAddrW-1:0] row_word_s6;
+  logic                            valid_s26;
+  quant_meta_t                     meta_s26;
+  logic signed [              9:0] shared_s26;
+  logic                            special_s26;
+  logic        [SpadWordAddrW-1:0] row_word_s26;
+  logic        [SpadWordAddrW-1:0] scale_word_s26;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s6 <= 1'b0;
+      valid_s26 <= 1'b0;
     end else if (advance) begin
-      valid_s6 <= valid_s5;
+      valid_s26 <= valid_s25;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_s5) begin
-      meta_s6     <= meta_s5;
-      shared_s6   <= shared_s5;
-      special_s6  <= special_s5;
-      row_word_s6 <= row_word_s5;
+    if (advance && valid_s25) begin
+      meta_s26       <= meta_s25;
+      shared_s26     <= shared_s25;
+      special_s26    <= special_s25;
+      row_word_s26   <= row_word_s25;
+      scale_word_s26 <= scale_word_s25;
     end
   end
 
-  logic [LANES-1:0][      7:0] code_s7;
-  logic [LANES-1:0][Fp32W-1:0] fp32_s7;
+  logic [LANES-1:0][      7:0] code_s27;
+  logic [LANES-1:0][Fp32W-1:0] fp32_s27;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     scn_quant_lane u_lane (
-        .clk                 (clk),
-        .quant_lane_enable_s5(advance && valid_s5),
-        .quant_lane_fmt_s5   (meta_s5.info.out_fmt),
-        .quant_lane_value_s5 (value_s5[lane]),
-        .quant_lane_log2_s5  (log2_s5[lane]),
-        .quant_lane_keep_s5  (meta_s5.info.save),
-        .quant_lane_shared_s5(shared_s5),
-        .quant_lane_enable_s6(advance && valid_s6),
-        .quant_lane_code_s7  (code_s7[lane]),
-        .quant_lane_fp32_s7  (fp32_s7[lane])
+        .clk                  (clk),
+        .quant_lane_enable_s25(advance && valid_s25),
+        .quant_lane_fmt_s25   (meta_s25.info.out_fmt),
+        .quant_lane_value_s25 (value_s25[lane]),
+        .quant_lane_log2_s25  (log2_s25[lane]),
+        .quant_lane_keep_s25  (meta_s25.info.save),
+        .quant_lane_shared_s25(shared_s25),
+        .quant_lane_enable_s26(advance && valid_s26),
+        .quant_lane_code_s27  (code_s27[lane]),
+        .quant_lane_fp32_s27  (fp32_s27[lane])
     );
   end
 
-  logic                            valid_s7;
-  quant_meta_t                     meta_s7;
-  logic        [              7:0] scale_s7;
-  logic                            special_s7;
-  logic        [SpadWordAddrW-1:0] row_word_s7;
-  logic                            wb_ready_s7;
+  logic                            valid_s27;
+  quant_meta_t                     meta_s27;
+  logic        [              7:0] scale_s27;
+  logic                            special_s27;
+  logic        [SpadWordAddrW-1:0] row_word_s27;
+  logic        [SpadWordAddrW-1:0] scale_word_s27;
+  logic                            wb_ready_s27;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s7 <= 1'b0;
+      valid_s27 <= 1'b0;
     end else if (advance) begin
-      valid_s7 <= valid_s6;
+      valid_s27 <= valid_s26;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_s6) begin
-      meta_s7     <= meta_s6;
-      scale_s7    <= special_s6 ? 8'hFF : 8'(shared_s6 + 10'sd127);
-      special_s7  <= special_s6;
-      row_word_s7 <= row_word_s6;
+    if (advance && valid_s26) begin
+      meta_s27 <= meta_s26;
+      scale_s27 <= special_s26 ? 8'hFF : 8'(shared_s26 + 10'sd127);
+      special_s27 <= special_s26;
+      row_word_s27 <= row_word_s26;
+      scale_word_s27 <= scale_word_s26;
     end
   end
 
+  logic scale_nv_s27;
+  assign scale_nv_s27 = meta_s27.info.out_fmt == OUT_NVFP4;
+
   // The whole pipeline moves together, and it holds only while the
   // write-back skid entry is full.
-  assign advance = wb_ready_s7;
+  assign advance = wb_ready_s27;
 
   // ----------------------------------------------------------------------------
   // Write-back
@@ -409,16 +474,18 @@ module scn_quantizer
   ) u_wb (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .quant_wb_valid_s7       (valid_s7),
-      .wb_quant_ready_s7       (wb_ready_s7),
-      .quant_wb_info_s7        (meta_s7.info),
-      .quant_wb_row_s7         (meta_s7.row),
-      .quant_wb_last_row_s7    (meta_s7.last_row),
-      .quant_wb_row_word_s7    (row_word_s7),
-      .quant_wb_fp32_s7        (fp32_s7),
-      .quant_wb_code_s7        (code_s7),
-      .quant_wb_scale_s7       (scale_s7),
-      .quant_wb_special_s7     (special_s7),
+      .quant_wb_valid_s27      (valid_s27),
+      .wb_quant_ready_s27      (wb_ready_s27),
+      .quant_wb_info_s27       (meta_s27.info),
+      .quant_wb_row_s27        (meta_s27.row),
+      .quant_wb_last_row_s27   (meta_s27.last_row),
+      .quant_wb_row_word_s27   (row_word_s27),
+      .quant_wb_fp32_s27       (fp32_s27),
+      .quant_wb_code_s27       (code_s27),
+      .quant_wb_scale_s27      (scale_nv_s27 ? meta_s27.nv_scale[0] : scale_s27),
+      .quant_wb_scale_high_s27 (meta_s27.nv_scale[1]),
+      .quant_wb_scale_word_s27 (scale_word_s27),
+      .quant_wb_special_s27    (special_s27),
       .wb_spad_req_valid       (wb_spad_req_valid),
       .wb_spad_req             (wb_spad_req),
       .spad_wb_req_ready       (spad_wb_req_ready),
@@ -439,12 +506,15 @@ module scn_quantizer
   always_comb begin
     busy_d = wb_busy;
     if (valid_s1) busy_d[meta_s1.info.ctx] = 1'b1;
-    if (valid_s2) busy_d[meta_s2.info.ctx] = 1'b1;
-    if (valid_s3) busy_d[meta_s3.info.ctx] = 1'b1;
-    if (valid_s4) busy_d[meta_s4.info.ctx] = 1'b1;
-    if (valid_s5) busy_d[meta_s5.info.ctx] = 1'b1;
-    if (valid_s6) busy_d[meta_s6.info.ctx] = 1'b1;
-    if (valid_s7) busy_d[meta_s7.info.ctx] = 1'b1;
+    for (int stage = 1; stage <= PrescaleStages; stage++) begin
+      if (valid_pre_q[stage]) busy_d[meta_pre_q[stage].info.ctx] = 1'b1;
+    end
+    if (valid_s22) busy_d[meta_s22.info.ctx] = 1'b1;
+    if (valid_s23) busy_d[meta_s23.info.ctx] = 1'b1;
+    if (valid_s24) busy_d[meta_s24.info.ctx] = 1'b1;
+    if (valid_s25) busy_d[meta_s25.info.ctx] = 1'b1;
+    if (valid_s26) busy_d[meta_s26.info.ctx] = 1'b1;
+    if (valid_s27) busy_d[meta_s27.info.ctx] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

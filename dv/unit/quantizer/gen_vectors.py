@@ -8,8 +8,9 @@
     P <abort> <ready_percent> <abort_cycles>   phase start
     E <ctx> <epoch>                            current epoch of a context
     R <stream> <ctx> <epoch> <hp> <job> <last_block> <out_fmt> <m_valid>
-      <n_valid> <out_addr> <out_pitch16> <out_scale_addr> <row> <last_row>
-      <32 lane words>                          one input row
+      <n_valid> <out_addr> <out_pitch16> <out_scale_addr>
+      <out_scale_pitch16> <row> <last_row> <32 lane words>
+                                               one input row
     W <word_addr> <data>                       expected 16-byte write
     D <ctx> <job>                              expected block completion
     S <ctx>                                    expected save acknowledge
@@ -33,9 +34,10 @@ from scn_model import numerics as nm  # noqa: E402
 LANES = 32
 ROWS = 32
 MX_FORMATS = (nm.OUT_MXFP8_E4M3, nm.OUT_MXFP8_E5M2, nm.OUT_MXFP4)
-TESTED_FORMATS = (nm.OUT_FP32, nm.OUT_INT8) + MX_FORMATS
+SCALED_FORMATS = MX_FORMATS + (nm.OUT_E2M1_E4M3,)
+TESTED_FORMATS = (nm.OUT_FP32, nm.OUT_INT8) + SCALED_FORMATS
 ELEMENT_BYTES_X2 = {nm.OUT_FP32: 8, nm.OUT_INT8: 2, nm.OUT_MXFP8_E4M3: 2,
-                    nm.OUT_MXFP8_E5M2: 2, nm.OUT_MXFP4: 1}
+                    nm.OUT_MXFP8_E5M2: 2, nm.OUT_MXFP4: 1, nm.OUT_E2M1_E4M3: 1}
 ABORT_BASE = 0xC0000
 
 
@@ -71,6 +73,21 @@ def row_values(rng, style):
                   for _ in range(LANES)]
         values[rng.randrange(LANES)] = f32_bits(rng.randrange(2), base, 0x7F0000 | rng.randrange(1 << 16))
         return values
+    if style == "tiny":
+        # Half blocks near the smallest nonzero E4M3 scale, amax/6 about 2^-10
+        base = rng.randrange(112, 121)
+        return [f32_bits(rng.randrange(2), base - rng.randrange(3), rng.randrange(1 << 23))
+                for _ in range(LANES)]
+    if style == "halves":
+        # Halves of very different magnitude, one of them possibly special
+        low = rng.randrange(60, 190)
+        high = rng.randrange(60, 190)
+        values = [f32_bits(rng.randrange(2), (low if lane < 16 else high) - rng.randrange(8),
+                           rng.randrange(1 << 23)) for lane in range(LANES)]
+        if rng.randrange(3) == 0:
+            values[rng.randrange(16) + 16 * rng.randrange(2)] = rng.choice(
+                (0x7F800000, 0xFF800000, 0x7FC00000))
+        return values
     if style == "wide":
         return [f32_bits(rng.randrange(2), rng.randrange(0, 255), rng.randrange(1 << 23))
                 for _ in range(LANES)]
@@ -83,15 +100,51 @@ def row_values(rng, style):
 
 
 STYLES = ["normal"] * 6 + ["zero", "nan", "inf", "subnormal", "tie", "tie", "saturate",
-                           "wide", "int", "int"]
+                           "wide", "int", "int", "tiny", "halves", "halves"]
 
 
 # ----------------------------------------------------------------------------
 # Independent check of the reference with ml-dtypes
 # ----------------------------------------------------------------------------
+def e4m3_recip_check():
+    """The reciprocal table against float64 division of ml-dtypes decodes."""
+    import ml_dtypes
+
+    for code in range(1, 0x7F):
+        value = float(np.array([code], dtype=np.uint8).view(ml_dtypes.float8_e4m3fn)[0])
+        expect = np.float32(1.0 / value)
+        assert nm.E4M3_RECIP_TABLE_F32[code] == expect, code
+    assert nm.E4M3_RECIP_TABLE_F32[0] == 0
+
+
+def check_half_with_ml_dtypes(values, codes, scale):
+    """Format 5 half block: scale by float32 NumPy and ml-dtypes rounding."""
+    import ml_dtypes
+
+    x = nm.as_f32(np.array(values, dtype=np.uint32))
+    if not np.all(np.isfinite(x)):
+        assert scale == 0x7F and all(code == 0 for code in codes)
+        return
+    with np.errstate(all="ignore"):
+        f = np.max(np.abs(x)) * np.float32(1.0 / 6.0)
+    expect_scale = int(np.array([min(f, np.float32(448.0))], dtype=ml_dtypes.float8_e4m3fn)
+                       .view(np.uint8)[0])
+    assert expect_scale == scale, (scale, expect_scale)
+    inverse = nm.E4M3_RECIP_TABLE_F32[scale]
+    with np.errstate(all="ignore"):
+        scaled = np.clip(x * inverse, np.float32(-6.0), np.float32(6.0))
+    reference = np.array(scaled, dtype=ml_dtypes.float4_e2m1fn).view(np.uint8) & 0xF
+    for lane, code in enumerate(codes):
+        assert int(reference[lane]) == code, (lane, hex(values[lane]), code, int(reference[lane]))
+
+
 def check_with_ml_dtypes(values, out_fmt, codes, scales):
     import ml_dtypes
 
+    if out_fmt == nm.OUT_E2M1_E4M3:
+        check_half_with_ml_dtypes(values[:16], codes[:16], scales[0])
+        check_half_with_ml_dtypes(values[16:], codes[16:], scales[1])
+        return
     if out_fmt not in MX_FORMATS:
         return
     x = nm.as_f32(np.array(values, dtype=np.uint32)).astype(np.float64)
@@ -144,8 +197,10 @@ def epilogue_block(rng, writer, region, ctx, epoch, stale, job, out_fmt, checked
     pitch16 = row_bytes // 16 + rng.randrange(3)
     out_addr = region
     out_scale_addr = region + ROWS * pitch16 * 16
+    scale_pitch16 = 2 + rng.randrange(3)
     last_block = rng.randrange(2)
     scales = []
+    scales_high = []
     for row in range(ROWS):
         style = rng.choice(STYLES)
         if out_fmt == nm.OUT_INT8 and rng.randrange(2):
@@ -156,19 +211,25 @@ def epilogue_block(rng, writer, region, ctx, epoch, stale, job, out_fmt, checked
         check_with_ml_dtypes(masked, out_fmt, codes, row_scales)
         data = nm.pack_elements(codes, out_fmt)
         scales.append(row_scales[0] if (row_scales and row < m_valid) else 0)
+        scales_high.append(row_scales[1] if (len(row_scales) > 1 and row < m_valid) else 0)
         if checked and not stale and row < m_valid:
             for word in range(len(data) // 16):
                 writer.word(out_addr // 16 + row * pitch16 + word, data[16 * word:16 * word + 16])
         writer.line(f"R 0 {ctx:x} {epoch:x} {rng.randrange(2):x} {job:x} {last_block:x} {out_fmt:x} "
                     f"{m_valid:x} {n_valid:x} {out_addr:x} {pitch16:x} {out_scale_addr:x} "
-                    f"{row:x} {int(row == ROWS - 1):x} " + " ".join(f"{v:x}" for v in values))
-    if checked and not stale and out_fmt in MX_FORMATS:
+                    f"{scale_pitch16:x} {row:x} {int(row == ROWS - 1):x} "
+                    + " ".join(f"{v:x}" for v in values))
+    if checked and not stale and out_fmt in SCALED_FORMATS:
         run = bytes(scales)
         writer.word(out_scale_addr // 16, run[:16])
         writer.word(out_scale_addr // 16 + 1, run[16:])
+    if checked and not stale and out_fmt == nm.OUT_E2M1_E4M3:
+        run = bytes(scales_high)
+        writer.word(out_scale_addr // 16 + scale_pitch16, run[:16])
+        writer.word(out_scale_addr // 16 + scale_pitch16 + 1, run[16:])
     if checked and not stale:
         writer.line(f"D {ctx:x} {job:x}")
-    return out_scale_addr + 32 + 16 * rng.randrange(4)
+    return out_scale_addr + 16 * (scale_pitch16 + 2) + 16 * rng.randrange(4)
 
 
 def save_block(rng, writer, region, ctx, epoch, stale, checked):
@@ -180,7 +241,7 @@ def save_block(rng, writer, region, ctx, epoch, stale, checked):
         if checked and not stale:
             for word in range(8):
                 writer.word(region // 16 + row * 8 + word, data[16 * word:16 * word + 16])
-        writer.line(f"R 1 {ctx:x} {epoch:x} {rng.randrange(2):x} 0 0 0 20 20 {region:x} 0 0 "
+        writer.line(f"R 1 {ctx:x} {epoch:x} {rng.randrange(2):x} 0 0 0 20 20 {region:x} 0 0 0 "
                     f"{row:x} {int(row == ROWS - 1):x} " + " ".join(f"{v:x}" for v in values))
     if checked and not stale:
         writer.line(f"S {ctx:x}")
@@ -218,6 +279,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    e4m3_recip_check()
     with open(args.out, "w") as handle:
         writer = Writer(handle)
         region = 0

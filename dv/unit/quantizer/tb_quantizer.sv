@@ -207,7 +207,7 @@ module tb_quantizer;
     int                              file;
     string                           kind;
     int                              fields;
-    int unsigned                     value        [46];
+    int unsigned                     value        [47];
     int unsigned                     abort_cycles;
     int unsigned                     seed;
     int unsigned                     phases;
@@ -257,25 +257,26 @@ module tb_quantizer;
           fault_all_epoch[value[0]] = EpochW'(value[1]);
         end
         "R": begin
-          for (int index = 0; index < 14 + Lanes; index++) begin
+          for (int index = 0; index < 15 + Lanes; index++) begin
             void'($fscanf(file, "%h", value[index]));
           end
-          row                     = '0;
-          row.info.ctx            = CtxW'(value[1]);
-          row.info.epoch          = EpochW'(value[2]);
-          row.info.high_prio      = value[3][0];
-          row.info.save           = value[0] == 1;
-          row.info.job_id         = JobIdW'(value[4]);
-          row.info.last_block     = value[5][0];
-          row.info.out_fmt        = scn_out_fmt_e'(value[6]);
-          row.info.m_valid        = 6'(value[7]);
-          row.info.n_valid        = 6'(value[8]);
-          row.info.out_addr       = SpadAddrW'(value[9]);
-          row.info.out_pitch16    = Pitch16W'(value[10]);
-          row.info.out_scale_addr = SpadAddrW'(value[11]);
-          row.row                 = 5'(value[12]);
-          row.last_row            = value[13][0];
-          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[14+lane];
+          row                        = '0;
+          row.info.ctx               = CtxW'(value[1]);
+          row.info.epoch             = EpochW'(value[2]);
+          row.info.high_prio         = value[3][0];
+          row.info.save              = value[0] == 1;
+          row.info.job_id            = JobIdW'(value[4]);
+          row.info.last_block        = value[5][0];
+          row.info.out_fmt           = scn_out_fmt_e'(value[6]);
+          row.info.m_valid           = 6'(value[7]);
+          row.info.n_valid           = 6'(value[8]);
+          row.info.out_addr          = SpadAddrW'(value[9]);
+          row.info.out_pitch16       = Pitch16W'(value[10]);
+          row.info.out_scale_addr    = SpadAddrW'(value[11]);
+          row.info.out_scale_pitch16 = Pitch16W'(value[12]);
+          row.row                    = 5'(value[13]);
+          row.last_row               = value[14][0];
+          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[15+lane];
           rows_q[value[0]].push_back(row);
           rows_total++;
         end
