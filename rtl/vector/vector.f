@@ -1,5 +1,11 @@
 rtl/vector/scn_vec_table_pkg.sv
+rtl/vector/scn_vec_delay.sv
 rtl/vector/scn_vec_fmul.sv
+rtl/vector/scn_vec_fadd.sv
+rtl/vector/scn_vec_ldexp.sv
+rtl/vector/scn_vec_exp.sv
+rtl/vector/scn_vec_recip.sv
+rtl/vector/scn_vec_gelu.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv

@@ -5,6 +5,8 @@
 # ============================================================================
 """Writes the line file read by tb_vector. Line kinds, numbers in hex:
 
+    F <function> <x> <expected>             function lane check, 0 exp,
+                                            1 recip, 2 GELU
     P <ready_percent> <out_ready_percent>   phase start
     M <word_addr> <data>                    scratchpad word
     R <ctx> <int> <col_scale> <bias> <relu> <scale_addr> <bias_addr> <row>
@@ -50,6 +52,72 @@ def random_int(rng):
     if pick == 1:
         return rng.randrange(-(1 << 31), 1 << 31)
     return rng.randrange(-(1 << rng.randrange(1, 31)), 1 << rng.randrange(1, 31))
+
+
+# ----------------------------------------------------------------------------
+# Function lanes
+# ----------------------------------------------------------------------------
+FUNC_EXP = 0
+FUNC_RECIP = 1
+FUNC_GELU = 2
+
+
+def f32(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def neighbours(bits):
+    """The value and its two FP32 neighbours of the same sign."""
+    sign = bits & 0x80000000
+    magnitude = bits & 0x7FFFFFFF
+    return [sign | max(0, magnitude - 1), bits, sign | min(0x7F800000, magnitude + 1)]
+
+
+def exp_inputs(rng):
+    edges = [0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x7F800000, 0xFF800000,
+             0x7FC00000, 0xFFA00001, 0x7F7FFFFF, 0xFF7FFFFF]
+    for value in (89.0, -104.0, 88.72283, -87.33654, -103.27893, -100.0, -149.0 * 0.6931472,
+                  1.0, -1.0, 0.5, 0.010830424, -0.010830424, 0.02165222168):
+        edges += neighbours(f32(value))
+    edges += [f32(rng.uniform(-104.0, 89.0)) for _ in range(400)]
+    edges += [f32(rng.uniform(-1.0, 1.0)) for _ in range(100)]
+    edges += [rng.getrandbits(32) for _ in range(100)]
+    return edges
+
+
+def recip_inputs(rng):
+    edges = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001,
+             0x00000001, 0x80000001, 0x007FFFFF, 0x00400000, 0x00200001, 0x7F7FFFFF, 0xFF7FFFFF,
+             0x7E800000, 0x7E800001, 0x7F000000, 0x00800000, 0x3F800000, 0xBF800000, 0x3FFFFFFF]
+    edges += [(rng.randrange(2) << 31) | (rng.randrange(1, 255) << 23) | rng.randrange(1 << 23)
+              for _ in range(400)]
+    edges += [(rng.randrange(2) << 31) | rng.randrange(1 << 23) for _ in range(50)]
+    edges += [(rng.randrange(2) << 31) | (rng.randrange(250, 255) << 23) | rng.randrange(1 << 23)
+              for _ in range(50)]
+    return edges
+
+
+def gelu_inputs(rng):
+    edges = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFA00001,
+             0x00000001, 0x80000001, 0x7F7FFFFF, 0xFF7FFFFF]
+    for value in (-10.06, -10.0, -3.0, -1.0, 1.0, 3.0, 10.0, 20.0, -20.0):
+        edges += neighbours(f32(value))
+    edges += [f32(rng.uniform(-12.0, 12.0)) for _ in range(400)]
+    edges += [f32(rng.uniform(-3.0, -1.0)) for _ in range(100)]
+    edges += [rng.getrandbits(32) for _ in range(100)]
+    return edges
+
+
+def function_lines(rng):
+    lines = []
+    models = ((FUNC_EXP, exp_inputs, nm.exp_f32), (FUNC_RECIP, recip_inputs, nm.recip_f32),
+              (FUNC_GELU, gelu_inputs, nm.gelu_f32))
+    for function, inputs, model in models:
+        values = inputs(rng)
+        expect = model(np.array(values, dtype=np.uint32))
+        for value, result in zip(values, expect):
+            lines.append(f"F {function:x} {value:x} {int(result):x}")
+    return lines
 
 
 def vector_words(values):
@@ -101,7 +169,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    lines = []
+    lines = function_lines(rng)
     region = 0
     for ready, out_ready, blocks in ((100, 100, 6), (60, 80, 8), (30, 50, 6), (90, 100, 8)):
         lines.append(f"P {ready:x} {out_ready:x}")

@@ -56,6 +56,79 @@ module tb_vector;
   endfunction
 
   // ----------------------------------------------------------------------------
+  // Function lanes
+  // ----------------------------------------------------------------------------
+
+  localparam int unsigned NumFunctions = 3;
+  localparam int unsigned FunctionLatency[NumFunctions] = '{73, 60, 179};
+  localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu"};
+
+  logic [Fp32W-1:0] function_x[NumFunctions];
+  logic [Fp32W-1:0] function_y[NumFunctions];
+  logic [Fp32W-1:0] function_input_q[NumFunctions][$];
+  logic [Fp32W-1:0] function_expect_q[NumFunctions][$];
+  int unsigned function_checked;
+
+  scn_vec_exp u_exp (
+      .clk           (clk),
+      .exp_enable    (1'b1),
+      .exp_x_s0      (function_x[0]),
+      .exp_result_s73(function_y[0])
+  );
+
+  scn_vec_recip u_recip (
+      .clk             (clk),
+      .recip_enable    (1'b1),
+      .recip_x_s0      (function_x[1]),
+      .recip_result_s60(function_y[1])
+  );
+
+  scn_vec_gelu u_gelu (
+      .clk             (clk),
+      .gelu_enable     (1'b1),
+      .gelu_x_s0       (function_x[2]),
+      .gelu_result_s179(function_y[2])
+  );
+
+  // Every lane takes one input per cycle and is checked its latency later
+  task automatic run_functions();
+    int unsigned count[NumFunctions];
+    int unsigned longest;
+    logic [Fp32W-1:0] sent[NumFunctions][$];
+    longest = 0;
+    for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+      count[function_index] = function_input_q[function_index].size();
+      if (count[function_index] > longest) longest = count[function_index];
+    end
+    for (int cycle = 0; cycle < longest + 200; cycle++) begin
+      @(negedge clk);
+      for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+        if (cycle >= FunctionLatency[function_index]
+            && cycle - FunctionLatency[function_index] < count[function_index]) begin
+          automatic logic [Fp32W-1:0] expect_y = function_expect_q[function_index].pop_front();
+          automatic logic [Fp32W-1:0] input_x = sent[function_index].pop_front();
+          if (function_y[function_index] !== expect_y) begin
+            fail($sformatf(
+                 "%s(%h) gave %h expected %h",
+                 FunctionName[function_index],
+                 input_x,
+                 function_y[function_index],
+                 expect_y
+                 ));
+          end
+          function_checked++;
+        end
+        if (cycle < count[function_index]) begin
+          function_x[function_index] = function_input_q[function_index].pop_front();
+          sent[function_index].push_back(function_x[function_index]);
+        end else begin
+          function_x[function_index] = $urandom;
+        end
+      end
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Scratchpad model
   // ----------------------------------------------------------------------------
 
@@ -198,6 +271,10 @@ module tb_vector;
     checked           = 0;
     reads             = 0;
     for (int stage = 0; stage < SpadRdLatency; stage++) return_valid[stage] = '0;
+    function_checked = 0;
+    for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+      function_x[function_index] = '0;
+    end
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", path)) fail("no +vectors file given");
     file = $fopen(path, "r");
@@ -210,7 +287,18 @@ module tb_vector;
       if ($fscanf(file, "%s", kind) != 1) fail("vector file ends without Q");
       if (kind == "Q") break;
       case (kind)
-        "P":     void'($fscanf(file, "%h %h", ready_percent, out_ready_percent));
+        "F": begin
+          void'($fscanf(file, "%h %h %h", value[0], value[1], value[2]));
+          function_input_q[value[0]].push_back(value[1]);
+          function_expect_q[value[0]].push_back(value[2]);
+        end
+        "P": begin
+          if (function_input_q[0].size() + function_input_q[1].size()
+              + function_input_q[2].size() > 0) begin
+            run_functions();
+          end
+          void'($fscanf(file, "%h %h", ready_percent, out_ready_percent));
+        end
         "M": begin
           void'($fscanf(file, "%h %h", value[0], data));
           mem[SpadWordAddrW'(value[0])] = data;
@@ -259,8 +347,9 @@ module tb_vector;
         default: fail($sformatf("bad line kind %s", kind));
       endcase
     end
-    if (checked == 0 || reads == 0) fail("no traffic ran");
-    $display("vector: %0d phases, %0d rows, %0d scratchpad reads", phases, checked, reads);
+    if (checked == 0 || reads == 0 || function_checked == 0) fail("no traffic ran");
+    $display("vector: %0d function values, %0d phases, %0d rows, %0d scratchpad reads",
+             function_checked, phases, checked, reads);
     $display("TEST vector PASS");
     $finish;
   end

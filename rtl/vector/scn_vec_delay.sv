@@ -1,0 +1,34 @@
+// ============================================================================
+// scn_vec_delay.sv
+// Enabled shift register of fixed depth
+// ============================================================================
+
+module scn_vec_delay #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 1
+) (
+    input  logic             clk,
+    input  logic             delay_enable,
+    input  logic [WIDTH-1:0] delay_in,
+    output logic [WIDTH-1:0] delay_out
+);
+
+  if (DEPTH < 1) begin : g_depth_check
+    $error("scn_vec_delay: DEPTH must be at least 1");
+  end
+
+  // Packed, so that synthesis keeps it in flops rather than inferring a RAM
+  logic [DEPTH-1:0][WIDTH-1:0] stage_q;
+
+  always_ff @(posedge clk) begin
+    if (delay_enable) begin
+      stage_q[0] <= delay_in;
+      for (int stage = 1; stage < DEPTH; stage++) begin
+        stage_q[stage] <= stage_q[stage-1];
+      end
+    end
+  end
+
+  assign delay_out = stage_q[DEPTH-1];
+
+endmodule
