@@ -5,6 +5,7 @@
 
 module scn_operand_stager
   import scn_pkg::*;
+  import scn_stg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -484,7 +485,7 @@ module scn_operand_stager
     end else if (cancel && (pend_ptr_q == walk_todo_slot_q)) begin
       walk_todo_q <= '0;
     end else begin
-      walk_todo_q <= walk_todo_q & ~walk_start;
+      walk_todo_q <= walk_todo_q & ~lane_started;
     end
   end
 
@@ -586,10 +587,94 @@ module scn_operand_stager
   assign walk_room[ScaleALane] = sa_room[walk_inner[ScaleALane][0]];
   assign walk_room[ScaleBLane] = sb_room[walk_inner[ScaleBLane][0]];
 
+  // --------------------------------------------------------------------------
+  // Im2col setup
+  // --------------------------------------------------------------------------
+
+  // A CONV tile needs the window origin of each row before its A and scale
+  // walks start. The table is built from the slot as soon as it is written.
+  logic                                conv_build_slot;
+  logic              [ Slots-1:0]      conv_ready;
+  scn_stg_conv_cfg_t [ Slots-1:0]      conv_cfg;
+  logic              [ALanes-1:0]      conv_walk_slot;
+  logic              [ALanes-1:0][4:0] conv_walk_row;
+  scn_stg_conv_row_t [ALanes-1:0]      conv_walk_entry;
+  logic              [       1:0]      gather_group;
+  scn_stg_conv_row_t [       7:0]      gather_entry;
+  logic                                gather_tag;
+  logic                                todo_conv_ok;
+  logic                                todo_gather;
+
+  scn_stg_conv_rows #(
+      .Rows (ArrayRows),
+      .Ports(ALanes)
+  ) u_conv_rows (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_valid (accept && cmd_stg_tile.conv),
+      .start_slot  (pend_ptr_q),
+      .start_cmd   (slot_cmd_q[conv_build_slot]),
+      .build_slot  (conv_build_slot),
+      .table_ready (conv_ready),
+      .table_cfg   (conv_cfg),
+      .walk_slot   (conv_walk_slot),
+      .walk_row    (conv_walk_row),
+      .walk_entry  (conv_walk_entry),
+      .gather_slot (gather_tag),
+      .gather_group(gather_group),
+      .gather_entry(gather_entry)
+  );
+
+  assign todo_conv_ok = !todo_cmd.conv || conv_ready[walk_todo_slot_q];
+  assign todo_gather  = todo_cmd.conv && (todo_cmd.scale_mode != SCALE_NONE);
+
+  for (genvar j = 0; j < ALanes; j++) begin : g_conv_port
+    assign conv_walk_slot[j] = walk_tag[j];
+    assign conv_walk_row[j]  = 5'(j + 4 * walk_inner[j][2:0]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Walkers
+  // --------------------------------------------------------------------------
+
+  logic gather_start;
+  logic gather_free;
+  logic gather_drained;
+  logic gather_inflight;
+  logic [OperandLanes-1:0] walk_free;
+  logic [OperandLanes-1:0] req_pad;
+  logic [OperandLanes-1:0] lane_started;
+
   for (genvar l = 0; l < OperandLanes; l++) begin : g_walker
-    // A walker must not start on a tile that is cancelled in the same cycle
-    assign walk_start[l] = walk_todo_q[l] && !walk_busy[l]
-                           && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+    localparam bit ConvLane = (l < ALanes);
+    localparam bit GatherLane = (l == ScaleALane);
+
+    scn_stg_conv_cfg_t start_conv_cfg;
+    scn_stg_conv_cfg_t walk_conv_cfg;
+    scn_stg_conv_row_t walk_conv_row;
+
+    // A walker must not start on a tile that is cancelled in the same cycle.
+    // The A scale lane of a CONV tile belongs to the scale gather, and the
+    // two never have requests queued at once.
+    if (GatherLane) begin : g_gather_lane
+      assign walk_start[l] = walk_todo_q[l] && walk_free[l] && !todo_gather && gather_drained
+                             && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+      assign lane_started[l] = walk_start[l] || gather_start;
+    end else begin : g_plain_lane
+      assign walk_start[l] = walk_todo_q[l] && walk_free[l] && (!ConvLane || todo_conv_ok)
+                             && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+      assign lane_started[l] = walk_start[l];
+    end
+
+    if (ConvLane) begin : g_conv
+      assign start_conv_cfg = conv_cfg[walk_todo_slot_q];
+      assign walk_conv_cfg  = conv_cfg[walk_tag[l]];
+      assign walk_conv_row  = conv_walk_entry[l];
+    end else begin : g_no_conv
+      assign start_conv_cfg = '0;
+      assign walk_conv_cfg  = '0;
+      assign walk_conv_row  = '0;
+    end
 
     scn_stg_walker #(
         .CountW(CountW)
@@ -598,35 +683,106 @@ module scn_operand_stager
         .rst_n             (rst_n),
         .start_valid       (walk_start[l]),
         .start_tag         (walk_todo_slot_q),
+        .start_conv        (ConvLane && todo_cmd.conv),
         .start_base        (walk_cfg[l].base),
         .start_inner_count (walk_cfg[l].inner_count),
         .start_inner_stride(walk_cfg[l].inner_stride),
         .start_outer_count (walk_cfg[l].outer_count),
         .start_outer_stride(walk_cfg[l].outer_stride),
+        .start_conv_cfg    (start_conv_cfg),
         .abort_valid       (cancel),
         .abort_tag         (pend_ptr_q),
         .walk_busy         (walk_busy[l]),
+        .walk_free         (walk_free[l]),
         .walk_tag          (walk_tag[l]),
         .walk_inner        (walk_inner[l]),
         .walk_room         (walk_room[l]),
+        .conv_cfg          (walk_conv_cfg),
+        .conv_row          (walk_conv_row),
         .load_valid        (load_valid[l]),
         .load_inner        (load_inner[l]),
         .req_valid         (req_valid[l]),
+        .req_pad           (req_pad[l]),
         .req_word_addr     (req_word_addr[l]),
         .req_tag           (req_tag[l]),
         .req_inner         (req_inner[l]),
         .req_ready         (spad_stg_req_ready[l])
     );
 
-    always_comb begin
-      stg_spad_req[l]           = '0;
-      stg_spad_req[l].ctx       = slot_cmd_q[req_tag[l]].ctx;
-      stg_spad_req[l].high_prio = slot_cmd_q[req_tag[l]].high_prio;
-      stg_spad_req[l].word_addr = req_word_addr[l];
-    end
+    if (!GatherLane) begin : g_lane_req
+      always_comb begin
+        stg_spad_req[l]           = '0;
+        stg_spad_req[l].ctx       = slot_cmd_q[req_tag[l]].ctx;
+        stg_spad_req[l].high_prio = slot_cmd_q[req_tag[l]].high_prio;
+        stg_spad_req[l].word_addr = req_word_addr[l];
+      end
 
-    assign stg_spad_req_valid[l] = req_valid[l];
+      assign stg_spad_req_valid[l] = req_valid[l];
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // A scale gather of CONV tiles
+  // --------------------------------------------------------------------------
+
+  logic                                       gather_req_valid;
+  logic [SpadWordAddrW-1:0]                   gather_req_word_addr;
+  logic                                       gather_req_tag;
+  logic                                       gather_return_read;
+  logic                                       gather_reserve;
+  logic                                       gather_write;
+  logic                                       gather_write_tag;
+  logic [              1:0][SpadWordBits-1:0] gather_write_word;
+  logic                                       lane_tag;
+
+  assign gather_start = walk_todo_q[ScaleALane] && todo_gather && todo_conv_ok && gather_free
+                        && !walk_busy[ScaleALane] && !req_valid[ScaleALane]
+                        && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+
+  scn_stg_scale_gather #(
+      .Rows(ArrayRows)
+  ) u_gather (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (gather_start),
+      .start_tag      (walk_todo_slot_q),
+      .start_rows     (todo_cmd.blk.m_valid),
+      .start_blocks   (todo_info.scale_blocks),
+      .start_base     (todo_cmd.a_scale_addr),
+      .start_cfg      (conv_cfg[walk_todo_slot_q]),
+      .abort_valid    (cancel),
+      .abort_tag      (pend_ptr_q),
+      .gather_free    (gather_free),
+      .gather_drained (gather_drained),
+      .gather_inflight(gather_inflight),
+      .gather_tag     (gather_tag),
+      .cfg            (conv_cfg[gather_tag]),
+      .table_group    (gather_group),
+      .table_entry    (gather_entry),
+      .room           (sa_room),
+      .reserve        (gather_reserve),
+      .req_valid      (gather_req_valid),
+      .req_word_addr  (gather_req_word_addr),
+      .req_tag        (gather_req_tag),
+      .req_ready      (spad_stg_req_ready[ScaleALane]),
+      .rdata          (spad_stg_rdata[ScaleALane]),
+      .return_read    (gather_return_read),
+      .write_valid    (gather_write),
+      .write_tag      (gather_write_tag),
+      .write_word     (gather_write_word)
+  );
+
+  assign lane_tag = gather_req_valid ? gather_req_tag : req_tag[ScaleALane];
+
+  always_comb begin
+    stg_spad_req[ScaleALane] = '0;
+    stg_spad_req[ScaleALane].ctx = slot_cmd_q[lane_tag].ctx;
+    stg_spad_req[ScaleALane].high_prio = slot_cmd_q[lane_tag].high_prio;
+    stg_spad_req[ScaleALane].word_addr = gather_req_valid ? gather_req_word_addr
+                                                          : req_word_addr[ScaleALane];
+  end
+
+  assign stg_spad_req_valid[ScaleALane] = req_valid[ScaleALane] || gather_req_valid;
 
   // --------------------------------------------------------------------------
   // Credit reservations
@@ -652,7 +808,8 @@ module scn_operand_stager
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_scale_reserve
-    assign sa_reserve[h] = load_valid[ScaleALane] && (load_inner[ScaleALane][0] == 1'(h));
+    assign sa_reserve[h] = (load_valid[ScaleALane] && (load_inner[ScaleALane][0] == 1'(h)))
+                           || gather_reserve;
     assign sb_reserve[h] = load_valid[ScaleBLane] && (load_inner[ScaleBLane][0] == 1'(h));
   end
 
@@ -660,26 +817,51 @@ module scn_operand_stager
   // Read return routing
   // --------------------------------------------------------------------------
 
-  logic [OperandLanes-1:0] meta_push;
+  logic       [OperandLanes-1:0]                          meta_push;
   // At most SpadRdLatency reads are in flight per lane, so the metadata FIFO
   // never fills. The checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [OperandLanes-1:0] meta_in_ready;
-  logic [OperandLanes-1:0] meta_out_valid;
-  lane_meta_t [OperandLanes-1:0] meta_in;
-  lane_meta_t [OperandLanes-1:0] meta_out;
-  logic [OperandLanes-1:0][$clog2(MetaDepth+1)-1:0] meta_count;
-  logic [OperandLanes-1:0] meta_almost_full;
+  logic       [OperandLanes-1:0]                          meta_in_ready;
+  logic       [OperandLanes-1:0]                          meta_out_valid;
+  lane_meta_t [OperandLanes-1:0]                          meta_in;
+  lane_meta_t [OperandLanes-1:0]                          meta_out;
+  logic       [OperandLanes-1:0][$clog2(MetaDepth+1)-1:0] meta_count;
+  logic       [OperandLanes-1:0]                          meta_almost_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [OperandLanes-1:0] lane_return;
+  logic       [OperandLanes-1:0]                          lane_return;
+
+  // Padded A words return through a delay line of the read latency
+  logic       [OperandLanes-1:0][      SpadRdLatency-1:0] pad_pipe_q;
+  // Only the A lanes pad, but every lane carries the pipe to keep one shape
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [OperandLanes-1:0]                          pad_return;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [OperandLanes-1:0]                          lane_data_valid;
+
+  for (genvar l = 0; l < OperandLanes; l++) begin : g_pad_pipe
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pad_pipe_q[l] <= '0;
+      end else begin
+        pad_pipe_q[l] <= {pad_pipe_q[l][SpadRdLatency-2:0], req_pad[l]};
+      end
+    end
+
+    assign pad_return[l] = pad_pipe_q[l][SpadRdLatency-1];
+  end
 
   for (genvar l = 0; l < OperandLanes; l++) begin : g_meta
-    assign meta_push[l] = req_valid[l] && spad_stg_req_ready[l];
+    if (l == ScaleALane) begin : g_gather_lane
+      assign lane_data_valid[l] = spad_stg_rdata_valid[l] && !gather_return_read;
+    end else begin : g_plain_lane
+      assign lane_data_valid[l] = spad_stg_rdata_valid[l] || pad_return[l];
+    end
+    assign meta_push[l] = (req_valid[l] && spad_stg_req_ready[l]) || req_pad[l];
     assign meta_in[l].kn = (l >= ALanes) && (l < ALanes + BLanes) && slot_cmd_q[req_tag[l]].b_kn;
     assign meta_in[l].tag = req_tag[l];
     assign meta_in[l].dest = (l < ALanes + BLanes) ? 5'((l % 4) + 4 * req_inner[l][2:0])
                                                    : 5'(req_inner[l][0]);
-    assign lane_return[l] = spad_stg_rdata_valid[l] && meta_out_valid[l];
+    assign lane_return[l] = lane_data_valid[l] && meta_out_valid[l];
 
     scn_fifo #(
         .WIDTH($bits(lane_meta_t)),
@@ -691,7 +873,7 @@ module scn_operand_stager
         .in_ready   (meta_in_ready[l]),
         .in_data    (meta_in[l]),
         .out_valid  (meta_out_valid[l]),
-        .out_ready  (spad_stg_rdata_valid[l]),
+        .out_ready  (lane_data_valid[l]),
         .out_data   (meta_out[l]),
         .count      (meta_count[l]),
         .almost_full(meta_almost_full[l])
@@ -708,6 +890,7 @@ module scn_operand_stager
   logic [BLanes-1:0] kn_write_tag;
   logic [BLanes-1:0][SpadWordBits-1:0] kn_write_word;
   logic [1:0] sa_write;
+  logic [1:0] sa_route_write;
   logic [1:0] sa_write_tag;
   logic [1:0][SpadWordBits-1:0] sa_write_word;
   logic [1:0] sb_write;
@@ -717,7 +900,7 @@ module scn_operand_stager
   for (genvar r = 0; r < ArrayRows; r++) begin : g_a_write
     assign a_write[r]      = lane_return[r%4] && (meta_out[r%4].dest == 5'(r));
     assign a_write_tag[r]  = meta_out[r%4].tag;
-    assign a_write_word[r] = spad_stg_rdata[r%4];
+    assign a_write_word[r] = pad_return[r%4] ? '0 : spad_stg_rdata[r%4];
   end
 
   for (genvar n = 0; n < ArrayCols; n++) begin : g_b_write
@@ -734,12 +917,13 @@ module scn_operand_stager
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_scale_write
-    assign sa_write[h]      = lane_return[ScaleALane] && (meta_out[ScaleALane].dest == 5'(h));
-    assign sa_write_tag[h]  = meta_out[ScaleALane].tag;
-    assign sa_write_word[h] = spad_stg_rdata[ScaleALane];
-    assign sb_write[h]      = lane_return[ScaleBLane] && (meta_out[ScaleBLane].dest == 5'(h));
-    assign sb_write_tag[h]  = meta_out[ScaleBLane].tag;
-    assign sb_write_word[h] = spad_stg_rdata[ScaleBLane];
+    assign sa_route_write[h] = lane_return[ScaleALane] && (meta_out[ScaleALane].dest == 5'(h));
+    assign sa_write[h]       = sa_route_write[h] || gather_write;
+    assign sa_write_tag[h]   = gather_write ? gather_write_tag : meta_out[ScaleALane].tag;
+    assign sa_write_word[h]  = gather_write ? gather_write_word[h] : spad_stg_rdata[ScaleALane];
+    assign sb_write[h]       = lane_return[ScaleBLane] && (meta_out[ScaleBLane].dest == 5'(h));
+    assign sb_write_tag[h]   = meta_out[ScaleBLane].tag;
+    assign sb_write_word[h]  = spad_stg_rdata[ScaleBLane];
   end
 
   // --------------------------------------------------------------------------
@@ -807,7 +991,8 @@ module scn_operand_stager
   );
 
   // Purge of a cancelled tile ends once none of its words can still arrive
-  assign dead_busy = buffer_dead_held || (req_valid != '0) || (meta_out_valid != '0) || !build_idle;
+  assign dead_busy = buffer_dead_held || (req_valid != '0) || (meta_out_valid != '0) || !build_idle
+                     || gather_inflight;
 
   // --------------------------------------------------------------------------
   // Input skew

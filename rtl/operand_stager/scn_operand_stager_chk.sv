@@ -37,7 +37,23 @@ module scn_operand_stager_chk
     input logic                           emit_boundary,
     input logic                           chain_ok,
     input logic          [StgRdLanes-3:0] meta_push,
-    input logic          [StgRdLanes-3:0] meta_in_ready
+    input logic          [StgRdLanes-3:0] meta_in_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic          [StgRdLanes-1:0] spad_stg_rdata_valid,
+    input logic          [StgRdLanes-3:0] req_valid,
+    input logic          [StgRdLanes-3:0] req_pad,
+    input logic          [StgRdLanes-3:0] pad_return,
+    input logic          [StgRdLanes-3:0] walk_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           todo_conv,
+    input logic                           todo_conv_ok,
+    input logic                           gather_start,
+    input logic                           gather_req_valid,
+    input logic                           gather_return_read,
+    input logic                           gather_reserve,
+    input logic                           gather_write,
+    input logic          [           1:0] sa_room,
+    input logic          [           1:0] sa_route_write
 );
 
   // --------------------------------------------------------------------------
@@ -149,6 +165,45 @@ module scn_operand_stager_chk
   else $error("%m: read metadata FIFO overflow");
 
   // --------------------------------------------------------------------------
+  // Im2col
+  // --------------------------------------------------------------------------
+
+  for (genvar l = 0; l < 4; l++) begin : g_conv_lane
+    a_pad_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) !(req_pad[l] && req_valid[l]))
+    else $error("%m: pad and read from one walker in one cycle");
+
+    a_pad_return_free :
+    assert property (@(posedge clk) disable iff (!rst_n) pad_return[l] |-> !spad_stg_rdata_valid[l])
+    else $error("%m: padded word returns with read data");
+
+    a_conv_walk_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_start[l] && todo_conv |-> todo_conv_ok)
+    else $error("%m: im2col walk started before its window table");
+  end
+
+  a_gather_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_start |-> todo_conv && todo_conv_ok)
+  else $error("%m: scale gather started before its window table");
+
+  a_gather_lane_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gather_req_valid && req_valid[8]))
+  else $error("%m: scale gather and walker share the scale lane");
+
+  a_gather_return_data :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_return_read |-> spad_stg_rdata_valid[8])
+  else $error("%m: scale gather return without read data");
+
+  a_gather_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_reserve |-> (&sa_room))
+  else $error("%m: scale gather reserved a full buffer");
+
+  a_gather_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_write |-> (sa_route_write == '0))
+  else $error("%m: scale gather and walker write the scale buffer together");
+
+  // --------------------------------------------------------------------------
   // Restore rows
   // --------------------------------------------------------------------------
 
@@ -188,5 +243,19 @@ bind scn_operand_stager scn_operand_stager_chk u_scn_operand_stager_chk (
     .emit_boundary          (emit_boundary),
     .chain_ok               (chain_ok),
     .meta_push              (meta_push),
-    .meta_in_ready          (meta_in_ready)
+    .meta_in_ready          (meta_in_ready),
+    .spad_stg_rdata_valid   (spad_stg_rdata_valid),
+    .req_valid              (req_valid),
+    .req_pad                (req_pad),
+    .pad_return             (pad_return),
+    .walk_start             (walk_start),
+    .todo_conv              (todo_cmd.conv),
+    .todo_conv_ok           (todo_conv_ok),
+    .gather_start           (gather_start),
+    .gather_req_valid       (gather_req_valid),
+    .gather_return_read     (gather_return_read),
+    .gather_reserve         (gather_reserve),
+    .gather_write           (gather_write),
+    .sa_room                (sa_room),
+    .sa_route_write         (sa_route_write)
 );

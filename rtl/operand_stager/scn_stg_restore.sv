@@ -141,6 +141,8 @@ module scn_stg_restore
     logic [9:0] load_inner;
     logic req_tag;
     logic [9:0] req_inner;
+    logic walk_free;
+    logic req_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
     scn_stg_walker #(
@@ -150,20 +152,26 @@ module scn_stg_restore
         .rst_n             (rst_n),
         .start_valid       (fetch_start),
         .start_tag         (1'b0),
+        .start_conv        (1'b0),
         .start_base        (start_base + SpadAddrW'(SpadWordB * l)),
         .start_inner_count (10'(LaneWords)),
         .start_inner_stride(SpadAddrW'(SpadWordB * Lanes)),
         .start_outer_count (10'd1),
         .start_outer_stride('0),
+        .start_conv_cfg    ('0),
         .abort_valid       (abort),
         .abort_tag         (1'b0),
         .walk_busy         (walk_busy[l]),
+        .walk_free         (walk_free),
         .walk_tag          (walk_tag),
         .walk_inner        (walk_inner),
         .walk_room         (1'b1),
+        .conv_cfg          ('0),
+        .conv_row          ('0),
         .load_valid        (load_valid),
         .load_inner        (load_inner),
         .req_valid         (req_valid[l]),
+        .req_pad           (req_pad),
         .req_word_addr     (req_word_addr[l]),
         .req_tag           (req_tag),
         .req_inner         (req_inner),

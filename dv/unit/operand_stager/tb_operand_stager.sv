@@ -14,7 +14,7 @@ module tb_operand_stager;
   localparam int unsigned Ring = 64;
   localparam int unsigned SkewSpan = Cols - 1;
   localparam int unsigned Watchdog = 400000;
-  localparam int unsigned NumTiles = 90;
+  localparam int unsigned NumTiles = 160;
   localparam int unsigned TestCtx = 4;
 
   // --------------------------------------------------------------------------
@@ -26,6 +26,13 @@ module tb_operand_stager;
   int unsigned seed = 1;
   int unsigned grant_pct = 80;
   bit bank_mode = 1'b0;
+
+  // Rate runs stream long MXFP4 tiles of one context with every read granted
+  // at once, and require a wavefront in every cycle that has work
+  string rate_mode = "";
+  bit rate_run = 1'b0;
+  int unsigned rate_bubbles = 0;
+  bit rate_started = 1'b0;
   longint unsigned cycle = 0;
   int errors = 0;
 
@@ -214,6 +221,19 @@ module tb_operand_stager;
     return {1'($urandom), 8'($urandom_range(254, 1)), 23'($urandom)};
   endfunction
 
+  int unsigned pv_tiles = 0;
+  int unsigned conv_tiles = 0;
+  int unsigned conv_stride2 = 0;
+  int unsigned conv_dilation2 = 0;
+  int unsigned conv_asym_pad = 0;
+  int unsigned conv_groups = 0;
+  int unsigned conv_pitch32 = 0;
+  int unsigned conv_pitch64 = 0;
+  int unsigned conv_multi_row = 0;
+  int unsigned conv_ow1 = 0;
+  int unsigned conv_padded = 0;
+  int unsigned conv_fp4 = 0;
+
   function automatic tile_t make_tile(input int unsigned ctx, input bit first_k, input bit last_k);
     tile_t t;
     int unsigned pair;
@@ -222,7 +242,7 @@ module tb_operand_stager;
     t.id = tiles_made;
     tiles_made++;
     t.cmd = '0;
-    pair  = $urandom_range(5);
+    pair  = rate_run ? 4 : $urandom_range(7);
     case (pair)
       0: begin
         t.cmd.a_fmt = ELEM_INT8;
@@ -247,6 +267,17 @@ module tb_operand_stager;
       4: begin
         t.cmd.a_fmt = ELEM_E2M1;
         t.cmd.b_fmt = ELEM_E2M1;
+        t.cmd.scale_mode = SCALE_E8M0_32;
+      end
+      5: begin
+        t.cmd.a_fmt = ELEM_E5M2;
+        t.cmd.b_fmt = ELEM_E4M3;
+        t.cmd.scale_mode = SCALE_E8M0_32;
+      end
+      6: begin
+        // PV tile of attention: P in E4M3 against V read K x N, L keys
+        t.cmd.a_fmt = ELEM_E4M3;
+        t.cmd.b_fmt = ($urandom_range(1) == 0) ? ELEM_E4M3 : ELEM_E5M2;
         t.cmd.scale_mode = SCALE_E8M0_32;
       end
       default: begin
@@ -291,7 +322,200 @@ module tb_operand_stager;
     t.cmd.b_scale_pitch16 = Pitch16W'(2 + $urandom_range(2));
     t.cmd.tensor_scale_a = random_tensor_scale();
     t.cmd.tensor_scale_b = random_tensor_scale();
+    if (rate_run) begin
+      t.cmd.k_len = TileKW'(kmax);
+      t.cmd.b_kn = 1'b0;
+      t.cmd.blk.m_valid = 6'd32;
+      t.cmd.blk.n_valid = 6'd32;
+      t.cmd.a_pitch16 = Pitch16W'(32 + $urandom_range(3));
+      t.cmd.b_pitch16 = Pitch16W'(32 + $urandom_range(3));
+      if (rate_mode == "conv") t.cmd = make_rate_conv(t.cmd);
+    end else if (pair == 6) begin
+      t.cmd.b_kn = 1'b1;
+      t.cmd.k_len = TileKW'($urandom_range(31, 1));
+      t.cmd.a_pitch16 = Pitch16W'(2);
+      t.cmd.b_pitch16 = Pitch16W'(2 + 2 * $urandom_range(1));
+      pv_tiles++;
+    end else if ($urandom_range(99) < 40) begin
+      t.cmd = make_conv(t.cmd);
+    end
     return t;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // CONV tiles
+  // --------------------------------------------------------------------------
+
+
+  // Random geometry from the CONV descriptor rules. The tile is one output
+  // block of group g, at a random row block and K range.
+  function automatic scn_tile_cmd_t make_conv(input scn_tile_cmd_t c);
+    int unsigned ch_pitch, groups, g, kh, kw, sh, sw, dh, dw, pt, pb, pl, pr;
+    int unsigned ext_h, ext_w, ih, iw, oh, ow, m, k, kmax, m0, k0, run_bytes, bs;
+    int unsigned pixel16, row16, in16, scale_pitch16, planes, scale16;
+    bit fp4;
+    fp4 = (c.a_fmt == ELEM_E2M1);
+    ch_pitch = ($urandom_range(3) == 0) ? 96 : (($urandom_range(1) == 0) ? 32 : 64);
+    groups = $urandom_range(3, 1);
+    g = $urandom_range(groups - 1);
+    kh = $urandom_range(3, 1);
+    kw = $urandom_range(3, 1);
+    sh = $urandom_range(2, 1);
+    sw = $urandom_range(2, 1);
+    dh = $urandom_range(2, 1);
+    dw = $urandom_range(2, 1);
+    ext_h = dh * (kh - 1) + 1;
+    ext_w = dw * (kw - 1) + 1;
+    pt = $urandom_range(ext_h - 1);
+    pb = $urandom_range(ext_h - 1);
+    pl = $urandom_range(ext_w - 1);
+    pr = $urandom_range(ext_w - 1);
+    ih = $urandom_range(9, 1);
+    iw = ($urandom_range(3) == 0) ? 1 : $urandom_range(12, 1);
+    if (ih + pt + pb < ext_h) ih = ext_h - pt - pb;
+    if (iw + pl + pr < ext_w) iw = ext_w - pl - pr;
+    oh = (ih + pt + pb - ext_h) / sh + 1;
+    ow = (iw + pl + pr - ext_w) / sw + 1;
+    m = oh * ow;
+    k = kh * kw * ch_pitch;
+    kmax = fp4 ? 512 : 256;
+    m0 = 32 * $urandom_range((m - 1) / 32);
+    k0 = kmax * $urandom_range((k - 1) / kmax);
+    run_bytes = fp4 ? ch_pitch / 2 : ch_pitch;
+    pixel16 = (groups * run_bytes + 15) / 16 + $urandom_range(1);
+    row16 = iw * pixel16 + $urandom_range(2);
+    in16 = $urandom_range(32767 - ih * row16);
+    bs = (c.scale_mode == SCALE_E4M3_16) ? 16 : 32;
+    planes = groups * ch_pitch / bs;
+    scale_pitch16 = (ih * iw + 15) / 16 + $urandom_range(2);
+    scale16 = 32768 + $urandom_range(30000 - planes * scale_pitch16);
+
+    c.conv = 1'b1;
+    c.b_kn = 1'b0;
+    c.k_len = TileKW'((k - k0 < kmax) ? k - k0 : kmax);
+    c.blk.m_valid = 6'((m - m0 < 32) ? m - m0 : 32);
+    c.a_addr = SpadAddrW'(16 * in16 + g * run_bytes);
+    c.a_scale_addr = SpadAddrW'(16 * scale16 + 16 * (g * ch_pitch / bs) * scale_pitch16);
+    c.a_scale_pitch16 = Pitch16W'(scale_pitch16);
+    c.ch_pitch = DimW'(ch_pitch);
+    c.geom = '0;
+    c.geom.ih = DimW'(ih);
+    c.geom.iw = DimW'(iw);
+    c.geom.ow = DimW'(ow);
+    c.geom.kh = 8'(kh);
+    c.geom.kw = 8'(kw);
+    c.geom.stride_h = 4'(sh);
+    c.geom.stride_w = 4'(sw);
+    c.geom.dilation_h = 4'(dh);
+    c.geom.dilation_w = 4'(dw);
+    c.geom.pad_top = 8'(pt);
+    c.geom.pad_left = 8'(pl);
+    c.geom.row_pitch16 = Pitch16W'(row16);
+    c.geom.pixel_pitch16 = Pitch16W'(pixel16);
+    c.geom.oy_first = DimW'(m0 / ow);
+    c.geom.ox_first = DimW'(m0 % ow);
+    c.ky_first = 8'(k0 / (kw * ch_pitch));
+    c.kx_first = 8'((k0 / ch_pitch) % kw);
+    c.c_first = DimW'(k0 % ch_pitch);
+
+    conv_tiles++;
+    if (sh == 2 || sw == 2) conv_stride2++;
+    if (dh == 2 || dw == 2) conv_dilation2++;
+    if (pt != pb || pl != pr) conv_asym_pad++;
+    if (groups > 1 && g > 0) conv_groups++;
+    if (ch_pitch == 32) conv_pitch32++;
+    if (ch_pitch == 64) conv_pitch64++;
+    if (ow == 1) conv_ow1++;
+    if (ow < int'(c.blk.m_valid)) conv_multi_row++;
+    if (fp4) conv_fp4++;
+    return c;
+  endfunction
+
+  // A 3 x 3 layer with stride 1 and 128 channels on a 40-pixel-wide image
+  function automatic scn_tile_cmd_t make_rate_conv(input scn_tile_cmd_t c);
+    int unsigned m0, k0;
+    m0 = 32 * $urandom_range(6);
+    k0 = 512 * $urandom_range(1);
+    c.conv = 1'b1;
+    c.a_addr = SpadAddrW'(16 * 256);
+    c.a_scale_addr = SpadAddrW'(16 * 40000);
+    c.a_scale_pitch16 = Pitch16W'(16);
+    c.ch_pitch = DimW'(128);
+    c.geom = '0;
+    c.geom.ih = DimW'(6);
+    c.geom.iw = DimW'(40);
+    c.geom.ow = DimW'(40);
+    c.geom.kh = 8'd3;
+    c.geom.kw = 8'd3;
+    c.geom.stride_h = 4'd1;
+    c.geom.stride_w = 4'd1;
+    c.geom.dilation_h = 4'd1;
+    c.geom.dilation_w = 4'd1;
+    c.geom.pad_top = 8'd1;
+    c.geom.pad_left = 8'd1;
+    c.geom.pixel_pitch16 = Pitch16W'(4);
+    c.geom.row_pitch16 = Pitch16W'(160);
+    c.geom.oy_first = DimW'(m0 / 40);
+    c.geom.ox_first = DimW'(m0 % 40);
+    c.ky_first = 8'(k0 / 384);
+    c.kx_first = 8'((k0 / 128) % 3);
+    c.c_first = DimW'(k0 % 128);
+    return c;
+  endfunction
+
+  // Element k of tile row r, as the interface specification places it:
+  // returns 0 for a padded position, else 1 with the byte address of the
+  // element (or of its E2M1 byte) and the input pixel.
+  function automatic bit conv_locate(input scn_tile_cmd_t c, input int unsigned r,
+                                     input int unsigned k_rel, output int unsigned addr,
+                                     output int unsigned pix_index, output int unsigned ch);
+    int unsigned m, oy, ox, kx, ky, cc;
+    int iy, ix;
+    m  = int'(c.geom.ox_first) + r;
+    oy = int'(c.geom.oy_first) + m / int'(c.geom.ow);
+    ox = m % int'(c.geom.ow);
+    cc = int'(c.c_first) + k_rel;
+    kx = int'(c.kx_first) + cc / int'(c.ch_pitch);
+    cc = cc % int'(c.ch_pitch);
+    ky = int'(c.ky_first) + kx / int'(c.geom.kw);
+    kx = kx % int'(c.geom.kw);
+    iy = int'(oy * c.geom.stride_h + ky * c.geom.dilation_h) - int'(c.geom.pad_top);
+    ix = int'(ox * c.geom.stride_w + kx * c.geom.dilation_w) - int'(c.geom.pad_left);
+    ch = cc;
+    if (iy < 0 || ix < 0 || iy >= int'(c.geom.ih) || ix >= int'(c.geom.iw)) return 1'b0;
+    pix_index = int'(iy) * int'(c.geom.iw) + int'(ix);
+    addr = int'(c.a_addr) + int'(iy) * 16 * int'(c.geom.row_pitch16)
+           + int'(ix) * 16 * int'(c.geom.pixel_pitch16)
+           + ((c.a_fmt == ELEM_E2M1) ? cc / 2 : cc);
+    return 1'b1;
+  endfunction
+
+  function automatic logic [15:0] expect_conv_a(input scn_tile_cmd_t c, input int unsigned g,
+                                                input int unsigned r);
+    logic [15:0] v;
+    int unsigned addr, pix, ch;
+    v = '0;
+    if (c.a_fmt == ELEM_E2M1) begin
+      for (int j = 0; j < 4; j++) begin
+        if (4 * g + j < c.k_len && conv_locate(c, r, 4 * g + j, addr, pix, ch)) begin
+          v[4*j+:4] = (ch % 2 == 1) ? byte_at(addr) >> 4 : byte_at(addr) & 8'h0F;
+        end
+      end
+    end else if (g < c.k_len && conv_locate(c, r, g, addr, pix, ch)) begin
+      v[7:0] = byte_at(addr);
+    end
+    return v;
+  endfunction
+
+  function automatic logic [7:0] expect_conv_scale(input scn_tile_cmd_t c, input int unsigned block,
+                                                   input int unsigned block_size,
+                                                   input int unsigned r);
+    int unsigned addr, pix, ch;
+    if (!conv_locate(c, r, block * block_size, addr, pix, ch)) begin
+      conv_padded++;
+      return (c.scale_mode == SCALE_E4M3_16) ? 8'h38 : 8'h7F;
+    end
+    return byte_at(int'(c.a_scale_addr) + (ch / block_size) * 16 * int'(c.a_scale_pitch16) + pix);
   endfunction
 
   // Each context walks blocks of one to three K tiles in order
@@ -299,7 +523,7 @@ module tb_operand_stager;
 
   function automatic void refill_ctx(input int unsigned ctx);
     int unsigned count;
-    count = $urandom_range(3, 1);
+    count = rate_run ? 4 : $urandom_range(3, 1);
     for (int i = 0; i < count; i++) begin
       ctx_queue[ctx].push_back(make_tile(ctx, i == 0, i == count - 1));
     end
@@ -319,7 +543,7 @@ module tb_operand_stager;
         pending.push_back(offered);
         cmd_stg_tile_valid <= 1'b0;
       end
-    end else if (stg_sched_slot_free && ($urandom_range(9) < 8)) begin
+    end else if (stg_sched_slot_free && (rate_run || $urandom_range(9) < 8)) begin
       if ($urandom_range(99) < switch_pct) current_ctx = $urandom_range(TestCtx - 1);
       if (ctx_queue[current_ctx].size() == 0 && tiles_made < NumTiles) refill_ctx(current_ctx);
       if (ctx_queue[current_ctx].size() != 0) begin
@@ -417,6 +641,7 @@ module tb_operand_stager;
     v = '0;
     row_base = int'(c.a_addr) + r * 16 * int'(c.a_pitch16);
     if (r >= c.blk.m_valid) return v;
+    if (c.conv) return expect_conv_a(c, g, r);
     if (c.a_fmt == ELEM_E2M1) begin
       for (int j = 0; j < 4; j++) begin
         if (4 * g + j < c.k_len) v[4*j+:4] = nibble_at(row_base, 4 * g + j);
@@ -467,6 +692,7 @@ module tb_operand_stager;
       return byte_at(int'(c.b_scale_addr) + block * 16 * int'(c.b_scale_pitch16) + lane);
     end
     if (lane >= c.blk.m_valid) return 8'd0;
+    if (c.conv) return expect_conv_scale(c, block, block_size, lane);
     return byte_at(int'(c.a_scale_addr) + block * 16 * int'(c.a_scale_pitch16) + lane);
   endfunction
 
@@ -538,6 +764,12 @@ module tb_operand_stager;
           || b.half_start != a0.half_start)
         fail($sformatf("B column %0d out of skew", n));
     end
+
+    if (rate_run && rate_started && !a0.valid && !a0.boundary
+        && (stream_q.size() != 0 || pending.size() != 0)) begin
+      rate_bubbles++;
+    end
+    if (a0.valid) rate_started = 1'b1;
 
     if (!a0.valid && !a0.boundary) begin
       if (a0 != '0 || b0 != '0 || blk_valid_ring[w%Ring]) fail("bubble carries data");
@@ -707,7 +939,7 @@ module tb_operand_stager;
       end else if (chain_busy != 0) begin
         chain_busy <= chain_busy - 1;
       end
-      chain_stall <= ($urandom_range(99) < 5) ? ~chain_stall : chain_stall;
+      chain_stall <= rate_run ? 1'b0 : (($urandom_range(99) < 5) ? ~chain_stall : chain_stall);
       arr_stg_chain_ready <= (chain_busy <= 1) && !pass_active && !stg_arr_a[0].boundary
                              && !(stg_arr_restore_valid && !pass_active && chain_busy == 0)
                              && !chain_stall;
@@ -762,9 +994,18 @@ module tb_operand_stager;
     longint unsigned reset_at;
     bit reset_done;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // A run line may draw its own seed after the common one
+    void'($value$plusargs("run_seed=%d", seed));
     void'($urandom(seed));
     bank_mode = (seed % 2 == 0);
     grant_pct = 60 + (seed * 7) % 41;
+    if ($value$plusargs("rate=%s", rate_mode)) begin
+      rate_run   = 1'b1;
+      bank_mode  = 1'b0;
+      grant_pct  = 100;
+      switch_pct = 0;
+      cancel_pct = 0;
+    end
     for (int i = 0; i < MemWords; i++) begin
       spad_mem[i] = {$urandom, $urandom, $urandom, $urandom};
     end
@@ -780,7 +1021,7 @@ module tb_operand_stager;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     reset_at   = 3000 + $urandom_range(3000);
-    reset_done = 1'b0;
+    reset_done = rate_run;
     while (!(tiles_made >= NumTiles && pending.size() == 0 && stream_q.size() == 0
              && !cmd_stg_tile_valid && ctx_queue_empty() && !model_acc_valid && reset_done)) begin
       @(posedge clk);
@@ -817,6 +1058,19 @@ module tb_operand_stager;
     repeat (200) @(posedge clk);
     if (stg_fault_busy != '0) fail("context busy after the traffic drained");
     if (wavefronts_checked == 0 || tiles_committed < NumTiles / 2) fail("too little traffic");
+    $display("conv %0d stride2 %0d dilation2 %0d asym %0d groups %0d pitch32 %0d pitch64 %0d",
+             conv_tiles, conv_stride2, conv_dilation2, conv_asym_pad, conv_groups, conv_pitch32,
+             conv_pitch64);
+    $display("conv multi-row %0d ow1 %0d padded scales %0d fp4 %0d pv %0d", conv_multi_row,
+             conv_ow1, conv_padded, conv_fp4, pv_tiles);
+    if (rate_run) begin
+      $display("rate %s: %0d bubbles with work waiting", rate_mode, rate_bubbles);
+      if (rate_bubbles != 0)
+        fail($sformatf("%0d bubbles between back-to-back tiles", rate_bubbles));
+    end else if (conv_stride2 == 0 || conv_dilation2 == 0 || conv_asym_pad == 0 || conv_groups == 0
+        || conv_pitch32 == 0 || conv_pitch64 == 0 || conv_multi_row == 0 || conv_ow1 == 0
+        || conv_padded == 0 || conv_fp4 == 0 || pv_tiles == 0)
+      fail("a CONV or PV tile kind was never generated");
     $display(
         "tiles %0d committed %0d cancelled %0d wavefronts %0d boundaries %0d flushes %0d restores %0d passes %0d",
         tiles_made, tiles_committed, tiles_cancelled, wavefronts_checked, boundaries_seen,
