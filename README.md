@@ -116,6 +116,6 @@ Every top-level case and the known failures are listed in
 
 ## Packages
 
-The reference model uses NumPy, ml-dtypes and onnxruntime from PyPI. The
+The reference model uses NumPy, ml-dtypes, onnxruntime and onnx from PyPI. The
 simulators, Yosys with slang, SymbiYosys and Verible are expected on the
 machine, as in the OpenROAD flow image.
