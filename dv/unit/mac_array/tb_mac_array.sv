@@ -19,7 +19,15 @@ module tb_mac_array #(
   localparam int unsigned MaxBeats = 64;
   localparam int unsigned E2m1PerBeat = 4;
   localparam int unsigned SpanBeats = 8;
-  localparam int unsigned Phases = 6;
+  localparam int unsigned Phases = 8;
+  localparam int unsigned Fp8SpanBeats = 32;
+
+  typedef enum int {
+    BLOCK_INT8,
+    BLOCK_E2M1,
+    BLOCK_FP8,
+    BLOCK_HALF
+  } block_kind_e;
 
   // Exact E2M1 sums are kept in exact_units of 2^-4, which every span with a
   // combined scale exponent in [-2, 2] fills with integers.
@@ -30,7 +38,10 @@ module tb_mac_array #(
     logic                  boundary;
     logic                  restore;
     logic                  span_start;
+    logic                  half_start;
     scn_elem_fmt_e         fmt;
+    scn_elem_fmt_e         b_fmt;
+    scn_scale_mode_e       mode;
     logic [ROWS-1:0][15:0] a_data;
     logic [ROWS-1:0][7:0]  a_scale;
     logic [COLS-1:0][15:0] b_data;
@@ -159,13 +170,61 @@ module tb_mac_array #(
     return code[3] ? -magnitude : magnitude;
   endfunction
 
+  // FP8 element in units of its least significant bit (2^-9 or 2^-16)
+  function automatic longint fp8_units(input logic [7:0] code, input scn_elem_fmt_e fmt);
+    int     exponent;
+    longint magnitude;
+    if (fmt == ELEM_E5M2) begin
+      exponent = int'(code[6:2]);
+      magnitude = (exponent == 0) ? longint'(code[1:0]) : longint'({1'b1, code[1:0]}) << (exponent - 1);
+    end else begin
+      exponent = int'(code[6:3]);
+      magnitude = (exponent == 0) ? longint'(code[2:0]) : longint'({1'b1, code[2:0]}) << (exponent - 1);
+    end
+    return code[7] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic int fp8_lsb(input scn_elem_fmt_e fmt);
+    return (fmt == ELEM_E5M2) ? -16 : -9;
+  endfunction
+
+  // FP8 code with an exponent field of at most three
+  function automatic logic [7:0] small_fp8(input scn_elem_fmt_e fmt);
+    logic [7:0] code;
+    code = 8'($urandom());
+    if (fmt == ELEM_E5M2) begin
+      code[6:2] = 5'($urandom_range(0, 3));
+    end else begin
+      code[6:3] = 4'($urandom_range(0, 3));
+    end
+    return code;
+  endfunction
+
+  // E4M3 scale with exponent 9 or 10 and a random sign
+  function automatic logic [7:0] small_e4m3_scale();
+    return {1'($urandom()), 4'($urandom_range(9, 10)), 3'($urandom())};
+  endfunction
+
+  // E2M1 nibbles of magnitude at most 1.5
+  function automatic logic [15:0] small_e2m1();
+    logic [15:0] data;
+    data = 16'($urandom());
+    for (int pair = 0; pair < E2m1PerBeat; pair++) begin
+      data[4*pair+2] = 1'b0;
+    end
+    return data;
+  endfunction
+
   function automatic wave_t blank_wave();
     wave_t wave;
     wave.valid      = 1'b0;
     wave.boundary   = 1'b0;
     wave.restore    = 1'b0;
     wave.span_start = 1'b0;
+    wave.half_start = 1'b0;
     wave.fmt        = ELEM_INT8;
+    wave.b_fmt      = ELEM_INT8;
+    wave.mode       = SCALE_NONE;
     wave.a_data     = '0;
     wave.a_scale    = '0;
     wave.b_data     = '0;
@@ -181,39 +240,71 @@ module tb_mac_array #(
   // accumulators.
   class block_c;
     wave_t                waves       [   $];
-    logic                 is_int;
+    block_kind_e          kind;
     logic                 restore;
     logic          [31:0] restore_bits[ROWS] [COLS];
     logic          [31:0] final_bits  [ROWS] [COLS];
     scn_blk_info_t        info;
   endclass
 
-  function automatic block_c make_block(input int unsigned index, input logic restore);
-    block_c      block;
-    longint      exact_units[ROWS][COLS];
-    int unsigned spans;
-    int unsigned beats;
-    wave_t       wave;
+  // Scales are chosen so that every span value is an integer in units of
+  // 2^UnitExp and every sum stays below 2^24 units, where FP32 is exact.
+  function automatic block_c make_block(input int unsigned index, input logic restore,
+                                        input logic minimum);
+    block_c        block;
+    longint        exact_units [ROWS][COLS];
+    int unsigned   spans;
+    int unsigned   beats;
+    int unsigned   span_beats;
+    int            a_base;
+    int            b_base;
+    int            scale_range;
+    scn_elem_fmt_e a_fmt;
+    scn_elem_fmt_e b_fmt;
+    wave_t         wave;
 
     block               = new();
-    block.is_int        = ($urandom_range(0, 2) == 0);
+    block.kind          = block_kind_e'($urandom_range(0, 3));
     block.restore       = restore;
     block.info          = '0;
     block.info.ctx      = CtxW'($urandom_range(0, NumCtx - 1));
     block.info.epoch    = EpochW'($urandom());
     block.info.save     = ($urandom_range(0, 3) == 0);
-    block.info.int_acc  = block.is_int;
+    block.info.int_acc  = (block.kind == BLOCK_INT8);
     block.info.job_id   = JobIdW'(index);
     block.info.m_valid  = 6'($urandom_range(1, 32));
     block.info.n_valid  = 6'($urandom_range(1, 32));
     block.info.out_addr = SpadAddrW'($urandom());
 
-    if (block.is_int) begin
-      beats = $urandom_range(1, MaxBeats);
+    a_fmt               = ELEM_E2M1;
+    b_fmt               = ELEM_E2M1;
+    a_base              = 126;
+    b_base              = 126;
+    scale_range         = 2;
+    span_beats          = SpanBeats;
+    unique case (block.kind)
+      BLOCK_INT8: begin
+        a_fmt = ELEM_INT8;
+        b_fmt = ELEM_INT8;
+      end
+      BLOCK_FP8: begin
+        a_fmt       = ($urandom_range(0, 1) == 0) ? ELEM_E4M3 : ELEM_E5M2;
+        b_fmt       = ($urandom_range(0, 1) == 0) ? ELEM_E4M3 : ELEM_E5M2;
+        span_beats  = Fp8SpanBeats;
+        // a_scale + b_scale - 254 = -(lsb_a + lsb_b) + UnitExp + k, k in 0..2
+        a_base      = (254 - fp8_lsb(a_fmt) - fp8_lsb(b_fmt) + UnitExp) / 2;
+        b_base      = 254 - fp8_lsb(a_fmt) - fp8_lsb(b_fmt) + UnitExp - a_base;
+        scale_range = 1;
+      end
+      default: ;
+    endcase
+
+    if (block.kind == BLOCK_INT8) begin
+      beats = minimum ? 1 : $urandom_range(1, MaxBeats);
       spans = 0;
     end else begin
-      spans = $urandom_range(1, MaxBeats / SpanBeats);
-      beats = spans * SpanBeats;
+      spans = minimum ? 1 : $urandom_range(1, MaxBeats / span_beats);
+      beats = spans * span_beats;
     end
 
     for (int row = 0; row < ROWS; row++) begin
@@ -221,7 +312,7 @@ module tb_mac_array #(
         exact_units[row][col] = 0;
         if (!restore) begin
           block.restore_bits[row][col] = 32'h0;
-        end else if (block.is_int) begin
+        end else if (block.kind == BLOCK_INT8) begin
           block.restore_bits[row][col] = $urandom();
         end else begin
           exact_units[row][col] = longint'($urandom_range(0, 4000)) - 2000;
@@ -231,22 +322,40 @@ module tb_mac_array #(
     end
 
     for (int beat = 0; beat < beats; beat++) begin
-      wave            = blank_wave();
-      wave.valid      = 1'b1;
-      wave.boundary   = (beat == 0);
-      wave.restore    = (beat == 0) && restore;
-      wave.fmt        = block.is_int ? ELEM_INT8 : ELEM_E2M1;
-      wave.span_start = block.is_int ? (beat % 32 == 0) : (beat % SpanBeats == 0);
+      wave = blank_wave();
+      wave.valid = 1'b1;
+      wave.boundary = (beat == 0);
+      wave.restore = (beat == 0) && restore;
+      wave.fmt = a_fmt;
+      wave.b_fmt = b_fmt;
+      wave.mode       = (block.kind == BLOCK_INT8) ? SCALE_NONE :
+          (block.kind == BLOCK_HALF) ? SCALE_E4M3_16 : SCALE_E8M0_32;
+      wave.span_start = (block.kind == BLOCK_INT8) ? (beat % 32 == 0) : (beat % span_beats == 0);
+      wave.half_start = (block.kind == BLOCK_HALF) && (beat % (SpanBeats / 2) == 0);
       for (int row = 0; row < ROWS; row++) begin
-        wave.a_data[row] = block.is_int ? 16'($urandom_range(0, 255)) : 16'($urandom());
-        if (!block.is_int && wave.span_start) begin
-          wave.a_scale[row] = 8'(126 + $urandom_range(0, 2));
+        unique case (block.kind)
+          BLOCK_INT8: wave.a_data[row] = 16'($urandom_range(0, 255));
+          BLOCK_FP8:  wave.a_data[row] = 16'(small_fp8(a_fmt));
+          BLOCK_HALF: wave.a_data[row] = small_e2m1();
+          default:    wave.a_data[row] = 16'($urandom());
+        endcase
+        if (block.kind == BLOCK_HALF && wave.half_start) begin
+          wave.a_scale[row] = small_e4m3_scale();
+        end else if (block.kind != BLOCK_INT8 && wave.span_start) begin
+          wave.a_scale[row] = 8'(a_base + int'($urandom_range(0, scale_range)));
         end
       end
       for (int col = 0; col < COLS; col++) begin
-        wave.b_data[col] = block.is_int ? 16'($urandom_range(0, 255)) : 16'($urandom());
-        if (!block.is_int && wave.span_start) begin
-          wave.b_scale[col] = 8'(126 + $urandom_range(0, 2));
+        unique case (block.kind)
+          BLOCK_INT8: wave.b_data[col] = 16'($urandom_range(0, 255));
+          BLOCK_FP8:  wave.b_data[col] = 16'(small_fp8(b_fmt));
+          BLOCK_HALF: wave.b_data[col] = small_e2m1();
+          default:    wave.b_data[col] = 16'($urandom());
+        endcase
+        if (block.kind == BLOCK_HALF && wave.half_start) begin
+          wave.b_scale[col] = small_e4m3_scale();
+        end else if (block.kind != BLOCK_INT8 && wave.span_start) begin
+          wave.b_scale[col] = 8'(b_base + int'($urandom_range(0, scale_range)));
         end
       end
       block.waves.push_back(wave);
@@ -255,7 +364,7 @@ module tb_mac_array #(
     // Expected accumulators
     for (int row = 0; row < ROWS; row++) begin
       for (int col = 0; col < COLS; col++) begin
-        if (block.is_int) begin
+        if (block.kind == BLOCK_INT8) begin
           logic [31:0] total;
           total = block.restore_bits[row][col];
           foreach (block.waves[beat]) begin
@@ -263,6 +372,47 @@ module tb_mac_array #(
                          $signed(block.waves[beat].b_data[col][7:0]));
           end
           block.final_bits[row][col] = total;
+        end else if (block.kind == BLOCK_FP8) begin
+          for (int span = 0; span < int'(spans); span++) begin
+            longint span_sum;
+            int     shift;
+            span_sum = 0;
+            for (int beat = span * Fp8SpanBeats; beat < (span + 1) * Fp8SpanBeats; beat++) begin
+              span_sum += fp8_units(block.waves[beat].a_data[row][7:0], a_fmt) *
+                  fp8_units(block.waves[beat].b_data[col][7:0], b_fmt);
+            end
+            shift = int'(block.waves[span*Fp8SpanBeats].a_scale[row]) +
+                int'(block.waves[span*Fp8SpanBeats].b_scale[col]) - 254 + fp8_lsb(a_fmt) +
+                fp8_lsb(b_fmt) - UnitExp;
+            exact_units[row][col] += span_sum <<< shift;
+          end
+          block.final_bits[row][col] = units_to_f32(exact_units[row][col]);
+        end else if (block.kind == BLOCK_HALF) begin
+          for (int half = 0; half < 2 * int'(spans); half++) begin
+            longint       half_sum;
+            logic   [7:0] a_code;
+            logic   [7:0] b_code;
+            longint       scale_product;
+            int           first;
+            first    = half * SpanBeats / 2;
+            a_code   = block.waves[first].a_scale[row];
+            b_code   = block.waves[first].b_scale[col];
+            half_sum = 0;
+            for (int beat = first; beat < first + int'(SpanBeats / 2); beat++) begin
+              for (int pair = 0; pair < E2m1PerBeat; pair++) begin
+                half_sum += e2m1_half_units(block.waves[beat].a_data[row][4*pair+:4]) *
+                    e2m1_half_units(block.waves[beat].b_data[col][4*pair+:4]);
+              end
+            end
+            // Units of 2^-2 times two E4M3 significands times 2^(ea + eb - 20)
+            scale_product = longint'({1'b1, a_code[2:0]}) * longint'({1'b1, b_code[2:0]});
+            if (a_code[7] ^ b_code[7]) begin
+              scale_product = -scale_product;
+            end
+            exact_units[row][col] += (half_sum * scale_product) <<<
+                (int'(a_code[6:3]) + int'(b_code[6:3]) - 18);
+          end
+          block.final_bits[row][col] = units_to_f32(exact_units[row][col]);
         end else begin
           for (int span = 0; span < int'(spans); span++) begin
             longint span_sum;
@@ -304,8 +454,9 @@ module tb_mac_array #(
       stg_arr_a[row].boundary   = history[row].boundary;
       stg_arr_a[row].restore    = history[row].restore;
       stg_arr_a[row].span_start = history[row].span_start;
+      stg_arr_a[row].half_start = history[row].half_start;
       stg_arr_a[row].fmt        = history[row].fmt;
-      stg_arr_a[row].scale_mode = (history[row].fmt == ELEM_INT8) ? SCALE_NONE : SCALE_E8M0_32;
+      stg_arr_a[row].scale_mode = history[row].mode;
       stg_arr_a[row].data       = history[row].a_data[row];
       stg_arr_a[row].scale      = history[row].a_scale[row];
     end
@@ -314,10 +465,20 @@ module tb_mac_array #(
       stg_arr_b[col].valid      = history[col].valid;
       stg_arr_b[col].boundary   = history[col].boundary;
       stg_arr_b[col].span_start = history[col].span_start;
-      stg_arr_b[col].fmt        = history[col].fmt;
-      stg_arr_b[col].scale_mode = (history[col].fmt == ELEM_INT8) ? SCALE_NONE : SCALE_E8M0_32;
+      stg_arr_b[col].half_start = history[col].half_start;
+      stg_arr_b[col].fmt        = history[col].b_fmt;
+      stg_arr_b[col].scale_mode = history[col].mode;
       stg_arr_b[col].data       = history[col].b_data[col];
       stg_arr_b[col].scale      = history[col].b_scale[col];
+      // Combined B scale with both tensor scales 1.0, as the stager forms it
+      if (history[col].mode == SCALE_E4M3_16 && history[col].half_start) begin
+        logic [7:0] code;
+        code                      = history[col].b_scale[col];
+        stg_arr_b[col].scale_sign = code[7];
+        stg_arr_b[col].scale_nan  = (code[6:0] == 7'h7F);
+        stg_arr_b[col].scale_exp  = 11'(254 + ((code[6:3] == 4'd0) ? 1 : int'(code[6:3])));
+        stg_arr_b[col].scale_sig  = 52'({code[6:3] != 4'd0, code[2:0]}) << 46;
+      end
     end
   endtask
 
@@ -500,10 +661,13 @@ module tb_mac_array #(
     end
   endtask
 
+  // Phases past six send blocks of minimum K back to back, without bubbles
   task automatic run_phase(input int unsigned phase, input int unsigned blocks);
     wave_t  flush;
     block_c block;
     block_c next;
+    logic   minimum;
+    int     bubble_percent;
 
     aborted        = 1'b0;
     pending        = null;
@@ -511,7 +675,9 @@ module tb_mac_array #(
     flush.boundary = 1'b1;
 
     // After a reset, the first block's restore pass starts in the first cycle
-    block          = make_block(phase * 1000, (phase % 2 == 0));
+    minimum        = (phase > 6);
+    bubble_percent = minimum ? 0 : 15;
+    block          = make_block(phase * 1000, (phase % 2 == 0), minimum);
     if (block.restore) begin
       queue_restore(block);
       while (!aborted && restore_rows.size() != 0) begin
@@ -524,7 +690,7 @@ module tb_mac_array #(
       for (int beat = 1; beat < block.waves.size() && !aborted; beat++) begin
         while (!aborted && $urandom_range(
             0, 99
-        ) < 15) begin
+        ) < bubble_percent) begin
           step(idle_wave);
         end
         step(block.waves[beat]);
@@ -536,7 +702,7 @@ module tb_mac_array #(
         send_boundary(flush);
       end
 
-      next = make_block(phase * 1000 + index + 1, ($urandom_range(0, 3) == 0));
+      next = make_block(phase * 1000 + index + 1, ($urandom_range(0, 3) == 0), minimum);
       if (next.restore && index != int'(blocks) - 1) begin
         load_restore(next, ($urandom_range(0, 1) == 0));
       end
