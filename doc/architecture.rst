@@ -309,11 +309,56 @@ register, and a triangular register array applies the skew. For the E4M3
 mode with tensor scales, a table of the tensor-scale product and its
 multiples forms the combined B scale.
 
-Each PE registers its operands, forms four E2M1 products or one INT8 product,
-sums a span in the block accumulator, and adds it to the FP32 accumulator
-through an 11-stage scale-and-add pipeline with one rounding. An operand at a
-PE input exchanges the accumulators 14 cycles later. After a boundary has
-reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
+Each PE registers its operands and forms per beat four E2M1 products, one
+INT8 product or one FP8 product. INT8 products are summed in a 32-bit
+register that wraps. E2M1 products are summed per span, or per half span in
+the E4M3 mode, in a 32-bit register. Every scaled format then feeds one exact
+term sum of 100 bits, held as four 25-bit chunks whose carries wait one
+cycle in flops, so each cycle holds a single chunk-wide add. An FP8 product
+is one term per beat. An E2M1 span or half span is one token, multiplied by
+its scales as four digit products (the token times the A scale significand
+times 13 bits of the B significand), one per cycle. FP8 terms are delayed by
+four cycles, so every format adds the last term of a span five cycles after
+the span closes, and tokens of different formats never meet.
+
+The span sum is resolved, made a magnitude and normalized in four stages.
+The scale-and-add loop then forms ``RNE_f32(acc + V)`` in a 104-bit frame.
+The operand with the higher leading position is placed exactly with three
+zero guard bits, and the other is shifted right with every lost bit ORed into
+the frame's least significant bit. Each 26-bit chunk is added with a carry in
+of zero and of one, a carry select picks the sum and, for a subtraction that
+turns negative, the complement of the sum without the +1. The loop reads the
+accumulator in its first stage and writes it after the fifth, so one span
+can pass every six cycles against the eight that the E2M1 formats need. A
+boundary flag enters this pipeline five cycles after the boundary reaches the
+span stage, behind the last span of its block and six cycles ahead of the
+first span of the next one.
+
+The registers of the block accumulator are listed in the following table,
+counted in cycles after the operand reaches the PE input.
+
+====== ==============================================================
+Cycle  Registered result
+====== ==============================================================
+1      operands of the PE
+2      products of the beat
+3      span or half-span token, its digits and the span exponent
+4 to 7 digit products in the term register, FP8 terms in the delay
+8      span sum after its last term
+9      chunks with their held carries added
+10     carries between chunks resolved
+11     magnitude and sign
+12     normalized span value and its leading position
+13     accumulator and span aligned in the frame
+14     chunk sums with carry in zero and one
+15     selected magnitude and normalization distance
+16     24 result bits, round bit and sticky bit
+17     rounded FP32 result, or the exchange tag
+18     exchanged value in the shadow register
+====== ==============================================================
+
+An operand at a PE input exchanges the accumulators 18 cycles later. After a
+boundary has reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
 from the last row up, and the buffer feeds the epilogue or the save path.
 Restore rows enter the top of the chain in the same order.
 

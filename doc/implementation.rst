@@ -112,8 +112,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
                                                      slack     reg to
                                                                reg slack
 ====================== ============ ======== ======= ========= ========= =======
-``scn_block_acc``      full         5,928    646     193.2     1,579.8   met
-``scn_pe``             full         6,872    842     1,514.9   1,514.9   met
+``scn_pe``             full         22,370   2,029   917.4     917.4     met
 ``scn_quantizer``      full         91,603   13,609  1,003.8   --        met
 ``scn_vector``         full         --       --      --        --        refused
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
@@ -185,10 +184,9 @@ table for reference.
 ====================== ============================================== ========
 Unit                   Worst path                                     Slack
 ====================== ============================================== ========
-``scn_pe``             ``active_q`` through the 32-bit adder of the   1,514.9
-                       block accumulator to ``pe_south_shadow``
-``scn_block_acc``      input ``pe_bacc_acc`` through the same adder   193.2
-                       to output ``bacc_pe_final``
+``scn_pe``             ``small_b`` through a 26-bit chunk add with    917.4
+                       carry in one to ``sum1_c`` in the block
+                       accumulator's frame adder
 ``scn_ctx_sched``      input ``host_all_glb_cfg`` to ``deficit_q``    198.7
 ``scn_ctx_sched``      ``budget_left_q`` to ``deficit_q``             907.7
 ``scn_cmd_proc``       input ``quant_cmd_blk_done`` to the progress   667.2
@@ -196,6 +194,31 @@ Unit                   Worst path                                     Slack
 ``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
 ``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
 ====================== ============================================== ========
+
+5.1 Processing element
+----------------------
+
+``scn_pe`` holds the multipliers and block accumulator paths of every format
+(INT8, MXFP8 in all four pairings, MXFP4 and E2M1 with E4M3 scales) and was
+synthesized alone with ``scripts/flow.sh unit scn_pe``, timed at the slow
+corner against 2,500 ps. Its cells by module are listed in the following
+table.
+
+============================ ======== =================================================
+Module                       Cells    Contents
+============================ ======== =================================================
+``scn_pe``                   775      operand registers, active and shadow accumulators
+``scn_block_acc``            6,517    products, span sums, digit products, term register
+``scn_block_acc_norm``       6,324    chunked term sum, carries, magnitude, normalization
+``scn_block_acc_add``        8,754    frame align, chunk sums, carry select, rounding
+Total                        22,370   2,029 flops
+============================ ======== =================================================
+
+Every register-to-register path meets 2.5 ns, and the worst five all end in
+the chunk sums of the frame adder with 917 to 935 ps of slack. The 14 by 18
+bit digit products and the FP8 product shift-and-add are not among them. The
+array holds 1,024 PEs, so the PEs alone come to 22,906,880 cells and
+2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
 
 6. Layout
 =========
@@ -226,7 +249,7 @@ unit was laid out.
 ===================
 
 ``scripts/flow.sh synth`` was not run. The full design holds 1,024 ``scn_pe``
-instances of about 6,900 cells each, about seven million cells in total, and
+instances of 22,370 cells each, about 23 million cells in total, and
 its ``scn_host_if`` and ``scn_dma`` modules do not get through ABC. The
 full-design cell count and slack are therefore not known. ``scn_mac_array``
 was not synthesized as a whole, and the gate-level test of a synthesized
