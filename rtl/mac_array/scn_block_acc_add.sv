@@ -195,7 +195,6 @@ module scn_block_acc_add #(
   // Stage B: chunk sums with carry in zero and one
   // ----------------------------------------------------------------------------
 
-  frame_t                          operand_b;
   logic     [Chunks-1:0][ChunkW:0] sum0_c;
   logic     [Chunks-1:0][ChunkW:0] sum1_c;
   logic                            subtract_c;
@@ -203,15 +202,15 @@ module scn_block_acc_add #(
   exp_t                            exp_c;
   special_t                        special_c;
 
-  assign operand_b = subtract_b ? ~small_b : small_b;
-
   always_ff @(posedge clk) begin
     if (span_valid_q[1]) begin
+      frame_t operand;
+      operand = subtract_b ? ~small_b : small_b;
       for (int chunk = 0; chunk < Chunks; chunk++) begin
         sum0_c[chunk] <= {1'b0, big_b[chunk*ChunkW+:ChunkW]} +
-                         {1'b0, operand_b[chunk*ChunkW+:ChunkW]};
+                         {1'b0, operand[chunk*ChunkW+:ChunkW]};
         sum1_c[chunk] <= {1'b0, big_b[chunk*ChunkW+:ChunkW]} +
-                         {1'b0, operand_b[chunk*ChunkW+:ChunkW]} + (ChunkW + 1)'(1);
+                         {1'b0, operand[chunk*ChunkW+:ChunkW]} + (ChunkW + 1)'(1);
       end
       subtract_c <= subtract_b;
       sign_c     <= sign_b;
@@ -225,36 +224,8 @@ module scn_block_acc_add #(
   // ----------------------------------------------------------------------------
 
   // Chain one carries the subtraction's +1 and chain zero does not, so a
-  // negative difference is the complement of chain zero.
-  frame_t              with_one_c;
-  frame_t              with_zero_c;
-  logic                negative_c;
-  frame_t              magnitude_c;
-  logic   [ShiftW-1:0] lz_c;
-  exp_t                limit_c;
-  logic   [ShiftW-1:0] norm_shift_c;
-
-  always_comb begin
-    logic carry_one;
-    logic carry_zero;
-    carry_one  = subtract_c;
-    carry_zero = 1'b0;
-    for (int chunk = 0; chunk < Chunks; chunk++) begin
-      with_one_c[chunk*ChunkW+:ChunkW] = carry_one ? sum1_c[chunk][ChunkW-1:0] :
-                                                    sum0_c[chunk][ChunkW-1:0];
-      with_zero_c[chunk*ChunkW+:ChunkW] = carry_zero ? sum1_c[chunk][ChunkW-1:0] :
-                                                      sum0_c[chunk][ChunkW-1:0];
-      carry_one = carry_one ? sum1_c[chunk][ChunkW] : sum0_c[chunk][ChunkW];
-      carry_zero = carry_zero ? sum1_c[chunk][ChunkW] : sum0_c[chunk][ChunkW];
-    end
-    negative_c = subtract_c && !carry_one;
-  end
-
-  assign magnitude_c  = negative_c ? ~with_zero_c : with_one_c;
-  assign lz_c         = frame_lzc(magnitude_c);
-  assign limit_c      = exp_c + exp_t'(1 - Emin);
-  assign norm_shift_c = (exp_t'(lz_c) > limit_c) ? ShiftW'(limit_c) : lz_c;
-
+  // negative difference is the complement of chain zero. Stage logic sits
+  // under the stage valid to keep idle PEs cheap in simulation.
   frame_t                magnitude_d;
   logic     [ShiftW-1:0] shift_d;
   exp_t                  exp_d;
@@ -264,11 +235,33 @@ module scn_block_acc_add #(
 
   always_ff @(posedge clk) begin
     if (span_valid_q[2]) begin
-      magnitude_d <= magnitude_c;
-      shift_d     <= norm_shift_c;
+      frame_t              with_one;
+      frame_t              with_zero;
+      frame_t              magnitude;
+      logic                carry_one;
+      logic                carry_zero;
+      logic                negative;
+      logic   [ShiftW-1:0] lz;
+      exp_t                limit;
+      carry_one  = subtract_c;
+      carry_zero = 1'b0;
+      for (int chunk = 0; chunk < Chunks; chunk++) begin
+        with_one[chunk*ChunkW+:ChunkW] = carry_one ? sum1_c[chunk][ChunkW-1:0] :
+            sum0_c[chunk][ChunkW-1:0];
+        with_zero[chunk*ChunkW+:ChunkW] = carry_zero ? sum1_c[chunk][ChunkW-1:0] :
+            sum0_c[chunk][ChunkW-1:0];
+        carry_one = carry_one ? sum1_c[chunk][ChunkW] : sum0_c[chunk][ChunkW];
+        carry_zero = carry_zero ? sum1_c[chunk][ChunkW] : sum0_c[chunk][ChunkW];
+      end
+      negative = subtract_c && !carry_one;
+      magnitude = negative ? ~with_zero : with_one;
+      lz = frame_lzc(magnitude);
+      limit = exp_c + exp_t'(1 - Emin);
+      magnitude_d <= magnitude;
+      shift_d     <= (exp_t'(lz) > limit) ? ShiftW'(limit) : lz;
       exp_d       <= exp_c;
-      sign_d      <= sign_c ^ negative_c;
-      zero_d      <= (magnitude_c == '0);
+      sign_d      <= sign_c ^ negative;
+      zero_d      <= (magnitude == '0);
       special_d   <= special_c;
     end
   end
@@ -276,10 +269,6 @@ module scn_block_acc_add #(
   // ----------------------------------------------------------------------------
   // Stage D: normalize, round and sticky bits
   // ----------------------------------------------------------------------------
-
-  frame_t normalized_d;
-
-  assign normalized_d = magnitude_d << shift_d;
 
   logic     [FpSig-1:0] sig_e;
   logic                 round_e;
@@ -292,9 +281,11 @@ module scn_block_acc_add #(
   // The frame's top bit sits one position above the larger operand
   always_ff @(posedge clk) begin
     if (span_valid_q[3]) begin
-      sig_e     <= normalized_d[FrameW-1-:FpSig];
-      round_e   <= normalized_d[FrameW-1-FpSig];
-      sticky_e  <= |normalized_d[FrameW-2-FpSig:0];
+      frame_t normalized;
+      normalized = magnitude_d << shift_d;
+      sig_e     <= normalized[FrameW-1-:FpSig];
+      round_e   <= normalized[FrameW-1-FpSig];
+      sticky_e  <= |normalized[FrameW-2-FpSig:0];
       exp_e     <= exp_d + exp_t'(1) - exp_t'(shift_d);
       sign_e    <= sign_d && !zero_d;
       zero_e    <= zero_d;
@@ -306,46 +297,34 @@ module scn_block_acc_add #(
   // Stage E: round to nearest even and pack
   // ----------------------------------------------------------------------------
 
-  logic           increment_e;
-  logic [FpSig:0] rounded_e;
-  logic           carry_e;
-  logic           normal_e;
-  logic [    7:0] biased_e;
-  logic [    7:0] biased_carry_e;
-  logic [    7:0] biased_field_e;
-  logic [   22:0] frac_field_e;
-  logic           overflow_e;
-  logic [   31:0] result_e;
-
-  assign increment_e    = round_e && (sticky_e || sig_e[0]);
-  assign rounded_e      = {1'b0, sig_e} + (FpSig + 1)'(increment_e);
-  assign carry_e        = rounded_e[FpSig];
-  assign normal_e       = rounded_e[FpSig] || rounded_e[FpSig-1];
-  assign biased_e       = 8'(exp_e + exp_t'(Bias));
-  assign biased_carry_e = 8'(exp_e + exp_t'(Bias + 1));
-  assign overflow_e     = carry_e ? (exp_e >= exp_t'(Emax)) : (exp_e > exp_t'(Emax));
-  assign biased_field_e = !normal_e ? 8'h00 : carry_e ? biased_carry_e : biased_e;
-  assign frac_field_e   = carry_e ? 23'h0 : rounded_e[22:0];
-
-  always_comb begin
-    if (special_e.nan) begin
-      result_e = CanonicalNan;
-    end else if (special_e.infinite) begin
-      result_e = {special_e.inf_sign, 8'hFF, 23'h0};
-    end else if (zero_e) begin
-      result_e = {sign_e, 31'h0};
-    end else if (overflow_e) begin
-      result_e = {sign_e, 8'hFF, 23'h0};
-    end else begin
-      result_e = {sign_e, biased_field_e, frac_field_e};
-    end
-  end
-
   logic [31:0] result_r;
 
   always_ff @(posedge clk) begin
     if (span_valid_q[4]) begin
-      result_r <= result_e;
+      logic           increment;
+      logic [FpSig:0] rounded;
+      logic           carry;
+      logic           normal;
+      logic           overflow;
+      logic [    7:0] biased_field;
+      increment = round_e && (sticky_e || sig_e[0]);
+      rounded = {1'b0, sig_e} + (FpSig + 1)'(increment);
+      carry = rounded[FpSig];
+      normal = rounded[FpSig] || rounded[FpSig-1];
+      overflow = carry ? (exp_e >= exp_t'(Emax)) : (exp_e > exp_t'(Emax));
+      biased_field = !normal ? 8'h00 :
+          carry ? 8'(exp_e + exp_t'(Bias + 1)) : 8'(exp_e + exp_t'(Bias));
+      if (special_e.nan) begin
+        result_r <= CanonicalNan;
+      end else if (special_e.infinite) begin
+        result_r <= {special_e.inf_sign, 8'hFF, 23'h0};
+      end else if (zero_e) begin
+        result_r <= {sign_e, 31'h0};
+      end else if (overflow) begin
+        result_r <= {sign_e, 8'hFF, 23'h0};
+      end else begin
+        result_r <= {sign_e, biased_field, carry ? 23'h0 : rounded[22:0]};
+      end
     end
   end
 

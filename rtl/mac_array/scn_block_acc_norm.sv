@@ -186,25 +186,18 @@ module scn_block_acc_norm #(
   // ----------------------------------------------------------------------------
 
   // A chunk of stage 1 is at most 2^ChunkW, so the carry into the next chunk
-  // is its top bit, or a carry that passes an all-ones chunk.
-  logic  [Chunks-1:0] carry_in_s1;
-  logic  [ SUM_W-1:0] value_s2;
-  info_t              info_s2;
-
-  always_comb begin
-    logic carry;
-    carry = 1'b0;
-    for (int chunk = 0; chunk < Chunks; chunk++) begin
-      carry_in_s1[chunk] = carry;
-      carry = partial_s1[chunk][ChunkW] || (carry && (&partial_s1[chunk][ChunkW-1:0]));
-    end
-  end
+  // is its top bit, or a carry that passes an all-ones chunk. Stage logic
+  // sits under the stage valid to keep idle PEs cheap in simulation.
+  logic  [SUM_W-1:0] value_s2;
+  info_t             info_s2;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
+      logic carry;
+      carry = 1'b0;
       for (int chunk = 0; chunk < Chunks; chunk++) begin
-        value_s2[chunk*ChunkW+:ChunkW] <= partial_s1[chunk][ChunkW-1:0] +
-                                          ChunkW'(carry_in_s1[chunk]);
+        value_s2[chunk*ChunkW+:ChunkW] <= partial_s1[chunk][ChunkW-1:0] + ChunkW'(carry);
+        carry = partial_s1[chunk][ChunkW] || (carry && (&partial_s1[chunk][ChunkW-1:0]));
       end
       info_s2 <= info_s1;
     end
@@ -214,32 +207,23 @@ module scn_block_acc_norm #(
   // Stage 3: magnitude
   // ----------------------------------------------------------------------------
 
-  logic              negative_s2;
-  logic [Chunks-1:0] low_zero_s2;
-
-  assign negative_s2 = value_s2[SUM_W-1];
-
-  always_comb begin
-    logic zero;
-    zero = 1'b1;
-    for (int chunk = 0; chunk < Chunks; chunk++) begin
-      low_zero_s2[chunk] = zero;
-      zero = zero && (value_s2[chunk*ChunkW+:ChunkW] == '0);
-    end
-  end
-
   logic  [SUM_W-1:0] magnitude_s3;
   logic              sign_s3;
   info_t             info_s3;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
+      logic negative;
+      logic low_zero;
+      negative = value_s2[SUM_W-1];
+      low_zero = 1'b1;
       for (int chunk = 0; chunk < Chunks; chunk++) begin
-        magnitude_s3[chunk*ChunkW+:ChunkW] <= negative_s2 ?
-            (~value_s2[chunk*ChunkW+:ChunkW] + ChunkW'(low_zero_s2[chunk])) :
+        magnitude_s3[chunk*ChunkW+:ChunkW] <= negative ?
+            (~value_s2[chunk*ChunkW+:ChunkW] + ChunkW'(low_zero)) :
             value_s2[chunk*ChunkW+:ChunkW];
+        low_zero = low_zero && (value_s2[chunk*ChunkW+:ChunkW] == '0);
       end
-      sign_s3 <= negative_s2;
+      sign_s3 <= negative;
       info_s3 <= info_s2;
     end
   end
@@ -248,7 +232,6 @@ module scn_block_acc_norm #(
   // Stage 4: normalize
   // ----------------------------------------------------------------------------
 
-  logic [  LzW-1:0] lz_s3;
   logic [SUM_W-1:0] sig_s4;
   exp_t             exp_s4;
   logic             sign_s4;
@@ -257,12 +240,12 @@ module scn_block_acc_norm #(
   logic             infinite_s4;
   logic             inf_sign_s4;
 
-  assign lz_s3 = sum_lzc(magnitude_s3);
-
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      sig_s4      <= magnitude_s3 << lz_s3;
-      exp_s4      <= info_s3.lsb_exp + exp_t'(SUM_W - 1) - exp_t'(lz_s3);
+      logic [LzW-1:0] lz;
+      lz = sum_lzc(magnitude_s3);
+      sig_s4      <= magnitude_s3 << lz;
+      exp_s4      <= info_s3.lsb_exp + exp_t'(SUM_W - 1) - exp_t'(lz);
       sign_s4     <= sign_s3;
       zero_s4     <= (magnitude_s3 == '0) || info_s3.nan || info_s3.infinite;
       nan_s4      <= info_s3.nan;
