@@ -1,6 +1,6 @@
 # ============================================================================
 # Makefile
-# Lint, test, elaboration and mutant targets
+# Lint, test, elaboration, formal, mutant and coverage targets
 # ============================================================================
 
 SHELL := /bin/bash
@@ -19,13 +19,13 @@ TOP_TESTS    ?= $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
 TOP_TB_F     ?= dv/tb/tb_top.f
 TOP_MODULE   ?= tb_top
 
-export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE
+export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE TOP_OPT TOP_THREADS COVERAGE_CASES
 
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: check lint test elab formal mutants synth pnr clean
+.PHONY: check lint test elab formal mutants coverage synth pnr clean
 
 check:
 	@scripts/check.sh
@@ -51,6 +51,9 @@ pnr:
 
 mutants:
 	@scripts/mutants_run.sh
+
+coverage:
+	@scripts/coverage.sh
 
 clean:
 	rm -rf build

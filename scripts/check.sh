@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ============================================================================
 # check.sh
-# Run lint, test, elab, formal and mutants and sum the results
+# Run lint, test, elab, formal, mutants and coverage, sum the results
 # ============================================================================
 
 set -uo pipefail
@@ -17,6 +17,7 @@ stage_command() {
     elab) echo scripts/elab.sh ;;
     formal) echo scripts/formal.sh ;;
     mutants) echo scripts/mutants_run.sh ;;
+    coverage) echo scripts/coverage.sh ;;
   esac
 }
 
@@ -38,15 +39,17 @@ for stage in elab formal; do
   cat "build/$stage.log"
 done
 
-echo "==== mutants"
-$(stage_command mutants) 2>&1 | tee build/mutants.log
-echo "${PIPESTATUS[0]}" >build/mutants.status
+for stage in mutants coverage; do
+  echo "==== $stage"
+  $(stage_command "$stage") 2>&1 | tee "build/$stage.log"
+  echo "${PIPESTATUS[0]}" >"build/$stage.status"
+done
 
 # A stage that ends without a count line, or exits non-zero with no failure
 # counted, adds one failure
 total_passed=0
 total_failed=0
-for stage in lint test elab formal mutants; do
+for stage in lint test elab formal mutants coverage; do
   status=$(cat "build/$stage.status" 2>/dev/null || echo 1)
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "build/$stage.log" | tail -1)
   if [ -z "$counts" ]; then

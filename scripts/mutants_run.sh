@@ -7,6 +7,8 @@
 # Usage: scripts/mutants_run.sh [id ...]
 # A mutant is killed when its test fails, the testbench watchdog included.
 # A build error is "nobuild" and a wall-clock timeout is not a kill.
+# A row whose line has moved is found by its old text when exactly one line
+# of the file matches it whole, and a row whose old text is gone is "removed".
 # A survivor with dv/mutants/eqy/<id>.eqy that eqy proves is "equivalent".
 # Survivors may be waived in dv/mutants/waivers.tsv (id, reason), two at most.
 
@@ -45,14 +47,32 @@ run_base() {
   rm -rf "$dir/build/unit/$test/obj" "$dir/build/top/obj"
 }
 
+# find_line <file> <line> <old text>: the line that holds the old text, the
+# table's own line first, else the one line of the file that matches whole
+find_line() {
+  local matches
+  if [ -f "$1" ] && [ "$(sed -n "${2}p" "$1")" = "$3" ]; then
+    echo "$2"
+    return
+  fi
+  [ -f "$1" ] || return
+  matches=$(OLD_TEXT=$3 awk '$0 == ENVIRON["OLD_TEXT"] { print FNR }' "$1")
+  [ "$(echo "$matches" | grep -c .)" -eq 1 ] && echo "$matches"
+  [ "$(echo "$matches" | grep -c .)" -gt 1 ] && echo "ambiguous"
+}
+
 run_one() {
   local id=$1 file line old new test dir result status
   IFS=$'\t' read -r _ _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
   dir=$WORK/$id
   copy_tree "$dir"
 
-  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    status="gone"
+  line=$(find_line "$file" "$line" "$old")
+  echo "$line" >"$dir/line"
+  if [ -z "$line" ]; then
+    status="removed"
+  elif [ "$line" = "ambiguous" ]; then
+    status="ambiguous"
   else
     OLD_LINE=$line NEW_TEXT=$new awk '
       FNR == ENVIRON["OLD_LINE"] { print ENVIRON["NEW_TEXT"]; next }
@@ -139,6 +159,7 @@ killed=0
 equivalent=0
 survived=0
 nobuild=0
+removed=0
 waived=0
 printf '%-6s %-10s %-38s %6s  %-16s %s\n' id status file line test note
 for id in "${ids[@]}"; do
@@ -148,28 +169,41 @@ for id in "${ids[@]}"; do
     status="baseline"
   fi
   note=""
+  found=$(cat "$WORK/$id/line" 2>/dev/null)
+  if [[ $found =~ ^[0-9]+$ ]] && [ "$found" != "$line" ]; then
+    note="moved from line $line"
+    line=$found
+  fi
   case "$status" in
     killed) killed=$((killed + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
     survived | timeout)
       survived=$((survived + 1))
-      note=$(awk -F'\t' -v id="$id" '$1 == id { print "waived: " $2 }' "$WAIVERS" 2>/dev/null)
-      [ -n "$note" ] && waived=$((waived + 1))
+      waiver=$(awk -F'\t' -v id="$id" '$1 == id { print "waived: " $2 }' "$WAIVERS" 2>/dev/null)
+      [ -n "$waiver" ] && waived=$((waived + 1)) && note="$note${note:+, }$waiver"
+      ;;
+    removed)
+      removed=$((removed + 1))
+      note="old text gone, the row leaves the table"
+      ;;
+    ambiguous)
+      nobuild=$((nobuild + 1))
+      note="old text on several lines and not on line $line"
       ;;
     *) nobuild=$((nobuild + 1)) ;;
   esac
   printf '%-6s %-10s %-38s %6s  %-16s %s\n' "$id" "$status" "$file" "$line" "$test" "$note"
 done
 
-echo "$killed killed, $equivalent equivalent, $survived survived, $nobuild nobuild or not run"
+echo "$killed killed, $equivalent equivalent, $survived survived, $removed removed, $nobuild nobuild or not run"
 if [ "$waived" -gt "$MAX_WAIVED" ]; then
   echo "more than $MAX_WAIVED survivors waived"
 fi
 
-# Waived survivors count as passed; others, nobuild, gone and rows whose
-# baseline failed count as failed
+# Waived survivors count as passed. Other survivors, nobuild, removed rows
+# (until they leave the table) and rows whose baseline failed count as failed.
 passed=$((killed + equivalent + waived))
-failed=$((survived - waived + nobuild))
+failed=$((survived - waived + nobuild + removed))
 [ "$waived" -gt "$MAX_WAIVED" ] && failed=$((failed + waived - MAX_WAIVED)) &&
   passed=$((passed - waived + MAX_WAIVED))
 echo "$passed passed, $failed failed"

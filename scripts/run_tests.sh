@@ -7,7 +7,8 @@
 # Usage: scripts/run_tests.sh [test ...]
 # With no names, every dv/unit/*/ test, every reference-model test
 # dv/model/tests/test_<name>.py and every case in TOP_TESTS is run.
-# Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, TOP_TB_F, TOP_MODULE.
+# Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, TOP_TB_F, TOP_MODULE,
+# TOP_OPT, TOP_THREADS, and OUT and COVERAGE for scripts/coverage.sh.
 
 set -uo pipefail
 
@@ -15,22 +16,48 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 
 SEED=${SEED:-1}
+OUT=${OUT:-build}
+COVERAGE=${COVERAGE:-}
 JOBS=${JOBS:-$(nproc)}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 TOP_TESTS=${TOP_TESTS:-}
 TOP_TB_F=${TOP_TB_F:-dv/tb/tb_top.f}
 TOP_MODULE=${TOP_MODULE:-tb_top}
+TOP_OPT=${TOP_OPT:-OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1}
+TOP_THREADS=${TOP_THREADS:-1}
+TOP_JOBS=$((JOBS / TOP_THREADS > 0 ? JOBS / TOP_THREADS : 1))
 KNOWN_FAILING=dv/known_failing.txt
+
+# Verilator draws a fresh seed from the system for +verilator+seed+0, so a
+# run would not repeat
+if ! [[ $SEED =~ ^[1-9][0-9]*$ ]]; then
+  echo "SEED must be a positive integer, not '$SEED'"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Never add -march=native here, gcc miscompiles under it on some hosts
 # The generated C++ of the larger units takes many minutes to compile with
 # optimization, so it is compiled without
 VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   --x-initial unique --x-assign unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0")
+[ -n "$COVERAGE" ] && VERILATOR_FLAGS+=(--coverage-line)
 
 # ----------------------------------------------------------------------------
 # One test
 # ----------------------------------------------------------------------------
+
+# run_seed <seed> <plusargs>: the stimulus seed, from +seed=<n> in a runs.txt
+# line or else the default
+run_seed() {
+  if [[ $2 =~ \+seed=([0-9]+) ]]; then echo "${BASH_REMATCH[1]}"; else echo "$1"; fi
+}
+
+# state_seed <seed> <plusargs>: the seed of the random initial state, from
+# +verilator+seed+<n> in a runs.txt line or else the stimulus seed
+state_seed() {
+  if [[ $2 =~ \+verilator\+seed\+([0-9]+) ]]; then echo "${BASH_REMATCH[1]}"; else echo "$1"; fi
+}
 
 # classify <dir> <name> <exit code>: writes <dir>/result
 classify() {
@@ -50,7 +77,7 @@ classify() {
 }
 
 run_unit() {
-  local name=$1 dir=build/unit/$1 rc
+  local name=$1 dir=$OUT/unit/$1 rc
   mkdir -p "$dir"
   rm -f "$dir/result" "$dir/run.log"
   if [ ! -f "dv/unit/$name/tb.f" ]; then
@@ -78,12 +105,17 @@ run_unit() {
   if [ -f "dv/unit/$name/runs.txt" ]; then
     mapfile -t runs < <(grep -v '^\s*\(#\|$\)' "dv/unit/$name/runs.txt")
   fi
-  local args
+  local args seed state index=0
   : >"$dir/run.log"
   for args in "${runs[@]}"; do
+    index=$((index + 1))
+    seed=$(run_seed "$SEED" "$args")
+    state=$(state_seed "$seed" "$args")
+    echo "RUN $name $args seed $seed initial state $state" >"$dir/run_one.log"
     # shellcheck disable=SC2086
-    timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+seed=$SEED" "${extra[@]}" $args \
-      </dev/null >"$dir/run_one.log" 2>&1
+    timeout "$TEST_TIMEOUT" "$dir/sim" +verilator+rand+reset+2 "+verilator+seed+$state" \
+      "+seed=$seed" "${extra[@]}" ${COVERAGE:+"+verilator+coverage+file+$dir/coverage_$index.dat"} \
+      $args </dev/null >>"$dir/run_one.log" 2>&1
     rc=$?
     cat "$dir/run_one.log" >>"$dir/run.log"
     classify "$dir" "$name" "$rc" "$dir/run_one.log"
@@ -92,21 +124,25 @@ run_unit() {
 }
 
 run_top_case() {
-  local name=$1 dir=build/top/$1 rc
+  local name=$1 dir=$OUT/top/$1 rc start
   mkdir -p "$dir"
   rm -f "$dir/result" "$dir/run.log"
-  if [ ! -x build/top/sim ]; then
-    echo "NOBUILD see build/top/build.log" >"$dir/result"
+  if [ ! -x "$OUT/top/sim" ]; then
+    echo "NOBUILD see $OUT/top/build.log" >"$dir/result"
     return
   fi
-  timeout "$TEST_TIMEOUT" build/top/sim +verilator+rand+reset+2 "+seed=$SEED" "+case=$name" \
-    </dev/null >"$dir/run.log" 2>&1
+  echo "RUN $name seed $SEED initial state $SEED" >"$dir/run.log"
+  start=$SECONDS
+  timeout "$TEST_TIMEOUT" "$OUT/top/sim" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
+    "+seed=$SEED" "+case=$name" "+case_dir=$OUT/top/cases/$name" \
+    ${COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} </dev/null >>"$dir/run.log" 2>&1
   rc=$?
+  echo $((SECONDS - start)) >"$OUT/top/seconds/$name"
   classify "$dir" "$name" "$rc"
 }
 
 run_model() {
-  local name=$1 dir=build/model/$1 rc
+  local name=$1 dir=$OUT/model/$1 rc
   mkdir -p "$dir"
   rm -f "$dir/result" "$dir/run.log"
   timeout "$TEST_TIMEOUT" python3 "dv/model/tests/test_${name#model_}.py" \
@@ -115,11 +151,14 @@ run_model() {
   classify "$dir" "$name" "$rc"
 }
 
+# The top is built once and shared by every case, so its C++ is optimized
 build_top() {
-  mkdir -p build/top
-  rm -f build/top/sim
-  verilator "${VERILATOR_FLAGS[@]}" -j "$JOBS" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
-    --Mdir build/top/obj -o ../sim >build/top/build.log 2>&1
+  local flags=("${VERILATOR_FLAGS[@]/OPT_FAST=-O0 OPT_SLOW=-O0/$TOP_OPT}")
+  [ "$TOP_THREADS" -gt 1 ] && flags+=(--threads "$TOP_THREADS")
+  mkdir -p "$OUT/top"
+  rm -f "$OUT/top/sim"
+  verilator "${flags[@]}" -j "$JOBS" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
+    --Mdir "$OUT/top/obj" -o ../sim >"$OUT/top/build.log" 2>&1
 }
 
 if [ "${1:-}" = "--unit" ]; then
@@ -180,10 +219,20 @@ if [ ${#models[@]} -gt 0 ]; then
 fi
 if [ ${#cases[@]} -gt 0 ]; then
   # A case whose files are missing fails when the testbench opens them
-  mkdir -p build/top
-  python3 dv/model/gen_cases.py --out build/top/cases "${cases[@]}" >build/top/gen.log 2>&1
+  mkdir -p "$OUT/top"
+  python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1
   build_top
-  printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} "$0" --top {}
+  # Long cases start first. A case's length is its wall time in the last run,
+  # and cases not run before go ahead of those, largest input first.
+  mkdir -p "$OUT/top/seconds"
+  for name in "${cases[@]}"; do
+    if [ -f "$OUT/top/seconds/$name" ]; then
+      echo "$(cat "$OUT/top/seconds/$name") $name"
+    else
+      size=$(du -sk "$OUT/top/cases/$name" 2>/dev/null | cut -f1)
+      echo "$((1000000000 + ${size:-0})) $name"
+    fi
+  done | sort -rn | cut -d' ' -f2 | xargs -P "$TOP_JOBS" -I{} "$0" --top {}
 fi
 
 # ----------------------------------------------------------------------------
@@ -218,9 +267,9 @@ report() {
   fi
 }
 
-for name in "${units[@]}"; do report "$name" "build/unit/$name/result"; done
-for name in "${models[@]}"; do report "$name" "build/model/$name/result"; done
-for name in "${cases[@]}"; do report "$name" "build/top/$name/result"; done
+for name in "${units[@]}"; do report "$name" "$OUT/unit/$name/result"; done
+for name in "${models[@]}"; do report "$name" "$OUT/model/$name/result"; done
+for name in "${cases[@]}"; do report "$name" "$OUT/top/$name/result"; done
 
 [ "$known" -gt 0 ] && echo "$known known failing"
 echo "$passed passed, $failed failed"
