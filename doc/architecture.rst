@@ -307,7 +307,34 @@ operand) on lanes 4 to 7, A and B scales on lanes 8 and 9, and restore data
 on lanes 10 and 11. Per-row and per-column word buffers feed the wavefront
 register, and a triangular register array applies the skew. For the E4M3
 mode with tensor scales, a table of the tensor-scale product and its
-multiples forms the combined B scale.
+multiples forms the combined B scale. Each lane walker queues its requests
+in a two-entry skid buffer and starts the walk of the next tile in the cycle
+of its last load, so back-to-back tiles reach the array without a bubble
+when every read is granted.
+
+A CONV tile is accepted like a GEMM tile. In the following 35 cycles a
+window table records, for each of the 32 tile rows, the word address of
+channel 0 at the window origin, the signed origin row and column and the
+origin's index in the input scale plane. The rows step through the output
+image in raster order from ``(oy_first, ox_first)`` by adding the stride,
+and the products with the pitches are formed once per tile over two
+pipeline stages. The A walkers then step the kernel position along K (the
+next channel word, then the next kernel column, then the next kernel row)
+by adding the dilated pitch offsets, and each request address is the row
+origin plus the kernel offset. A position outside the image issues no read.
+It leaves the request queue at once and returns a zero word through a
+delay line of the read latency, in order with the reads of its lane.
+
+The A scales of a CONV tile come from a different input pixel in every row,
+so lane 8 is then driven by a scale gather instead of its walker. The gather
+computes the scale addresses of eight rows per cycle and splits them into
+runs whose scales share one word. A run reads that word once, or not at all
+when it is the word read last, and a padded row takes the unit scale (E8M0
+0x7F or E4M3 0x38). Two 16-byte words per block are assembled and written
+to the A scale buffers like the words of a GEMM scale run. A block needs at
+least four cycles, so the gather keeps up with MXFP4 blocks of eight cycles
+whenever the 32 rows need at most eight runs, as they do for stride 1 and 2
+over an output row of 32 or more pixels.
 
 Each PE registers its operands, forms four E2M1 products or one INT8 product,
 sums a span in the block accumulator, and adds it to the FP32 accumulator

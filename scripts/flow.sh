@@ -24,6 +24,7 @@ export NUM_CORES=${NUM_CORES:-3}
 declare -A PARAMS=(
   [scn_spad]="NUM_BANKS 4"
   [scn_mac_array]="ROWS 4"
+  [scn_operand_stager]="Rows 8 Cols 8"
 )
 
 PNR_UNITS=(

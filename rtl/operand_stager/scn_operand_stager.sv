@@ -6,7 +6,12 @@
 module scn_operand_stager
   import scn_pkg::*;
   import scn_stg_pkg::*;
-(
+#(
+    parameter  int unsigned Rows    = ArrayRows,
+    parameter  int unsigned Cols    = ArrayCols,
+    localparam int unsigned RowIdxW = $clog2(Rows),
+    localparam int unsigned GroupW  = (Rows > 8) ? $clog2(Rows / 8) : 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -35,14 +40,14 @@ module scn_operand_stager
     input  logic          [StgRdLanes-1:0][SpadWordBits-1:0] spad_stg_rdata,
 
     // Array edge
-    output scn_a_lane_t   [      ArrayRows-1:0] stg_arr_a,
-    output scn_b_lane_t   [      ArrayCols-1:0] stg_arr_b,
-    output logic                                stg_arr_blk_valid,
-    output scn_blk_info_t                       stg_arr_blk,
-    input  logic                                arr_stg_chain_ready,
-    output logic                                stg_arr_restore_valid,
-    output logic          [ArrayCols*Fp32W-1:0] stg_arr_restore_row,
-    input  logic                                arr_stg_restore_ready,
+    output scn_a_lane_t   [      Rows-1:0] stg_arr_a,
+    output scn_b_lane_t   [      Cols-1:0] stg_arr_b,
+    output logic                           stg_arr_blk_valid,
+    output scn_blk_info_t                  stg_arr_blk,
+    input  logic                           arr_stg_chain_ready,
+    output logic                           stg_arr_restore_valid,
+    output logic          [Cols*Fp32W-1:0] stg_arr_restore_row,
+    input  logic                           arr_stg_restore_ready,
 
     // Save acknowledge and configuration
     input logic                      quant_stg_save_ack_valid,
@@ -72,12 +77,12 @@ module scn_operand_stager
   localparam int unsigned MetaDepth = 8;
   localparam int unsigned GuardCycles = 8;
   localparam int unsigned GuardW = 4;
-  localparam int unsigned SkewHold = ArrayRows + ArrayCols + 4;
+  localparam int unsigned SkewHold = Rows + Cols + 4;
   localparam int unsigned SkewHoldW = 7;
   localparam int unsigned SaveCountW = 3;
   localparam int unsigned SigW = 52;
   localparam int unsigned ExpW = 11;
-  localparam int unsigned SaveRowPitch16 = ArrayCols * Fp32W / 8 / SpadWordB;
+  localparam int unsigned SaveRowPitch16 = Cols * Fp32W / 8 / SpadWordB;
 
   typedef struct packed {
     logic [CycleW-1:0]    last_cycle;
@@ -200,8 +205,8 @@ module scn_operand_stager
       out_blk.last_block  = 1'b0;
       out_blk.out_addr    = host_all_ctx_cfg[acc_ctx_q].save_base;
       out_blk.out_pitch16 = Pitch16W'(SaveRowPitch16);
-      out_blk.m_valid     = 6'(ArrayRows);
-      out_blk.n_valid     = 6'(ArrayCols);
+      out_blk.m_valid     = 6'(Rows);
+      out_blk.n_valid     = 6'(Cols);
     end
   end
 
@@ -467,6 +472,13 @@ module scn_operand_stager
   logic          [OperandLanes-1:0]                    req_tag;
   logic          [OperandLanes-1:0][       CountW-1:0] req_inner;
   walk_cfg_t     [OperandLanes-1:0]                    walk_cfg;
+  logic                                                gather_start;
+  logic                                                gather_free;
+  logic                                                gather_drained;
+  logic                                                gather_inflight;
+  logic          [OperandLanes-1:0]                    walk_free;
+  logic          [OperandLanes-1:0]                    req_pad;
+  logic          [OperandLanes-1:0]                    lane_started;
   /* verilator lint_off UNUSEDSIGNAL */
   scn_tile_cmd_t                                       todo_cmd;
   slot_info_t                                          todo_info;
@@ -564,8 +576,8 @@ module scn_operand_stager
   end
 
   // Room of the buffer that the next word of each walker goes to
-  logic [   ArrayRows-1:0] a_room;
-  logic [   ArrayCols-1:0] b_room;
+  logic [        Rows-1:0] a_room;
+  logic [        Cols-1:0] b_room;
   logic [      BLanes-1:0] kn_room;
   logic [             1:0] sa_room;
   logic [             1:0] sb_room;
@@ -593,20 +605,20 @@ module scn_operand_stager
 
   // A CONV tile needs the window origin of each row before its A and scale
   // walks start. The table is built from the slot as soon as it is written.
-  logic                                conv_build_slot;
-  logic              [ Slots-1:0]      conv_ready;
-  scn_stg_conv_cfg_t [ Slots-1:0]      conv_cfg;
-  logic              [ALanes-1:0]      conv_walk_slot;
-  logic              [ALanes-1:0][4:0] conv_walk_row;
-  scn_stg_conv_row_t [ALanes-1:0]      conv_walk_entry;
-  logic              [       1:0]      gather_group;
-  scn_stg_conv_row_t [       7:0]      gather_entry;
-  logic                                gather_tag;
-  logic                                todo_conv_ok;
-  logic                                todo_gather;
+  logic                                        conv_build_slot;
+  logic              [ Slots-1:0]              conv_ready;
+  scn_stg_conv_cfg_t [ Slots-1:0]              conv_cfg;
+  logic              [ALanes-1:0]              conv_walk_slot;
+  logic              [ALanes-1:0][RowIdxW-1:0] conv_walk_row;
+  scn_stg_conv_row_t [ALanes-1:0]              conv_walk_entry;
+  logic              [GroupW-1:0]              gather_group;
+  scn_stg_conv_row_t [       7:0]              gather_entry;
+  logic                                        gather_tag;
+  logic                                        todo_conv_ok;
+  logic                                        todo_gather;
 
   scn_stg_conv_rows #(
-      .Rows (ArrayRows),
+      .Rows (Rows),
       .Ports(ALanes)
   ) u_conv_rows (
       .clk         (clk),
@@ -630,20 +642,13 @@ module scn_operand_stager
 
   for (genvar j = 0; j < ALanes; j++) begin : g_conv_port
     assign conv_walk_slot[j] = walk_tag[j];
-    assign conv_walk_row[j]  = 5'(j + 4 * walk_inner[j][2:0]);
+    assign conv_walk_row[j]  = RowIdxW'(j) + RowIdxW'(4 * walk_inner[j][2:0]);
   end
 
   // --------------------------------------------------------------------------
   // Walkers
   // --------------------------------------------------------------------------
 
-  logic gather_start;
-  logic gather_free;
-  logic gather_drained;
-  logic gather_inflight;
-  logic [OperandLanes-1:0] walk_free;
-  logic [OperandLanes-1:0] req_pad;
-  logic [OperandLanes-1:0] lane_started;
 
   for (genvar l = 0; l < OperandLanes; l++) begin : g_walker
     localparam bit ConvLane = (l < ALanes);
@@ -740,7 +745,7 @@ module scn_operand_stager
                         && !(cancel && (pend_ptr_q == walk_todo_slot_q));
 
   scn_stg_scale_gather #(
-      .Rows(ArrayRows)
+      .Rows(Rows)
   ) u_gather (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -788,17 +793,17 @@ module scn_operand_stager
   // Credit reservations
   // --------------------------------------------------------------------------
 
-  logic [ArrayRows-1:0] a_reserve;
-  logic [ArrayCols-1:0] b_reserve;
-  logic [   BLanes-1:0] kn_reserve;
-  logic [          1:0] sa_reserve;
-  logic [          1:0] sb_reserve;
+  logic [  Rows-1:0] a_reserve;
+  logic [  Cols-1:0] b_reserve;
+  logic [BLanes-1:0] kn_reserve;
+  logic [       1:0] sa_reserve;
+  logic [       1:0] sb_reserve;
 
-  for (genvar r = 0; r < ArrayRows; r++) begin : g_a_reserve
+  for (genvar r = 0; r < Rows; r++) begin : g_a_reserve
     assign a_reserve[r] = load_valid[r%4] && (load_inner[r%4][2:0] == 3'(r / 4));
   end
 
-  for (genvar n = 0; n < ArrayCols; n++) begin : g_b_reserve
+  for (genvar n = 0; n < Cols; n++) begin : g_b_reserve
     assign b_reserve[n] = load_valid[ALanes+n%4] && !walk_kn[ALanes+n%4]
                           && (load_inner[ALanes+n%4][2:0] == 3'(n / 4));
   end
@@ -880,12 +885,12 @@ module scn_operand_stager
     );
   end
 
-  logic [ArrayRows-1:0] a_write;
-  logic [ArrayRows-1:0] a_write_tag;
-  logic [ArrayRows-1:0][SpadWordBits-1:0] a_write_word;
-  logic [ArrayCols-1:0] b_write;
-  logic [ArrayCols-1:0] b_write_tag;
-  logic [ArrayCols-1:0][SpadWordBits-1:0] b_write_word;
+  logic [Rows-1:0] a_write;
+  logic [Rows-1:0] a_write_tag;
+  logic [Rows-1:0][SpadWordBits-1:0] a_write_word;
+  logic [Cols-1:0] b_write;
+  logic [Cols-1:0] b_write_tag;
+  logic [Cols-1:0][SpadWordBits-1:0] b_write_word;
   logic [BLanes-1:0] kn_write;
   logic [BLanes-1:0] kn_write_tag;
   logic [BLanes-1:0][SpadWordBits-1:0] kn_write_word;
@@ -897,13 +902,13 @@ module scn_operand_stager
   logic [1:0] sb_write_tag;
   logic [1:0][SpadWordBits-1:0] sb_write_word;
 
-  for (genvar r = 0; r < ArrayRows; r++) begin : g_a_write
+  for (genvar r = 0; r < Rows; r++) begin : g_a_write
     assign a_write[r]      = lane_return[r%4] && (meta_out[r%4].dest == 5'(r));
     assign a_write_tag[r]  = meta_out[r%4].tag;
     assign a_write_word[r] = pad_return[r%4] ? '0 : spad_stg_rdata[r%4];
   end
 
-  for (genvar n = 0; n < ArrayCols; n++) begin : g_b_write
+  for (genvar n = 0; n < Cols; n++) begin : g_b_write
     assign b_write[n] = lane_return[ALanes+n%4] && !meta_out[ALanes+n%4].kn
                         && (meta_out[ALanes+n%4].dest == 5'(n));
     assign b_write_tag[n] = meta_out[ALanes+n%4].tag;
@@ -930,11 +935,14 @@ module scn_operand_stager
   // Wavefront assembly
   // --------------------------------------------------------------------------
 
-  logic                        buffer_dead_held;
-  scn_a_lane_t [ArrayRows-1:0] wave_a;
-  scn_b_lane_t [ArrayCols-1:0] wave_b;
+  logic                   buffer_dead_held;
+  scn_a_lane_t [Rows-1:0] wave_a;
+  scn_b_lane_t [Cols-1:0] wave_b;
 
-  scn_stg_wave u_wave (
+  scn_stg_wave #(
+      .Rows(Rows),
+      .Cols(Cols)
+  ) u_wave (
       .clk             (clk),
       .rst_n           (rst_n),
       .a_reserve       (a_reserve),
@@ -999,7 +1007,7 @@ module scn_operand_stager
   // --------------------------------------------------------------------------
 
   scn_stg_skew #(
-      .LANES(ArrayRows),
+      .LANES(Rows),
       .WIDTH($bits(scn_a_lane_t))
   ) u_skew_a (
       .clk     (clk),
@@ -1009,7 +1017,7 @@ module scn_operand_stager
   );
 
   scn_stg_skew #(
-      .LANES(ArrayCols),
+      .LANES(Cols),
       .WIDTH($bits(scn_b_lane_t))
   ) u_skew_b (
       .clk     (clk),
@@ -1055,7 +1063,10 @@ module scn_operand_stager
                          && !cancel && (save_count_q[pend_cmd.ctx] == '0);
   assign restore_abort = cancel;
 
-  scn_stg_restore u_restore (
+  scn_stg_restore #(
+      .Rows(Rows),
+      .Cols(Cols)
+  ) u_restore (
       .clk                (clk),
       .rst_n              (rst_n),
       .start_valid        (restore_start),

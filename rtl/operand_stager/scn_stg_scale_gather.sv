@@ -438,8 +438,15 @@ module scn_stg_scale_gather
 
   assign write_valid = done_valid && done.last;
   assign write_tag   = done.tag;
+  // Half h of the scale run holds rows 16h to 16h + 15
   for (genvar h = 0; h < Halves; h++) begin : g_half
-    assign write_word[h] = assembly[Rows/Halves*h+:Rows/Halves];
+    for (genvar b = 0; b < SpadWordB; b++) begin : g_byte
+      if (SpadWordB * h + b < Rows) begin : g_row
+        assign write_word[h][8*b+:8] = assembly[SpadWordB*h+b];
+      end else begin : g_none
+        assign write_word[h][8*b+:8] = 8'd0;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
