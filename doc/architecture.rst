@@ -318,11 +318,43 @@ from the last row up, and the buffer feeds the epilogue or the save path.
 Restore rows enter the top of the chain in the same order.
 
 The vector unit is an 18-stage pipeline that converts INT32 accumulators with
-their column scale, adds the bias and applies ReLU. Bias and column scales are
-fetched once per block into one of two 4,096-bit slots. The quantizer finds
-the block maximum with a comparator tree over three stages and the shared
-exponent, rounds each lane and packs the row,
-and the write-back issues the row's words on eight lanes together.
+their column scale, adds the bias and applies ReLU at one row per cycle. Bias
+and column scales are fetched once per block into one of two 4,096-bit slots.
+Rows of a block with GELU then pass four GELU lanes in eight chunks of four
+lanes, so each such row takes eight cycles. Other rows pass this stage in one
+cycle, but only while no GELU row is in flight, so rows leave in order. The
+descriptions of the GELU rows in flight are kept once per block in a
+four-entry buffer.
+
+The arithmetic blocks of the vector unit are built from two pipelines, an
+FP32 multiply split into 16×16 partial products and an FP32 add. The
+following table gives their depths and those of the function lanes, which
+follow the steps of the numerics chapter with one rounding per operation.
+
+================== ====== ==================================================
+Block              Stages Built from
+================== ====== ==================================================
+``scn_vec_fmul``   7      partial products, three sum stages, normalize,
+                          subnormal shift, round
+``scn_vec_fadd``   5      order, align, add, normalize, round
+``scn_vec_ldexp``  2      exponent add, subnormal rounding
+``scn_vec_exp``    73     7 multiplies and 7 adds
+``scn_vec_recip``  60     5 multiplies and 4 adds
+``scn_vec_gelu``   179    5 multiplies, 2 adds, one exp and one recip
+================== ====== ==================================================
+
+The quantizer first takes every row through a 20-stage prescale group that
+output format 5 needs. It finds the magnitude maximum of each half of 16
+lanes in four stages, forms ``amax × QUANT_INV_SIX`` with one FP32 multiply,
+rounds it to E4M3, reads the reciprocal table and multiplies every element by
+that reciprocal. Rows of other formats leave it unchanged. The quantizer then
+finds the MX block maximum with a comparator tree over three stages and the
+shared exponent, rounds each lane and packs the row. For output format 5 the
+shared exponent is zero, because the elements are already divided by their
+scale. The write-back issues the row's words on eight lanes together. With
+the last row of a block it writes the 32-byte scale run on two lanes, and for
+output format 5 the second run on two more, one output scale pitch
+(``out_scale_pitch16`` of the block description) after the first.
 
 3.4 RAMs
 --------

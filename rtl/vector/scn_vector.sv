@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_vector.sv
-// FP32 epilogue: column scale, bias and ReLU
+// FP32 epilogue: column scale, bias, ReLU and GELU
 // ============================================================================
 
 module scn_vector
@@ -154,7 +154,7 @@ module scn_vector
       valid_q <= '0;
     end else if (advance) begin
       valid_q <= {valid_q[Stages-1:1], row_valid_s0 && row_ready_s0};
-    end else if (vec_quant_row_ready) begin
+    end else if (func_row_ready) begin
       // The output row is taken while an earlier stage waits for its vector
       valid_q[Stages] <= 1'b0;
     end
@@ -169,6 +169,7 @@ module scn_vector
     end
   end
 
+  logic       func_row_ready;
   logic [1:0] scale_ready;
   logic [1:0] bias_ready;
   logic       wait_scale;
@@ -180,7 +181,7 @@ module scn_vector
                    && !scale_ready[meta_q[ScaleStage].slot];
   assign wait_bias  = valid_q[BiasStage] && meta_q[BiasStage].need_bias
                    && !bias_ready[meta_q[BiasStage].slot];
-  assign advance = (!valid_q[Stages] || vec_quant_row_ready) && !wait_scale && !wait_bias;
+  assign advance = (!valid_q[Stages] || func_row_ready) && !wait_scale && !wait_bias;
 
   assign release_slot  = advance && valid_q[BiasStage] && meta_q[BiasStage].last_row
                       && (meta_q[BiasStage].need_scale || meta_q[BiasStage].need_bias);
@@ -266,14 +267,30 @@ module scn_vector
   end
 
   // ----------------------------------------------------------------------------
-  // Output
+  // GELU and output
   // ----------------------------------------------------------------------------
 
-  assign vec_quant_row_valid    = valid_q[Stages];
-  assign vec_quant_row.info     = meta_q[Stages].info;
-  assign vec_quant_row.row      = meta_q[Stages].row;
-  assign vec_quant_row.last_row = meta_q[Stages].last_row;
-  assign vec_quant_row.data     = result_s18;
+  scn_acc_row_t              func_row;
+  logic         [NumCtx-1:0] func_busy;
+
+  assign func_row.info     = meta_q[Stages].info;
+  assign func_row.row      = meta_q[Stages].row;
+  assign func_row.last_row = meta_q[Stages].last_row;
+  assign func_row.data     = result_s18;
+
+  scn_vec_func #(
+      .LANES(LANES)
+  ) u_func (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .vec_func_row_valid (valid_q[Stages]),
+      .func_vec_row_ready (func_row_ready),
+      .vec_func_row       (func_row),
+      .vec_quant_row_valid(vec_quant_row_valid),
+      .vec_quant_row_ready(vec_quant_row_ready),
+      .vec_quant_row      (vec_quant_row),
+      .func_vec_busy      (func_busy)
+  );
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -302,7 +319,7 @@ module scn_vector
   end
 
   always_comb begin
-    busy_d = fetch_busy;
+    busy_d = fetch_busy | func_busy;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (skid_count_q[ctx] != 2'd0) begin
         busy_d[ctx] = 1'b1;

@@ -9,4 +9,5 @@ rtl/vector/scn_vec_gelu.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv
+rtl/vector/scn_vec_func.sv
 rtl/vector/scn_vector.sv

@@ -9,8 +9,8 @@
                                             1 recip, 2 GELU
     P <ready_percent> <out_ready_percent>   phase start
     M <word_addr> <data>                    scratchpad word
-    R <ctx> <int> <col_scale> <bias> <relu> <scale_addr> <bias_addr> <row>
-      <last_row> <32 lane words>            input row
+    R <ctx> <int> <col_scale> <bias> <relu> <gelu> <scale_addr> <bias_addr>
+      <row> <last_row> <32 lane words>      input row
     O <32 lane words>                       expected output row, in order
     Z                                       phase end
     Q                                       end of file"""
@@ -129,7 +129,9 @@ def block(rng, out, region):
     int_acc = rng.randrange(2)
     col_scale = int_acc and rng.randrange(3) != 0
     bias = rng.randrange(3) != 0
-    relu = rng.randrange(2)
+    activation = rng.choice((nm.ACT_NONE, nm.ACT_RELU, nm.ACT_GELU))
+    relu = int(activation == nm.ACT_RELU)
+    gelu = int(activation == nm.ACT_GELU)
     ctx = rng.randrange(8)
     scale_addr = region
     bias_addr = region + 128
@@ -155,8 +157,8 @@ def block(rng, out, region):
         result = nm.epilogue(acc, bool(int_acc),
                              col_scale_bits=scales if col_scale else None,
                              bias_bits=biases if bias else None,
-                             activation=nm.ACT_RELU if relu else nm.ACT_NONE)
-        out.append(f"R {ctx:x} {int_acc:x} {int(bool(col_scale)):x} {bias:x} {relu:x} "
+                             activation=activation)
+        out.append(f"R {ctx:x} {int_acc:x} {int(bool(col_scale)):x} {bias:x} {relu:x} {gelu:x} "
                    f"{scale_addr:x} {bias_addr:x} {row:x} {int(row == order[-1]):x} "
                    + " ".join(f"{v:x}" for v in raw))
         expect.append("O " + " ".join(f"{int(v):x}" for v in result))

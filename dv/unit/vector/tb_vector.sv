@@ -175,10 +175,16 @@ module tb_vector;
   // Expected rows and monitor
   // ----------------------------------------------------------------------------
 
-  logic         [Lanes-1:0][Fp32W-1:0] expect_q[$];
-  scn_acc_row_t                        sent_q  [$];
-  scn_acc_row_t                        rows_q  [$];
+  logic         [Lanes-1:0][Fp32W-1:0] expect_q               [$];
+  scn_acc_row_t                        sent_q                 [$];
+  scn_acc_row_t                        rows_q                 [$];
   int unsigned                         checked;
+  int unsigned                         cycle_count = 0;
+  int unsigned                         last_out_cycle = 0;
+  int unsigned                         gelu_rows_in_block = 0;
+  int unsigned                         gelu_rate_checked = 0;
+
+  always @(posedge clk) cycle_count++;
 
   always @(posedge clk) begin
     if (rst_n && vec_quant_row_valid && vec_quant_row_ready) begin
@@ -204,6 +210,17 @@ module tb_vector;
                sent_q[0].data[lane]
                ));
         end
+      end
+      // A GELU row takes at most eight cycles once its block is streaming
+      if (vec_quant_row.info.gelu && gelu_rows_in_block >= 2 && ready_percent == 100
+          && out_ready_percent == 100 && cycle_count - last_out_cycle > 8) begin
+        fail($sformatf(
+             "GELU row %0d took %0d cycles", vec_quant_row.row, cycle_count - last_out_cycle));
+      end
+      gelu_rows_in_block = vec_quant_row.last_row ? 0 : gelu_rows_in_block + 1;
+      last_out_cycle = cycle_count;
+      if (vec_quant_row.info.gelu && ready_percent == 100 && out_ready_percent == 100) begin
+        gelu_rate_checked++;
       end
       void'(expect_q.pop_front());
       void'(sent_q.pop_front());
@@ -254,7 +271,9 @@ module tb_vector;
     string                                      path;
     int                                         file;
     string                                      kind;
-    int unsigned                                value      [41];
+    int unsigned                                value      [42];
+    logic         [      JobIdW-1:0]            block_job;
+    bit                                         block_done;
     int unsigned                                seed;
     int unsigned                                phases;
     int unsigned                                cycles;
@@ -272,6 +291,8 @@ module tb_vector;
     reads             = 0;
     for (int stage = 0; stage < SpadRdLatency; stage++) return_valid[stage] = '0;
     function_checked = 0;
+    block_job = '0;
+    block_done = 1;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       function_x[function_index] = '0;
     end
@@ -304,19 +325,25 @@ module tb_vector;
           mem[SpadWordAddrW'(value[0])] = data;
         end
         "R": begin
-          for (int index = 0; index < 9 + Lanes; index++) void'($fscanf(file, "%h", value[index]));
+          for (int index = 0; index < 10 + Lanes; index++) begin
+            void'($fscanf(file, "%h", value[index]));
+          end
           row                     = '0;
           row.info.ctx            = CtxW'(value[0]);
           row.info.int_acc        = value[1][0];
           row.info.col_scale_en   = value[2][0];
           row.info.bias_en        = value[3][0];
           row.info.relu           = value[4][0];
-          row.info.col_scale_addr = SpadAddrW'(value[5]);
-          row.info.bias_addr      = SpadAddrW'(value[6]);
-          row.info.job_id         = JobIdW'($urandom);
-          row.row                 = 5'(value[7]);
-          row.last_row            = value[8][0];
-          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[9+lane];
+          row.info.gelu           = value[5][0];
+          row.info.col_scale_addr = SpadAddrW'(value[6]);
+          row.info.bias_addr      = SpadAddrW'(value[7]);
+          // Every row of a block carries the same description
+          if (block_done) block_job = JobIdW'($urandom);
+          block_done      = value[9][0];
+          row.info.job_id = block_job;
+          row.row         = 5'(value[8]);
+          row.last_row    = value[9][0];
+          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[10+lane];
           rows_q.push_back(row);
         end
         "O": begin
@@ -347,7 +374,9 @@ module tb_vector;
         default: fail($sformatf("bad line kind %s", kind));
       endcase
     end
-    if (checked == 0 || reads == 0 || function_checked == 0) fail("no traffic ran");
+    if (checked == 0 || reads == 0 || function_checked == 0 || gelu_rate_checked == 0) begin
+      fail("no traffic ran");
+    end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d scratchpad reads",
              function_checked, phases, checked, reads);
     $display("TEST vector PASS");

@@ -1,0 +1,264 @@
+// ============================================================================
+// scn_vec_func.sv
+// GELU epilogue at four lanes per cycle
+// ============================================================================
+
+module scn_vec_func
+  import scn_pkg::*;
+#(
+    parameter int unsigned LANES = VecLanes
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rows after bias
+    input  logic         vec_func_row_valid,
+    output logic         func_vec_row_ready,
+    input  scn_acc_row_t vec_func_row,
+
+    // Rows to the quantizer
+    output logic         vec_quant_row_valid,
+    input  logic         vec_quant_row_ready,
+    output scn_acc_row_t vec_quant_row,
+
+    output logic [NumCtx-1:0] func_vec_busy
+);
+
+  localparam int unsigned FuncLanes = 4;
+  localparam int unsigned Chunks = LANES / FuncLanes;
+  localparam int unsigned ChunkW = $clog2(Chunks);
+  localparam int unsigned GeluLatency = 179;
+  localparam int unsigned InfoDepth = 4;
+  localparam int unsigned InfoPtrW = $clog2(InfoDepth);
+
+  if (Chunks * FuncLanes != LANES || Chunks != 8) begin : g_lane_check
+    $error("scn_vec_func: a row must take eight chunks of four lanes");
+  end
+
+  typedef struct packed {
+    logic [ChunkW-1:0] chunk;
+    logic [4:0]        row;
+    logic              last_row;
+  } chunk_tag_t;
+
+  // ----------------------------------------------------------------------------
+  // Pipeline control
+  // ----------------------------------------------------------------------------
+
+  // GELU rows go through the lanes in eight chunks. Other rows pass in one
+  // cycle, but only while no GELU row is in flight, so rows leave in order.
+  logic                         advance;
+  logic                         out_valid_q;
+  logic                         in_gelu;
+  logic                         in_take;
+  logic                         serial_valid_q;
+  scn_acc_row_t                 serial_row_q;
+  logic         [   ChunkW-1:0] serial_chunk_q;
+  logic                         serial_last;
+  logic         [GeluLatency:1] chunk_valid_q;
+  logic                         lanes_empty;
+  logic                         in_block_q;
+  logic                         info_push;
+  logic                         info_pop;
+  logic         [InfoDepth-1:0] info_used_q;
+  logic                         info_room;
+
+  assign advance     = !out_valid_q || vec_quant_row_ready;
+  assign in_gelu     = vec_func_row.info.gelu;
+  assign serial_last = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
+  assign lanes_empty = !serial_valid_q && chunk_valid_q == '0;
+  assign info_room   = !info_used_q[info_tail_q];
+
+  always_comb begin
+    if (in_gelu) begin
+      func_vec_row_ready = advance && (!serial_valid_q || serial_last) && (in_block_q || info_room);
+    end else begin
+      func_vec_row_ready = advance && lanes_empty;
+    end
+  end
+
+  assign in_take   = vec_func_row_valid && func_vec_row_ready;
+  assign info_push = in_take && in_gelu && !in_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block_q <= 1'b0;
+    end else if (in_take) begin
+      in_block_q <= !vec_func_row.last_row;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Serializer
+  // ----------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_valid_q <= 1'b0;
+      serial_chunk_q <= '0;
+    end else if (advance) begin
+      if (in_take && in_gelu) begin
+        serial_valid_q <= 1'b1;
+        serial_chunk_q <= '0;
+      end else if (serial_last) begin
+        serial_valid_q <= 1'b0;
+        serial_chunk_q <= '0;
+      end else if (serial_valid_q) begin
+        serial_chunk_q <= serial_chunk_q + ChunkW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && in_take && in_gelu) begin
+      serial_row_q <= vec_func_row;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Block descriptions of GELU rows in flight
+  // ----------------------------------------------------------------------------
+
+  // Every block sends 32 rows in a row, so at most three blocks are between
+  // the serializer and the output, and one entry per block is enough
+  scn_blk_info_t [InfoDepth-1:0] info_q;
+  logic          [ InfoPtrW-1:0] info_head_q;
+  logic          [ InfoPtrW-1:0] info_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_head_q <= '0;
+      info_tail_q <= '0;
+      info_used_q <= '0;
+    end else begin
+      if (info_push) begin
+        info_tail_q              <= info_tail_q + InfoPtrW'(1);
+        info_used_q[info_tail_q] <= 1'b1;
+      end
+      if (info_pop) begin
+        info_head_q              <= info_head_q + InfoPtrW'(1);
+        info_used_q[info_head_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_push) begin
+      info_q[info_tail_q] <= vec_func_row.info;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // GELU lanes
+  // ----------------------------------------------------------------------------
+
+  logic       [FuncLanes-1:0][Fp32W-1:0] lane_x;
+  logic       [FuncLanes-1:0][Fp32W-1:0] lane_y;
+  chunk_tag_t                            tag_in;
+  chunk_tag_t                            tag_out;
+
+  always_comb begin
+    for (int lane = 0; lane < FuncLanes; lane++) begin
+      lane_x[lane] = serial_row_q.data[FuncLanes*serial_chunk_q+lane];
+    end
+    tag_in.chunk    = serial_chunk_q;
+    tag_in.row      = serial_row_q.row;
+    tag_in.last_row = serial_row_q.last_row;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_valid_q <= '0;
+    end else if (advance) begin
+      chunk_valid_q <= {chunk_valid_q[GeluLatency-1:1], serial_valid_q};
+    end
+  end
+
+  scn_vec_delay #(
+      .WIDTH($bits(chunk_tag_t)),
+      .DEPTH(GeluLatency)
+  ) u_tag_delay (
+      .clk         (clk),
+      .delay_enable(advance),
+      .delay_in    (tag_in),
+      .delay_out   (tag_out)
+  );
+
+  for (genvar lane = 0; lane < FuncLanes; lane++) begin : g_lane
+    scn_vec_gelu u_gelu (
+        .clk             (clk),
+        .gelu_enable     (advance),
+        .gelu_x_s0       (lane_x[lane]),
+        .gelu_result_s179(lane_y[lane])
+    );
+  end
+
+  // ----------------------------------------------------------------------------
+  // Collector and output
+  // ----------------------------------------------------------------------------
+
+  logic         [LANES-1:0][Fp32W-1:0] collect_q;
+  logic         [LANES-1:0][Fp32W-1:0] collect_row;
+  logic                                chunk_out;
+  logic                                row_done;
+  scn_acc_row_t                        out_row_q;
+
+  assign chunk_out = chunk_valid_q[GeluLatency];
+  assign row_done  = chunk_out && tag_out.chunk == ChunkW'(Chunks - 1);
+  assign info_pop  = advance && row_done && tag_out.last_row;
+
+  always_comb begin
+    collect_row = collect_q;
+    for (int lane = 0; lane < FuncLanes; lane++) begin
+      collect_row[FuncLanes*tag_out.chunk+lane] = lane_y[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && chunk_out) begin
+      collect_q <= collect_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= row_done || (in_take && !in_gelu);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && row_done) begin
+      out_row_q.info     <= info_q[info_head_q];
+      out_row_q.row      <= tag_out.row;
+      out_row_q.last_row <= tag_out.last_row;
+      out_row_q.data     <= collect_row;
+    end else if (advance && in_take && !in_gelu) begin
+      out_row_q <= vec_func_row;
+    end
+  end
+
+  assign vec_quant_row_valid = out_valid_q;
+  assign vec_quant_row       = out_row_q;
+
+  // ----------------------------------------------------------------------------
+  // Busy
+  // ----------------------------------------------------------------------------
+
+  always_comb begin
+    func_vec_busy = '0;
+    if (out_valid_q) begin
+      func_vec_busy[out_row_q.info.ctx] = 1'b1;
+    end
+    if (serial_valid_q) begin
+      func_vec_busy[serial_row_q.info.ctx] = 1'b1;
+    end
+    for (int entry = 0; entry < InfoDepth; entry++) begin
+      if (info_used_q[entry]) begin
+        func_vec_busy[info_q[entry].ctx] = 1'b1;
+      end
+    end
+  end
+
+endmodule
