@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_vector.sv
-// FP32 epilogue: column scale, bias, ReLU and GELU
+// FP32 epilogue and ELEMENTWISE vector tiles
 // ============================================================================
 
 module scn_vector
@@ -15,6 +15,11 @@ module scn_vector
     input  logic         arr_vec_row_valid,
     output logic         arr_vec_row_ready,
     input  scn_acc_row_t arr_vec_row,
+
+    // VECTOR tiles
+    input  logic         cmd_vec_job_valid,
+    output logic         cmd_vec_job_ready,
+    input  scn_vec_cmd_t cmd_vec_job,
 
     // Rows to the quantizer
     output logic         vec_quant_row_valid,
@@ -41,7 +46,7 @@ module scn_vector
   localparam int unsigned BiasStage = 13;
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] FpMinusZero = 32'h8000_0000;
-  localparam int unsigned RowW = $bits(scn_acc_row_t);
+  localparam int unsigned RowW = $bits(scn_acc_row_t) + 1;
 
   if (LANES != ArrayCols) begin : g_lane_check
     $error("scn_vector: the lane count must match the row width");
@@ -57,25 +62,101 @@ module scn_vector
   } vec_meta_t;
 
   // ----------------------------------------------------------------------------
-  // Input buffer
+  // VECTOR tile reader
   // ----------------------------------------------------------------------------
 
-  logic         row_valid_s0;
-  logic         row_ready_s0;
+  logic                           job_row_valid;
+  logic                           job_row_ready;
+  scn_acc_row_t                   job_row;
+  logic          [VecRdLanes-1:0] job_req_valid;
+  scn_spad_req_t [VecRdLanes-1:0] job_req;
+  logic          [VecRdLanes-1:0] job_req_ready;
+  logic          [    NumCtx-1:0] job_busy;
+
+  scn_vec_job #(
+      .LANES   (LANES),
+      .RD_LANES(VecRdLanes)
+  ) u_job (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_vec_job_valid (cmd_vec_job_valid),
+      .cmd_vec_job_ready (cmd_vec_job_ready),
+      .cmd_vec_job       (cmd_vec_job),
+      .job_vec_row_valid (job_row_valid),
+      .vec_job_row_ready (job_row_ready),
+      .job_vec_row       (job_row),
+      .job_spad_req_valid(job_req_valid),
+      .job_spad_req      (job_req),
+      .spad_job_req_ready(job_req_ready),
+      .spad_job_rdata    (spad_vec_rdata),
+      .job_vec_busy      (job_busy)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Input selection and buffer
+  // ----------------------------------------------------------------------------
+
+  // A source keeps the input for a whole block. At a block boundary array
+  // rows win, so a VECTOR tile delays the array's next exchange by at most
+  // one tile.
+  typedef struct packed {
+    logic         vector;
+    scn_acc_row_t row;
+  } in_row_t;
+
+  logic    select_job_q;
+  logic    source_in_block_q;
+  logic    in_valid;
+  logic    in_ready;
+  logic    in_fire;
+  in_row_t in_row;
+  logic    row_valid_s0;
+  logic    row_ready_s0;
+  in_row_t in_row_s0;
   scn_acc_row_t row_s0;
+  logic    vector_s0;
+
+  assign arr_vec_row_ready = in_ready && !select_job_q;
+  assign job_row_ready = in_ready && select_job_q && (source_in_block_q || !arr_vec_row_valid);
+  assign in_valid          = select_job_q ? job_row_valid && (source_in_block_q || !arr_vec_row_valid)
+                                         : arr_vec_row_valid;
+  assign in_row.vector = select_job_q;
+  assign in_row.row = select_job_q ? job_row : arr_vec_row;
+  assign in_fire = in_valid && in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_job_q      <= 1'b0;
+      source_in_block_q <= 1'b0;
+    end else begin
+      if (in_fire) begin
+        source_in_block_q <= !in_row.row.last_row;
+      end
+      if (!source_in_block_q && !in_fire) begin
+        if (arr_vec_row_valid) begin
+          select_job_q <= 1'b0;
+        end else if (job_row_valid) begin
+          select_job_q <= 1'b1;
+        end
+      end
+    end
+  end
 
   scn_skid #(
       .WIDTH(RowW)
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (arr_vec_row_valid),
-      .in_ready (arr_vec_row_ready),
-      .in_data  (arr_vec_row),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_row),
       .out_valid(row_valid_s0),
       .out_ready(row_ready_s0),
-      .out_data (row_s0)
+      .out_data (in_row_s0)
   );
+
+  assign row_s0    = in_row_s0.row;
+  assign vector_s0 = in_row_s0.vector;
 
   // ----------------------------------------------------------------------------
   // Prefetch launch
@@ -105,7 +186,8 @@ module scn_vector
     end
   end
 
-  assign need_scale_s0 = row_s0.info.int_acc && row_s0.info.col_scale_en;
+  // A VECTOR row takes its FP32 elementwise scale on the same multiplier
+  assign need_scale_s0 = (row_s0.info.int_acc || vector_s0) && row_s0.info.col_scale_en;
   assign need_bias_s0 = row_s0.info.bias_en;
   assign block_start_s0 = !in_block_q && (need_scale_s0 || need_bias_s0);
   assign launch         = row_valid_s0 && advance && block_start_s0 && fetch_idle
@@ -191,6 +273,32 @@ module scn_vector
   // Prefetch
   // ----------------------------------------------------------------------------
 
+  logic          [VecRdLanes-1:0] fetch_req_valid;
+  scn_spad_req_t [VecRdLanes-1:0] fetch_req;
+  logic          [VecRdLanes-1:0] fetch_req_ready;
+  logic          [VecRdLanes-1:0] fetch_owns;
+  logic          [VecRdLanes-1:0] job_holding_q;
+
+  // The prefetch has the lanes first, but a tile read that was presented and
+  // not granted keeps its lane, so every request holds until its grant
+  always_comb begin
+    for (int lane = 0; lane < VecRdLanes; lane++) begin
+      fetch_owns[lane]         = fetch_req_valid[lane] && !job_holding_q[lane];
+      vec_spad_req_valid[lane] = fetch_owns[lane] || job_req_valid[lane];
+      vec_spad_req[lane]       = fetch_owns[lane] ? fetch_req[lane] : job_req[lane];
+      fetch_req_ready[lane]    = spad_vec_req_ready[lane] && fetch_owns[lane];
+      job_req_ready[lane]      = spad_vec_req_ready[lane] && !fetch_owns[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_holding_q <= '0;
+    end else begin
+      job_holding_q <= ~fetch_owns & job_req_valid & ~spad_vec_req_ready;
+    end
+  end
+
   logic [ LANES-1:0][Fp32W-1:0] table_scale;
   logic [ LANES-1:0][Fp32W-1:0] table_bias;
   logic [NumCtx-1:0]            fetch_busy;
@@ -217,9 +325,9 @@ module scn_vector
       .fetch_vec_scale      (table_scale),
       .vec_fetch_bias_slot  (meta_q[BiasStage].slot),
       .fetch_vec_bias       (table_bias),
-      .vec_spad_req_valid   (vec_spad_req_valid),
-      .vec_spad_req         (vec_spad_req),
-      .spad_vec_req_ready   (spad_vec_req_ready),
+      .vec_spad_req_valid   (fetch_req_valid),
+      .vec_spad_req         (fetch_req),
+      .spad_vec_req_ready   (fetch_req_ready),
       .spad_vec_rdata_valid (spad_vec_rdata_valid),
       .spad_vec_rdata       (spad_vec_rdata)
   );
@@ -300,10 +408,8 @@ module scn_vector
   // context.
   logic [NumCtx-1:0][1:0] skid_count_q;
   logic [NumCtx-1:0]      busy_d;
-  logic                   in_fire;
   logic                   out_fire;
 
-  assign in_fire  = arr_vec_row_valid && arr_vec_row_ready;
   assign out_fire = row_valid_s0 && row_ready_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,14 +418,14 @@ module scn_vector
     end else begin
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
         skid_count_q[ctx] <= skid_count_q[ctx]
-                          + 2'(in_fire && arr_vec_row.info.ctx == CtxW'(ctx))
+                          + 2'(in_fire && in_row.row.info.ctx == CtxW'(ctx))
                           - 2'(out_fire && row_s0.info.ctx == CtxW'(ctx));
       end
     end
   end
 
   always_comb begin
-    busy_d = fetch_busy | func_busy;
+    busy_d = fetch_busy | func_busy | job_busy;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (skid_count_q[ctx] != 2'd0) begin
         busy_d[ctx] = 1'b1;

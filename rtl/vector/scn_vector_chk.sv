@@ -17,8 +17,83 @@ module scn_vector_chk
     input logic          [VecRdLanes-1:0] spad_vec_rdata_valid,
     input logic          [VecRdLanes-1:0] return_valid,
     input logic                           launch,
-    input logic                           fetch_idle
+    input logic                           fetch_idle,
+    input logic                           cmd_vec_job_valid,
+    input logic                           cmd_vec_job_ready,
+    input scn_vec_cmd_t                   cmd_vec_job,
+    input logic                           job_row_valid,
+    input logic                           job_row_ready,
+    input scn_acc_row_t                   job_row,
+    input logic          [VecRdLanes-1:0] job_req_valid,
+    input scn_spad_req_t [VecRdLanes-1:0] job_req,
+    input logic          [VecRdLanes-1:0] job_req_ready,
+    input logic          [VecRdLanes-1:0] fetch_req_ready,
+    input logic                           select_job_q,
+    input logic                           source_in_block_q,
+    input logic                           func_row_valid,
+    input logic                           func_row_ready,
+    input logic                           func_in_gelu,
+    input logic                           func_lanes_empty
 );
+
+  // ----------------------------------------------------------------------------
+  // VECTOR tiles
+  // ----------------------------------------------------------------------------
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_vec_job_valid && !cmd_vec_job_ready |=> cmd_vec_job_valid && $stable(
+      cmd_vec_job
+  ))
+  else $error("%m: VECTOR tile changed before it was taken");
+
+  // Only ELEMENTWISE tiles are built
+  a_job_supported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_vec_job_valid |-> cmd_vec_job.op == VOP_ELEMENTWISE)
+  else $error("%m: VECTOR operation %0d is not built", cmd_vec_job.op);
+
+  a_tile_row_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_row_valid && !job_row_ready |=> job_row_valid && $stable(
+      job_row
+  ))
+  else $error("%m: tile row changed before it was taken");
+
+  // Tile rows leave in order, row 0 first
+  logic [4:0] next_tile_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tile_row_q <= '0;
+    end else if (job_row_valid && job_row_ready) begin
+      next_tile_row_q <= job_row.last_row ? 5'd0 : job_row.row + 5'd1;
+    end
+  end
+
+  a_tile_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_row_valid |-> job_row.row == next_tile_row_q)
+  else $error("%m: tile row %0d out of order", job_row.row);
+
+  a_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n) source_in_block_q |=> $stable(select_job_q))
+  else $error("%m: input source switched inside a block");
+
+  a_tile_row_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_row_valid && job_row_ready |-> select_job_q)
+  else $error("%m: tile row taken while the array owns the input");
+
+  // ----------------------------------------------------------------------------
+  // GELU stage
+  // ----------------------------------------------------------------------------
+
+  // A row without GELU passes only behind an empty GELU stage
+  a_func_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_row_valid && func_row_ready && !func_in_gelu |-> func_lanes_empty)
+  else $error("%m: row overtook a GELU row");
 
   a_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -46,6 +121,18 @@ module scn_vector_chk
     ))
     else $error("%m: read request dropped before its grant");
 
+    a_lane_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(job_req_ready[lane] && fetch_req_ready[lane]))
+    else $error("%m: one grant went to both lane users");
+
+    a_job_hold_until_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_req_valid[lane] && !job_req_ready[lane] |=> job_req_valid[lane] && $stable(
+        job_req[lane]
+    ))
+    else $error("%m: tile read dropped before its grant");
+
     a_data_on_time :
     assert property (@(posedge clk) disable iff (!rst_n)
         return_valid[lane] |-> spad_vec_rdata_valid[lane])
@@ -66,5 +153,21 @@ bind scn_vector scn_vector_chk u_scn_vector_chk (
     .spad_vec_rdata_valid(spad_vec_rdata_valid),
     .return_valid        (u_fetch.return_last_valid),
     .launch              (launch),
-    .fetch_idle          (fetch_idle)
+    .fetch_idle          (fetch_idle),
+    .cmd_vec_job_valid   (cmd_vec_job_valid),
+    .cmd_vec_job_ready   (cmd_vec_job_ready),
+    .cmd_vec_job         (cmd_vec_job),
+    .job_row_valid       (job_row_valid),
+    .job_row_ready       (job_row_ready),
+    .job_row             (job_row),
+    .job_req_valid       (job_req_valid),
+    .job_req             (job_req),
+    .job_req_ready       (job_req_ready),
+    .fetch_req_ready     (fetch_req_ready),
+    .select_job_q        (select_job_q),
+    .source_in_block_q   (source_in_block_q),
+    .func_row_valid      (valid_q[Stages]),
+    .func_row_ready      (func_row_ready),
+    .func_in_gelu        (u_func.in_gelu),
+    .func_lanes_empty    (u_func.lanes_empty)
 );

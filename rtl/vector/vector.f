@@ -10,4 +10,5 @@ rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv
 rtl/vector/scn_vec_func.sv
+rtl/vector/scn_vec_job.sv
 rtl/vector/scn_vector.sv

@@ -12,6 +12,10 @@
     R <ctx> <int> <col_scale> <bias> <relu> <gelu> <scale_addr> <bias_addr>
       <row> <last_row> <32 lane words>      input row
     O <32 lane words>                       expected output row, in order
+    J <ctx> <in_fmt> <in_addr> <in_pitch16> <in_scale_addr> <cols>
+      <m_valid> <scale_en> <param_a> <param_b> <bias_en> <relu> <gelu>
+      <job_id>                              ELEMENTWISE tile
+    V <row> <32 lane words>                 expected row of the last tile
     Z                                       phase end
     Q                                       end of file"""
 
@@ -165,6 +169,93 @@ def block(rng, out, region):
     return region + 256, expect
 
 
+# ----------------------------------------------------------------------------
+# ELEMENTWISE tiles
+# ----------------------------------------------------------------------------
+IN_FP32 = 0
+IN_FORMATS = {2: nm.FMT_E4M3, 3: nm.FMT_E5M2, 4: nm.FMT_E2M1}
+VECTOR_JOB_FLAG = 0x800
+
+
+def mx_input(code, fmt, scale):
+    """RNE_f32(element * 2^(scale - 127)), NaN for a NaN scale or element."""
+    kind, value = nm.decode_element(code, fmt)
+    sign = (code >> nm.MINIFLOAT[fmt].sign_shift) & 1
+    if scale == nm.E8M0_NAN or kind == nm.KIND_NAN:
+        return nm.F32_CANONICAL_NAN
+    if kind == nm.KIND_POS_INF:
+        return nm.F32_POS_INF
+    if kind == nm.KIND_NEG_INF:
+        return nm.F32_NEG_INF
+    return nm.round_to_f32(sign, abs(value), nm.ELEMENT_LSB_EXP[fmt] + scale - 127)
+
+
+def random_scale(rng):
+    pick = rng.randrange(12)
+    if pick == 0:
+        return rng.choice((0x00, 0x01, 0xFE, 0xFD, 0xFF))
+    if pick == 1:
+        return rng.randrange(256)
+    return rng.randrange(110, 145)
+
+
+def vector_tile(rng, out, region, job):
+    in_fmt = rng.choice((IN_FP32, IN_FP32, 2, 3, 4))
+    m_valid = rng.choice((32, rng.randrange(1, 33)))
+    cols = rng.choice((32, rng.randrange(1, 33)))
+    words = {IN_FP32: 8, 2: 2, 3: 2, 4: 1}[in_fmt]
+    pitch16 = words + rng.randrange(3)
+    in_addr = region
+    scale_addr = in_addr + 32 * pitch16 * 16
+    param_a = scale_addr + 32
+    param_b = param_a + 128
+    scale_en = rng.randrange(2)
+    bias_en = rng.randrange(2)
+    activation = rng.choice((nm.ACT_NONE, nm.ACT_RELU, nm.ACT_GELU))
+    ctx = rng.randrange(8)
+    scales = [random_f32(rng, 20) for _ in range(LANES)]
+    biases = [random_f32(rng, 20) for _ in range(LANES)]
+    for word, data in enumerate(vector_words(scales)):
+        out.append(f"M {param_a // 16 + word:x} {data:032x}")
+    for word, data in enumerate(vector_words(biases)):
+        out.append(f"M {param_b // 16 + word:x} {data:032x}")
+    row_scales = [random_scale(rng) for _ in range(32)]
+    if in_fmt != IN_FP32:
+        run = bytes(row_scales)
+        out.append(f"M {scale_addr // 16:x} {int.from_bytes(run[:16], 'little'):032x}")
+        out.append(f"M {scale_addr // 16 + 1:x} {int.from_bytes(run[16:], 'little'):032x}")
+    expect = []
+    for row in range(32):
+        if in_fmt == IN_FP32:
+            raw = [random_f32(rng, 30) for _ in range(LANES)]
+            data = b"".join(v.to_bytes(4, "little") for v in raw)
+            values = raw
+        else:
+            fmt = IN_FORMATS[in_fmt]
+            bits = 8 if fmt != nm.FMT_E2M1 else 4
+            codes = [rng.getrandbits(bits) for _ in range(LANES)]
+            if fmt == nm.FMT_E2M1:
+                data = bytes((codes[2 * i] | (codes[2 * i + 1] << 4)) for i in range(16))
+            else:
+                data = bytes(codes)
+            values = [mx_input(code, fmt, row_scales[row]) for code in codes]
+        if row < m_valid:
+            for word in range(words):
+                out.append(f"M {in_addr // 16 + row * pitch16 + word:x} "
+                           f"{int.from_bytes(data[16 * word:16 * word + 16], 'little'):032x}")
+        x = [value if (lane < cols and row < m_valid) else 0 for lane, value in enumerate(values)]
+        if scale_en:
+            x = nm.mul_f32(np.array(x, dtype=np.uint32), np.array(scales, dtype=np.uint32))
+        result = nm.epilogue(x, False, bias_bits=biases if bias_en else None, activation=activation)
+        expect.append(f"V {row:x} " + " ".join(f"{int(v):x}" for v in result))
+    out.append(f"J {ctx:x} {in_fmt:x} {in_addr:x} {pitch16:x} {scale_addr:x} {cols:x} {m_valid:x} "
+               f"{scale_en:x} {param_a:x} {param_b:x} {bias_en:x} "
+               f"{int(activation == nm.ACT_RELU):x} {int(activation == nm.ACT_GELU):x} "
+               f"{VECTOR_JOB_FLAG | job:x}")
+    out += expect
+    return param_b + 128
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -173,12 +264,18 @@ def main():
     rng = random.Random(args.seed)
     lines = function_lines(rng)
     region = 0
-    for ready, out_ready, blocks in ((100, 100, 6), (60, 80, 8), (30, 50, 6), (90, 100, 8)):
+    job = 0
+    for ready, out_ready, blocks, tiles in ((100, 100, 6, 0), (60, 80, 8, 0), (30, 50, 6, 0),
+                                            (90, 100, 8, 0), (100, 100, 0, 6), (100, 100, 6, 6),
+                                            (50, 70, 6, 8)):
         lines.append(f"P {ready:x} {out_ready:x}")
         expect = []
         for _ in range(blocks):
             region, block_expect = block(rng, lines, region)
             expect += block_expect
+        for _ in range(tiles):
+            job += 1
+            region = vector_tile(rng, lines, region, job)
         lines += expect
         lines.append("Z")
     lines.append("Q")

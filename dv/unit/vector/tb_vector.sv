@@ -18,6 +18,9 @@ module tb_vector;
   // Design under test
   // ----------------------------------------------------------------------------
 
+  logic                                             cmd_vec_job_valid;
+  logic                                             cmd_vec_job_ready;
+  scn_vec_cmd_t                                     cmd_vec_job;
   logic                                             arr_vec_row_valid;
   logic                                             arr_vec_row_ready;
   scn_acc_row_t                                     arr_vec_row;
@@ -38,6 +41,9 @@ module tb_vector;
       .arr_vec_row_valid   (arr_vec_row_valid),
       .arr_vec_row_ready   (arr_vec_row_ready),
       .arr_vec_row         (arr_vec_row),
+      .cmd_vec_job_valid   (cmd_vec_job_valid),
+      .cmd_vec_job_ready   (cmd_vec_job_ready),
+      .cmd_vec_job         (cmd_vec_job),
       .vec_quant_row_valid (vec_quant_row_valid),
       .vec_quant_row_ready (vec_quant_row_ready),
       .vec_quant_row       (vec_quant_row),
@@ -186,8 +192,40 @@ module tb_vector;
 
   always @(posedge clk) cycle_count++;
 
+  // ELEMENTWISE tiles carry job ids with the top bit set
+  scn_vec_cmd_t job_q[$];
+  scn_acc_row_t tile_expect_q[$];
+  int unsigned tile_rows_checked = 0;
+
   always @(posedge clk) begin
-    if (rst_n && vec_quant_row_valid && vec_quant_row_ready) begin
+    if (rst_n && vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.info.job_id[JobIdW-1])
+        begin
+      if (tile_expect_q.size() == 0) fail("unexpected tile row");
+      if (vec_quant_row.info !== tile_expect_q[0].info || vec_quant_row.row !== tile_expect_q[0].row
+          || vec_quant_row.last_row !== tile_expect_q[0].last_row) begin
+        fail($sformatf(
+             "tile row %0d lost its description (got row %0d, info %h vs %h)",
+             tile_expect_q[0].row,
+             vec_quant_row.row,
+             vec_quant_row.info,
+             tile_expect_q[0].info
+             ));
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (vec_quant_row.data[lane] !== tile_expect_q[0].data[lane]) begin
+          fail($sformatf(
+               "tile %h row %0d lane %0d got %h expected %h",
+               tile_expect_q[0].info.job_id,
+               tile_expect_q[0].row,
+               lane,
+               vec_quant_row.data[lane],
+               tile_expect_q[0].data[lane]
+               ));
+        end
+      end
+      void'(tile_expect_q.pop_front());
+      tile_rows_checked++;
+    end else if (rst_n && vec_quant_row_valid && vec_quant_row_ready) begin
       if (expect_q.size() == 0 || sent_q.size() == 0) fail("unexpected output row");
       if (vec_quant_row.info !== sent_q[0].info || vec_quant_row.row !== sent_q[0].row
           || vec_quant_row.last_row !== sent_q[0].last_row) begin
@@ -251,6 +289,22 @@ module tb_vector;
 
   always @(posedge clk) row_fire <= arr_vec_row_valid && arr_vec_row_ready;
 
+  logic job_fire;
+
+  always @(posedge clk) job_fire <= cmd_vec_job_valid && cmd_vec_job_ready;
+
+  task automatic drive_jobs();
+    while (job_q.size() > 0) begin
+      @(negedge clk);
+      while ($urandom_range(9) < 3) @(negedge clk);
+      cmd_vec_job_valid = 1'b1;
+      cmd_vec_job       = job_q[0];
+      do @(negedge clk); while (!job_fire);
+      void'(job_q.pop_front());
+      cmd_vec_job_valid = 1'b0;
+    end
+  endtask
+
   task automatic drive_rows();
     while (rows_q.size() > 0) begin
       @(negedge clk);
@@ -273,6 +327,7 @@ module tb_vector;
     string                                      kind;
     int unsigned                                value      [42];
     logic         [      JobIdW-1:0]            block_job;
+    scn_vec_cmd_t                               job;
     bit                                         block_done;
     int unsigned                                seed;
     int unsigned                                phases;
@@ -283,6 +338,8 @@ module tb_vector;
 
     arr_vec_row_valid = 1'b0;
     arr_vec_row       = '0;
+    cmd_vec_job_valid = 1'b0;
+    cmd_vec_job       = '0;
     fault_all_epoch   = '0;
     ready_percent     = 100;
     out_ready_percent = 100;
@@ -338,13 +395,51 @@ module tb_vector;
           row.info.col_scale_addr = SpadAddrW'(value[6]);
           row.info.bias_addr      = SpadAddrW'(value[7]);
           // Every row of a block carries the same description
-          if (block_done) block_job = JobIdW'($urandom);
+          if (block_done) block_job = JobIdW'($urandom) & ~(JobIdW'(1) << (JobIdW - 1));
           block_done      = value[9][0];
           row.info.job_id = block_job;
           row.row         = 5'(value[8]);
           row.last_row    = value[9][0];
           for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[10+lane];
           rows_q.push_back(row);
+        end
+        "J": begin
+          for (int index = 0; index < 14; index++) void'($fscanf(file, "%h", value[index]));
+          job                  = '0;
+          job.op               = VOP_ELEMENTWISE;
+          job.blk.ctx          = CtxW'(value[0]);
+          job.in_fmt           = 4'(value[1]);
+          job.in_addr          = SpadAddrW'(value[2]);
+          job.in_pitch16       = Pitch16W'(value[3]);
+          job.in_scale_addr    = SpadAddrW'(value[4]);
+          job.cols_valid       = 6'(value[5]);
+          job.blk.n_valid      = 6'(value[5]);
+          job.blk.m_valid      = 6'(value[6]);
+          job.scale_en         = value[7][0];
+          job.param_a_addr     = SpadAddrW'(value[8]);
+          job.param_b_addr     = SpadAddrW'(value[9]);
+          job.blk.bias_en      = value[10][0];
+          job.blk.relu         = value[11][0];
+          job.blk.gelu         = value[12][0];
+          job.blk.job_id       = JobIdW'(value[13]);
+          job.blk.out_addr     = SpadAddrW'($urandom);
+          job.blk.out_pitch16  = Pitch16W'($urandom);
+          job.blk.last_block   = 1'($urandom);
+          job.blk.col_scale_en = 1'($urandom);
+          job.eps              = $urandom;
+          job_q.push_back(job);
+        end
+        "V": begin
+          void'($fscanf(file, "%h", value[0]));
+          row                     = '0;
+          row.info                = job.blk;
+          row.info.col_scale_en   = job.scale_en;
+          row.info.col_scale_addr = job.param_a_addr;
+          row.info.bias_addr      = job.param_b_addr;
+          row.row                 = 5'(value[0]);
+          row.last_row            = value[0] == 31;
+          for (int lane = 0; lane < Lanes; lane++) void'($fscanf(file, "%h", row.data[lane]));
+          tile_expect_q.push_back(row);
         end
         "O": begin
           for (int lane = 0; lane < Lanes; lane++) begin
@@ -358,8 +453,10 @@ module tb_vector;
           cycles = 0;
           fork
             drive_rows();
+            drive_jobs();
             begin
-              while (rows_q.size() > 0 || expect_q.size() > 0) begin
+              while (rows_q.size() > 0 || expect_q.size() > 0 || job_q.size() > 0
+                     || tile_expect_q.size() > 0) begin
                 @(posedge clk);
                 cycles++;
                 if (cycles > PhaseCycleLimit) begin
@@ -374,11 +471,12 @@ module tb_vector;
         default: fail($sformatf("bad line kind %s", kind));
       endcase
     end
-    if (checked == 0 || reads == 0 || function_checked == 0 || gelu_rate_checked == 0) begin
+    if (checked == 0 || reads == 0 || function_checked == 0 || gelu_rate_checked == 0
+        || tile_rows_checked == 0) begin
       fail("no traffic ran");
     end
-    $display("vector: %0d function values, %0d phases, %0d rows, %0d scratchpad reads",
-             function_checked, phases, checked, reads);
+    $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
+             function_checked, phases, checked, tile_rows_checked, reads);
     $display("TEST vector PASS");
     $finish;
   end

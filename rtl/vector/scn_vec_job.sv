@@ -1,0 +1,370 @@
+// ============================================================================
+// scn_vec_job.sv
+// VECTOR tile row reader and MX input conversion
+// ============================================================================
+
+module scn_vec_job
+  import scn_pkg::*;
+#(
+    parameter int unsigned LANES    = VecLanes,
+    parameter int unsigned RD_LANES = VecRdLanes
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tiles from the command processor
+    input  logic         cmd_vec_job_valid,
+    output logic         cmd_vec_job_ready,
+    input  scn_vec_cmd_t cmd_vec_job,
+
+    // Rows into the epilogue
+    output logic         job_vec_row_valid,
+    input  logic         vec_job_row_ready,
+    output scn_acc_row_t job_vec_row,
+
+    // Scratchpad read lanes, granted only when the bias prefetch leaves them
+    output logic          [RD_LANES-1:0]                   job_spad_req_valid,
+    output scn_spad_req_t [RD_LANES-1:0]                   job_spad_req,
+    input  logic          [RD_LANES-1:0]                   spad_job_req_ready,
+    input  logic          [RD_LANES-1:0][SpadWordBits-1:0] spad_job_rdata,
+
+    output logic [NumCtx-1:0] job_vec_busy
+);
+
+  localparam int unsigned Rows = 32;
+  localparam int unsigned RowW = $clog2(Rows) + 1;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned ScaleWords = 2;
+  localparam int unsigned ScaleLane = RD_LANES - ScaleWords;
+  localparam int unsigned WordLanes = SpadWordBits / Fp32W;
+  localparam logic [3:0] InFp32 = 4'd0;
+  localparam logic [3:0] InMxfp8E4 = 4'd2;
+  localparam logic [3:0] InMxfp8E5 = 4'd3;
+  localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
+
+  if (LANES * Fp32W != RD_LANES * SpadWordBits || Rows != ArrayRows) begin : g_lane_check
+    $error("scn_vec_job: one FP32 row must take one word per read lane");
+  end
+
+  typedef struct packed {
+    logic             valid;
+    logic             scale;
+    logic [SlotW-1:0] slot;
+  } return_t;
+
+  // ----------------------------------------------------------------------------
+  // Tile
+  // ----------------------------------------------------------------------------
+
+  logic                    active_q;
+  // The fields of the operations that are not built are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_vec_cmd_t            cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [RowW-1:0] out_row_q;
+  logic                    row_take;
+  logic                    tile_done;
+  logic                    mx_in;
+  logic         [     3:0] row_words;
+  logic         [RowW-1:0] rows_read;
+
+  // Only ELEMENTWISE tiles are taken. The other operations are not built,
+  // and the checker flags a tile of them.
+  assign cmd_vec_job_ready = !active_q && cmd_vec_job.op == VOP_ELEMENTWISE;
+  assign mx_in = cmd_q.in_fmt != InFp32;
+  assign tile_done = row_take && out_row_q == RowW'(Rows - 1);
+  assign rows_read = RowW'(cmd_q.blk.m_valid);
+
+  always_comb begin
+    unique case (cmd_q.in_fmt)
+      InFp32:               row_words = 4'(RD_LANES);
+      InMxfp8E4, InMxfp8E5: row_words = 4'd2;
+      default:              row_words = 4'd1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q  <= 1'b0;
+      out_row_q <= '0;
+    end else begin
+      if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+        active_q  <= 1'b1;
+        out_row_q <= '0;
+      end else if (tile_done) begin
+        active_q <= 1'b0;
+      end
+      if (row_take) begin
+        out_row_q <= out_row_q + RowW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+      cmd_q <= cmd_vec_job;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Requests
+  // ----------------------------------------------------------------------------
+
+  // Each lane reads one word of every row, at most Slots rows ahead of the
+  // row being handed on. Rows past m_valid are not read.
+  logic [  RD_LANES-1:0][         RowW-1:0] issue_row_q;
+  logic [  RD_LANES-1:0][SpadWordAddrW-1:0] issue_addr_q;
+  logic [ScaleWords-1:0]                    scale_pend_q;
+  logic [  RD_LANES-1:0]                    row_req;
+  logic [  RD_LANES-1:0]                    scale_req;
+
+  always_comb begin
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      row_req[lane] = active_q && lane < int'(row_words) && issue_row_q[lane] < rows_read
+                   && issue_row_q[lane] < out_row_q + RowW'(Slots);
+      scale_req[lane] = 1'b0;
+    end
+    for (int word = 0; word < ScaleWords; word++) begin
+      scale_req[ScaleLane+word] = scale_pend_q[word];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_row_q  <= '0;
+      scale_pend_q <= '0;
+    end else if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+      issue_row_q  <= '0;
+      scale_pend_q <= (cmd_vec_job.in_fmt != InFp32) ? '1 : '0;
+    end else begin
+      for (int lane = 0; lane < RD_LANES; lane++) begin
+        if (row_req[lane] && spad_job_req_ready[lane]) begin
+          issue_row_q[lane] <= issue_row_q[lane] + RowW'(1);
+        end
+      end
+      for (int word = 0; word < ScaleWords; word++) begin
+        if (scale_req[ScaleLane+word] && spad_job_req_ready[ScaleLane+word]) begin
+          scale_pend_q[word] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+        issue_addr_q[lane] <= cmd_vec_job.in_addr[SpadAddrW-1:4] + SpadWordAddrW'(lane);
+      end else if (row_req[lane] && spad_job_req_ready[lane]) begin
+        issue_addr_q[lane] <= issue_addr_q[lane] + SpadWordAddrW'(cmd_q.in_pitch16);
+      end
+    end
+  end
+
+  // MX tiles read their 32-byte scale run first, on lanes that MX rows leave
+  // free
+  always_comb begin
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      job_spad_req_valid[lane]     = row_req[lane] || scale_req[lane];
+      job_spad_req[lane].ctx       = cmd_q.blk.ctx;
+      job_spad_req[lane].high_prio = cmd_q.blk.high_prio;
+      job_spad_req[lane].write     = 1'b0;
+      job_spad_req[lane].wdata     = '0;
+      job_spad_req[lane].word_addr = issue_addr_q[lane];
+      if (scale_req[lane]) begin
+        job_spad_req[lane].word_addr = cmd_q.in_scale_addr[SpadAddrW-1:4]
+                                     + SpadWordAddrW'(lane - ScaleLane);
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Returns
+  // ----------------------------------------------------------------------------
+
+  return_t [  RD_LANES-1:0][SpadRdLatency-1:0]                   return_q;
+  logic    [     Slots-1:0][     RD_LANES-1:0]                   word_valid_q;
+  logic    [     Slots-1:0][     RD_LANES-1:0][SpadWordBits-1:0] slot_q;
+  logic    [ScaleWords-1:0][ SpadWordBits-1:0]                   scale_q;
+  logic    [ScaleWords-1:0]                                      scale_valid_q;
+  logic    [     SlotW-1:0]                                      out_slot;
+
+  assign out_slot = out_row_q[SlotW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q      <= '0;
+      word_valid_q  <= '0;
+      scale_valid_q <= '0;
+    end else begin
+      for (int lane = 0; lane < RD_LANES; lane++) begin
+        return_q[lane][0].valid <= job_spad_req_valid[lane] && spad_job_req_ready[lane];
+        return_q[lane][0].scale <= scale_req[lane];
+        return_q[lane][0].slot  <= issue_row_q[lane][SlotW-1:0];
+        for (int stage = 1; stage < SpadRdLatency; stage++) begin
+          return_q[lane][stage] <= return_q[lane][stage-1];
+        end
+      end
+      if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+        scale_valid_q <= '0;
+      end
+      if (row_take) begin
+        word_valid_q[out_slot] <= '0;
+      end
+      for (int lane = 0; lane < RD_LANES; lane++) begin
+        if (return_q[lane][SpadRdLatency-1].valid && !return_q[lane][SpadRdLatency-1].scale) begin
+          word_valid_q[return_q[lane][SpadRdLatency-1].slot][lane] <= 1'b1;
+        end
+      end
+      for (int word = 0; word < ScaleWords; word++) begin
+        if (return_q[ScaleLane+word][SpadRdLatency-1].valid
+            && return_q[ScaleLane+word][SpadRdLatency-1].scale) begin
+          scale_valid_q[word] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read data arrives exactly SpadRdLatency cycles after the grant
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      if (return_q[lane][SpadRdLatency-1].valid && !return_q[lane][SpadRdLatency-1].scale) begin
+        slot_q[return_q[lane][SpadRdLatency-1].slot][lane] <= spad_job_rdata[lane];
+      end
+    end
+    for (int word = 0; word < ScaleWords; word++) begin
+      if (return_q[ScaleLane+word][SpadRdLatency-1].valid
+          && return_q[ScaleLane+word][SpadRdLatency-1].scale) begin
+        scale_q[word] <= spad_job_rdata[ScaleLane+word];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Row assembly and MX conversion
+  // ----------------------------------------------------------------------------
+
+  // RNE_f32(element * 2^(scale - 127)). Element significands have at most
+  // four bits, so only a subnormal result needs rounding.
+  function automatic logic [Fp32W-1:0] convert(input logic [3:0] fmt, input logic [7:0] code,
+                                               input logic [7:0] scale);
+    logic                    sign;
+    logic        [      3:0] significand;
+    logic signed [     10:0] lsb_exp;
+    logic                    nan;
+    logic                    infinite;
+    logic        [      1:0] lead;
+    logic signed [     10:0] top_exp;
+    logic signed [     10:0] shift;
+    logic        [      7:0] aligned;
+    logic        [      4:0] kept;
+    logic        [     22:0] fraction;
+    logic        [Fp32W-1:0] result;
+    nan      = scale == 8'hFF;
+    infinite = 1'b0;
+    unique case (fmt)
+      InMxfp8E4: begin
+        sign        = code[7];
+        nan         = nan || code[6:0] == 7'h7F;
+        significand = (code[6:3] == 4'd0) ? {1'b0, code[2:0]} : {1'b1, code[2:0]};
+        lsb_exp     = ((code[6:3] == 4'd0) ? 11'sd1 : $signed({7'd0, code[6:3]})) - 11'sd10;
+      end
+      InMxfp8E5: begin
+        sign        = code[7];
+        nan         = nan || (code[6:2] == 5'h1F && code[1:0] != 2'd0);
+        infinite    = code[6:2] == 5'h1F && code[1:0] == 2'd0;
+        significand = (code[6:2] == 5'd0) ? {2'b00, code[1:0]} : {2'b01, code[1:0]};
+        lsb_exp     = ((code[6:2] == 5'd0) ? 11'sd1 : $signed({6'd0, code[6:2]})) - 11'sd17;
+      end
+      default: begin
+        sign        = code[3];
+        significand = {1'b0, code[2:1] != 2'd0, code[0], 1'b0};
+        lsb_exp     = ((code[2:1] == 2'd0) ? 11'sd1 : $signed({9'd0, code[2:1]})) - 11'sd3;
+      end
+    endcase
+    lsb_exp = lsb_exp + $signed({3'd0, scale}) - 11'sd127;
+    lead = 2'd0;
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      if (significand[bit_index]) begin
+        lead = 2'(bit_index);
+      end
+    end
+    top_exp  = lsb_exp + 11'(lead);
+    fraction = 23'({significand, 19'd0} << (3'd4 - 3'(lead)));
+    if (nan) begin
+      result = CanonicalNan;
+    end else if (infinite || (significand != '0 && top_exp > 11'sd127)) begin
+      result = {sign, 8'hFF, 23'd0};
+    end else if (significand == '0) begin
+      result = {sign, 31'd0};
+    end else if (top_exp >= -11'sd126) begin
+      result = {sign, 8'(top_exp + 11'sd127), fraction};
+    end else begin
+      // Subnormal: the significand in units of 2^-149, rounded to even
+      shift = -11'sd149 - lsb_exp;
+      if (shift <= 11'sd0) begin
+        result = {sign, 31'(significand) << (-shift)};
+      end else begin
+        aligned = {significand, 4'd0} >> ((shift > 11'sd8) ? 4'd8 : 4'(shift));
+        kept = {1'b0, aligned[7:4]} + 5'(aligned[3] && (aligned[2:0] != '0 || aligned[4]));
+        result = {sign, 26'd0, kept};
+      end
+    end
+    return result;
+  endfunction
+
+  logic                         row_ready;
+  logic [       LANES-1:0][7:0] codes;
+  logic [       Fp32W-1:0]      lane_value;
+  logic [SpadWordBits-1:0]      scale_word;
+  logic [             7:0]      row_scale;
+
+  assign row_ready = active_q && (mx_in ? scale_valid_q == '1 : 1'b1)
+                  && (out_row_q >= rows_read
+                      || (word_valid_q[out_slot] | ~((RD_LANES)'((1 << row_words) - 1))) == '1);
+  assign row_take = row_ready && vec_job_row_ready;
+
+  always_comb begin
+    scale_word = scale_q[out_row_q[4]];
+    row_scale  = scale_word[8*out_row_q[3:0]+:8];
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (cmd_q.in_fmt == InMxfp8E4 || cmd_q.in_fmt == InMxfp8E5) begin
+        codes[lane] = slot_q[out_slot][lane/SpadWordB][8*(lane%SpadWordB)+:8];
+      end else begin
+        codes[lane] = {4'd0, slot_q[out_slot][0][4*lane+:4]};
+      end
+    end
+    job_vec_row.info                = cmd_q.blk;
+    job_vec_row.info.save           = 1'b0;
+    job_vec_row.info.int_acc        = 1'b0;
+    job_vec_row.info.col_scale_en   = cmd_q.scale_en;
+    job_vec_row.info.col_scale_addr = cmd_q.param_a_addr;
+    job_vec_row.info.bias_addr      = cmd_q.param_b_addr;
+    job_vec_row.row                 = out_row_q[4:0];
+    job_vec_row.last_row            = out_row_q == RowW'(Rows - 1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mx_in) begin
+        lane_value = convert(cmd_q.in_fmt, codes[lane], row_scale);
+      end else begin
+        lane_value = slot_q[out_slot][lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
+      end
+      // Lanes past COLS and rows past m_valid enter as +0.0
+      if (lane >= int'(cmd_q.cols_valid) || out_row_q >= rows_read) begin
+        lane_value = '0;
+      end
+      job_vec_row.data[lane] = lane_value;
+    end
+  end
+
+  assign job_vec_row_valid = row_ready;
+
+  // ----------------------------------------------------------------------------
+  // Busy
+  // ----------------------------------------------------------------------------
+
+  always_comb begin
+    job_vec_busy = '0;
+    job_vec_busy[cmd_q.blk.ctx] = active_q;
+  end
+
+endmodule
