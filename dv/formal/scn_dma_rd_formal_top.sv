@@ -190,8 +190,10 @@ module scn_dma_rd_formal_top
     logic [SumW-1:0] in_skid;
     logic [SumW-1:0] accounted;
 
+    // Beats in the skid buffer and in the lookup register
     assign in_skid = SumW'(u_dut.u_r_skid.main_valid_q && (skid_main_id == MemIdW'(t))) +
-        SumW'(u_dut.u_r_skid.skid_valid_q && (skid_spare_id == MemIdW'(t)));
+        SumW'(u_dut.u_r_skid.skid_valid_q && (skid_spare_id == MemIdW'(t))) +
+        SumW'(u_dut.beat_valid && (u_dut.beat.id == MemIdW'(t)));
     assign accounted = SumW'(u_dut.beat_count_q[t]) + in_skid + SumW'(left_q[t]);
 
     always_ff @(posedge clk) begin
@@ -211,6 +213,7 @@ module scn_dma_rd_formal_top
       a_tag_table : assert (tag_valid == open_q);
       a_beat_live : assert (!beat_fire || open_q[beat_tag]);
       a_beat_ctx : assert (!beat_fire || (u_dut.entry.ctx == ctx_q[beat_tag]));
+      a_lookup_record : assert (!u_dut.beat_valid || (u_dut.entry == u_dut.tag_q[beat_tag]));
       a_free_open : assert (!free_valid || open_q[free_tag]);
       a_free_complete :
       assert (!free_valid || ((left_q[free_tag] == '0) &&

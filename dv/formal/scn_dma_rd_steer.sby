@@ -11,7 +11,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top scn_dma_rd_formal_top scn_pkg.sv scn_skid.sv scn_fifo.sv scn_dma_pkg.sv scn_dma_rd.sv scn_dma_rd_formal_top.sv
+read_slang --top scn_dma_rd_formal_top scn_pkg.sv scn_skid.sv scn_fifo.sv scn_dma_pkg.sv scn_dma_rd_align.sv scn_dma_rd_emit.sv scn_dma_rd.sv scn_dma_rd_formal_top.sv
 prep -top scn_dma_rd_formal_top
 memory_map
 opt -fast
@@ -21,5 +21,7 @@ opt -fast
 ../../rtl/common/scn_skid.sv
 ../../rtl/common/scn_fifo.sv
 ../../rtl/dma/scn_dma_pkg.sv
+../../rtl/dma/scn_dma_rd_align.sv
+../../rtl/dma/scn_dma_rd_emit.sv
 ../../rtl/dma/scn_dma_rd.sv
 scn_dma_rd_formal_top.sv

@@ -140,7 +140,7 @@ module scn_dma
   logic         [    NumCtx-1:0] walker_idle;
   logic         [    NumCtx-1:0] walker_busy;
   logic         [    NumCtx-1:0] job_slot_q;
-  logic         [NumDmaJobs-1:0] entry_valid_q;
+  logic         [NumDmaJobs-1:0] entry_valid;
   logic         [   DmaJobW-1:0] job_in_entry;
 
   // Intake readies stay low until the first edge after reset
@@ -161,7 +161,7 @@ module scn_dma
                              (job_in_q.epoch != fault_all_epoch[job_in_q.ctx]);
   assign job_in_drop = job_in_valid_q & job_in_stale;
   assign job_in_start      = job_in_valid_q & ~job_in_stale & walker_idle[job_in_q.ctx] &
-                             ~entry_valid_q[job_in_entry];
+                             ~entry_valid[job_in_entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,114 +231,40 @@ module scn_dma
   end
 
   // --------------------------------------------------------------------------
-  // Fetch intake and per-context fetch slots
+  // Descriptor fetches
   // --------------------------------------------------------------------------
-  logic                                        fetch_in_valid_q;
-  scn_fetch_req_t                              fetch_in_q;
-  logic                                        fetch_in_accept;
-  logic                                        fetch_in_load;
-  logic                                        fetch_in_drop;
-  logic           [NumCtx-1:0]                 fetch_valid_q;
-  logic           [NumCtx-1:0]                 fetch_checked_q;
-  logic           [NumCtx-1:0]                 fetch_window_ok_q;
-  logic           [NumCtx-1:0]                 fetch_out_q;
-  logic           [NumCtx-1:0][  MemAddrW-1:0] fetch_addr_q;
-  logic           [NumCtx-1:0][BeatCountW-1:0] fetch_left_q;
-  logic           [NumCtx-1:0][BeatCountW-1:0] fetch_beats_q;
-  logic           [NumCtx-1:0]                 fetch_issue;
-  logic           [NumCtx-1:0]                 fetch_fault;
-  logic           [NumCtx-1:0]                 fetch_done;
+  logic                                       rd_free_valid;
+  scn_dma_free_t                              rd_free;
+  logic          [NumCtx-1:0]                 halted;
+  logic          [NumCtx-1:0]                 fetch_pending;
+  logic          [NumCtx-1:0]                 fetch_window_ok;
+  logic          [NumCtx-1:0][  MemAddrW-1:0] fetch_addr;
+  logic          [NumCtx-1:0][BeatCountW-1:0] fetch_beats;
+  logic          [NumCtx-1:0]                 fetch_last_ctx;
+  logic          [NumCtx-1:0]                 fetch_busy;
+  logic          [NumCtx-1:0]                 fetch_issue;
+  logic          [NumCtx-1:0]                 fetch_fault;
 
-  assign cmd_dma_fetch_ready = intake_enable_q & ~fetch_in_valid_q;
-  assign fetch_in_accept = cmd_dma_fetch_valid & cmd_dma_fetch_ready;
-  assign fetch_in_drop = fetch_in_valid_q & fault_all_stop[fetch_in_q.ctx];
-  assign fetch_in_load       = fetch_in_valid_q & ~fault_all_stop[fetch_in_q.ctx] &
-                               ~fetch_valid_q[fetch_in_q.ctx];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_in_valid_q <= 1'b0;
-    end else if (fetch_in_accept) begin
-      fetch_in_valid_q <= 1'b1;
-    end else if (fetch_in_load | fetch_in_drop) begin
-      fetch_in_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_in_accept) begin
-      fetch_in_q <= cmd_dma_fetch;
-    end
-  end
-
-  logic                       rd_free_valid;
-  scn_dma_free_t              rd_free;
-  logic          [NumCtx-1:0] halted_q;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_fetch
-    logic [     PageW-1:0] fetch_page;
-    logic [NumWindows-1:0] fetch_hit;
-    logic [           6:0] page_beats;
-    logic                  fetch_start;
-    logic                  fetch_freed;
-
-    assign fetch_page = fetch_addr_q[c][MemAddrW-1:12];
-    assign page_beats = 7'd64 - 7'(fetch_addr_q[c][11:6]);
-    assign fetch_start = fetch_in_load & (fetch_in_q.ctx == CtxW'(c));
-    assign fetch_freed = rd_free_valid & rd_free.fetch & (rd_free.ctx == CtxW'(c));
-    assign fetch_done[c] = fetch_valid_q[c] & ~fetch_out_q[c] &
-                           ((fetch_left_q[c] == '0) | fault_all_stop[c]);
-
-    always_comb begin
-      for (int w = 0; w < int'(NumWindows); w++) begin
-        fetch_hit[w] = host_all_ctx_cfg[c].window[w].read_en &
-                       (fetch_page >= host_all_ctx_cfg[c].window[w].base_page) &
-                       (fetch_page <= host_all_ctx_cfg[c].window[w].limit_page);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fetch_valid_q[c]   <= 1'b0;
-        fetch_checked_q[c] <= 1'b0;
-        fetch_out_q[c]     <= 1'b0;
-      end else begin
-        if (fetch_start) begin
-          fetch_valid_q[c]   <= 1'b1;
-          fetch_checked_q[c] <= 1'b0;
-        end else if (fetch_done[c] | fetch_fault[c]) begin
-          fetch_valid_q[c] <= 1'b0;
-        end else if (fetch_issue[c]) begin
-          fetch_checked_q[c] <= 1'b0;
-        end else if (fetch_valid_q[c]) begin
-          fetch_checked_q[c] <= 1'b1;
-        end
-        if (fetch_issue[c]) begin
-          fetch_out_q[c] <= 1'b1;
-        end else if (fetch_freed) begin
-          fetch_out_q[c] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (fetch_start) begin
-        fetch_addr_q[c] <= {fetch_in_q.addr[MemAddrW-1:BeatOffW], BeatOffW'(0)};
-        fetch_left_q[c] <= fetch_in_q.beats;
-      end else if (fetch_issue[c]) begin
-        fetch_addr_q[c] <= fetch_addr_q[c] + MemAddrW'({fetch_beats_q[c], BeatOffW'(0)});
-        fetch_left_q[c] <= fetch_left_q[c] - fetch_beats_q[c];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (fetch_valid_q[c] & ~fetch_checked_q[c]) begin
-        fetch_window_ok_q[c] <= |fetch_hit;
-        fetch_beats_q[c]     <= (7'(fetch_left_q[c]) < page_beats) ? fetch_left_q[c] :
-                                                                     BeatCountW'(page_beats);
-      end
-    end
-  end
+  scn_dma_fetch u_fetch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .intake_enable      (intake_enable_q),
+      .cmd_dma_fetch_valid(cmd_dma_fetch_valid),
+      .cmd_dma_fetch_ready(cmd_dma_fetch_ready),
+      .cmd_dma_fetch      (cmd_dma_fetch),
+      .host_all_ctx_cfg   (host_all_ctx_cfg),
+      .fault_all_stop     (fault_all_stop),
+      .rd_free_fetch      (rd_free_valid & rd_free.fetch),
+      .rd_free_ctx        (rd_free.ctx),
+      .fetch_issue        (fetch_issue),
+      .fetch_fault        (fetch_fault),
+      .fetch_pending      (fetch_pending),
+      .fetch_window_ok    (fetch_window_ok),
+      .fetch_addr         (fetch_addr),
+      .fetch_beats        (fetch_beats),
+      .fetch_last         (fetch_last_ctx),
+      .fetch_busy         (fetch_busy)
+  );
 
   // --------------------------------------------------------------------------
   // Tag accounting
@@ -447,11 +373,9 @@ module scn_dma
 
   always_comb begin
     for (int c = 0; c < int'(NumCtx); c++) begin
-      fetch_ready[c] = fetch_valid_q[c] & fetch_checked_q[c] & fetch_window_ok_q[c] &
-                       ~fetch_out_q[c] & (fetch_left_q[c] != '0) & ~fault_all_stop[c] &
-                       ~halted_q[c];
+      fetch_ready[c] = fetch_pending[c] & fetch_window_ok[c] & ~fault_all_stop[c] & ~halted[c];
       fetch_eligible[c] = fetch_ready[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high);
-      burst_ready[c] = head_valid[c] & head[c].window_ok & ~fault_all_stop[c] & ~halted_q[c];
+      burst_ready[c] = head_valid[c] & head[c].window_ok & ~fault_all_stop[c] & ~halted[c];
       burst_eligible[c] = burst_ready[c] & token_ok[c] &
                           (head[c].store ?
                            (wr_slot_free & (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
@@ -507,7 +431,7 @@ module scn_dma
   assign grant_ctx    = issue_fetch ? fetch_grant_index : burst_grant_index;
   assign grant_burst  = head[burst_grant_index];
   assign grant_cfg    = host_all_ctx_cfg[grant_ctx];
-  assign fetch_last   = (fetch_left_q[fetch_grant_index] == fetch_beats_q[fetch_grant_index]);
+  assign fetch_last   = fetch_last_ctx[fetch_grant_index];
   assign rd_alloc     = issue_fetch | (issue_burst & ~grant_burst.store);
   assign rd_alloc_low = ctx_low[grant_ctx];
   assign wr_alloc     = issue_burst & grant_burst.store;
@@ -521,8 +445,8 @@ module scn_dma
     if (issue_fetch) begin
       rd_alloc_entry.fetch      = 1'b1;
       rd_alloc_entry.fetch_last = fetch_last;
-      rd_alloc_entry.mem_addr   = fetch_addr_q[fetch_grant_index];
-      rd_alloc_entry.beats      = fetch_beats_q[fetch_grant_index];
+      rd_alloc_entry.mem_addr   = fetch_addr[fetch_grant_index];
+      rd_alloc_entry.beats      = fetch_beats[fetch_grant_index];
       rd_alloc_entry.last_end   = BeatEndW'(64);
     end else begin
       rd_alloc_entry.job          = grant_burst.job;
@@ -606,79 +530,39 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Window faults
   // --------------------------------------------------------------------------
-  logic                    window_fault_valid_q;
-  scn_fault_t              window_fault_q;
-  logic                    window_fault_ready;
-  logic                    window_fault_take;
-  logic       [NumCtx-1:0] burst_window_bad;
-  logic       [NumCtx-1:0] fetch_window_bad;
-  logic       [NumCtx-1:0] burst_fault;
-  logic       [NumCtx-1:0] fault_pick;
-  logic                    fault_pick_fetch;
-  logic       [  CtxW-1:0] fault_pick_ctx;
+  logic                                  window_fault_valid;
+  scn_fault_t                            window_fault;
+  logic                                  window_fault_ready;
+  logic       [NumCtx-1:0]               burst_fault;
+  logic       [NumCtx-1:0]               head_window_ok;
+  logic       [NumCtx-1:0][RingIdxW-1:0] head_desc_idx;
+  logic       [NumCtx-1:0][MemAddrW-1:0] head_mem_addr;
 
-  always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
-      burst_window_bad[c] = head_valid[c] & ~head[c].window_ok & ~fault_all_stop[c] & ~halted_q[c];
-      fetch_window_bad[c] = fetch_valid_q[c] & fetch_checked_q[c] & ~fetch_window_ok_q[c] &
-                            ~fetch_out_q[c] & (fetch_left_q[c] != '0) & ~fault_all_stop[c] &
-                            ~halted_q[c];
-    end
+  for (genvar c = 0; c < NumCtx; c++) begin : g_head_fields
+    assign head_window_ok[c] = head[c].window_ok;
+    assign head_desc_idx[c]  = head[c].desc_idx;
+    assign head_mem_addr[c]  = head[c].mem_addr;
   end
 
-  // One window fault per cycle, lowest context first
-  always_comb begin
-    fault_pick       = '0;
-    fault_pick_fetch = 1'b0;
-    fault_pick_ctx   = '0;
-    for (int c = int'(NumCtx) - 1; c >= 0; c--) begin
-      if (burst_window_bad[c] | fetch_window_bad[c]) begin
-        fault_pick       = '0;
-        fault_pick[c]    = 1'b1;
-        fault_pick_fetch = fetch_window_bad[c];
-        fault_pick_ctx   = CtxW'(c);
-      end
-    end
-  end
-
-  assign window_fault_take = (|fault_pick) & (~window_fault_valid_q | window_fault_ready);
-  assign fetch_fault = (window_fault_take & fault_pick_fetch) ? fault_pick : '0;
-  assign burst_fault = (window_fault_take & ~fault_pick_fetch) ? fault_pick : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_fault_valid_q <= 1'b0;
-    end else if (window_fault_take) begin
-      window_fault_valid_q <= 1'b1;
-    end else if (window_fault_ready) begin
-      window_fault_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (window_fault_take) begin
-      window_fault_q.ctx <= fault_pick_ctx;
-      window_fault_q.cause <= FAULT_WINDOW;
-      window_fault_q.unit <= UNIT_DMA;
-      window_fault_q.desc_idx <= fault_pick_fetch ? '0 : head[fault_pick_ctx].desc_idx;
-      window_fault_q.addr     <= fault_pick_fetch ? fetch_addr_q[fault_pick_ctx] :
-                                                    head[fault_pick_ctx].mem_addr;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      halted_q <= '0;
-    end else begin
-      for (int c = 0; c < int'(NumCtx); c++) begin
-        if (fault_all_clear[c]) begin
-          halted_q[c] <= 1'b0;
-        end else if (fault_pick[c] & window_fault_take) begin
-          halted_q[c] <= 1'b1;
-        end
-      end
-    end
-  end
+  scn_dma_wfault u_wfault (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fault_all_stop    (fault_all_stop),
+      .fault_all_clear   (fault_all_clear),
+      .head_valid        (head_valid),
+      .head_window_ok    (head_window_ok),
+      .head_desc_idx     (head_desc_idx),
+      .head_mem_addr     (head_mem_addr),
+      .fetch_pending     (fetch_pending),
+      .fetch_window_ok   (fetch_window_ok),
+      .fetch_addr        (fetch_addr),
+      .window_fault_ready(window_fault_ready),
+      .window_fault_valid(window_fault_valid),
+      .window_fault      (window_fault),
+      .fetch_fault       (fetch_fault),
+      .burst_fault       (burst_fault),
+      .halted            (halted)
+  );
 
   // Queue pops: issue, window fault or a stopped context
   always_comb begin
@@ -798,7 +682,7 @@ module scn_dma
     if (!rst_n) begin
       fault_out_valid_q <= 1'b0;
     end else begin
-      fault_out_valid_q <= rd_fault_valid | wr_fault_valid | window_fault_valid_q;
+      fault_out_valid_q <= rd_fault_valid | wr_fault_valid | window_fault_valid;
     end
   end
 
@@ -807,8 +691,8 @@ module scn_dma
       fault_out_q <= rd_fault;
     end else if (wr_fault_valid) begin
       fault_out_q <= wr_fault;
-    end else if (window_fault_valid_q) begin
-      fault_out_q <= window_fault_q;
+    end else if (window_fault_valid) begin
+      fault_out_q <= window_fault;
     end
   end
 
@@ -818,124 +702,41 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Job completion
   // --------------------------------------------------------------------------
-  logic          [NumDmaJobs-1:0]                entry_faulted_q;
-  logic          [NumDmaJobs-1:0]                entry_gen_done_q;
-  logic          [NumDmaJobs-1:0][ RingIdxW-1:0] entry_desc_q;
-  logic          [NumDmaJobs-1:0][JobCountW-1:0] entry_count_q;
-  logic          [NumDmaJobs-1:0]                entry_finished;
-  logic          [NumDmaJobs-1:0]                entry_retire;
-  logic          [   DmaJobW-1:0]                done_pick;
-  logic                                          done_any;
-  logic                                          done_valid_q;
-  scn_dma_done_t                                 done_q;
+  logic [NumCtx-1:0][DmaJobW-1:0] head_job;
 
-  always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
-      entry_finished[j] = entry_valid_q[j] & entry_gen_done_q[j] &
-                          (entry_count_q[j] == '0) & ~job_words_busy[j];
-    end
-    done_pick = '0;
-    done_any  = 1'b0;
-    for (int j = int'(NumDmaJobs) - 1; j >= 0; j--) begin
-      if (entry_finished[j] & ~entry_faulted_q[j]) begin
-        done_pick = DmaJobW'(j);
-        done_any  = 1'b1;
-      end
-    end
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
-      entry_retire[j] = entry_finished[j] &
-                        (entry_faulted_q[j] | (done_any & (done_pick == DmaJobW'(j))));
-    end
+  for (genvar c = 0; c < NumCtx; c++) begin : g_head_job
+    assign head_job[c] = head[c].job;
   end
 
-  logic [NumDmaJobs-1:0]                entry_count_en;
-  logic [NumDmaJobs-1:0][JobCountW-1:0] entry_count_next;
-  logic [NumDmaJobs-1:0]                entry_fault_hit;
-  logic [NumDmaJobs-1:0]                entry_gen_hit;
-
-  // Burst count per job: one generated, up to three finished per cycle
-  always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
-      logic [CtxW-1:0] owner;
-      logic            push_hit;
-      logic            drop_hit;
-      logic            rd_hit;
-      logic            wr_hit;
-      owner = CtxW'(j / int'(JobsPerCtx));
-      push_hit = push_valid[owner] & (push_job[owner] == DmaJobW'(j));
-      drop_hit = head_drop[owner] & (head[owner].job == DmaJobW'(j));
-      rd_hit = rd_free_valid & ~rd_free.fetch & (rd_free.job == DmaJobW'(j));
-      wr_hit = wr_free_valid & (wr_free.job == DmaJobW'(j));
-      entry_count_en[j] = push_hit | drop_hit | rd_hit | wr_hit;
-      entry_count_next[j] = entry_count_q[j] + JobCountW'(push_hit) - JobCountW'(drop_hit) -
-                            JobCountW'(rd_hit) - JobCountW'(wr_hit);
-      entry_fault_hit[j]  = fault_all_stop[owner] |
-                            (burst_fault[owner] & (head[owner].job == DmaJobW'(j))) |
-                            (rd_error_valid & (rd_error_job == DmaJobW'(j))) |
-                            (wr_error_valid & (wr_error_job == DmaJobW'(j)));
-      entry_gen_hit[j] = gen_end_valid[owner] & (gen_end_job[owner] == DmaJobW'(j));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q    <= '0;
-      entry_faulted_q  <= '0;
-      entry_gen_done_q <= '0;
-      entry_count_q    <= '0;
-    end else begin
-      for (int j = 0; j < int'(NumDmaJobs); j++) begin
-        if (fault_all_clear[j/JobsPerCtx]) begin
-          entry_valid_q[j]    <= 1'b0;
-          entry_faulted_q[j]  <= 1'b0;
-          entry_gen_done_q[j] <= 1'b0;
-          entry_count_q[j]    <= '0;
-        end else if (job_in_start & (job_in_entry == DmaJobW'(j))) begin
-          entry_valid_q[j]    <= 1'b1;
-          entry_faulted_q[j]  <= 1'b0;
-          entry_gen_done_q[j] <= 1'b0;
-          entry_count_q[j]    <= '0;
-        end else begin
-          if (entry_retire[j]) begin
-            entry_valid_q[j] <= 1'b0;
-          end
-          if (entry_fault_hit[j]) begin
-            entry_faulted_q[j] <= 1'b1;
-          end
-          if (entry_gen_hit[j]) begin
-            entry_gen_done_q[j] <= 1'b1;
-          end
-          if (entry_count_en[j]) begin
-            entry_count_q[j] <= entry_count_next[j];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_in_start) begin
-      entry_desc_q[job_in_entry] <= job_in_q.desc_idx;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-    end else begin
-      done_valid_q <= done_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_any) begin
-      done_q.ctx      <= CtxW'(done_pick / DmaJobW'(JobsPerCtx));
-      done_q.desc_idx <= entry_desc_q[done_pick];
-    end
-  end
-
-  assign dma_cmd_done_valid = done_valid_q;
-  assign dma_cmd_done       = done_q;
+  scn_dma_done u_done (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fault_all_stop    (fault_all_stop),
+      .fault_all_clear   (fault_all_clear),
+      .job_in_start      (job_in_start),
+      .job_in_entry      (job_in_entry),
+      .job_in_desc_idx   (job_in_q.desc_idx),
+      .push_valid        (push_valid),
+      .push_job          (push_job),
+      .gen_end_valid     (gen_end_valid),
+      .gen_end_job       (gen_end_job),
+      .head_drop         (head_drop),
+      .burst_fault       (burst_fault),
+      .head_job          (head_job),
+      .rd_free_valid     (rd_free_valid),
+      .rd_free_fetch     (rd_free.fetch),
+      .rd_free_job       (rd_free.job),
+      .wr_free_valid     (wr_free_valid),
+      .wr_free_job       (wr_free.job),
+      .rd_error_valid    (rd_error_valid),
+      .rd_error_job      (rd_error_job),
+      .wr_error_valid    (wr_error_valid),
+      .wr_error_job      (wr_error_job),
+      .job_words_busy    (job_words_busy),
+      .entry_valid       (entry_valid),
+      .dma_cmd_done_valid(dma_cmd_done_valid),
+      .dma_cmd_done      (dma_cmd_done)
+  );
 
   // --------------------------------------------------------------------------
   // Context status
@@ -954,13 +755,12 @@ module scn_dma
       next_entry = {CtxW'(c), job_slot_q[c]};
       intake_here    = (job_in_valid_q & (job_in_q.ctx == CtxW'(c))) |
                        (job_in_accept & (cmd_dma_job.ctx == CtxW'(c)));
-      slot_free_d[c] = walker_idle[c] & ~entry_valid_q[next_entry] & ~fault_all_stop[c] &
+      slot_free_d[c] = walker_idle[c] & ~entry_valid[next_entry] & ~fault_all_stop[c] &
                        ~intake_here;
-      busy_d[c]      = walker_busy[c] | (entry_valid_q[2*c+:JobsPerCtx] != '0) |
-                       fetch_valid_q[c] | intake_here |
-                       (fetch_in_valid_q & (fetch_in_q.ctx == CtxW'(c))) |
+      busy_d[c]      = walker_busy[c] | (entry_valid[2*c+:JobsPerCtx] != '0) |
+                       fetch_busy[c] | intake_here |
                        rd_busy[c] | wr_busy[c] |
-                       (window_fault_valid_q & (window_fault_q.ctx == CtxW'(c)));
+                       (window_fault_valid & (window_fault.ctx == CtxW'(c)));
       wait_d[c] = (burst_ready[c] & ~burst_issue[c]) | (fetch_ready[c] & ~fetch_issue[c]);
     end
   end

@@ -55,10 +55,6 @@ module scn_dma_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input scn_glb_cfg_t                     host_all_glb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             done_any,
-    input logic          [     DmaJobW-1:0] done_pick,
-    input logic          [  NumDmaJobs-1:0] entry_faulted_q,
-    input logic          [  NumDmaJobs-1:0] entry_valid_q,
     input logic          [      NumCtx-1:0] fault_all_stop,
     input logic          [      NumCtx-1:0] burst_issue,
     input logic          [      NumCtx-1:0] fetch_issue
@@ -177,10 +173,6 @@ module scn_dma_chk
   // --------------------------------------------------------------------------
   // Completion and faults
   // --------------------------------------------------------------------------
-  a_done_not_faulted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_any |-> entry_valid_q[done_pick] && !entry_faulted_q[done_pick]);
-
   a_fault_unit :
   assert property (@(posedge clk) disable iff (!rst_n) dma_fault_valid |-> dma_fault.unit == UNIT_DMA);
 

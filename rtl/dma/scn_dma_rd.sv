@@ -39,8 +39,6 @@ module scn_dma_rd
 );
 
   localparam int unsigned WinWords = 5;
-  localparam int unsigned WinBytes = WinWords * SpadWordB;
-  localparam int unsigned LaneW = 2;
 
   typedef struct packed {
     logic [MemIdW-1:0]   id;
@@ -49,21 +47,13 @@ module scn_dma_rd
     logic                last;
   } rbeat_t;
 
-  typedef struct packed {
-    scn_spad_req_t      req;
-    logic [DmaJobW-1:0] job;
-  } lane_word_t;
-
   // --------------------------------------------------------------------------
   // Read data input buffer
   // --------------------------------------------------------------------------
-  // RLAST is redundant with the beat count and is only checked
   rbeat_t rbeat_in;
-  /* verilator lint_off UNUSEDSIGNAL */
-  rbeat_t beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   beat_valid;
-  logic   beat_take;
+  rbeat_t in_beat;
+  logic   in_valid;
+  logic   in_take;
 
   assign rbeat_in = '{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast};
 
@@ -75,9 +65,9 @@ module scn_dma_rd
       .in_valid (m_axi_rvalid),
       .in_ready (m_axi_rready),
       .in_data  (rbeat_in),
-      .out_valid(beat_valid),
-      .out_ready(beat_take),
-      .out_data (beat)
+      .out_valid(in_valid),
+      .out_ready(in_take),
+      .out_data (in_beat)
   );
 
   // --------------------------------------------------------------------------
@@ -95,13 +85,35 @@ module scn_dma_rd
   logic          [SpadWordBits-1:0] seam_q         [NumReadTags];
 
   // --------------------------------------------------------------------------
+  // Lookup stage
+  // --------------------------------------------------------------------------
+  // The tag record and the three seam words a beat may need are read one
+  // cycle ahead into registers, so no tag-indexed read sits in front of the
+  // realignment. The beat being processed in the same cycle may write one of
+  // those words, and then its new value is taken instead of the stored one.
+  // RLAST is redundant with the beat count and is only checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rbeat_t                           beat;
+  scn_dma_rtag_t                    entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             beat_valid;
+  logic                             beat_take;
+  logic          [SpadWordBits-1:0] carry_tag_q;
+  logic          [SpadWordBits-1:0] carry_prev_q;
+  logic          [SpadWordBits-1:0] seam_tag_q;
+  logic          [    ReadTagW-1:0] in_tag;
+  logic          [    ReadTagW-1:0] in_prev;
+  logic          [SpadWordBits-1:0] carry_new;
+  logic          [SpadWordBits-1:0] seam_new;
+  logic                             carry_update;
+  logic                             seam_update;
+  logic                             lookup_load;
+
+  // --------------------------------------------------------------------------
   // Beat decode
   // --------------------------------------------------------------------------
   logic          [    ReadTagW-1:0] tag;
   logic          [    ReadTagW-1:0] prev;
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_dma_rtag_t                    entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [  BeatCountW-1:0] beat_index;
   logic                             first_beat;
   logic                             last_beat;
@@ -119,8 +131,6 @@ module scn_dma_rd
   logic          [             2:0] last_word;
   logic                             start_partial;
   logic                             finish_partial;
-  logic          [  WinBytes*8-1:0] window_data;
-  logic          [    WinBytes-1:0] byte_valid;
   logic          [SpadWordBits-1:0] lower_src;
   logic          [SpadWordBits-1:0] upper_src;
   logic                             lower_ready;
@@ -139,7 +149,6 @@ module scn_dma_rd
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag            = beat.id;
-  assign entry          = tag_q[tag];
   assign prev           = entry.prev_tag;
   assign beat_index     = beat_count_q[tag];
   assign first_beat     = (beat_index == '0);
@@ -158,37 +167,33 @@ module scn_dma_rd
   assign finish_partial = (finish_byte[3:0] != 4'd0);
   assign beat_spad      = entry.beat_base + SpadAddrW'({beat_index, 6'd0});
 
-  // Rotate the beat into a five-word window aligned to scratchpad words
-  assign window_data    = {{(WinBytes * 8 - MemDataW) {1'b0}}, beat.data} << {rot, 3'b000};
-
-  always_comb begin
-    for (int b = 0; b < int'(WinBytes); b++) begin
-      byte_valid[b] = (BeatEndW'(b) >= start_byte) & (BeatEndW'(b) < finish_byte);
-    end
-  end
-
   // Lower part comes from this burst's previous beat, or for a head seam
   // from the tail that the previous burst parked in its own carry slot
-  assign lower_src      = first_beat ? carry_q[prev] : carry_q[tag];
+  assign lower_src      = first_beat ? carry_prev_q : carry_tag_q;
   assign lower_ready    = first_beat ? lo_done_q[prev] : 1'b1;
 
   // Upper part is zero fill at a row end, the next burst's parked head at a
   // tail seam, or nothing yet when the word carries into the next beat
-  assign upper_src      = (last_beat & entry.tail_seam) ? seam_q[tag] : '0;
+  assign upper_src      = (last_beat & entry.tail_seam) ? seam_tag_q : '0;
   assign upper_ready    = last_beat & (entry.row_end | hi_done_q[tag]);
   assign upper_to_carry = ~last_beat | (entry.tail_seam & ~hi_done_q[tag]);
 
+  // Beat rotated into five scratchpad words
+  logic [WinWords-1:0][SpadWordBits-1:0] word_data_packed;
+
+  scn_dma_rd_align u_align (
+      .beat_data  (beat.data),
+      .rot        (rot),
+      .start_byte (start_byte),
+      .finish_byte(finish_byte),
+      .lower_src  (lower_src),
+      .upper_src  (upper_src),
+      .word_data  (word_data_packed)
+  );
+
   always_comb begin
     for (int k = 0; k < int'(WinWords); k++) begin
-      for (int b = 0; b < int'(SpadWordB); b++) begin
-        if (byte_valid[k*SpadWordB+b]) begin
-          word_data[k][b*8+:8] = window_data[(k*SpadWordB+b)*8+:8];
-        end else if (BeatEndW'(k * SpadWordB + b) < start_byte) begin
-          word_data[k][b*8+:8] = lower_src[b*8+:8];
-        end else begin
-          word_data[k][b*8+:8] = upper_src[b*8+:8];
-        end
-      end
+      word_data[k] = word_data_packed[k];
       word_active[k] = (3'(k) >= first_word) & (3'(k) <= last_word);
       word_write[k]  = word_active[k] & ~discard &
                        ~((3'(k) == first_word) & start_partial & ~lower_ready) &
@@ -213,7 +218,35 @@ module scn_dma_rd
 
   assign fault_needed = beat_error & ~error_q[tag] & ~stop[entry.ctx];
   assign beat_take    = emit_free & (~fault_needed | ~fault_valid_q | fault_ready);
+  assign carry_update = beat_fire & carry_write;
+  assign seam_update  = beat_fire & head_park;
+  assign carry_new    = word_data[last_word];
+  assign seam_new     = word_data[first_word];
   assign beat_fire    = beat_valid & beat_take;
+
+  // Lookup registers
+  assign in_tag       = in_beat.id;
+  assign in_prev      = tag_q[in_tag].prev_tag;
+  assign in_take      = ~beat_valid | beat_fire;
+  assign lookup_load  = in_valid & in_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else if (in_take) begin
+      beat_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_load) begin
+      beat         <= in_beat;
+      entry        <= tag_q[in_tag];
+      carry_tag_q  <= (carry_update && (tag == in_tag)) ? carry_new : carry_q[in_tag];
+      carry_prev_q <= (carry_update && (tag == in_prev)) ? carry_new : carry_q[in_prev];
+      seam_tag_q   <= (seam_update && (prev == in_tag)) ? seam_new : seam_q[in_tag];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Tag state updates
@@ -305,11 +338,11 @@ module scn_dma_rd
 
   // Carry and seam words
   always_ff @(posedge clk) begin
-    if (beat_fire & carry_write) begin
-      carry_q[tag] <= word_data[last_word];
+    if (carry_update) begin
+      carry_q[tag] <= carry_new;
     end
-    if (beat_fire & head_park) begin
-      seam_q[prev] <= word_data[first_word];
+    if (seam_update) begin
+      seam_q[prev] <= seam_new;
     end
   end
 
@@ -363,164 +396,30 @@ module scn_dma_rd
   end
 
   // --------------------------------------------------------------------------
-  // Word emission stage
+  // Word emission
   // --------------------------------------------------------------------------
-  // A beat can touch five words. Words 0 to 3 go out together on distinct
-  // lanes, and word 4 takes a second cycle because it shares word 0's lane.
-  logic                           emit_valid_q;
-  logic                           emit_phase_q;
-  logic       [     WinWords-1:0] emit_write_q;
-  logic       [ SpadWordBits-1:0] emit_data_q      [  WinWords];
-  logic       [SpadWordAddrW-1:0] emit_base_q;
-  logic       [         CtxW-1:0] emit_ctx_q;
-  logic                           emit_high_prio_q;
-  logic       [      DmaJobW-1:0] emit_job_q;
-  logic       [   DmaWrLanes-1:0] lane_push;
-  logic       [   DmaWrLanes-1:0] lane_in_ready;
-  lane_word_t                     lane_in          [DmaWrLanes];
-  logic                           emit_done;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic emit_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic       [   DmaWrLanes-1:0] lane_want;
-  logic                           lane_all_ready;
-
-  always_comb begin
-    lane_want = '0;
-    for (int l = 0; l < int'(DmaWrLanes); l++) begin
-      logic [LaneW-1:0] k;
-      k = LaneW'(l) - emit_base_q[LaneW-1:0];
-      lane_in[l].job = emit_job_q;
-      lane_in[l].req = '{
-          ctx: emit_ctx_q,
-          high_prio: emit_high_prio_q,
-          write: 1'b1,
-          word_addr: emit_base_q + SpadWordAddrW'(k),
-          wdata: emit_data_q[3'(k)]
-      };
-      if (emit_phase_q) begin
-        if (LaneW'(l) == emit_base_q[LaneW-1:0]) begin
-          lane_in[l].req.word_addr = emit_base_q + SpadWordAddrW'(4);
-          lane_in[l].req.wdata     = emit_data_q[4];
-          lane_want[l]             = emit_valid_q & emit_write_q[4];
-        end
-      end else begin
-        lane_want[l] = emit_valid_q & emit_write_q[3'(k)];
-      end
-    end
-  end
-
-  // Words of one phase enter their lanes together, so none is pushed twice
-  assign lane_all_ready = ((lane_want & ~lane_in_ready) == '0);
-  assign lane_push      = lane_all_ready ? lane_want : '0;
-  assign emit_done      = emit_valid_q & lane_all_ready & (emit_phase_q | ~emit_write_q[4]);
-  assign emit_free      = ~emit_valid_q | emit_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      emit_valid_q <= 1'b0;
-      emit_phase_q <= 1'b0;
-    end else begin
-      if (beat_fire) begin
-        emit_valid_q <= (word_write != '0);
-        emit_phase_q <= 1'b0;
-      end else if (emit_done) begin
-        emit_valid_q <= 1'b0;
-        emit_phase_q <= 1'b0;
-      end else if (emit_valid_q & lane_all_ready) begin
-        emit_phase_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_fire) begin
-      emit_write_q     <= word_write;
-      emit_base_q      <= beat_spad[SpadAddrW-1:4];
-      emit_ctx_q       <= entry.ctx;
-      emit_high_prio_q <= entry.high_prio;
-      emit_job_q       <= entry.job;
-      for (int k = 0; k < int'(WinWords); k++) begin
-        emit_data_q[k] <= word_data[k];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Write lanes
-  // --------------------------------------------------------------------------
-  lane_word_t [DmaWrLanes-1:0] lane_out;
-  logic       [DmaWrLanes-1:0] lane_out_valid;
-  logic       [DmaWrLanes-1:0] lane_grant;
-
-  for (genvar l = 0; l < DmaWrLanes; l++) begin : g_lane
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [2:0] lane_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic       lane_almost_full;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    scn_fifo #(
-        .WIDTH($bits(lane_word_t)),
-        .DEPTH(4)
-    ) u_lane_fifo (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (lane_push[l]),
-        .in_ready   (lane_in_ready[l]),
-        .in_data    (lane_in[l]),
-        .out_valid  (lane_out_valid[l]),
-        .out_ready  (spad_dma_wr_req_ready[l]),
-        .out_data   (lane_out[l]),
-        .count      (lane_count),
-        .almost_full(lane_almost_full)
-    );
-
-    assign dma_spad_wr_req_valid[l] = lane_out_valid[l];
-    assign dma_spad_wr_req[l]       = lane_out[l].req;
-    assign lane_grant[l]            = lane_out_valid[l] & spad_dma_wr_req_ready[l];
-  end
-
-  // --------------------------------------------------------------------------
-  // Words in flight per job
-  // --------------------------------------------------------------------------
-  logic [WordCountW-1:0] job_words_q[NumDmaJobs];
-  logic [           2:0] beat_words;
-
-  always_comb begin
-    beat_words = '0;
-    for (int k = 0; k < int'(WinWords); k++) begin
-      beat_words = beat_words + 3'(word_write[k]);
-    end
-  end
-
-  logic [WordCountW-1:0] job_words_granted[NumDmaJobs];
-  logic [WordCountW-1:0] job_words_added  [NumDmaJobs];
-
-  always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
-      job_words_granted[j] = '0;
-      for (int l = 0; l < int'(DmaWrLanes); l++) begin
-        if (lane_grant[l] & (lane_out[l].job == DmaJobW'(j))) begin
-          job_words_granted[j] = job_words_granted[j] + WordCountW'(1);
-        end
-      end
-      job_words_added[j] = (beat_fire & (entry.job == DmaJobW'(j))) ? WordCountW'(beat_words) : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int j = 0; j < int'(NumDmaJobs); j++) begin
-        job_words_q[j] <= '0;
-      end
-    end else begin
-      for (int j = 0; j < int'(NumDmaJobs); j++) begin
-        if ((job_words_granted[j] != '0) | (job_words_added[j] != '0)) begin
-          job_words_q[j] <= job_words_q[j] + job_words_added[j] - job_words_granted[j];
-        end
-      end
-    end
-  end
+  scn_dma_rd_emit u_emit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .beat_fire            (beat_fire),
+      .word_write           (word_write),
+      .word_data            (word_data_packed),
+      .beat_word_addr       (beat_spad[SpadAddrW-1:4]),
+      .beat_ctx             (entry.ctx),
+      .beat_high_prio       (entry.high_prio),
+      .beat_job             (entry.job),
+      .emit_free            (emit_free),
+      .emit_valid           (emit_valid_q),
+      .dma_spad_wr_req_valid(dma_spad_wr_req_valid),
+      .dma_spad_wr_req      (dma_spad_wr_req),
+      .spad_dma_wr_req_ready(spad_dma_wr_req_ready),
+      .job_words_busy       (job_words_busy)
+  );
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -533,7 +432,6 @@ module scn_dma_rd
       end
     end
     for (int j = 0; j < int'(NumDmaJobs); j++) begin
-      job_words_busy[j] = (job_words_q[j] != '0);
       if (job_words_busy[j]) begin
         ctx_busy[j/JobsPerCtx] = 1'b1;
       end
