@@ -21,6 +21,9 @@ export SDC_FILE            = $(SCN_ROOT)/syn/constraint.sdc
 # -noabc drops only the generic ABC pass of the Yosys synth command. Cell
 # mapping still runs the speed script, one kept module at a time.
 export SYNTH_HDL_FRONTEND  = slang
+# Instance caching makes the frontend emit one module per parameter set
+# instead of one per instance, so the 1,024 PEs are mapped once
+export SYNTH_SLANG_ARGS    = --disable-instance-caching=false
 export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
 export ADDER_MAP_FILE      =

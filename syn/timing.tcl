@@ -15,6 +15,7 @@ set endpoints [concat [all_registers -data_pins] [all_outputs]]
 set cell_count [llength [get_cells -hierarchical *]]
 puts "scn_cells           $cell_count"
 puts "scn_flops           [llength [all_registers]]"
+puts "scn_macros          [llength [get_cells -hierarchical -filter "ref_name =~ fakeram*"]]"
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -max -digits 1
@@ -27,3 +28,13 @@ report_checks -path_delay max -corner WC -to $endpoints -group_path_count 5 \
 report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -fields {fanout} -digits 1
 report_checks -path_delay min -corner BC -to $endpoints -digits 1
+
+# ----------------------------------------------------------------------------
+# Twenty worst endpoints
+# ----------------------------------------------------------------------------
+puts "scn_worst_paths_begin"
+report_checks -path_delay max -corner WC -to $endpoints -group_path_count 20 \
+  -endpoint_path_count 1 -format end -digits 1
+report_checks -path_delay max -corner WC -to $endpoints -group_path_count 20 \
+  -endpoint_path_count 1 -format short -digits 1
+puts "scn_worst_paths_end"
