@@ -21,6 +21,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from scn_model import descriptors as desc  # noqa: E402
 from scn_model import numerics as nm  # noqa: E402
 from scn_model import registers as reg  # noqa: E402
+from scn_model import scenario  # noqa: E402
 from scn_model.block import Context, Npu, Window  # noqa: E402
 from scn_model.memory import LINE_BYTES, SparseMemory  # noqa: E402
 
@@ -392,6 +393,8 @@ def setup_context(script, npu, spec, build):
 
 
 def expand(name, spec):
+    if "script" in spec:
+        return scenario.expand(sys.modules[__name__], name, spec)
     memory = SparseMemory()
     npu = Npu(memory)
     script = Script()
@@ -482,6 +485,7 @@ def expand(name, spec):
                 context.irq_status = 0
                 rises[ctx] += 1
     script.add("END")
+    script.tiles = scenario.tile_lines(builds)
 
     # Output regions of a faulted context are not compared
     free = []
@@ -524,6 +528,7 @@ def write_case(name, out_dir):
     with open(case_dir / "expected_irq.txt", "w") as handle:
         for fields in irq_lines:
             handle.write(" ".join(str(field) for field in fields) + "\n")
+    (case_dir / "tiles.txt").write_text("".join(line + "\n" for line in script.tiles))
 
 
 def main():

@@ -11,10 +11,13 @@
 -f rtl/vector/vector_chk.f
 -f rtl/quantizer/quantizer_chk.f
 dv/tb/tb_top_pkg.sv
+dv/tb/tb_tile_pkg.sv
+dv/tb/tb_probes.sv
 dv/tb/tb_host.sv
 dv/tb/tb_mem.sv
 dv/tb/tb_axi_chk.sv
 dv/tb/tb_axil_chk.sv
+dv/tb/tb_axi_stream_mon.sv
 dv/tb/tb_irq_mon.sv
 dv/tb/tb_watchdog.sv
 dv/tb/tb_top.sv

@@ -279,6 +279,45 @@ module tb_top;
       .irq    (irq)
   );
 
+  tb_axi_stream_mon u_stream_mon (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awlen  (m_axi_awlen),
+      .awuser (m_axi_awuser),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .arlen  (m_axi_arlen),
+      .aruser (m_axi_aruser),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rlast  (m_axi_rlast)
+  );
+
+  // Probes bound inside the design read the cycle from the tile package
+  always @(negedge clk) tb_tile_pkg::now_cycle = cycle;
+
+  logic [NumLines-1:0] irq_prev;
+  initial irq_prev = '0;
+  always @(posedge clk) begin
+    for (int line = 0; line < NumLines; line++) begin
+      if (irq[line] === 1'b1 && irq_prev[line] !== 1'b1) u_stream_mon.note_irq(line);
+    end
+    irq_prev <= irq;
+  end
+
   tb_irq_mon u_irq_mon (
       .clk  (clk),
       .rst_n(rst_n),
@@ -381,6 +420,8 @@ module tb_top;
         #0.4;
         rst_n = 1'b1;
         release_cycle = cycle;
+        // The block starts its rings again from the first tile
+        tb_tile_pkg::clear_all();
       end
       if (with_read) begin
         // Offered while the block is in reset, so it must wait for the release
@@ -505,6 +546,222 @@ module tb_top;
       end
     end
     $fclose(fd);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tiles, shares and target figures
+  // --------------------------------------------------------------------------
+  longint unsigned lead_cycles[tb_tile_pkg::NumCtx];
+  longint unsigned counter_busy[int unsigned];
+  longint unsigned counter_stall[int unsigned];
+  real             metrics    [string];
+
+  task automatic load_tiles();
+    int fd;
+    int count;
+    int unsigned ctx;
+    tb_tile_pkg::tile_t tile;
+    int unsigned final_k;
+    int unsigned last_of_job;
+    fd = open_case_file("tiles.txt");
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%d %d %d %d %d\n", ctx, tile.job, tile.cycles, final_k, last_of_job);
+      if (count != 5) begin
+        if (count > 0) fail("bad line in tiles.txt");
+        break;
+      end
+      tile.final_k     = final_k[0];
+      tile.last_of_job = last_of_job[0];
+      tb_tile_pkg::tiles[ctx].push_back(tile);
+    end
+    $fclose(fd);
+    tb_tile_pkg::clear_all();
+  endtask
+
+  // Waits for the commit of one model tile of a context, then until its end
+  // plus delta, less the lead of a doorbell measured earlier
+  task automatic wait_tile(input int unsigned ctx, input int unsigned index, input int delta,
+                           input longint unsigned timeout, input int lead_ctx);
+    longint unsigned start;
+    longint signed target;
+    start = cycle;
+    while (tb_tile_pkg::tile_cursor[ctx] <= index) begin
+      if (cycle - start > timeout) begin
+        fail($sformatf("line %0d: tile %0d of context %0d not committed within %0d cycles",
+                       line_number, index, ctx, timeout));
+      end
+      @(posedge clk);
+    end
+    target = longint'(tb_tile_pkg::tile_commit_cycle(ctx, index)) +
+        longint'(tb_tile_pkg::tiles[ctx][index].cycles) + delta;
+    if (lead_ctx >= 0) target -= longint'(lead_cycles[lead_ctx]);
+    while (longint'(cycle) < target) @(posedge clk);
+    $display("WAIT_TILE context %0d tile %0d committed at %0d, released at %0d", ctx, index,
+             tb_tile_pkg::tile_commit_cycle(ctx, index), cycle);
+  endtask
+
+  // Writes with no host delay until the write is accepted; SLVERR is expected
+  // while the context is RESETTING
+  task automatic write_until_okay(input logic [HostAddrW-1:0] addr, input logic [31:0] data,
+                                  input longint unsigned timeout);
+    logic [1:0] resp;
+    longint unsigned start;
+    int unsigned refused;
+    start   = cycle;
+    refused = 0;
+    forever begin
+      u_host.write(addr, data, 4'hF, 1'b1, resp);
+      if (resp == RespOkay) break;
+      if (resp != RespSlvErr) fail($sformatf("line %0d: write %h got %s", line_number, addr,
+                                             resp_name(resp)));
+      refused++;
+      if (cycle - start > timeout) begin
+        fail($sformatf("line %0d: write %h refused for %0d cycles", line_number, addr, timeout));
+      end
+    end
+    $display("WRITE %h accepted at cycle %0d after %0d refusals", addr, cycle, refused);
+  endtask
+
+  task automatic check_share(input string mark, input longint unsigned window,
+                             input int unsigned min_windows, input real tolerance,
+                             input int unsigned ctxs[$], input int unsigned weights[$]);
+    longint unsigned start;
+    longint unsigned stop;
+    int unsigned weight_sum;
+    int unsigned checked;
+    real worst;
+    start = tb_tile_pkg::first_commit_after(ctxs[0], marks[mark]);
+    stop  = '1;
+    weight_sum = 0;
+    foreach (ctxs[i]) begin
+      int unsigned last;
+      longint unsigned first;
+      longint unsigned end_of_backlog;
+      first = tb_tile_pkg::first_commit_after(ctxs[i], marks[mark]);
+      if (first == 0) fail($sformatf("context %0d ran no tile", ctxs[i]));
+      if (first < start) start = first;
+      // The backlog of a context ends when its last model tile commits
+      last = tb_tile_pkg::tiles[ctxs[i]].size() - 1;
+      end_of_backlog = tb_tile_pkg::tile_commit_cycle(ctxs[i], last);
+      if (end_of_backlog == 0) fail($sformatf("context %0d did not run all its tiles", ctxs[i]));
+      if (end_of_backlog < stop) stop = end_of_backlog;
+      weight_sum += weights[i];
+    end
+    checked = 0;
+    worst   = 0.0;
+    for (int unsigned index = 1; start + (index + 1) * window <= stop; index++) begin
+      longint unsigned low;
+      longint unsigned high;
+      longint unsigned total;
+      longint unsigned part[$];
+      low   = start + index * window;
+      high  = low + window;
+      total = 0;
+      part.delete();
+      foreach (ctxs[i]) begin
+        part.push_back(tb_tile_pkg::cycles_in(ctxs[i], low, high));
+        total += part[i];
+      end
+      foreach (ctxs[i]) begin
+        real share;
+        real target;
+        share  = total == 0 ? 0.0 : 100.0 * real'(part[i]) / real'(total);
+        target = 100.0 * real'(weights[i]) / real'(weight_sum);
+        $display("METRIC share window %0d context %0d weight %0d %0.2f%% (target %0.2f%%)", index,
+                 ctxs[i], weights[i], share, target);
+        if (share - target > worst) worst = share - target;
+        if (target - share > worst) worst = target - share;
+      end
+      $display("SHARE window %0d from %0d: %0d array cycles of %0d", index, low, total, window);
+      checked++;
+    end
+    $display("METRIC share_worst_deviation %0.2f points over %0d windows", worst, checked);
+    if (checked < min_windows) begin
+      fail($sformatf("only %0d windows after the first while all contexts were backlogged", checked));
+    end
+    if (worst > tolerance) begin
+      fail($sformatf("share off by %0.2f points, allowed %0.2f", worst, tolerance));
+    end
+  endtask
+
+  // Bytes per window of one stream ID between its first and last burst
+  task automatic check_bucket(input int unsigned user, input int unsigned rate_8_8,
+                              input longint unsigned depth, input longint unsigned window);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned total;
+    int unsigned checked;
+    real rate;
+    if (!u_stream_mon.issues.exists(user) || u_stream_mon.issues[user].size() < 2) begin
+      fail($sformatf("stream %h issued no bursts while watched", user));
+    end
+    rate  = real'(rate_8_8) / 256.0;
+    first = u_stream_mon.issues[user][0].cycle;
+    last  = u_stream_mon.issues[user][$].cycle;
+    total = u_stream_mon.issued_between(user, first, last + 1);
+    $display("METRIC tbkt stream %h %0.3f bytes per cycle over %0d cycles (configured %0.3f)", user,
+             real'(total) / real'(last - first + 1), last - first + 1, rate);
+    checked = 0;
+    for (longint unsigned low = first; low + window <= last; low += window) begin
+      longint unsigned bytes;
+      real low_bound;
+      real high_bound;
+      bytes      = u_stream_mon.issued_between(user, low, low + window);
+      high_bound = rate * real'(window) + real'(depth) + 1024.0;
+      low_bound  = rate * real'(window) - real'(depth) - 1024.0;
+      $display("TBKT window from %0d: %0d bytes, allowed %0.0f to %0.0f", low, bytes, low_bound,
+               high_bound);
+      if (real'(bytes) > high_bound || real'(bytes) < low_bound) begin
+        fail($sformatf("stream %h moved %0d bytes in %0d cycles from %0d, allowed %0.0f to %0.0f",
+                       user, bytes, window, low, low_bound, high_bound));
+      end
+      checked++;
+    end
+    if (checked < 2) fail($sformatf("stream %h gave only %0d full windows", user, checked));
+  endtask
+
+  // Counters of a context from its own page and the manager page
+  task automatic check_counters(input int unsigned ctx, input int unsigned user,
+                                output longint unsigned busy, output longint unsigned stall);
+    longint unsigned page_value[4];
+    longint unsigned manager_value[4];
+    longint unsigned read_bytes;
+    longint unsigned write_bytes;
+    for (int index = 0; index < 4; index++) begin
+      read_counter(ctx_page(ctx, 'h040 + 8 * index), page_value[index]);
+      read_counter(HostAddrW'(32'h800 + ctx * 32'h20 + 8 * index), manager_value[index]);
+      if (page_value[index] != manager_value[index]) begin
+        fail($sformatf("context %0d counter %0d reads %0d in its page and %0d in the manager page",
+                       ctx, index, page_value[index], manager_value[index]));
+      end
+    end
+    busy        = page_value[0];
+    stall       = page_value[1];
+    read_bytes  = u_stream_mon.read_data_bytes.exists(user) ? u_stream_mon.read_data_bytes[user] : 0;
+    write_bytes = u_stream_mon.write_strb_bytes.exists(user) ? u_stream_mon.write_strb_bytes[user] : 0;
+    $display("COUNTERS context %0d busy %0d stall %0d read %0d written %0d", ctx, busy, stall,
+             page_value[2], page_value[3]);
+    $display("COUNTERS context %0d testbench: model array cycles %0d in %0d tiles, read %0d, written %0d",
+             ctx, tb_tile_pkg::model_cycles[ctx], tb_tile_pkg::commits[ctx], read_bytes,
+             write_bytes);
+    if (page_value[2] != read_bytes) begin
+      fail($sformatf("context %0d read %0d bytes by its counter, %0d on the memory port", ctx,
+                     page_value[2], read_bytes));
+    end
+    if (page_value[3] != write_bytes) begin
+      fail($sformatf("context %0d wrote %0d bytes by its counter, %0d on the memory port", ctx,
+                     page_value[3], write_bytes));
+    end
+    if (busy < tb_tile_pkg::model_cycles[ctx]) begin
+      fail($sformatf("context %0d busy %0d cycles, below the %0d array cycles of its tiles", ctx,
+                     busy, tb_tile_pkg::model_cycles[ctx]));
+    end
+    if (tb_tile_pkg::model_cycles[ctx] > 0) begin
+      $display("METRIC counters_busy_over_model context %0d %0.2f%%", ctx,
+               100.0 * real'(busy) / real'(tb_tile_pkg::model_cycles[ctx]));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -671,14 +928,277 @@ module tb_top;
           real percent;
           count = $sscanf(text, "%s %d %s %d", word, first, response, second);
           if (count != 4 || !marks.exists(response)) fail("bad UTIL line");
-          read_counter(ctx_page(first, 'h040), busy);
+          // Array cycles of the context's tiles as the testbench saw them commit
           span = u_irq_mon.last_rise[first] - marks[response];
+          busy = tb_tile_pkg::cycles_in(first, marks[response], u_irq_mon.last_rise[first]);
           percent = 100.0 * real'(busy) / real'(span);
           $display("METRIC utilization %0.2f", percent);
-          $display("UTIL busy %0d cycles over %0d cycles from %s to irq %0d", busy, span, response,
-                   first);
+          $display("UTIL %0d array cycles in %0d tiles over %0d cycles from %s to irq %0d", busy,
+                   tb_tile_pkg::commits[first], span, response, first);
           if (percent < real'(second)) begin
             fail($sformatf("utilization %0.2f%% below the required %0d%%", percent, second));
+          end
+        end
+        "WN": begin
+          if (count_fields(text) == 4) begin
+            count = $sscanf(text, "%s %h %h %s", word, first, second, response);
+          end else begin
+            count = $sscanf(text, "%s %h %h", word, first, second);
+          end
+          if (count < 3 || !parse_resp(response, expected_resp)) fail("bad WN line");
+          u_host.write(HostAddrW'(first), 32'(second), 4'hF, 1'b1, data[1:0]);
+          if (data[1:0] !== expected_resp) begin
+            fail($sformatf("line %0d: write %h got %s, expected %s", line_number, first,
+                           resp_name(data[1:0]), resp_name(expected_resp)));
+          end
+        end
+        "WRITE_UNTIL_OKAY": begin
+          count = $sscanf(text, "%s %h %h %d", word, first, second, third);
+          if (count != 4) fail("bad WRITE_UNTIL_OKAY line");
+          write_until_okay(HostAddrW'(first), 32'(second), third);
+        end
+        "RESET_DONE": begin
+          count = $sscanf(text, "%s %d %s", word, first, response);
+          if (count != 3 || !marks.exists(response)) fail("bad RESET_DONE line");
+          if (tb_tile_pkg::reset_done_cycle[first] < marks[response]) begin
+            fail($sformatf("line %0d: reset of context %0d did not end after %s", line_number,
+                           first, response));
+          end
+          $display("RESET context %0d ended at cycle %0d, %0d cycles before this line", first,
+                   tb_tile_pkg::reset_done_cycle[first],
+                   cycle - tb_tile_pkg::reset_done_cycle[first]);
+        end
+        "WAIT_TILE": begin
+          int delta;
+          int lead_ctx;
+          count = $sscanf(text, "%s %d %d %d %d %d", word, first, second, delta, third, lead_ctx);
+          if (count != 6) fail("bad WAIT_TILE line");
+          wait_tile(first, second, delta, third, lead_ctx);
+        end
+        "LEAD": begin
+          count = $sscanf(text, "%s %d %s", word, first, response);
+          if (count != 3 || !marks.exists(response)) fail("bad LEAD line");
+          second = tb_tile_pkg::first_commit_after(first, marks[response]);
+          if (second == 0) fail($sformatf("line %0d: context %0d ran no tile", line_number, first));
+          lead_cycles[first] = second - marks[response];
+          $display("LEAD context %0d first commit %0d cycles after %s", first, lead_cycles[first],
+                   response);
+        end
+        "TILE_SKIP": begin
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          tb_tile_pkg::skip_to_job(first, second);
+        end
+        "TILE_FREE": begin
+          count = $sscanf(text, "%s %d", word, first);
+          tb_tile_pkg::tile_unchecked[first] = 1'b1;
+        end
+        "EXPECT": begin
+          string what;
+          longint unsigned observed;
+          count = $sscanf(text, "%s %s %d %d", word, what, first, second);
+          if (count != 4) fail("bad EXPECT line");
+          case (what)
+            "saves":    observed = tb_tile_pkg::saves[first];
+            "restores": observed = tb_tile_pkg::restores[first];
+            "cancels":  observed = tb_tile_pkg::cancels[first];
+            "commits":  observed = tb_tile_pkg::commits[first];
+            default:    fail($sformatf("line %0d: unknown EXPECT %s", line_number, what));
+          endcase
+          $display("EXPECT context %0d %s %0d, at least %0d", first, what, observed, second);
+          if (observed < second) begin
+            fail($sformatf("line %0d: context %0d had %0d %s, the case needs at least %0d",
+                           line_number, first, observed, what, second));
+          end
+        end
+        "CHECK_SAVED": begin
+          count = $sscanf(text, "%s %d", word, first);
+          if (!(tb_tile_pkg::open_block[first] && tb_tile_pkg::switched_out[first])) begin
+            fail($sformatf("line %0d: context %0d is not preempted in mid-block here",
+                           line_number, first));
+          end
+          $display("CHECK_SAVED context %0d holds a saved block at cycle %0d", first, cycle);
+        end
+        "TILES_DONE": begin
+          count = $sscanf(text, "%s %d", word, first);
+          if (!tb_tile_pkg::all_tiles_done(first)) begin
+            fail($sformatf("line %0d: context %0d committed %0d of %0d model tiles", line_number,
+                           first, tb_tile_pkg::tile_cursor[first],
+                           tb_tile_pkg::tiles[first].size()));
+          end
+        end
+        "INFLIGHT_AT_IRQ": begin
+          int unsigned others;
+          count = $sscanf(text, "%s %d %h %d", word, first, second, third);
+          if (count != 4) fail("bad INFLIGHT_AT_IRQ line");
+          others = 0;
+          foreach (u_stream_mon.open_at_irq[first][i]) begin
+            if (u_stream_mon.open_at_irq[first][i] != second) others++;
+          end
+          $display("INFLIGHT %0d other streams had bursts open when irq %0d rose", others, first);
+          if (others < third) begin
+            fail($sformatf("line %0d: %0d other streams in flight at irq %0d, the case needs %0d",
+                           line_number, others, first, third));
+          end
+        end
+        "DRAIN": begin
+          count = $sscanf(text, "%s %h %d", word, first, second);
+          third = cycle + second;
+          while (u_stream_mon.open_of(first) != 0) begin
+            if (cycle >= third) begin
+              fail($sformatf("line %0d: stream %h still has %0d bursts open", line_number, first,
+                             u_stream_mon.open_of(first)));
+            end
+            @(posedge clk);
+          end
+        end
+        "START_DELAY": begin
+          count = $sscanf(text, "%s %d %s %d", word, first, response, second);
+          if (count != 4 || !marks.exists(response)) fail("bad START_DELAY line");
+          third = tb_tile_pkg::first_commit_after(first, marks[response]);
+          if (third == 0) fail($sformatf("line %0d: context %0d ran no tile", line_number, first));
+          $display("METRIC start_delay context %0d %0d cycles (limit %0d)", first,
+                   third - marks[response], second);
+          if (second != 0 && third - marks[response] > second) begin
+            fail($sformatf("context %0d started %0d cycles after its doorbell, limit %0d", first,
+                           third - marks[response], second));
+          end
+        end
+        "START_AFTER": begin
+          count = $sscanf(text, "%s %d %s %d", word, first, response, second);
+          if (count != 4 || !marks.exists(response)) fail("bad START_AFTER line");
+          third = tb_tile_pkg::first_commit_after(first, marks[response]);
+          if (third == 0) fail($sformatf("line %0d: context %0d ran no tile", line_number, first));
+          $display("START context %0d first tile %0d cycles after %s, the case needs %0d", first,
+                   third - marks[response], response, second);
+          if (third - marks[response] < second) begin
+            fail($sformatf("context %0d was not held off for %0d cycles", first, second));
+          end
+        end
+        "IRQ_AFTER": begin
+          count = $sscanf(text, "%s %d %s %d", word, first, response, second);
+          if (count != 4 || !marks.exists(response)) fail("bad IRQ_AFTER line");
+          $display("IRQ %0d rose %0d cycles after %s", first,
+                   u_irq_mon.last_rise[first] - marks[response], response);
+          if (u_irq_mon.last_rise[first] - marks[response] < second) begin
+            fail($sformatf("irq %0d rose %0d cycles after %s, before %0d", first,
+                           u_irq_mon.last_rise[first] - marks[response], response, second));
+          end
+        end
+        "OPEN_NOW": begin
+          count = $sscanf(text, "%s %h %d", word, first, second);
+          $display("OPEN stream %h has %0d bursts open at cycle %0d", first,
+                   u_stream_mon.open_of(first), cycle);
+          if (u_stream_mon.open_of(first) < second) begin
+            fail($sformatf("line %0d: stream %h has %0d bursts open, the case needs %0d",
+                           line_number, first, u_stream_mon.open_of(first), second));
+          end
+        end
+        "LATENCY_OF": begin
+          string name;
+          count = $sscanf(text, "%s %s %d %s", word, name, first, response);
+          if (count != 4 || !marks.exists(response)) fail("bad LATENCY_OF line");
+          metrics[name] = real'(u_irq_mon.last_rise[first] - marks[response]);
+          $display("METRIC %s %0.0f cycles", name, metrics[name]);
+        end
+        "RATIO": begin
+          string name;
+          string numerator;
+          string denominator;
+          real percent;
+          count = $sscanf(text, "%s %s %s %s %d", word, name, numerator, denominator, first);
+          if (count != 5 || !metrics.exists(numerator) || !metrics.exists(denominator)) begin
+            fail("bad RATIO line");
+          end
+          percent = 100.0 * metrics[numerator] / metrics[denominator];
+          $display("METRIC %s %0.1f%% (limit %0d%%)", name, percent, first);
+          if (percent > real'(first)) begin
+            fail($sformatf("%s %0.1f%% above the limit of %0d%%", name, percent, first));
+          end
+        end
+        "SHARE": begin
+          int unsigned ctx_list[$];
+          int unsigned weight_list[$];
+          int unsigned pair[8];
+          int unsigned windows;
+          int unsigned tolerance;
+          count = $sscanf(text, "%s %s %d %d %d %d %d %d %d %d %d %d %d", word, response, first,
+                          windows, tolerance, pair[0], pair[1], pair[2], pair[3], pair[4],
+                          pair[5], pair[6], pair[7]);
+          if (count < 7 || count % 2 == 0 || !marks.exists(response)) fail("bad SHARE line");
+          for (int i = 0; i < (count - 5) / 2; i++) begin
+            ctx_list.push_back(pair[2*i]);
+            weight_list.push_back(pair[2*i+1]);
+          end
+          check_share(response, first, windows, real'(tolerance), ctx_list, weight_list);
+        end
+        "WATCH": begin
+          count = $sscanf(text, "%s %h", word, first);
+          u_stream_mon.watched[int'(first)] = 1'b1;
+        end
+        "TBKT": begin
+          count = $sscanf(text, "%s %h %h %d %d", word, first, second, third, fourth);
+          if (count != 5) fail("bad TBKT line");
+          check_bucket(first, second, third, fourth);
+        end
+        "PRIO_HIGH": begin
+          count = $sscanf(text, "%s %h", word, first);
+          u_stream_mon.high_prio[int'(first)] = 1'b1;
+        end
+        "TAG_CAP": begin
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          u_stream_mon.cap_read  = first;
+          u_stream_mon.cap_write = second;
+          u_stream_mon.cap_on    = 1'b1;
+        end
+        "TAG_CAP_REACHED": begin
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          u_stream_mon.cap_on = 1'b0;
+          $display("METRIC lp_tags most reads open %0d (cap %0d), writes %0d (cap %0d)",
+                   u_stream_mon.lp_reads_max, u_stream_mon.cap_read, u_stream_mon.lp_writes_max,
+                   u_stream_mon.cap_write);
+          if (u_stream_mon.lp_reads_max < first || u_stream_mon.lp_writes_max < second) begin
+            fail($sformatf("low-priority traffic reached %0d reads and %0d writes, the case needs %0d and %0d",
+                           u_stream_mon.lp_reads_max, u_stream_mon.lp_writes_max, first, second));
+          end
+        end
+        "COUNTERS": begin
+          longint unsigned busy;
+          longint unsigned stall;
+          count = $sscanf(text, "%s %d %h", word, first, second);
+          if (count != 3) fail("bad COUNTERS line");
+          check_counters(first, second, busy, stall);
+          counter_busy[first]  = busy;
+          counter_stall[first] = stall;
+        end
+        "COUNTERS_SPAN": begin
+          longint unsigned busy_sum;
+          longint unsigned low;
+          longint unsigned high;
+          count = $sscanf(text, "%s %s", word, response);
+          if (count != 2 || !marks.exists(response)) fail("bad COUNTERS_SPAN line");
+          busy_sum = 0;
+          foreach (counter_busy[ctx]) busy_sum += counter_busy[ctx];
+          low  = marks[response];
+          high = cycle;
+          $display("COUNTERS busy %0d cycles summed over contexts in %0d cycles", busy_sum,
+                   high - low);
+          if (busy_sum > high - low) begin
+            fail($sformatf("contexts were charged %0d busy cycles in %0d cycles", busy_sum,
+                           high - low));
+          end
+        end
+        "STALL_AT_LEAST": begin
+          longint unsigned waited;
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          if (!counter_stall.exists(first)) fail("STALL_AT_LEAST before COUNTERS");
+          // Array cycles of the other context that ran while this one still had tiles to issue
+          waited = tb_tile_pkg::cycles_in(second, tb_tile_pkg::first_commit[first],
+                                          tb_tile_pkg::last_commit[first]);
+          $display("STALL context %0d counted %0d, context %0d ran %0d array cycles meanwhile",
+                   first, counter_stall[first], second, waited);
+          if (counter_stall[first] < waited / 2) begin
+            fail($sformatf("context %0d stall %0d below half of the %0d cycles it waited", first,
+                           counter_stall[first], waited));
           end
         end
         "END":   ended = 1'b1;
@@ -687,6 +1207,19 @@ module tb_top;
     end
     $fclose(fd);
     if (!ended) fail("host.cmd has no END");
+
+    // Every burst issued on the memory port must complete
+    begin
+      longint unsigned limit;
+      limit = cycle + 20_000;
+      while (u_stream_mon.open_total() != 0) begin
+        if (cycle >= limit) begin
+          fail($sformatf("%0d bursts still open on the memory port at the end",
+                         u_stream_mon.open_total()));
+        end
+        @(posedge clk);
+      end
+    end
 
     compare_memory(mismatches);
     if (mismatches != 0) fail($sformatf("%0d memory mismatches", mismatches));
@@ -711,6 +1244,7 @@ module tb_top;
     $display("CASE %s from %s, seed %0d", case_name, case_dir, seed);
 
     load_memory();
+    load_tiles();
     repeat (8) @(posedge clk);
     #0.4;
     rst_n = 1'b1;

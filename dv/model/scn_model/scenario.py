@@ -1,0 +1,539 @@
+# ============================================================================
+# scenario.py
+# Tile lists and scripted multi-context top-level cases
+# ============================================================================
+"""A scripted case lists its contexts with batches of jobs and a script of
+steps: doorbells, waits on tiles seen by the testbench, resets, and the
+target measurements. The model runs each batch when its doorbell is rung."""
+
+import numpy as np
+
+from . import descriptors as desc
+from . import numerics as nm
+from . import registers as reg
+from .block import Context, Npu
+from .memory import LINE_BYTES
+
+COUNTER_PAGE = 0x800
+NEVER_EVENT = 15
+SAVE_BYTES = 4096
+
+
+# ----------------------------------------------------------------------------
+# Tiles
+# ----------------------------------------------------------------------------
+def gemm_tiles(d):
+    """(cycles, final K) of every tile of a GEMM, in issue order.
+
+    Every K range but the last of a block holds 512 elements (E2M1) or 256
+    (INT8, FP8). E2M1 takes four elements per cycle, the others one."""
+    e2m1 = d["a_fmt"] == nm.FMT_E2M1
+    if d["scale_mode"] == nm.SCALE_NONE:
+        padded_k = d["k"]
+    else:
+        bs = desc.block_size(d["scale_mode"])
+        padded_k = desc.ceil_div(d["k"], bs) * bs
+    span = 512 if e2m1 else 256
+    ranges = []
+    start = 0
+    while start < padded_k:
+        length = min(span, padded_k - start)
+        ranges.append(length // 4 if e2m1 else length)
+        start += length
+    tiles = []
+    for _ in range(desc.ceil_div(d["m"], 32) * desc.ceil_div(d["n"], 32)):
+        for index, cycles in enumerate(ranges):
+            tiles.append((cycles, index == len(ranges) - 1))
+    return tiles
+
+
+def context_tiles(build):
+    """Tiles of every GEMM in a context's ring list, with its ring position."""
+    out = []
+    for position, words in enumerate(build.ring):
+        d = desc.decode(words)
+        if d["opcode"] != desc.OP_GEMM or desc.check(d, build.granules):
+            continue
+        tiles = gemm_tiles(d)
+        for index, (cycles, final_k) in enumerate(tiles):
+            out.append((position, cycles, final_k, index == len(tiles) - 1))
+    return out
+
+
+def tile_lines(builds):
+    lines = []
+    for ctx, build in sorted(builds.items()):
+        for job, cycles, final_k, last in context_tiles(build):
+            lines.append(f"{ctx} {job} {cycles} {int(final_k)} {int(last)}")
+    return lines
+
+
+# ----------------------------------------------------------------------------
+# Model with watchdog faults
+# ----------------------------------------------------------------------------
+class ScenarioNpu(Npu):
+    """A wait that nothing signals is a watchdog fault when the context's
+    watchdog is on. Its index is the waiting descriptor, the oldest one not
+    yet retired, and its address is zero."""
+
+    def gemm_result(self, d):
+        # Repeated GEMMs on unchanged operands give the same result, so it is
+        # kept by descriptor and input bytes
+        ranges = desc.gemm_ranges(d)
+        inputs = [ranges[0], ranges[1]] + ranges[3:]
+        key = (tuple(d["words"]), b"".join(self.spad.read(first, last - first + 1)
+                                           for first, last in inputs))
+        cache = self.__dict__.setdefault("results", {})
+        if key not in cache:
+            cache[key] = super().gemm_result(d)
+        return cache[key]
+
+    def run_descriptor(self, context, index, d):
+        waits = d["wait_en"] and context.events[d["wait_event"]] == 0
+        if waits and getattr(context, "wdog_limit", 0) and not desc.check(d, context.granule_mask):
+            context.record_fault(reg.CAUSE_WATCHDOG, reg.UNIT_SCHED, index, 0)
+            return
+        super().run_descriptor(context, index, d)
+
+
+def fresh_context(old):
+    """The context after a context reset: configuration kept, the rest cleared."""
+    context = Context(old.index)
+    for field in ("granule_mask", "stream_id", "windows", "ring_base", "ring_log2", "enabled"):
+        setattr(context, field, getattr(old, field))
+    context.wdog_limit = getattr(old, "wdog_limit", 0)
+    context.state = reg.STATE_ACTIVE if old.enabled else reg.STATE_DISABLED
+    return context
+
+
+# ----------------------------------------------------------------------------
+# Jobs
+# ----------------------------------------------------------------------------
+def gemm_job(g_mod, build, job):
+    """GEMM on operands loaded here or by an earlier job named in reuse.
+
+    repeat runs the GEMM that many times on the same operands and output, and
+    only the last one signals the store."""
+    rng = build.rng
+    operands = getattr(build, "operands", {})
+    build.operands = operands
+    if "reuse" in job:
+        g = dict(operands[job["reuse"]]["g"])
+        # The first user of operands loaded in the same batch waits on the load
+        event = operands[job["reuse"]].pop("event", None)
+    else:
+        m, n, k = job["m"], job["n"], job["k"]
+        a_fmt = desc.FORMAT_NAMES[job.get("a_fmt", "e2m1")]
+        b_fmt = desc.FORMAT_NAMES[job.get("b_fmt", job.get("a_fmt", "e2m1"))]
+        scale_mode = job.get("scale_mode", 0 if a_fmt == nm.FMT_INT8 else 1)
+        out_fmt = desc.OUT_NAMES[job.get("out_fmt", "fp32")]
+        bs = desc.block_size(scale_mode) if scale_mode else 1
+        k_blocks = desc.ceil_div(k, bs)
+        padded_k = k_blocks * bs
+        rows_padded = desc.ceil_div(m, 32) * 32
+        tiles_n = desc.ceil_div(n, 32)
+        lane_bytes, _ = desc.out_lane_bytes(out_fmt)
+        a_row = desc.element_bytes(padded_k, a_fmt)
+        b_row = desc.element_bytes(padded_k, b_fmt)
+        a_pitch = desc.ceil16(a_row) // 16
+        b_pitch = desc.ceil16(b_row) // 16
+        g = {"a_fmt": a_fmt, "b_fmt": b_fmt, "scale_mode": scale_mode, "out_fmt": out_fmt,
+             "m": m, "n": n, "k": k, "a_pitch": a_pitch, "b_pitch": b_pitch,
+             "out_pitch": tiles_n * lane_bytes // 16, "a_scale_pitch": rows_padded // 16,
+             "b_scale_pitch": tiles_n * 2}
+        a_codes = g_mod.random_codes(rng, (m, padded_k), a_fmt)
+        b_codes = g_mod.random_codes(rng, (n, padded_k), b_fmt)
+        a_codes[:, k:] = 0
+        b_codes[:, k:] = 0
+        a_mem = build.put(g_mod.pack_rows(a_codes, a_fmt, a_pitch * 16))
+        b_mem = build.put(g_mod.pack_rows(b_codes, b_fmt, b_pitch * 16))
+        g["a_addr"] = build.spad.take(m * a_pitch * 16)
+        g["b_addr"] = build.spad.take(n * b_pitch * 16)
+        event = build.load(a_mem, g["a_addr"], a_pitch * 16, m, a_pitch * 16, a_pitch * 16, None)
+        event = build.load(b_mem, g["b_addr"], b_pitch * 16, n, b_pitch * 16, b_pitch * 16, event)
+        if scale_mode != nm.SCALE_NONE:
+            low, high = job.get("scale_range", [122, 132])
+            a_scales = rng.integers(low, high + 1, (k_blocks, g["a_scale_pitch"] * 16))
+            b_scales = rng.integers(low, high + 1, (k_blocks, g["b_scale_pitch"] * 16))
+            g["a_scale_addr"] = build.spad.take(k_blocks * g["a_scale_pitch"] * 16)
+            g["b_scale_addr"] = build.spad.take(k_blocks * g["b_scale_pitch"] * 16)
+            a_scale_mem = build.put(g_mod.pack_rows(a_scales, nm.FMT_INT8, g["a_scale_pitch"] * 16))
+            b_scale_mem = build.put(g_mod.pack_rows(b_scales, nm.FMT_INT8, g["b_scale_pitch"] * 16))
+            event = build.load(a_scale_mem, g["a_scale_addr"], g["a_scale_pitch"] * 16, k_blocks,
+                               g["a_scale_pitch"] * 16, g["a_scale_pitch"] * 16, event)
+            event = build.load(b_scale_mem, g["b_scale_addr"], g["b_scale_pitch"] * 16, k_blocks,
+                               g["b_scale_pitch"] * 16, g["b_scale_pitch"] * 16, event)
+        if "name" in job:
+            operands[job["name"]] = {"g": dict(g)}
+    if not job.get("compute", True):
+        operands[job["name"]]["event"] = event
+        return
+
+    rows_padded = desc.ceil_div(g["m"], 32) * 32
+    lane_bytes, _ = desc.out_lane_bytes(g["out_fmt"])
+    if "out" in job and job["out"] in operands:
+        g["out_addr"] = operands[job["out"]]["out_addr"]
+    else:
+        g["out_addr"] = build.spad.take(rows_padded * g["out_pitch"] * 16)
+        if "out" in job:
+            operands[job["out"]] = {"out_addr": g["out_addr"]}
+    repeat = job.get("repeat", 1)
+    for index in range(repeat):
+        last = index == repeat - 1
+        gemm_event = build.new_event() if last and job.get("store", True) else None
+        build.emit(desc.gemm(g, wait=event if index == 0 else None, signal=gemm_event))
+    if job.get("store", True):
+        tiles_n = desc.ceil_div(g["n"], 32)
+        build.store(g["out_addr"], tiles_n * lane_bytes, g["m"], g["out_pitch"] * 16, gemm_event,
+                    irq=job.get("irq", True), signal=False)
+    elif job.get("irq", False):
+        build.emit(desc.nop(irq=True, fence=True))
+
+
+def load_job(build, job):
+    """A plain DMA_LOAD, optionally from an absolute address, that signals nothing."""
+    row_bytes = job["row_bytes"]
+    rows = job.get("rows", 1)
+    size = row_bytes * rows
+    if "src" in job:
+        src = build.mem_base + int(str(job["src"]), 0) if job.get("src_relative") else int(str(job["src"]), 0)
+        inside = job.get("fill_bytes", size)
+        build.memory.write(src, build.rng.integers(0, 256, inside, dtype=np.uint8).tobytes())
+    else:
+        src = build.put(build.rng.integers(0, 256, size, dtype=np.uint8).tobytes())
+    # Loads that share a slot write the same scratchpad bytes, which nothing reads
+    slots = build.__dict__.setdefault("slots", {})
+    slot = job.get("spad_slot")
+    if slot is None or slot not in slots:
+        spad = build.spad.take(rows * desc.ceil16(row_bytes))
+        if slot is not None:
+            slots[slot] = spad
+    else:
+        spad = slots[slot]
+    wait = NEVER_EVENT if job.get("wait_never") else None
+    build.emit(desc.dma(desc.OP_DMA_LOAD, src, spad, row_bytes, rows, 1, row_bytes, 0,
+                        desc.ceil16(row_bytes), 0, wait=wait, irq=job.get("irq", False)))
+
+
+def stuck_job(build, job):
+    """A DMA_STORE that waits on an event that nothing signals."""
+    build.has_stuck = True
+    spad = build.spad.take(1024)
+    mem = build.out.take(1024)
+    build.outputs.append((mem, 1024))
+    build.emit(desc.dma(desc.OP_DMA_STORE, mem, spad, 1024, 1, 1, 1024, 0, 1024, 0,
+                        wait=NEVER_EVENT, irq=True))
+
+
+def add_job(g_mod, build, job):
+    kind = job["kind"]
+    if kind == "gemm":
+        gemm_job(g_mod, build, job)
+    elif kind == "load":
+        load_job(build, job)
+    elif kind == "stuck":
+        stuck_job(build, job)
+    else:
+        build.add_job(job)
+    if getattr(build, "has_stuck", False) and build.event > NEVER_EVENT:
+        raise ValueError(f"context {build.ctx} uses event {NEVER_EVENT}, kept for waits that never end")
+
+
+# ----------------------------------------------------------------------------
+# Expansion
+# ----------------------------------------------------------------------------
+class Scenario:
+    def __init__(self, g_mod, name, spec):
+        self.g = g_mod
+        self.name = name
+        self.spec = spec
+        self.memory = g_mod.SparseMemory()
+        self.npu = ScenarioNpu(self.memory)
+        self.script = g_mod.Script()
+        self.builds = {}
+        self.rises = {}
+        self.free = []
+        self.ring_start = {}
+        self.batch_start = {}
+        self.gemm_positions = {}
+
+    # ------------------------------------------------------------------------
+    # Contexts
+    # ------------------------------------------------------------------------
+    def build_contexts(self):
+        for ctx_spec in self.spec["contexts"]:
+            build = self.g.ContextBuild(ctx_spec, self.memory)
+            ctx = build.ctx
+            self.builds[ctx] = build
+            self.rises[ctx] = 0
+            if ctx_spec.get("save_area", True):
+                build.save_addr = build.spad.take(SAVE_BYTES, SAVE_BYTES)
+            spad_start = build.spad.next
+            build.batch_ends = []
+            self.batch_start[ctx] = []
+            for batch in ctx_spec["batches"]:
+                jobs = batch["jobs"] if isinstance(batch, dict) else batch
+                if isinstance(batch, dict) and batch.get("spad_reset"):
+                    build.spad.next = spad_start
+                self.batch_start[ctx].append(len(build.ring))
+                for job in jobs:
+                    add_job(self.g, build, job)
+                build.batch_ends.append(len(build.ring))
+                build.batch_outputs = getattr(build, "batch_outputs", []) + [len(build.outputs)]
+            self.gemm_positions[ctx] = [position for position, words in enumerate(build.ring)
+                                        if desc.decode(words)["opcode"] == desc.OP_GEMM]
+            self.ring_start[ctx] = 0
+            build.batches_run = 0
+
+    def setup(self, ctx_spec):
+        s = self.script
+        build = self.builds[ctx_spec["ctx"]]
+        ctx = build.ctx
+        block = reg.ctx_block(ctx)
+        page = reg.ctx_page(ctx)
+        context = self.npu.contexts[ctx]
+        context.granule_mask = build.granules
+        context.stream_id = 0x100 + ctx
+        context.wdog_limit = ctx_spec.get("wdog_limit", 0)
+        s.write(block + reg.GRANULE_MASK, build.granules)
+        s.write(block + reg.STREAM_ID, context.stream_id)
+        flags = reg.WIN_READ | reg.WIN_WRITE
+        limit = build.mem_base + self.g.CTX_MEM_SPAN - 1
+        s.write(block + reg.WIN_BASE_LO, (build.mem_base & 0xFFFFF000) | flags)
+        s.write(block + reg.WIN_BASE_HI, build.mem_base >> 32)
+        s.write(block + reg.WIN_LIMIT_LO, limit & 0xFFFFF000)
+        s.write(block + reg.WIN_LIMIT_HI, limit >> 32)
+        context.windows[0] = self.g.Window(build.mem_base, limit, True, True)
+        context.ring_base = build.ring_base
+        context.ring_log2 = build.ring_log2
+        s.write(page + reg.RING_BASE_LO, build.ring_base & 0xFFFFFFC0)
+        s.write(page + reg.RING_BASE_HI, build.ring_base >> 32)
+        s.write(page + reg.RING_SIZE, build.ring_log2)
+        if hasattr(build, "save_addr"):
+            s.write(page + reg.SAVE_BASE, build.save_addr)
+        s.write(page + reg.IRQ_ENABLE, reg.IRQ_DONE | reg.IRQ_FAULT)
+        for key, offset in (("wdog_limit", reg.WDOG_LIMIT), ("tb_rate", reg.TB_RATE),
+                            ("tb_depth", reg.TB_DEPTH), ("hp_budget", reg.HP_BUDGET)):
+            if key in ctx_spec:
+                s.write(block + offset, int(str(ctx_spec[key]), 0))
+        s.write(block + reg.CTX_CTRL, self.ctrl_value(ctx_spec))
+
+    @staticmethod
+    def ctrl_value(ctx_spec, extra=0):
+        value = reg.CTX_CTRL_ENABLE | ctx_spec.get("weight", 1) << reg.CTX_CTRL_WEIGHT_SHIFT
+        if ctx_spec.get("high_prio"):
+            value |= reg.CTX_CTRL_HIGH_PRIO
+        return value | extra
+
+    def ctx_spec(self, ctx):
+        return next(item for item in self.spec["contexts"] if item["ctx"] == ctx)
+
+    # ------------------------------------------------------------------------
+    # Rings
+    # ------------------------------------------------------------------------
+    def batch_lines(self, ctx, batch):
+        build = self.builds[ctx]
+        entries = 1 << build.ring_log2
+        start = self.batch_start[ctx][batch]
+        for index in range(start, build.batch_ends[batch]):
+            ring_index = (index - self.ring_start[ctx]) % entries
+            yield build.ring_base + ring_index * desc.DESC_BYTES, desc.to_bytes(build.ring[index])
+
+    def ring(self, ctx, opts):
+        s = self.script
+        build = self.builds[ctx]
+        context = self.npu.contexts[ctx]
+        batch = build.batches_run
+        build.batches_run += 1
+        if batch > 0 or self.ring_start[ctx]:
+            for addr, data in self.batch_lines(ctx, batch):
+                self.memory.write(addr, data)
+                s.add("MEM_LINE", f"{addr:x}", self.g.line_hex(data))
+        tail = (build.batch_ends[batch] - self.ring_start[ctx]) & context.pointer_mask
+        page = reg.ctx_page(ctx)
+        s.add("MARK", opts.get("mark", f"ring{ctx}_{batch}"))
+        if opts.get("until_okay"):
+            s.add("WRITE_UNTIL_OKAY", f"{page + reg.DOORBELL:04x}", f"{tail:08x}", 200_000)
+        else:
+            s.add("WN", f"{page + reg.DOORBELL:04x}", f"{tail:08x}")
+        if opts.get("model", True):
+            self.npu.doorbell(ctx, tail)
+
+    def reset(self, ctx, via):
+        s = self.script
+        build = self.builds[ctx]
+        s.add("MARK", f"reset{ctx}")
+        if via == "page":
+            s.add("WN", f"{reg.ctx_page(ctx) + reg.CONTROL:04x}", "00000001")
+        else:
+            s.write(reg.ctx_block(ctx) + reg.CTX_CTRL,
+                    self.ctrl_value(self.ctx_spec(ctx), reg.CTX_CTRL_RESET))
+        self.npu.contexts[ctx] = fresh_context(self.npu.contexts[ctx])
+        # The ring starts again at index 0 with the next batch
+        next_batch = build.batches_run
+        self.ring_start[ctx] = self.batch_start[ctx][next_batch] if next_batch < len(build.batch_ends) else len(build.ring)
+        s.add("TILE_SKIP", ctx, self.ring_start[ctx])
+
+    def finish(self, ctx):
+        s = self.script
+        context = self.npu.contexts[ctx]
+        page = reg.ctx_page(ctx)
+        s.add("WAIT_IRQ", ctx, self.spec.get("irq_timeout", self.g.WAIT_CYCLES))
+        s.read(page + reg.IRQ_STATUS, context.irq_status)
+        if context.state == reg.STATE_FAULTED:
+            s.read(page + reg.STATUS, reg.STATE_FAULTED, 0x7)
+            s.read(page + reg.FAULT_CAUSE, context.fault_cause)
+            s.read(page + reg.FAULT_ADDR_LO, context.fault_addr & 0xFFFFFFFF)
+            s.read(page + reg.FAULT_ADDR_HI, context.fault_addr >> 32)
+            s.add("DRAIN", f"{context.stream_id:x}", 20_000)
+            s.add("TILE_FREE", ctx)
+            build = self.builds[ctx]
+            self.free += build.outputs[:build.batch_outputs[build.batches_run - 1]]
+        else:
+            s.read(page + reg.RETIRE, context.retire)
+            s.read(page + reg.STATUS, reg.STATE_ACTIVE, 0x7)
+        s.add("CLEAR_IRQ", ctx, f"{context.irq_status:x}")
+        context.irq_status = 0
+        self.rises[ctx] += 1
+
+    def tile_index(self, ctx, gemm, tile):
+        """Index in the context's tile list of tile `tile` of its GEMM number `gemm`."""
+        position = self.gemm_positions[ctx][gemm]
+        tiles = context_tiles(self.builds[ctx])
+        indices = [i for i, item in enumerate(tiles) if item[0] == position]
+        return indices[tile]
+
+    # ------------------------------------------------------------------------
+    # Steps
+    # ------------------------------------------------------------------------
+    def step(self, item):
+        s = self.script
+        op, args = item[0], item[1:]
+        user = lambda ctx: f"{0x100 + ctx:x}"  # noqa: E731
+        if op == "ring":
+            self.ring(args[0], args[1] if len(args) > 1 else {})
+        elif op == "wait":
+            s.add("WAIT", args[0])
+        elif op == "mark":
+            s.add("MARK", args[0])
+        elif op == "wait_tile":
+            ctx, gemm, tile, delta = args[:4]
+            opts = args[4] if len(args) > 4 else {}
+            s.add("WAIT_TILE", ctx, self.tile_index(ctx, gemm, tile), delta,
+                  opts.get("timeout", 200_000), opts.get("lead", -1))
+        elif op == "lead":
+            s.add("LEAD", args[0], args[1])
+        elif op == "finish":
+            self.finish(args[0])
+        elif op == "reset":
+            self.reset(args[0], args[1] if len(args) > 1 else "manager")
+        elif op == "reset_done":
+            s.add("RESET_DONE", args[0], f"reset{args[0]}")
+        elif op == "check_saved":
+            s.add("CHECK_SAVED", args[0])
+        elif op == "expect":
+            s.add("EXPECT", args[0], args[1], args[2])
+        elif op == "inflight":
+            s.add("INFLIGHT_AT_IRQ", args[0], user(args[0]), args[1])
+        elif op == "start_delay":
+            s.add("START_DELAY", args[0], args[1], args[2])
+        elif op == "start_after":
+            s.add("START_AFTER", args[0], args[1], args[2])
+        elif op == "irq_after":
+            s.add("IRQ_AFTER", args[0], args[1], args[2])
+        elif op == "open_now":
+            s.add("OPEN_NOW", user(args[0]), args[1])
+        elif op == "latency":
+            s.add("LATENCY_OF", args[0], args[1], args[2])
+        elif op == "ratio":
+            s.add("RATIO", *args)
+        elif op == "share":
+            mark, window, windows, tolerance, pairs = args
+            s.add("SHARE", mark, window, windows, tolerance, *[v for pair in pairs for v in pair])
+        elif op == "watch":
+            s.add("WATCH", user(args[0]))
+        elif op == "tbkt":
+            ctx_spec = self.ctx_spec(args[0])
+            s.add("TBKT", user(args[0]), f"{int(str(ctx_spec['tb_rate']), 0):x}",
+                  int(str(ctx_spec.get("tb_depth", 0x4000)), 0), args[1])
+        elif op == "prio_high":
+            s.add("PRIO_HIGH", user(args[0]))
+        elif op == "tag_cap":
+            s.add("TAG_CAP", args[0], args[1])
+        elif op == "tag_cap_reached":
+            s.add("TAG_CAP_REACHED", args[0], args[1])
+        elif op == "counters":
+            s.add("COUNTERS", args[0], user(args[0]))
+        elif op == "counters_span":
+            s.add("COUNTERS_SPAN", args[0])
+        elif op == "stall_at_least":
+            s.add("STALL_AT_LEAST", args[0], args[1])
+        elif op == "tiles_done":
+            s.add("TILES_DONE", args[0])
+        elif op == "write":
+            s.write(int(str(args[0]), 0), int(str(args[1]), 0), args[2] if len(args) > 2 else "OKAY")
+        elif op == "read":
+            s.read(int(str(args[0]), 0), int(str(args[1]), 0),
+                   int(str(args[2]), 0) if len(args) > 2 else 0xFFFFFFFF)
+        elif op == "raw":
+            s.add(*str(args[0]).split())
+        else:
+            raise ValueError(f"{self.name}: unknown step {op}")
+
+    def expand(self):
+        s = self.script
+        spec = self.spec
+        s.add("TIMEOUT", spec.get("timeout", 2_000_000))
+        s.add("LATENCY", spec.get("latency", "random"))
+        for error in spec.get("memory_errors", []):
+            low, high = int(str(error["low"]), 0), int(str(error["high"]), 0)
+            resp = {"SLVERR": 2, "DECERR": 3}[error["resp"]]
+            self.npu.add_memory_error(low, high, resp)
+            s.add("MEM_ERR", f"{low:x}", f"{high:x}", error["resp"])
+        s.read(reg.ID, reg.ID_VALUE)
+        for key, offset in (("quantum", reg.QUANTUM), ("lp_tags", reg.LP_TAGS),
+                            ("hp_window", reg.HP_WINDOW)):
+            if key in spec:
+                s.write(offset, int(str(spec[key]), 0))
+
+        self.build_contexts()
+        for build in self.builds.values():
+            for addr, data in self.batch_lines(build.ctx, 0):
+                self.memory.write(addr, data)
+        for ctx_spec in spec["contexts"]:
+            self.setup(ctx_spec)
+        init_memory = self.memory.copy()
+        for ctx_spec in spec["contexts"]:
+            ctx = ctx_spec["ctx"]
+            s.add("POLL", f"{reg.ctx_page(ctx) + reg.STATUS:04x}", f"{reg.STATE_ACTIVE:08x}",
+                  "00000007", 100_000)
+            self.npu.enable(ctx)
+        for item in spec["script"]:
+            self.step(item)
+        s.add("END")
+        s.tiles = tile_lines(self.builds)
+        return init_memory, s, self.expected(init_memory), self.irq_lines()
+
+    def expected(self, init_memory):
+        # Output regions of a faulted context are listed but not compared
+        free = list(self.free)
+        addresses = set(self.memory.line_addresses()) | set(init_memory.line_addresses())
+        for first, size in free:
+            addresses |= set(range(first // LINE_BYTES * LINE_BYTES, first + size, LINE_BYTES))
+        out = []
+        for addr in sorted(addresses):
+            line = self.memory.read(addr, LINE_BYTES)
+            mask = (1 << 64) - 1
+            for first, size in free:
+                for byte in range(LINE_BYTES):
+                    if first <= addr + byte < first + size:
+                        mask &= ~(1 << byte)
+            out.append((addr, line, mask))
+        return out
+
+    def irq_lines(self):
+        return [(ctx, self.rises[ctx], self.rises[ctx], 0) for ctx in self.builds]
+
+
+def expand(g_mod, name, spec):
+    return Scenario(g_mod, name, spec).expand()

@@ -1,0 +1,56 @@
+// ============================================================================
+// tb_probes.sv
+// Observers bound to unit boundary ports
+// ============================================================================
+
+// Tile commits and cancels at the stager's boundary (stg_all_commit_*,
+// stg_all_cancel_*)
+module tb_tile_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       commit_valid,
+    input logic [2:0] commit_ctx,
+    input logic       cancel_valid,
+    input logic [2:0] cancel_ctx
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (commit_valid === 1'b1) tb_tile_pkg::tile_commit(int'(commit_ctx));
+      if (cancel_valid === 1'b1) tb_tile_pkg::tile_cancel(int'(cancel_ctx));
+    end
+  end
+
+endmodule
+
+// End of a context reset at the fault unit's boundary (fault_all_clear)
+module tb_reset_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] clear
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int ctx = 0; ctx < 8; ctx++) begin
+        if (clear[ctx] === 1'b1) tb_tile_pkg::reset_done(ctx);
+      end
+    end
+  end
+
+endmodule
+
+bind scn_operand_stager tb_tile_probe u_tb_tile_probe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .commit_valid(stg_all_commit_valid),
+    .commit_ctx  (stg_all_commit_ctx),
+    .cancel_valid(stg_all_cancel_valid),
+    .cancel_ctx  (stg_all_cancel_ctx)
+);
+
+bind scn_fault_ctr tb_reset_probe u_tb_reset_probe (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(fault_all_clear)
+);

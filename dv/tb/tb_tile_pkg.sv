@@ -1,0 +1,167 @@
+// ============================================================================
+// tb_tile_pkg.sv
+// Array timeline from tile commits and the model's tiles
+// ============================================================================
+
+package tb_tile_pkg;
+  import tb_top_pkg::*;
+
+  localparam int unsigned NumCtx = 8;
+
+  // --------------------------------------------------------------------------
+  // Model tiles, one list per context in issue order
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int unsigned job;
+    int unsigned cycles;
+    bit          final_k;
+    bit          last_of_job;
+  } tile_t;
+
+  typedef struct {
+    longint unsigned start;
+    int unsigned     ctx;
+    int unsigned     cycles;
+  } tile_run_t;
+
+  tile_t           tiles            [NumCtx] [$];
+  int unsigned     tile_cursor      [NumCtx];
+  bit              tile_unchecked   [NumCtx];
+
+  // --------------------------------------------------------------------------
+  // Observed commits
+  // --------------------------------------------------------------------------
+  longint unsigned now_cycle = 0;
+  tile_run_t       runs             [$];
+  int unsigned     commits          [NumCtx];
+  int unsigned     cancels          [NumCtx];
+  int unsigned     saves            [NumCtx];
+  int unsigned     restores         [NumCtx];
+  longint unsigned first_commit     [NumCtx];
+  longint unsigned last_commit      [NumCtx];
+  longint unsigned model_cycles     [NumCtx];
+  bit              open_block       [NumCtx];
+  bit              switched_out     [NumCtx];
+  int              last_ctx = -1;
+  longint unsigned reset_done_cycle [NumCtx];
+  longint unsigned commit_cycles    [NumCtx] [$];
+  int unsigned     commit_tiles     [NumCtx] [$];
+
+  function automatic void clear_all();
+    runs.delete();
+    last_ctx = -1;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      commit_cycles[ctx].delete();
+      commit_tiles[ctx].delete();
+      tile_cursor[ctx]  = 0;
+      commits[ctx]      = 0;
+      cancels[ctx]      = 0;
+      saves[ctx]        = 0;
+      restores[ctx]     = 0;
+      first_commit[ctx] = 0;
+      last_commit[ctx]  = 0;
+      model_cycles[ctx] = 0;
+      open_block[ctx]   = 1'b0;
+      switched_out[ctx] = 1'b0;
+    end
+  endfunction
+
+  // Moves the cursor of a context to the first tile of a job, after a
+  // context reset dropped the job in flight
+  function automatic void skip_to_job(input int unsigned ctx, input int unsigned job);
+    int unsigned index;
+    index = 0;
+    while (index < tiles[ctx].size() && tiles[ctx][index].job < job) index++;
+    tile_cursor[ctx] = index;
+    tile_unchecked[ctx] = 1'b0;
+    open_block[ctx]  = 1'b0;
+    switched_out[ctx] = 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Probe callbacks
+  // --------------------------------------------------------------------------
+  function automatic void tile_commit(input int unsigned ctx);
+    int unsigned cycles;
+    cycles = 0;
+    if (!tile_unchecked[ctx]) begin
+      if (tile_cursor[ctx] >= tiles[ctx].size()) begin
+        fail($sformatf("context %0d committed tile %0d, the model has %0d", ctx, tile_cursor[ctx],
+                       tiles[ctx].size()));
+      end
+      cycles = tiles[ctx][tile_cursor[ctx]].cycles;
+    end
+
+    // A context leaving the array in mid-block must save its accumulators
+    if (last_ctx >= 0 && last_ctx != int'(ctx) && open_block[last_ctx]) begin
+      saves[last_ctx]++;
+      switched_out[last_ctx] = 1'b1;
+    end
+    if (switched_out[ctx] && open_block[ctx]) restores[ctx]++;
+    switched_out[ctx] = 1'b0;
+
+    if (commits[ctx] == 0) first_commit[ctx] = now_cycle;
+    last_commit[ctx] = now_cycle;
+    commits[ctx]++;
+    model_cycles[ctx] += cycles;
+    runs.push_back('{start: now_cycle, ctx: ctx, cycles: cycles});
+    commit_cycles[ctx].push_back(now_cycle);
+    commit_tiles[ctx].push_back(tile_cursor[ctx]);
+    if (!tile_unchecked[ctx]) begin
+      open_block[ctx] = !tiles[ctx][tile_cursor[ctx]].final_k;
+      tile_cursor[ctx]++;
+    end
+    last_ctx = int'(ctx);
+  endfunction
+
+  function automatic void tile_cancel(input int unsigned ctx);
+    cancels[ctx]++;
+  endfunction
+
+  function automatic void reset_done(input int unsigned ctx);
+    reset_done_cycle[ctx] = now_cycle;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Queries
+  // --------------------------------------------------------------------------
+  // Array cycles of a context's tiles that fall into [low, high)
+  function automatic longint unsigned cycles_in(input int unsigned ctx, input longint unsigned low,
+                                                input longint unsigned high);
+    longint unsigned total;
+    total = 0;
+    foreach (runs[i]) begin
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned stop;
+      if (runs[i].ctx != ctx) continue;
+      stop  = runs[i].start + runs[i].cycles;
+      // A tile ends no later than the next commit
+      if (i + 1 < runs.size() && runs[i+1].start < stop) stop = runs[i+1].start;
+      first = runs[i].start > low ? runs[i].start : low;
+      last  = stop < high ? stop : high;
+      if (last > first) total += last - first;
+    end
+    return total;
+  endfunction
+
+  // Commit cycle of a tile of the model's list, or 0 while it has not committed
+  function automatic longint unsigned tile_commit_cycle(input int unsigned ctx,
+                                                        input int unsigned index);
+    for (int i = commit_tiles[ctx].size() - 1; i >= 0; i--) begin
+      if (commit_tiles[ctx][i] == index) return commit_cycles[ctx][i];
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned first_commit_after(input int unsigned ctx,
+                                                         input longint unsigned from);
+    foreach (commit_cycles[ctx][i]) if (commit_cycles[ctx][i] >= from) return commit_cycles[ctx][i];
+    return 0;
+  endfunction
+
+  function automatic bit all_tiles_done(input int unsigned ctx);
+    return tile_unchecked[ctx] || tile_cursor[ctx] == tiles[ctx].size();
+  endfunction
+
+endpackage
