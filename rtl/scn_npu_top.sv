@@ -168,6 +168,11 @@ module scn_npu_top
   logic                                               cmd_stg_tile_valid;
   logic                                               cmd_stg_tile_ready;
   scn_tile_cmd_t                                      cmd_stg_tile;
+  logic                                               cmd_vec_job_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                               cmd_vec_job_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  scn_vec_cmd_t                                       cmd_vec_job;
   logic                                               stg_all_commit_valid;
   logic           [       CtxW-1:0]                   stg_all_commit_ctx;
   logic                                               stg_all_cancel_valid;
@@ -543,9 +548,16 @@ module scn_npu_top
   // --------------------------------------------------------------------------
   // Vector unit
   // --------------------------------------------------------------------------
+  // The command processor does not issue VECTOR tiles yet
+  assign cmd_vec_job_valid = 1'b0;
+  assign cmd_vec_job       = '0;
+
   scn_vector u_vector (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
+      .cmd_vec_job_valid   (cmd_vec_job_valid),
+      .cmd_vec_job_ready   (cmd_vec_job_ready),
+      .cmd_vec_job         (cmd_vec_job),
       .arr_vec_row_valid   (arr_vec_row_valid),
       .arr_vec_row_ready   (arr_vec_row_ready),
       .arr_vec_row         (arr_vec_row),
