@@ -24,6 +24,7 @@ export NUM_CORES=${NUM_CORES:-3}
 declare -A PARAMS=(
   [scn_spad]="NUM_BANKS 4"
   [scn_mac_array]="ROWS 4"
+  [scn_operand_stager]="Rows 8 Cols 8"
 )
 
 PNR_UNITS=(
@@ -50,7 +51,7 @@ synth_report() {
   local top=$1
   orfs "$top" run RUN_SCRIPT="$ROOT/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
     >"$BUILD/$top/timing.log" 2>&1
-  grep -E '^(scn_|worst slack|tns)' "$BUILD/$top/timing.log"
+  grep -E '^(scn_cells|scn_flops|scn_macros|worst slack|tns)' "$BUILD/$top/timing.log"
   grep -E 'Chip area for' "$BUILD/$top/reports/asap7/$top/base/synth_stat.txt" |
     tail -n 1
 }
