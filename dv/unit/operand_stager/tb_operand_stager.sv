@@ -548,6 +548,7 @@ module tb_operand_stager;
       if (ctx_queue[current_ctx].size() == 0 && tiles_made < NumTiles) refill_ctx(current_ctx);
       if (ctx_queue[current_ctx].size() != 0) begin
         offered = ctx_queue[current_ctx].pop_front();
+        note_reads(offered.cmd);
         cmd_stg_tile_valid <= 1'b1;
         cmd_stg_tile <= offered.cmd;
       end
@@ -584,6 +585,75 @@ module tb_operand_stager;
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Words a tile may read
+  // --------------------------------------------------------------------------
+
+  // Every word that holds an element or a block scale of the tile, from the
+  // layouts of the interface specification. Reads of the last few offered
+  // tiles are allowed, because a cancelled tile's queued reads still go out.
+  localparam int unsigned RecentTiles = 8;
+
+  int unsigned allowed_words[int];
+  int unsigned recent_words[$][$];
+
+  function automatic void allow(ref int unsigned list[$], input int unsigned byte_addr);
+    list.push_back((byte_addr >> 4) % MemWords);
+  endfunction
+
+  function automatic void note_reads(input scn_tile_cmd_t c);
+    int unsigned list[$];
+    int unsigned b_bytes, bs, blocks, addr, pix, ch, per_word;
+    bit fp4;
+    fp4 = (c.a_fmt == ELEM_E2M1);
+    per_word = fp4 ? 32 : 16;
+    b_bytes = (c.b_fmt == ELEM_E2M1) ? (int'(c.k_len) + 1) / 2 : int'(c.k_len);
+    for (int r = 0; r < c.blk.m_valid; r++) begin
+      for (int k = 0; k < c.k_len; k += per_word) begin
+        if (!c.conv) allow(list, int'(c.a_addr) + r * 16 * int'(c.a_pitch16) + (fp4 ? k / 2 : k));
+        else if (conv_locate(c, r, k, addr, pix, ch)) allow(list, addr);
+      end
+    end
+    for (int n = 0; n < c.blk.n_valid && !c.b_kn; n++) begin
+      for (int i = 0; i < b_bytes; i += 16)
+      allow(list, int'(c.b_addr) + n * 16 * int'(c.b_pitch16) + i);
+    end
+    for (int k = 0; k < c.k_len && c.b_kn; k++) begin
+      allow(list, int'(c.b_addr) + k * 16 * int'(c.b_pitch16));
+      if (c.b_fmt != ELEM_E2M1 && c.blk.n_valid > 16)
+        allow(list, int'(c.b_addr) + k * 16 * int'(c.b_pitch16) + 16);
+    end
+    if (c.scale_mode != SCALE_NONE) begin
+      bs = (c.scale_mode == SCALE_E4M3_16) ? 16 : 32;
+      blocks = (int'(c.k_len) + bs - 1) / bs;
+      for (int b = 0; b < blocks; b++) begin
+        for (int h = 0; h < 2; h++) begin
+          allow(list, int'(c.b_scale_addr) + b * 16 * int'(c.b_scale_pitch16) + 16 * h);
+          if (!c.conv)
+            allow(list, int'(c.a_scale_addr) + b * 16 * int'(c.a_scale_pitch16) + 16 * h);
+        end
+        for (int r = 0; r < c.blk.m_valid && c.conv; r++) begin
+          if (conv_locate(c, r, b * bs, addr, pix, ch))
+            allow(list, int'(c.a_scale_addr) + (ch / bs) * 16 * int'(c.a_scale_pitch16) + pix);
+        end
+      end
+    end
+    foreach (list[i]) begin
+      if (allowed_words.exists(int'(list[i]))) allowed_words[int'(list[i])]++;
+      else allowed_words[int'(list[i])] = 1;
+    end
+    recent_words.push_back(list);
+    if (recent_words.size() > RecentTiles) begin
+      foreach (recent_words[0][i]) begin
+        int word;
+        word = int'(recent_words[0][i]);
+        allowed_words[word]--;
+        if (allowed_words[word] == 0) allowed_words.delete(word);
+      end
+      void'(recent_words.pop_front());
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Chain and save models
@@ -955,6 +1025,15 @@ module tb_operand_stager;
         save_outstanding[ack_ctx[0]]--;
         void'(ack_timer.pop_front());
         void'(ack_ctx.pop_front());
+      end
+
+      // Operand and scale reads stay inside the operands of recent tiles
+      for (int l = 0; l < StgRdLanes - 2; l++) begin
+        if (stg_spad_req_valid[l] && spad_stg_req_ready[l] && !allowed_words.exists(
+                int'(stg_spad_req[l].word_addr)
+            ))
+          fail($sformatf(
+               "lane %0d read word %h outside every recent operand", l, stg_spad_req[l].word_addr));
       end
 
       // Restore reads only after the save has landed
