@@ -185,9 +185,11 @@ pairing therefore gets one case of three jobs with ragged M, N and K, each
 into a different output format, and every output format is reached from at
 least two pairings and from the INT8 path where it applies. The jobs of these
 cases use the job kind ``mm``: every scratchpad tensor is laid out in memory
-as in the scratchpad and moved by one DMA_LOAD, the GEMM waits on the last
-load, and the output and its scales are stored whole, gaps included. The
-matrix is given in the following table.
+as in the scratchpad and moved by one DMA_LOAD without events, the GEMM
+carries the fence bit, so it starts when every load has completed, and the
+output and its scales are stored whole, gaps included. The CONV, ATTN and
+VECTOR jobs of section 2.5 are submitted the same way. The matrix is given
+in the following table.
 
 ===================== ====================== ======= ======= ========== ========== ======= ========
 Case                  Pairing                FP32    INT8    MXFP8 E4M3 MXFP8 E5M2 MXFP4   Format 5

@@ -104,18 +104,19 @@ def f32_image(values):
 # Scratchpad placement
 # ----------------------------------------------------------------------------
 class Loader:
-    """Places tensors in the scratchpad through DMA_LOADs chained by events."""
+    """Places tensors in the scratchpad, one DMA_LOAD each. The loads carry
+    no events, so their bursts overlap, and the compute job that follows
+    them is fenced."""
 
     def __init__(self, build):
         self.build = build
-        self.event = None
 
     def place(self, image, size=None):
         size = desc.ceil16(max(size or 0, len(image), 16))
         spad = self.build.spad.take(size)
         if any(image):
             mem = self.build.put(bytes(image))
-            self.event = self.build.load(mem, spad, len(image), 1, 0, 0, self.event)
+            self.build.emit(desc.dma(desc.OP_DMA_LOAD, mem, spad, len(image)))
         return spad
 
     def reserve(self, size):
@@ -123,14 +124,11 @@ class Loader:
 
 
 def run_job(build, loader, words, outputs, irq):
-    """words is the descriptor without its wait and signal bits. outputs
-    lists (spad, bytes) regions, stored in order, the last with the
-    interrupt bit."""
+    """words is the compute descriptor without header flags. It is fenced
+    behind the loads and signals the first store. outputs lists (spad,
+    bytes) regions, stored in order, the last with the interrupt bit."""
     event = build.new_event()
-    header = words[0]
-    if loader.event is not None:
-        header |= 1 << 6 | (loader.event & 0xF) << 8
-    header |= 1 << 7 | (event & 0xF) << 12
+    header = words[0] | 1 << 4 | 1 << 7 | (event & 0xF) << 12
     build.emit([header] + words[1:])
     for index, (spad, size) in enumerate(outputs):
         last = index == len(outputs) - 1
