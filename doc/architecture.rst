@@ -307,7 +307,34 @@ operand) on lanes 4 to 7, A and B scales on lanes 8 and 9, and restore data
 on lanes 10 and 11. Per-row and per-column word buffers feed the wavefront
 register, and a triangular register array applies the skew. For the E4M3
 mode with tensor scales, a table of the tensor-scale product and its
-multiples forms the combined B scale.
+multiples forms the combined B scale. Each lane walker queues its requests
+in a two-entry skid buffer and starts the walk of the next tile in the cycle
+of its last load, so back-to-back tiles reach the array without a bubble
+when every read is granted.
+
+A CONV tile is accepted like a GEMM tile. In the following 35 cycles a
+window table records, for each of the 32 tile rows, the word address of
+channel 0 at the window origin, the signed origin row and column and the
+origin's index in the input scale plane. The rows step through the output
+image in raster order from ``(oy_first, ox_first)`` by adding the stride,
+and the products with the pitches are formed once per tile over two
+pipeline stages. The A walkers then step the kernel position along K (the
+next channel word, then the next kernel column, then the next kernel row)
+by adding the dilated pitch offsets, and each request address is the row
+origin plus the kernel offset. A position outside the image issues no read.
+It leaves the request queue at once and returns a zero word through a
+delay line of the read latency, in order with the reads of its lane.
+
+The A scales of a CONV tile come from a different input pixel in every row,
+so lane 8 is then driven by a scale gather instead of its walker. The gather
+computes the scale addresses of eight rows per cycle and splits them into
+runs whose scales share one word. A run reads that word once, or not at all
+when it is the word read last, and a padded row takes the unit scale (E8M0
+0x7F or E4M3 0x38). Two 16-byte words per block are assembled and written
+to the A scale buffers like the words of a GEMM scale run. A block needs at
+least four cycles, so the gather keeps up with MXFP4 blocks of eight cycles
+whenever the 32 rows need at most eight runs, as they do for stride 1 and 2
+over an output row of 32 or more pixels.
 
 Each PE registers its operands, forms four E2M1 products or one INT8 product,
 sums a span in the block accumulator, and adds it to the FP32 accumulator
@@ -318,11 +345,43 @@ from the last row up, and the buffer feeds the epilogue or the save path.
 Restore rows enter the top of the chain in the same order.
 
 The vector unit is an 18-stage pipeline that converts INT32 accumulators with
-their column scale, adds the bias and applies ReLU. Bias and column scales are
-fetched once per block into one of two 4,096-bit slots. The quantizer finds
-the block maximum with a comparator tree over three stages and the shared
-exponent, rounds each lane and packs the row,
-and the write-back issues the row's words on eight lanes together.
+their column scale, adds the bias and applies ReLU at one row per cycle. Bias
+and column scales are fetched once per block into one of two 4,096-bit slots.
+Rows of a block with GELU then pass four GELU lanes in eight chunks of four
+lanes, so each such row takes eight cycles. Other rows pass this stage in one
+cycle, but only while no GELU row is in flight, so rows leave in order. The
+descriptions of the GELU rows in flight are kept once per block in a
+four-entry buffer.
+
+The arithmetic blocks of the vector unit are built from two pipelines, an
+FP32 multiply split into 16×16 partial products and an FP32 add. The
+following table gives their depths and those of the function lanes, which
+follow the steps of the numerics chapter with one rounding per operation.
+
+================== ====== ==================================================
+Block              Stages Built from
+================== ====== ==================================================
+``scn_vec_fmul``   7      partial products, three sum stages, normalize,
+                          subnormal shift, round
+``scn_vec_fadd``   5      order, align, add, normalize, round
+``scn_vec_ldexp``  2      exponent add, subnormal rounding
+``scn_vec_exp``    73     7 multiplies and 7 adds
+``scn_vec_recip``  60     5 multiplies and 4 adds
+``scn_vec_gelu``   179    5 multiplies, 2 adds, one exp and one recip
+================== ====== ==================================================
+
+The quantizer first takes every row through a 20-stage prescale group that
+output format 5 needs. It finds the magnitude maximum of each half of 16
+lanes in four stages, forms ``amax × QUANT_INV_SIX`` with one FP32 multiply,
+rounds it to E4M3, reads the reciprocal table and multiplies every element by
+that reciprocal. Rows of other formats leave it unchanged. The quantizer then
+finds the MX block maximum with a comparator tree over three stages and the
+shared exponent, rounds each lane and packs the row. For output format 5 the
+shared exponent is zero, because the elements are already divided by their
+scale. The write-back issues the row's words on eight lanes together. With
+the last row of a block it writes the 32-byte scale run on two lanes, and for
+output format 5 the second run on two more, one output scale pitch
+(``out_scale_pitch16`` of the block description) after the first.
 
 3.4 RAMs
 --------
