@@ -168,6 +168,11 @@ module scn_npu_top
   logic                                               cmd_stg_tile_valid;
   logic                                               cmd_stg_tile_ready;
   scn_tile_cmd_t                                      cmd_stg_tile;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                               cmd_vec_job_valid;
+  scn_vec_cmd_t                                       cmd_vec_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               cmd_vec_job_ready;
   logic                                               stg_all_commit_valid;
   logic           [       CtxW-1:0]                   stg_all_commit_ctx;
   logic                                               stg_all_cancel_valid;
@@ -281,6 +286,9 @@ module scn_npu_top
   // --------------------------------------------------------------------------
   // Command processor
   // --------------------------------------------------------------------------
+  // No vector unit takes VECTOR tiles yet, so a VECTOR job waits forever
+  assign cmd_vec_job_ready = 1'b0;
+
   scn_cmd_proc u_cmd_proc (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
@@ -319,6 +327,9 @@ module scn_npu_top
       .stg_all_cancel_ctx      (stg_all_cancel_ctx),
       .quant_cmd_blk_done_valid(quant_cmd_blk_done_valid),
       .quant_cmd_blk_done      (quant_cmd_blk_done),
+      .cmd_vec_job_valid       (cmd_vec_job_valid),
+      .cmd_vec_job_ready       (cmd_vec_job_ready),
+      .cmd_vec_job             (cmd_vec_job),
       .fault_all_stop          (fault_all_stop),
       .fault_all_epoch         (fault_all_epoch),
       .fault_all_clear         (fault_all_clear),

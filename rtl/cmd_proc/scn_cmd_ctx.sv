@@ -42,7 +42,11 @@ module scn_cmd_ctx
     input  logic                              stg_ctx_commit,
     input  logic                              stg_ctx_cancel,
     input  logic                              quant_ctx_done_valid,
+    input  logic                              quant_ctx_p_done_valid,
     input  logic               [  JobIdW-1:0] quant_ctx_done_job,
+    output logic                              ctx_tile_vec_req,
+    input  logic                              tile_ctx_vec_take,
+    input  logic                              tile_ctx_vec_sent,
     input  logic                              issue_ctx_busy,
     output logic               [RingPtrW-1:0] ctx_host_retire_ptr,
     output logic                              ctx_host_done_irq,
@@ -91,6 +95,8 @@ module scn_cmd_ctx
 
   scn_cmd_run_t                                         run_q;
   logic                                                 tile_out_q;
+  logic                                                 vec_out_q;
+  logic                                                 p_wait_q;
   scn_cmd_job_entry_t [  JobSlots-1:0]                  table_q;
 
   logic               [ NumEvents-1:0][EventCountW-1:0] event_q;
@@ -302,26 +308,161 @@ module scn_cmd_ctx
   // Sequential state
   // --------------------------------------------------------------------------
 
-  scn_cmd_run_t run_next;
+  // --------------------------------------------------------------------------
+  // Next tile position
+  // --------------------------------------------------------------------------
+
+  scn_cmd_run_t                   run_next;
+  logic                           advance;
+  logic                           k_wrap;
+  logic                           n_wrap;
+  logic                           m_wrap;
+  logic                           g_wrap;
+  logic                           j_wrap;
+  logic                           c_carry;
+  logic         [  DimW-1:0]      c_next;
+  logic         [       1:0]      kx_carry;
+  logic         [       1:0][7:0] kx_next;
+  logic         [       1:0][7:0] ky_next;
+  logic                           ox_carry;
+  logic         [  DimW-1:0]      ox_next;
+  logic         [  DimW-1:0]      oy_next;
+  logic         [GroupW-1:0]      g_ocp_next;
+
+  assign advance = (stg_ctx_commit && tile_out_q) || tile_ctx_vec_sent;
+  assign k_wrap  = run_q.k_idx == run_q.k_last;
+  assign n_wrap  = run_q.n_idx == run_q.n_last;
+  assign m_wrap  = run_q.m_idx == run_q.m_last;
+  assign g_wrap  = run_q.g_idx == run_q.g_last;
+  assign j_wrap  = run_q.j_idx == run_q.j_last;
+
+  // Each step is a compare and two adds side by side, so no stage holds more
+  // than one add. The kernel position moves by the quotient of the K range
+  // over the channel pitch, plus one when the channel offset wraps.
+  assign c_carry = run_q.c >= run_q.step.c_wrap;
+  assign c_next  = c_carry ? run_q.c - run_q.step.c_wrap : run_q.c + run_q.step.c_step;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      kx_carry[i] = run_q.kx >= run_q.step.kx_wrap[i];
+      kx_next[i]  = kx_carry[i] ? run_q.kx - run_q.step.kx_wrap[i]
+                                : run_q.kx + run_q.step.kx_step[i];
+      ky_next[i] = run_q.ky + run_q.step.ky_step[i] + 8'(kx_carry[i]);
+    end
+  end
+
+  assign g_ocp_next = run_q.g_ocp + GroupW'(run_q.step.ocp);
+  assign ox_carry = run_q.ox >= run_q.step.ox_wrap;
+  assign ox_next = ox_carry ? run_q.ox - run_q.step.ox_wrap : run_q.ox + run_q.step.ox_step;
+  assign oy_next = run_q.oy + run_q.step.oy_step + DimW'(ox_carry);
 
   always_comb begin
     run_next = run_q;
-    if (run_q.k_idx == run_q.k_last) begin
-      run_next.k_idx = '0;
-      if (run_q.n_idx == run_q.n_last) begin
-        run_next.n_idx = '0;
-        if (run_q.m_idx == run_q.m_last) begin
-          run_next.valid = 1'b0;
+    case (run_q.kind)
+      KIND_CONV: begin
+        if (!k_wrap) begin
+          run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
+          run_next.c     = c_next;
+          run_next.kx    = kx_next[c_carry];
+          run_next.ky    = ky_next[c_carry];
         end else begin
-          run_next.m_idx = run_q.m_idx + TileIdxW'(1);
+          run_next.k_idx = '0;
+          run_next.c     = '0;
+          run_next.kx    = '0;
+          run_next.ky    = '0;
+          if (!n_wrap) begin
+            run_next.n_idx = run_q.n_idx + TileIdxW'(1);
+            run_next.col   = run_q.col + GroupW'(32);
+          end else begin
+            run_next.n_idx = '0;
+            run_next.col   = run_q.g_ocp;
+            if (!m_wrap) begin
+              run_next.m_idx = run_q.m_idx + TileIdxW'(1);
+              run_next.ox    = ox_next;
+              run_next.oy    = oy_next;
+            end else begin
+              run_next.m_idx = '0;
+              run_next.ox    = '0;
+              run_next.oy    = '0;
+              if (!g_wrap) begin
+                run_next.g_idx = run_q.g_idx + DimW'(1);
+                run_next.g_chp = run_q.g_chp + GroupW'(run_q.step.chp);
+                run_next.g_ocp = g_ocp_next;
+                run_next.col   = g_ocp_next;
+              end else begin
+                run_next.valid = 1'b0;
+              end
+            end
+          end
         end
-      end else begin
-        run_next.n_idx = run_q.n_idx + TileIdxW'(1);
       end
-    end else begin
-      run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
-    end
+
+      KIND_ATTN: begin
+        if (!run_q.pv) begin
+          if (!k_wrap) begin
+            run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
+          end else begin
+            run_next.k_idx = '0;
+            run_next.pv    = 1'b1;
+            run_next.j_idx = '0;
+          end
+        end else if (!j_wrap) begin
+          run_next.j_idx = run_q.j_idx + TileIdxW'(1);
+        end else begin
+          run_next.j_idx = '0;
+          run_next.pv    = 1'b0;
+          if (!n_wrap) begin
+            run_next.n_idx = run_q.n_idx + TileIdxW'(1);
+          end else begin
+            run_next.n_idx = '0;
+            if (!m_wrap) begin
+              run_next.m_idx = run_q.m_idx + TileIdxW'(1);
+            end else begin
+              run_next.valid = 1'b0;
+            end
+          end
+        end
+      end
+
+      KIND_VECTOR: begin
+        if (!n_wrap) begin
+          run_next.n_idx = run_q.n_idx + TileIdxW'(1);
+        end else begin
+          run_next.n_idx = '0;
+          if (!m_wrap) begin
+            run_next.m_idx = run_q.m_idx + TileIdxW'(1);
+            run_next.ox    = ox_next;
+            run_next.oy    = oy_next;
+          end else begin
+            run_next.valid = 1'b0;
+          end
+        end
+      end
+
+      default: begin
+        if (!k_wrap) begin
+          run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
+        end else begin
+          run_next.k_idx = '0;
+          if (!n_wrap) begin
+            run_next.n_idx = run_q.n_idx + TileIdxW'(1);
+          end else begin
+            run_next.n_idx = '0;
+            if (!m_wrap) begin
+              run_next.m_idx = run_q.m_idx + TileIdxW'(1);
+            end else begin
+              run_next.valid = 1'b0;
+            end
+          end
+        end
+      end
+    endcase
   end
+
+  // The first PV tile of a key tile waits for the write-back of its P tile
+  logic p_wait_set;
+
+  assign p_wait_set = advance && run_q.kind == KIND_ATTN && !run_q.pv && k_wrap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,6 +487,8 @@ module scn_cmd_ctx
       comp_job_q      <= '0;
       run_q           <= '0;
       tile_out_q      <= 1'b0;
+      vec_out_q       <= 1'b0;
+      p_wait_q        <= 1'b0;
       table_q         <= '0;
       event_q         <= '0;
     end else if (clear) begin
@@ -366,6 +509,8 @@ module scn_cmd_ctx
       comp_loaded_q   <= 1'b0;
       run_q           <= '0;
       tile_out_q      <= 1'b0;
+      vec_out_q       <= 1'b0;
+      p_wait_q        <= 1'b0;
       table_q         <= '0;
       event_q         <= '0;
     end else begin
@@ -438,15 +583,17 @@ module scn_cmd_ctx
 
       // Running job
       if (comp_start) begin
+        run_q        <= '0;
         run_q.valid  <= 1'b1;
         run_q.ptr    <= comp_head_ptr;
-        run_q.m_idx  <= '0;
-        run_q.n_idx  <= '0;
-        run_q.k_idx  <= '0;
+        run_q.kind   <= comp_job_q.kind;
         run_q.m_last <= comp_job_q.m_last;
         run_q.n_last <= comp_job_q.n_last;
         run_q.k_last <= comp_job_q.k_last;
-      end else if (stg_ctx_commit && tile_out_q) begin
+        run_q.g_last <= comp_job_q.g_last;
+        run_q.j_last <= comp_job_q.j_last;
+        run_q.step   <= comp_job_q.step;
+      end else if (advance) begin
         run_q <= run_next;
       end
 
@@ -454,6 +601,20 @@ module scn_cmd_ctx
         tile_out_q <= 1'b1;
       end else if (stg_ctx_commit || stg_ctx_cancel) begin
         tile_out_q <= 1'b0;
+      end
+
+      if (tile_ctx_vec_take) begin
+        vec_out_q <= 1'b1;
+      end else if (tile_ctx_vec_sent) begin
+        vec_out_q <= 1'b0;
+      end
+
+      if (p_wait_set) begin
+        p_wait_q <= 1'b1;
+      end else if (quant_ctx_p_done_valid && ring_index(
+              run_q.ptr, host_cmd_ring_log2
+          ) == quant_ctx_done_job) begin
+        p_wait_q <= 1'b0;
       end
 
       // Job table
@@ -468,6 +629,8 @@ module scn_cmd_ctx
         table_q[table_free_index].out_range   <= comp_job_q.out_range;
         table_q[table_free_index].scale_valid <= comp_job_q.scale_valid;
         table_q[table_free_index].scale_range <= comp_job_q.scale_range;
+        table_q[table_free_index].aux_valid   <= comp_job_q.aux_valid;
+        table_q[table_free_index].aux_range   <= comp_job_q.aux_range;
       end
 
       // Events
@@ -511,6 +674,8 @@ module scn_cmd_ctx
   assign ctx_decode_load_ptr = comp_head_ptr;
   assign ctx_decode_job_table = table_q;
   assign ctx_tile_run = run_q;
+  assign ctx_tile_vec_req = run_q.valid && run_q.kind == KIND_VECTOR && !vec_out_q && !ctx_stop
+                          && !clear;
   assign ctx_host_retire_ptr = retire_ptr_q;
 
   // --------------------------------------------------------------------------
@@ -524,16 +689,22 @@ module scn_cmd_ctx
   logic busy_d;
 
   logic run_valid_next;
+  logic run_vector_next;
+  logic p_wait_next;
   logic tile_out_next;
   logic [SlotW-1:0] signal_offset;
 
   always_comb begin
-    run_valid_next = run_q.valid;
+    run_valid_next  = run_q.valid;
+    run_vector_next = run_q.kind == KIND_VECTOR;
     if (comp_start) begin
-      run_valid_next = 1'b1;
-    end else if (stg_ctx_commit && tile_out_q) begin
+      run_valid_next  = 1'b1;
+      run_vector_next = comp_job_q.kind == KIND_VECTOR;
+    end else if (advance) begin
       run_valid_next = run_next.valid;
     end
+
+    p_wait_next   = p_wait_q || p_wait_set;
 
     tile_out_next = tile_out_q;
     if (sched_ctx_grant) begin
@@ -543,7 +714,8 @@ module scn_cmd_ctx
     end
   end
 
-  assign tile_ready_d = run_valid_next && !tile_out_next && !ctx_stop && !clear;
+  assign tile_ready_d = run_valid_next && !run_vector_next && !tile_out_next && !p_wait_next
+                      && !ctx_stop && !clear;
   assign signal_offset = signal_slot - retire_slot;
 
   assign in_flight        = fetch_ctx_busy || dma_out_q != '0 || run_q.valid || |table_valid
@@ -553,7 +725,8 @@ module scn_cmd_ctx
 
   // Queued work of a stopped context is cleared at the end of its reset, so
   // only work in flight keeps a stopped context busy.
-  assign busy_d = fetch_ctx_busy || check_busy_q || load_busy_q || tile_out_q || issue_ctx_busy
+  assign busy_d = fetch_ctx_busy || check_busy_q || load_busy_q || tile_out_q || vec_out_q
+                || issue_ctx_busy
                 || (!ctx_stop && (hold_valid_q || dma_count_q != '0 || comp_count_q != '0
                                   || run_q.valid || |table_valid || dma_out_q != '0));
 
@@ -569,7 +742,7 @@ module scn_cmd_ctx
     end else begin
       ctx_sched_tile_ready <= tile_ready_d;
       ctx_host_done_irq <= retire && slot_hdr_q[retire_slot].irq && !clear;
-      ctx_sched_progress <= (|done_set || (stg_ctx_commit && tile_out_q)) && !clear;
+      ctx_sched_progress <= (|done_set || advance) && !clear;
       ctx_sched_wd_count <= work_outstanding && !ctx_stop && !clear && !(event_block && in_flight);
       ctx_fault_busy <= busy_d;
       ctx_fault_event_ovf <= signal_overflow && !clear;

@@ -55,6 +55,11 @@ module scn_cmd_proc
     input  scn_blk_info_t            quant_cmd_blk_done,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Vector unit
+    output logic         cmd_vec_job_valid,
+    input  logic         cmd_vec_job_ready,
+    output scn_vec_cmd_t cmd_vec_job,
+
     // Fault unit
     input  logic       [NumCtx-1:0]             fault_all_stop,
     input  logic       [NumCtx-1:0][EpochW-1:0] fault_all_epoch,
@@ -107,6 +112,10 @@ module scn_cmd_proc
   logic               [RamAddrW-1:0]               issue_ram_read_addr;
 
   scn_cmd_run_t       [  NumCtx-1:0]               ctx_tile_run;
+  logic               [  NumCtx-1:0]               ctx_tile_vec_req;
+  logic               [  NumCtx-1:0]               tile_ctx_vec_take;
+  logic               [  NumCtx-1:0]               tile_ctx_vec_sent;
+  logic               [  NumCtx-1:0]               quant_ctx_p_done_valid;
   logic                                            tile_ram_read_req;
   logic               [RamAddrW-1:0]               tile_ram_read_addr;
 
@@ -259,24 +268,34 @@ module scn_cmd_proc
       .fault_all_epoch   (fault_all_epoch),
       .fault_all_clear   (fault_all_clear),
       .sched_tile_grant  (sched_ctx_grant),
+      .ctx_tile_vec_req  (ctx_tile_vec_req),
       .ctx_tile_run      (ctx_tile_run),
+      .tile_ctx_vec_take (tile_ctx_vec_take),
+      .tile_ctx_vec_sent (tile_ctx_vec_sent),
       .tile_ram_read_req (tile_ram_read_req),
       .tile_ram_read_addr(tile_ram_read_addr),
       .ram_tile_read_gnt (ram_tile_read_gnt),
       .ram_tile_rdata    (ram_rdata),
       .cmd_stg_tile_valid(cmd_stg_tile_valid),
       .cmd_stg_tile_ready(cmd_stg_tile_ready),
-      .cmd_stg_tile      (cmd_stg_tile)
+      .cmd_stg_tile      (cmd_stg_tile),
+      .cmd_vec_job_valid (cmd_vec_job_valid),
+      .cmd_vec_job_ready (cmd_vec_job_ready),
+      .cmd_vec_job       (cmd_vec_job)
   );
 
   // --------------------------------------------------------------------------
   // Per-context events into one-hot strobes
   // --------------------------------------------------------------------------
 
+  logic blk_epoch_current;
   logic blk_done_current;
+  logic blk_p_done;
 
-  assign blk_done_current = quant_cmd_blk_done_valid && quant_cmd_blk_done.last_block
-                          && quant_cmd_blk_done.epoch == fault_all_epoch[quant_cmd_blk_done.ctx];
+  assign blk_epoch_current = quant_cmd_blk_done_valid
+                           && quant_cmd_blk_done.epoch == fault_all_epoch[quant_cmd_blk_done.ctx];
+  assign blk_done_current = blk_epoch_current && quant_cmd_blk_done.last_block;
+  assign blk_p_done = blk_epoch_current && quant_cmd_blk_done.attn.op == EPI_ATTN_S;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -287,6 +306,7 @@ module scn_cmd_proc
       stg_ctx_cancel[c] = stg_all_cancel_valid && stg_all_cancel_ctx == CtxW'(c);
       dma_ctx_done_valid[c] = dma_cmd_done_valid && dma_cmd_done.ctx == CtxW'(c);
       quant_ctx_done_valid[c] = blk_done_current && quant_cmd_blk_done.ctx == CtxW'(c);
+      quant_ctx_p_done_valid[c] = blk_p_done && quant_cmd_blk_done.ctx == CtxW'(c);
     end
   end
 
@@ -329,7 +349,11 @@ module scn_cmd_proc
         .stg_ctx_commit         (stg_ctx_commit[c]),
         .stg_ctx_cancel         (stg_ctx_cancel[c]),
         .quant_ctx_done_valid   (quant_ctx_done_valid[c]),
+        .quant_ctx_p_done_valid (quant_ctx_p_done_valid[c]),
         .quant_ctx_done_job     (quant_cmd_blk_done.job_id),
+        .ctx_tile_vec_req       (ctx_tile_vec_req[c]),
+        .tile_ctx_vec_take      (tile_ctx_vec_take[c]),
+        .tile_ctx_vec_sent      (tile_ctx_vec_sent[c]),
         .issue_ctx_busy         (issue_ctx_busy[c]),
         .ctx_host_retire_ptr    (cmd_host_retire[c]),
         .ctx_host_done_irq      (cmd_host_done_irq[c]),

@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_cmd_tile_gen.sv
-// Shared GEMM tile generator
+// Shared tile generator for array and vector tiles
 // ============================================================================
 
 module scn_cmd_tile_gen
@@ -13,60 +13,104 @@ module scn_cmd_tile_gen
     input  logic          [  NumCtx-1:0][EpochW-1:0] fault_all_epoch,
     input  logic          [  NumCtx-1:0]             fault_all_clear,
     input  logic          [  NumCtx-1:0]             sched_tile_grant,
+    input  logic          [  NumCtx-1:0]             ctx_tile_vec_req,
     input  scn_cmd_run_t  [  NumCtx-1:0]             ctx_tile_run,
+    output logic          [  NumCtx-1:0]             tile_ctx_vec_take,
+    output logic          [  NumCtx-1:0]             tile_ctx_vec_sent,
     output logic                                     tile_ram_read_req,
     output logic          [RamAddrW-1:0]             tile_ram_read_addr,
     input  logic                                     ram_tile_read_gnt,
     input  logic          [DescBits-1:0]             ram_tile_rdata,
     output logic                                     cmd_stg_tile_valid,
     input  logic                                     cmd_stg_tile_ready,
-    output scn_tile_cmd_t                            cmd_stg_tile
+    output scn_tile_cmd_t                            cmd_stg_tile,
+    output logic                                     cmd_vec_job_valid,
+    input  logic                                     cmd_vec_job_ready,
+    output scn_vec_cmd_t                             cmd_vec_job
 );
 
   localparam int unsigned AddrW = SpadAddrW;
   localparam int unsigned ProdW = 2 * DimW;
   localparam int unsigned ShiftW = 4;
+  localparam int unsigned Slots = 6;
+  localparam int unsigned SlotA = 0;
+  localparam int unsigned SlotB = 1;
+  localparam int unsigned SlotOut = 2;
+  localparam int unsigned SlotAs = 3;
+  localparam int unsigned SlotBs = 4;
+  localparam int unsigned SlotOs = 5;
+  localparam logic [AddrW-1:0] ScratchScales = AddrW'(12'h400);
+  localparam logic [AddrW-1:0] ScratchOut = AddrW'(12'h800);
 
   // --------------------------------------------------------------------------
-  // Grant selection
+  // Selection
   // --------------------------------------------------------------------------
 
+  // A tile of the scheduler goes to the stager and a vector tile to the
+  // vector unit. Each output is reserved from selection on, so the stages
+  // never stall and one tile of each kind can be in flight.
   logic [NumCtx-1:0]             pending_q;
   logic [NumCtx-1:0][EpochW-1:0] pending_epoch_q;
+  logic [NumCtx-1:0]             grant_now;
+  logic [NumCtx-1:0]             arb_req;
   logic [NumCtx-1:0]             arb_grant;
   logic [  CtxW-1:0]             arb_index;
   logic                          arb_valid;
   logic                          select;
+  logic                          select_vec;
   logic                          sel_valid_q;
+  logic                          sel_vec_q;
   logic [  CtxW-1:0]             sel_ctx_q;
+  logic [EpochW-1:0]             sel_epoch_q;
   logic                          g1_valid_q;
+  logic                          g1_vec_q;
+  logic [  CtxW-1:0]             g1_ctx_q;
+  logic [EpochW-1:0]             g1_epoch_q;
   logic                          g2_valid_q;
+  logic                          g2_vec_q;
   logic                          g3_valid_q;
-  logic                          idle;
+  logic                          g3_vec_q;
+  logic                          stg_free;
+  logic                          vec_free;
+  logic                          sel_open;
 
-  assign idle   = !sel_valid_q && !g1_valid_q && !g2_valid_q && !g3_valid_q && !cmd_stg_tile_valid;
-  assign select = arb_valid && idle;
+  assign stg_free = !cmd_stg_tile_valid && !(sel_valid_q && !sel_vec_q)
+                  && !(g1_valid_q && !g1_vec_q) && !(g2_valid_q && !g2_vec_q)
+                  && !(g3_valid_q && !g3_vec_q);
+  assign vec_free = !cmd_vec_job_valid && !(sel_valid_q && sel_vec_q) && !(g1_valid_q && g1_vec_q)
+                  && !(g2_valid_q && g2_vec_q) && !(g3_valid_q && g3_vec_q);
+  assign sel_open = !sel_valid_q || ram_tile_read_gnt;
+
+  // A grant is taken in its own cycle when the stager side is free
+  assign grant_now = pending_q | sched_tile_grant;
+  assign arb_req = (grant_now & {NumCtx{stg_free}}) | (ctx_tile_vec_req & {NumCtx{vec_free}});
+  assign select = arb_valid && sel_open;
+  assign select_vec = !(grant_now[arb_index] && stg_free);
 
   scn_rr_arb #(
       .N(NumCtx)
   ) u_tile_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req         (pending_q),
+      .req         (arb_req),
       .grant_accept(select),
       .grant       (arb_grant),
       .grant_index (arb_index),
       .grant_valid (arb_valid)
   );
 
+  assign tile_ctx_vec_take = (select && select_vec) ? arb_grant : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q       <= '0;
       pending_epoch_q <= '0;
       sel_valid_q     <= 1'b0;
+      sel_vec_q       <= 1'b0;
       sel_ctx_q       <= '0;
+      sel_epoch_q     <= '0;
     end else begin
-      pending_q <= (pending_q & ~(select ? arb_grant : '0) & ~fault_all_clear) | sched_tile_grant;
+      pending_q <= grant_now & ~((select && !select_vec) ? arb_grant : '0) & ~fault_all_clear;
       for (int c = 0; c < NumCtx; c++) begin
         if (sched_tile_grant[c]) begin
           pending_epoch_q[c] <= fault_all_epoch[c];
@@ -74,7 +118,11 @@ module scn_cmd_tile_gen
       end
       if (select) begin
         sel_valid_q <= 1'b1;
-        sel_ctx_q   <= arb_index;
+        sel_vec_q <= select_vec;
+        sel_ctx_q <= arb_index;
+        // The epoch of the grant, so a stop after the grant leaves the tile stale
+        sel_epoch_q <= (!select_vec && pending_q[arb_index]) ? pending_epoch_q[arb_index]
+                                                             : fault_all_epoch[arb_index];
       end else if (ram_tile_read_gnt) begin
         sel_valid_q <= 1'b0;
       end
@@ -85,117 +133,331 @@ module scn_cmd_tile_gen
   assign tile_ram_read_addr = {sel_ctx_q, ctx_tile_run[sel_ctx_q].ptr[SlotW-1:0]};
 
   // --------------------------------------------------------------------------
-  // Stage 1: offsets and multiplier operands
+  // Stage 1: bases, multiplier operands and remainders
   // --------------------------------------------------------------------------
 
-  scn_desc_gemm_t        desc;
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_cmd_run_t          run;
+  scn_desc_gemm_t gemm;
+  scn_desc_conv_t conv;
+  scn_desc_attn_t attn;
+  scn_desc_vec_t  vec;
+  scn_cmd_run_t   run;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  e2m1;
-  logic                  fp32_out;
-  logic                  nibble_out;
-  logic           [16:0] k_start;
 
-  assign desc       = scn_desc_gemm_t'(ram_tile_rdata);
-  assign run        = ctx_tile_run[sel_ctx_q];
-  assign e2m1       = desc.fmt.a_fmt == ELEM_E2M1;
-  assign fp32_out   = desc.fmt.out_fmt == OUT_FP32;
-  assign nibble_out = desc.fmt.out_fmt == OUT_MXFP4 || desc.fmt.out_fmt == OUT_NVFP4;
-  assign k_start    = e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
+  assign gemm = scn_desc_gemm_t'(ram_tile_rdata);
+  assign conv = scn_desc_conv_t'(ram_tile_rdata);
+  assign attn = scn_desc_attn_t'(ram_tile_rdata);
+  assign vec  = scn_desc_vec_t'(ram_tile_rdata);
+  assign run  = ctx_tile_run[g1_ctx_q];
 
   typedef struct packed {
-    logic [AddrW-1:0]  a_base;
-    logic [AddrW-1:0]  b_base;
-    logic [AddrW-1:0]  out_base;
-    logic [AddrW-1:0]  a_scale_base;
-    logic [AddrW-1:0]  b_scale_base;
-    logic [AddrW-1:0]  out_scale_base;
-    logic [DimW-1:0]   a_x;
-    logic [DimW-1:0]   b_x;
-    logic [DimW-1:0]   out_x;
-    logic [DimW-1:0]   scale_x;
-    logic [DimW-1:0]   out_scale_x;
-    logic [ShiftW-1:0] b_shift;
-    logic [ShiftW-1:0] scale_shift;
-    logic [ShiftW-1:0] out_scale_shift;
-    logic [16:0]       k_rest;
-    logic [16:0]       m_rest;
-    logic [16:0]       n_rest;
-    logic              e2m1;
-    logic              first_k;
-    logic              last_k;
-    logic              last_block;
-    logic [CtxW-1:0]   ctx;
-    logic [EpochW-1:0] epoch;
-    logic              high_prio;
-    logic [JobIdW-1:0] job_id;
-    logic [AddrW-1:0]  save_addr;
-    logic [AddrW-1:0]  bias_addr;
-    logic [AddrW-1:0]  col_scale_addr;
+    logic [Slots-1:0][AddrW-1:0]  base;
+    logic [Slots-1:0][DimW-1:0]   x;
+    logic [Slots-1:0][DimW-1:0]   y;
+    logic [Slots-1:0][ShiftW-1:0] shift;
+    logic [AddrW-1:0]             bias_addr;
+    logic [AddrW-1:0]             col_scale_addr;
+    logic [AddrW-1:0]             o_addr;
+    logic [16:0]                  k_rest;
+    logic [16:0]                  m_rest;
+    logic [16:0]                  n_rest;
+    logic [16:0]                  keys_rest;
+    logic                         e2m1;
+    logic                         first_k;
+    logic                         last_k;
+    logic                         last_block;
+    logic                         vec;
+    scn_cmd_kind_e                kind;
+    logic                         pv;
+    logic                         last_key;
+    logic                         first_key;
+    logic [CtxW-1:0]              ctx;
+    logic [EpochW-1:0]            epoch;
+    logic                         high_prio;
+    logic [JobIdW-1:0]            job_id;
+    logic [AddrW-1:0]             save_addr;
+    logic [DimW-1:0]              oy;
+    logic [DimW-1:0]              ox;
+    logic [7:0]                   ky;
+    logic [7:0]                   kx;
+    logic [DimW-1:0]              c;
+    logic [DimW-1:0]              ow;
+    logic [DimW-1:0]              chp;
   } stage1_t;
 
-  stage1_t        g1;
-  stage1_t        g2_q;
-  scn_desc_gemm_t g2_desc_q;
+  stage1_t             g1;
+  logic    [AddrW-1:0] m_row;
+  logic    [AddrW-1:0] k_byte;
+  logic    [     16:0] m_start;
+  logic    [     16:0] n_start;
+  logic    [     16:0] k_start;
+  logic    [AddrW-1:0] conv_col;
+  logic    [AddrW-1:0] out_col;
+  logic    [AddrW-1:0] vec_in_col;
+  logic    [      3:0] out_fmt;
+  logic                out_nvfp4;
+
+  // One K range is 256 bytes in every format, and a row tile is 32 rows
+  assign m_row   = AddrW'({run.m_idx, 5'd0});
+  assign k_byte  = AddrW'({run.k_idx, 8'd0});
+  assign m_start = {1'b0, run.m_idx, 5'd0};
+  assign n_start = {1'b0, run.n_idx, 5'd0};
 
   always_comb begin
-    g1.a_base = desc.a_addr + AddrW'({run.k_idx, 8'd0});
-    g1.b_base         = desc.fmt.b_kn
-                      ? desc.b_addr + (e2m1 ? AddrW'({run.n_idx, 4'd0}) : AddrW'({run.n_idx, 5'd0}))
-                      : desc.b_addr + AddrW'({run.k_idx, 8'd0});
-    g1.out_base       = desc.out_addr + (fp32_out   ? AddrW'({run.n_idx, 7'd0})
-                                       : nibble_out ? AddrW'({run.n_idx, 4'd0})
-                                       :              AddrW'({run.n_idx, 5'd0}));
-    g1.a_scale_base = desc.a_scale_addr + AddrW'({run.m_idx, 5'd0});
-    g1.b_scale_base = desc.b_scale_addr + AddrW'({run.n_idx, 5'd0});
-    g1.out_scale_base = desc.out_scale_addr + AddrW'({run.m_idx, 5'd0});
-    g1.bias_addr = desc.bias_addr + AddrW'({run.n_idx, 7'd0});
-    g1.col_scale_addr = desc.w14[AddrW-1:0] + AddrW'({run.n_idx, 7'd0});
-
-    g1.a_x = DimW'(run.m_idx);
-    g1.b_x = desc.fmt.b_kn ? DimW'(run.k_idx) : DimW'(run.n_idx);
-    g1.out_x = DimW'(run.m_idx);
-    g1.scale_x = DimW'(run.k_idx);
-    g1.out_scale_x = DimW'(run.n_idx);
-
-    // Byte offsets: 32 rows of A, B or C, one K range of B stored K x N,
-    // and the scale blocks of one K range or one column tile
-    g1.b_shift = desc.fmt.b_kn ? (e2m1 ? 4'd13 : 4'd12) : 4'd9;
-    g1.scale_shift = !e2m1 ? 4'd7 : (desc.fmt.scale_mode == SCALE_E4M3_16) ? 4'd9 : 4'd8;
-    g1.out_scale_shift = (desc.fmt.out_fmt == OUT_NVFP4) ? 4'd5 : 4'd4;
-
-    g1.k_rest = {1'b0, desc.k} - k_start;
-    g1.m_rest = {1'b0, desc.m} - {1'b0, run.m_idx, 5'd0};
-    g1.n_rest = {1'b0, desc.n} - {1'b0, run.n_idx, 5'd0};
-    g1.e2m1 = e2m1;
-    g1.first_k = run.k_idx == '0;
-    g1.last_k = run.k_idx == run.k_last;
-    g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last;
-    g1.ctx = sel_ctx_q;
-    // The epoch of the grant, so a stop after the grant leaves the tile stale
-    g1.epoch = pending_epoch_q[sel_ctx_q];
-    g1.high_prio = host_all_ctx_cfg[sel_ctx_q].high_prio;
-    g1.job_id = ring_index(run.ptr, host_all_ctx_cfg[sel_ctx_q].ring_log2);
-    g1.save_addr = host_all_ctx_cfg[sel_ctx_q].save_base;
+    case (run.kind)
+      KIND_CONV: out_fmt = conv.fmt.out_fmt;
+      KIND_ATTN: out_fmt = attn.fmt.out_fmt;
+      KIND_VECTOR: out_fmt = vec.fmt.out_fmt;
+      default: out_fmt = gemm.fmt.out_fmt;
+    endcase
   end
+  assign out_nvfp4 = out_fmt == 4'(OUT_NVFP4);
+
+  // Byte offset of a column run in a row of the output format
+  function automatic logic [AddrW-1:0] col_bytes(input logic [3:0] fmt,
+                                                 input logic [AddrW-1:0] col);
+    case (fmt)
+      4'(OUT_FP32):                 return col << 2;
+      4'(OUT_MXFP4), 4'(OUT_NVFP4): return col >> 1;
+      default:                      return col;
+    endcase
+  endfunction
+
+  assign conv_col   = AddrW'(run.col);
+  assign out_col    = col_bytes(out_fmt, AddrW'(n_start));
+  assign vec_in_col = col_bytes(vec.fmt.in_fmt, AddrW'(n_start));
+
+  always_comb begin
+    g1           = '0;
+    g1.vec       = g1_vec_q;
+    g1.kind      = run.kind;
+    g1.pv        = run.pv;
+    g1.ctx       = g1_ctx_q;
+    g1.epoch     = g1_epoch_q;
+    g1.high_prio = host_all_ctx_cfg[g1_ctx_q].high_prio;
+    g1.job_id    = ring_index(run.ptr, host_all_ctx_cfg[g1_ctx_q].ring_log2);
+    g1.save_addr = host_all_ctx_cfg[g1_ctx_q].save_base;
+    g1.first_k   = run.k_idx == '0;
+    g1.last_k    = run.k_idx == run.k_last;
+    g1.first_key = run.n_idx == '0;
+    g1.last_key  = run.n_idx == run.n_last;
+    g1.oy        = run.oy;
+    g1.ox        = run.ox;
+    g1.ky        = run.ky;
+    g1.kx        = run.kx;
+    g1.c         = run.c;
+    g1.ow        = run.step.ow;
+    g1.chp       = run.step.chp;
+    k_start      = '0;
+
+    case (run.kind)
+      KIND_CONV: begin
+        g1.e2m1 = conv.fmt.a_fmt == ELEM_E2M1;
+        k_start = g1.e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
+        g1.base[SlotA] = AddrW'({conv.in.addr16, 4'd0})
+                       + (g1.e2m1 ? AddrW'(run.g_chp >> 1) : AddrW'(run.g_chp));
+        g1.base[SlotB] = AddrW'({conv.weight.addr16, 4'd0}) + k_byte;
+        g1.x[SlotB] = DimW'(conv_col);
+        g1.y[SlotB] = conv.weight.pitch16;
+        g1.shift[SlotB] = 4'd4;
+        g1.base[SlotOut] = AddrW'({conv.out.addr16, 4'd0}) + col_bytes(out_fmt, conv_col);
+        g1.x[SlotOut] = DimW'(run.m_idx);
+        g1.y[SlotOut] = conv.out.pitch16;
+        g1.shift[SlotOut] = 4'd9;
+        g1.base[SlotAs] = AddrW'({conv.in_scale.addr16, 4'd0});
+        g1.x[SlotAs] = (conv.fmt.scale_mode == SCALE_E4M3_16) ? DimW'(run.g_chp >> 4)
+                                                               : DimW'(run.g_chp >> 5);
+        g1.y[SlotAs] = conv.in_scale.pitch16;
+        g1.shift[SlotAs] = 4'd4;
+        g1.base[SlotBs] = AddrW'({conv.w_scale.addr16, 4'd0}) + conv_col;
+        g1.x[SlotBs] = DimW'(run.k_idx);
+        g1.y[SlotBs] = conv.w_scale.pitch16;
+        g1.shift[SlotBs] = !g1.e2m1 ? 4'd7 : (conv.fmt.scale_mode == SCALE_E4M3_16) ? 4'd9 : 4'd8;
+        g1.base[SlotOs] = AddrW'({conv.out_scale.addr16, 4'd0}) + m_row;
+        g1.x[SlotOs] = out_nvfp4 ? DimW'(conv_col >> 4) : DimW'(conv_col >> 5);
+        g1.y[SlotOs] = conv.out_scale.pitch16;
+        g1.shift[SlotOs] = 4'd4;
+        g1.bias_addr = AddrW'({conv.bias_addr16, 4'd0}) + (conv_col << 2);
+        g1.col_scale_addr = AddrW'({conv.col_scale_addr16, 4'd0}) + (conv_col << 2);
+        g1.k_rest = {1'b0, run.step.k} - k_start;
+        g1.m_rest = {1'b0, run.step.m} - m_start;
+        g1.n_rest = {1'b0, conv.oc} - n_start;
+        g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last
+                      && run.g_idx == run.g_last;
+      end
+
+      KIND_ATTN: begin
+        g1.e2m1   = attn.fmt.q_fmt == ELEM_E2M1;
+        k_start   = g1.e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
+        g1.o_addr = AddrW'({attn.scratch_addr16, 4'd0}) + AddrW'({run.j_idx, 7'd0});
+        if (!run.pv) begin
+          g1.base[SlotA] = AddrW'({attn.q.addr16, 4'd0}) + k_byte;
+          g1.x[SlotA] = DimW'(run.m_idx);
+          g1.y[SlotA] = attn.q.pitch16;
+          g1.shift[SlotA] = 4'd9;
+          g1.base[SlotB] = AddrW'({attn.k.addr16, 4'd0}) + k_byte;
+          g1.x[SlotB] = DimW'(run.n_idx);
+          g1.y[SlotB] = attn.k.pitch16;
+          g1.shift[SlotB] = 4'd9;
+          g1.base[SlotAs] = AddrW'({attn.q_scale.addr16, 4'd0}) + m_row;
+          g1.x[SlotAs] = DimW'(run.k_idx);
+          g1.y[SlotAs] = attn.q_scale.pitch16;
+          g1.shift[SlotAs] = g1.e2m1 ? 4'd8 : 4'd7;
+          g1.base[SlotBs] = AddrW'({attn.k_scale.addr16, 4'd0}) + AddrW'(n_start);
+          g1.x[SlotBs] = DimW'(run.k_idx);
+          g1.y[SlotBs] = attn.k_scale.pitch16;
+          g1.shift[SlotBs] = g1.e2m1 ? 4'd8 : 4'd7;
+          g1.base[SlotOut] = AddrW'({attn.scratch_addr16, 4'd0});
+          g1.base[SlotOs] = AddrW'({attn.scratch_addr16, 4'd0}) + ScratchScales;
+        end else begin
+          g1.base[SlotA] = AddrW'({attn.scratch_addr16, 4'd0});
+          g1.base[SlotAs] = AddrW'({attn.scratch_addr16, 4'd0}) + ScratchScales;
+          g1.base[SlotB] = AddrW'({attn.v.addr16, 4'd0}) + AddrW'({run.j_idx, 5'd0});
+          g1.x[SlotB] = DimW'(run.n_idx);
+          g1.y[SlotB] = attn.v.pitch16;
+          g1.shift[SlotB] = 4'd9;
+          g1.base[SlotBs] = AddrW'({attn.v_scale.addr16, 4'd0}) + AddrW'({run.j_idx, 5'd0});
+          g1.x[SlotBs] = DimW'(run.n_idx);
+          g1.y[SlotBs] = attn.v_scale.pitch16;
+          g1.shift[SlotBs] = 4'd4;
+          if (g1.last_key) begin
+            g1.base[SlotOut] = AddrW'({attn.out.addr16, 4'd0}) +
+                col_bytes(out_fmt, AddrW'({run.j_idx, 5'd0}));
+            g1.x[SlotOut] = DimW'(run.m_idx);
+            g1.y[SlotOut] = attn.out.pitch16;
+            g1.shift[SlotOut] = 4'd9;
+            g1.base[SlotOs] = AddrW'({attn.out_scale.addr16, 4'd0}) + m_row;
+            g1.x[SlotOs] = out_nvfp4 ? DimW'({run.j_idx, 1'b0}) : DimW'(run.j_idx);
+            g1.y[SlotOs] = attn.out_scale.pitch16;
+            g1.shift[SlotOs] = 4'd4;
+          end else begin
+            // The multiplier adds the 0x800 offset of the output block
+            g1.base[SlotOut] = g1.o_addr;
+            g1.x[SlotOut] = DimW'(1);
+            g1.y[SlotOut] = DimW'(ScratchOut >> 4);
+            g1.shift[SlotOut] = 4'd4;
+          end
+        end
+        // A PV tile is one K range of at most 32 keys
+        if (run.pv) begin
+          g1.first_k = 1'b1;
+          g1.last_k  = 1'b1;
+        end
+        g1.k_rest = run.pv ? 17'd32 : {1'b0, attn.d} - k_start;
+        g1.m_rest = {1'b0, attn.lq} - m_start;
+        g1.keys_rest = {1'b0, attn.lk} - n_start;
+        g1.n_rest = run.pv ? 17'd32 : g1.keys_rest;
+        g1.last_block = run.pv && g1.last_key && run.m_idx == run.m_last && run.j_idx == run.j_last;
+      end
+
+      KIND_VECTOR: begin
+        if (vec.hdr.subop == 8'(VOP_DWCONV)) begin
+          g1.base[SlotA] = AddrW'({vec.in.addr16, 4'd0}) + vec_in_col;
+          g1.base[SlotAs] = AddrW'({vec.in_scale.addr16, 4'd0});
+          g1.m_rest = {1'b0, run.step.m} - m_start;
+          g1.n_rest = {1'b0, vec.channels} - n_start;
+        end else begin
+          g1.base[SlotA] = AddrW'({vec.in.addr16, 4'd0}) + vec_in_col;
+          g1.x[SlotA] = DimW'(run.m_idx);
+          g1.y[SlotA] = vec.in.pitch16;
+          g1.shift[SlotA] = 4'd9;
+          g1.base[SlotAs] = AddrW'({vec.in_scale.addr16, 4'd0}) + m_row;
+          g1.m_rest = {1'b0, vec.rows} - m_start;
+          g1.n_rest = {1'b0, vec.cols} - n_start;
+        end
+        g1.x[SlotAs] = DimW'(run.n_idx);
+        g1.y[SlotAs] = vec.in_scale.pitch16;
+        g1.shift[SlotAs] = 4'd4;
+        g1.base[SlotOut] = AddrW'({vec.out.addr16, 4'd0}) + out_col;
+        g1.x[SlotOut] = DimW'(run.m_idx);
+        g1.y[SlotOut] = vec.out.pitch16;
+        g1.shift[SlotOut] = 4'd9;
+        g1.base[SlotOs] = AddrW'({vec.out_scale.addr16, 4'd0}) + m_row;
+        g1.x[SlotOs] = out_nvfp4 ? DimW'({run.n_idx, 1'b0}) : DimW'(run.n_idx);
+        g1.y[SlotOs] = vec.out_scale.pitch16;
+        g1.shift[SlotOs] = 4'd4;
+        g1.base[SlotB] = AddrW'({vec.w_addr16, 4'd0}) + AddrW'({run.n_idx, 7'd0});
+        g1.bias_addr = AddrW'({vec.param_b_addr16, 4'd0}) + AddrW'({run.n_idx, 7'd0});
+        g1.col_scale_addr = AddrW'({vec.param_a_addr16, 4'd0}) + AddrW'({run.n_idx, 7'd0});
+        g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last;
+      end
+
+      default: begin
+        g1.e2m1 = gemm.fmt.a_fmt == ELEM_E2M1;
+        k_start = g1.e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
+        g1.base[SlotA] = gemm.a_addr + k_byte;
+        g1.x[SlotA] = DimW'(run.m_idx);
+        g1.y[SlotA] = gemm.a_pitch16;
+        g1.shift[SlotA] = 4'd9;
+        if (gemm.fmt.b_kn) begin
+          g1.base[SlotB] = gemm.b_addr + ((gemm.fmt.b_fmt == ELEM_E2M1) ? AddrW'({run.n_idx, 4'd0})
+                                                                        : AddrW'({run.n_idx, 5'd0}));
+          g1.x[SlotB] = DimW'(run.k_idx);
+          g1.shift[SlotB] = (gemm.fmt.b_fmt == ELEM_E2M1) ? 4'd13 : 4'd12;
+        end else begin
+          g1.base[SlotB] = gemm.b_addr + k_byte;
+          g1.x[SlotB] = DimW'(run.n_idx);
+          g1.shift[SlotB] = 4'd9;
+        end
+        g1.y[SlotB] = gemm.b_pitch16;
+        g1.base[SlotOut] = gemm.out_addr + out_col;
+        g1.x[SlotOut] = DimW'(run.m_idx);
+        g1.y[SlotOut] = gemm.out_pitch16;
+        g1.shift[SlotOut] = 4'd9;
+        g1.base[SlotAs] = gemm.a_scale_addr + m_row;
+        g1.x[SlotAs] = DimW'(run.k_idx);
+        g1.y[SlotAs] = gemm.a_scale_pitch16;
+        g1.shift[SlotAs] = !g1.e2m1 ? 4'd7 : (gemm.fmt.scale_mode == SCALE_E4M3_16) ? 4'd9 : 4'd8;
+        g1.base[SlotBs] = gemm.b_scale_addr + AddrW'(n_start);
+        g1.x[SlotBs] = DimW'(run.k_idx);
+        g1.y[SlotBs] = gemm.b_scale_pitch16;
+        g1.shift[SlotBs] = g1.shift[SlotAs];
+        g1.base[SlotOs] = gemm.out_scale_addr + m_row;
+        g1.x[SlotOs] = DimW'(run.n_idx);
+        g1.y[SlotOs] = gemm.a_scale_pitch16;
+        g1.shift[SlotOs] = out_nvfp4 ? 4'd5 : 4'd4;
+        g1.bias_addr = gemm.bias_addr + AddrW'({run.n_idx, 7'd0});
+        g1.col_scale_addr = gemm.w14[AddrW-1:0] + AddrW'({run.n_idx, 7'd0});
+        g1.k_rest = {1'b0, gemm.k} - k_start;
+        g1.m_rest = {1'b0, gemm.m} - m_start;
+        g1.n_rest = {1'b0, gemm.n} - n_start;
+        g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last;
+      end
+    endcase
+  end
+
+  stage1_t                g2_q;
+  logic    [DescBits-1:0] g2_desc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       g1_valid_q <= 1'b0;
+      g1_vec_q   <= 1'b0;
+      g1_ctx_q   <= '0;
+      g1_epoch_q <= '0;
       g2_valid_q <= 1'b0;
+      g2_vec_q   <= 1'b0;
       g3_valid_q <= 1'b0;
+      g3_vec_q   <= 1'b0;
     end else begin
+      // The selection registers may take the next tile in the read cycle
       g1_valid_q <= sel_valid_q && ram_tile_read_gnt;
+      if (sel_valid_q && ram_tile_read_gnt) begin
+        g1_vec_q   <= sel_vec_q;
+        g1_ctx_q   <= sel_ctx_q;
+        g1_epoch_q <= sel_epoch_q;
+      end
       g2_valid_q <= g1_valid_q;
+      g2_vec_q   <= g1_vec_q;
       g3_valid_q <= g2_valid_q;
+      g3_vec_q   <= g2_vec_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (g1_valid_q) begin
       g2_q      <= g1;
-      g2_desc_q <= desc;
+      g2_desc_q <= ram_tile_rdata;
     end
   end
 
@@ -204,107 +466,281 @@ module scn_cmd_tile_gen
   // --------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  stage1_t                     g3_q;
+  stage1_t                           g3_q;
+  logic    [DescBits-1:0]            g3_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_gemm_t              g3_desc_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [ ProdW-1:0] g3_a_prod_q;
-  logic           [ ProdW-1:0] g3_b_prod_q;
-  logic           [ ProdW-1:0] g3_out_prod_q;
-  logic           [ ProdW-1:0] g3_a_scale_prod_q;
-  logic           [ ProdW-1:0] g3_b_scale_prod_q;
-  logic           [ ProdW-1:0] g3_out_scale_prod_q;
-  logic           [TileKW-1:0] g3_k_len_q;
-  logic           [       5:0] g3_m_valid_q;
-  logic           [       5:0] g3_n_valid_q;
-
-  logic           [      16:0] k_limit;
+  logic    [   Slots-1:0][ProdW-1:0] g3_prod_q;
+  logic    [  TileKW-1:0]            g3_k_len_q;
+  logic    [         5:0]            g3_m_valid_q;
+  logic    [         5:0]            g3_n_valid_q;
+  logic    [         5:0]            g3_keys_valid_q;
+  logic    [        16:0]            k_limit;
 
   assign k_limit = g2_q.e2m1 ? 17'(TileKMax) : 17'(TileCyclesMax);
 
   always_ff @(posedge clk) begin
     if (g2_valid_q) begin
-      g3_q                <= g2_q;
-      g3_desc_q           <= g2_desc_q;
-      g3_a_prod_q         <= g2_q.a_x * g2_desc_q.a_pitch16;
-      g3_b_prod_q         <= g2_q.b_x * g2_desc_q.b_pitch16;
-      g3_out_prod_q       <= g2_q.out_x * g2_desc_q.out_pitch16;
-      g3_a_scale_prod_q   <= g2_q.scale_x * g2_desc_q.a_scale_pitch16;
-      g3_b_scale_prod_q   <= g2_q.scale_x * g2_desc_q.b_scale_pitch16;
-      g3_out_scale_prod_q <= g2_q.out_scale_x * g2_desc_q.a_scale_pitch16;
-      g3_k_len_q          <= TileKW'((g2_q.k_rest < k_limit) ? g2_q.k_rest : k_limit);
-      g3_m_valid_q        <= (g2_q.m_rest < 17'd32) ? g2_q.m_rest[5:0] : 6'd32;
-      g3_n_valid_q        <= (g2_q.n_rest < 17'd32) ? g2_q.n_rest[5:0] : 6'd32;
+      g3_q      <= g2_q;
+      g3_desc_q <= g2_desc_q;
+      for (int s = 0; s < Slots; s++) begin
+        g3_prod_q[s] <= g2_q.x[s] * g2_q.y[s];
+      end
+      // The PV K length is the key count of its tile
+      if (g2_q.kind == KIND_ATTN && g2_q.pv) begin
+        g3_k_len_q <= TileKW'((g2_q.keys_rest < 17'd32) ? g2_q.keys_rest : 17'd32);
+      end else begin
+        g3_k_len_q <= TileKW'((g2_q.k_rest < k_limit) ? g2_q.k_rest : k_limit);
+      end
+      g3_m_valid_q    <= (g2_q.m_rest < 17'd32) ? g2_q.m_rest[5:0] : 6'd32;
+      g3_n_valid_q    <= (g2_q.n_rest < 17'd32) ? g2_q.n_rest[5:0] : 6'd32;
+      g3_keys_valid_q <= (g2_q.keys_rest < 17'd32) ? g2_q.keys_rest[5:0] : 6'd32;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: addresses
+  // Stage 3: addresses and commands
   // --------------------------------------------------------------------------
 
-  scn_tile_cmd_t tile;
-  logic          scaled;
-
-  assign scaled = g3_desc_q.fmt.scale_mode == SCALE_E4M3_16;
+  logic [Slots-1:0][AddrW-1:0] addr;
 
   always_comb begin
-    tile = '0;
-    tile.ctx = g3_q.ctx;
-    tile.epoch = g3_q.epoch;
-    tile.high_prio = g3_q.high_prio;
-    tile.a_fmt = g3_desc_q.fmt.a_fmt;
-    tile.b_fmt = g3_desc_q.fmt.b_fmt;
-    tile.scale_mode = g3_desc_q.fmt.scale_mode;
-    tile.b_kn = g3_desc_q.fmt.b_kn;
-    tile.a_addr = g3_q.a_base + AddrW'(g3_a_prod_q << 9);
-    tile.a_pitch16 = g3_desc_q.a_pitch16;
-    tile.b_addr = g3_q.b_base + AddrW'(g3_b_prod_q << g3_q.b_shift);
-    tile.b_pitch16 = g3_desc_q.b_pitch16;
-    tile.k_len = g3_k_len_q;
-    tile.a_scale_addr = g3_q.a_scale_base + AddrW'(g3_a_scale_prod_q << g3_q.scale_shift);
-    tile.a_scale_pitch16 = g3_desc_q.a_scale_pitch16;
-    tile.b_scale_addr = g3_q.b_scale_base + AddrW'(g3_b_scale_prod_q << g3_q.scale_shift);
-    tile.b_scale_pitch16 = g3_desc_q.b_scale_pitch16;
-    tile.tensor_scale_a = scaled ? g3_desc_q.w14 : '0;
-    tile.tensor_scale_b = scaled ? g3_desc_q.tensor_scale_b : '0;
-    tile.first_k = g3_q.first_k;
-    tile.last_k = g3_q.last_k;
-    tile.save_addr = g3_q.save_addr;
+    for (int s = 0; s < Slots; s++) begin
+      addr[s] = g3_q.base[s] + AddrW'(g3_prod_q[s] << g3_q.shift[s]);
+    end
+  end
 
-    tile.blk.ctx = g3_q.ctx;
-    tile.blk.epoch = g3_q.epoch;
-    tile.blk.high_prio = g3_q.high_prio;
-    tile.blk.save = 1'b0;
-    tile.blk.int_acc = g3_desc_q.fmt.a_fmt == ELEM_INT8;
-    tile.blk.job_id = g3_q.job_id;
-    tile.blk.last_block = g3_q.last_block;
-    tile.blk.out_fmt = g3_desc_q.fmt.out_fmt;
-    tile.blk.bias_en = g3_desc_q.fmt.bias_en;
-    tile.blk.col_scale_en = g3_desc_q.fmt.col_scale_en;
-    tile.blk.relu = g3_desc_q.fmt.relu;
-    tile.blk.gelu = g3_desc_q.fmt.gelu;
-    tile.blk.m_valid = g3_m_valid_q;
-    tile.blk.n_valid = g3_n_valid_q;
-    tile.blk.out_addr = g3_q.out_base + AddrW'(g3_out_prod_q << 9);
-    tile.blk.out_pitch16 = g3_desc_q.out_pitch16;
-    tile.blk.out_scale_addr = g3_q.out_scale_base
-                            + AddrW'(g3_out_scale_prod_q << g3_q.out_scale_shift);
-    tile.blk.bias_addr = g3_q.bias_addr;
-    tile.blk.col_scale_addr = g3_q.col_scale_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_desc_gemm_t g3_gemm;
+  scn_desc_conv_t g3_conv;
+  scn_desc_attn_t g3_attn;
+  scn_desc_vec_t  g3_vec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  scn_blk_info_t  blk;
+  scn_tile_cmd_t  tile;
+  scn_vec_cmd_t   vjob;
+  scn_conv_geom_t geom;
+
+  assign g3_gemm = scn_desc_gemm_t'(g3_desc_q);
+  assign g3_conv = scn_desc_conv_t'(g3_desc_q);
+  assign g3_attn = scn_desc_attn_t'(g3_desc_q);
+  assign g3_vec  = scn_desc_vec_t'(g3_desc_q);
+
+  // Window geometry of CONV and of the DWCONV subop, which share its fields
+  always_comb begin
+    geom            = '0;
+    geom.ih         = g3_conv.ih;
+    geom.iw         = g3_conv.iw;
+    geom.ow         = g3_q.ow;
+    geom.kh         = g3_conv.kernel.kh;
+    geom.kw         = g3_conv.kernel.kw;
+    geom.stride_h   = g3_conv.kernel.stride_h;
+    geom.stride_w   = g3_conv.kernel.stride_w;
+    geom.dilation_h = g3_conv.kernel.dilation_h;
+    geom.dilation_w = g3_conv.kernel.dilation_w;
+    geom.pad_top    = g3_conv.pad.pad_top;
+    geom.pad_left   = g3_conv.pad.pad_left;
+    geom.oy_first   = g3_q.oy;
+    geom.ox_first   = g3_q.ox;
+    if (g3_q.kind == KIND_VECTOR) begin
+      geom.row_pitch16   = g3_vec.in.pitch16;
+      geom.pixel_pitch16 = g3_vec.in_pixel_pitch16;
+    end else begin
+      geom.row_pitch16   = g3_conv.in.pitch16;
+      geom.pixel_pitch16 = g3_conv.in_pixel_pitch16;
+    end
+  end
+
+  always_comb begin
+    blk                = '0;
+    blk.ctx            = g3_q.ctx;
+    blk.epoch          = g3_q.epoch;
+    blk.high_prio      = g3_q.high_prio;
+    blk.job_id         = g3_q.job_id;
+    blk.last_block     = g3_q.last_block;
+    blk.m_valid        = g3_m_valid_q;
+    blk.n_valid        = g3_n_valid_q;
+    blk.out_addr       = addr[SlotOut];
+    blk.out_scale_addr = addr[SlotOs];
+    blk.bias_addr      = g3_q.bias_addr;
+    blk.col_scale_addr = g3_q.col_scale_addr;
+    blk.attn.op        = EPI_GEMM;
+
+    case (g3_q.kind)
+      KIND_CONV: begin
+        blk.int_acc      = g3_conv.fmt.a_fmt == ELEM_INT8;
+        blk.out_fmt      = g3_conv.fmt.out_fmt;
+        blk.bias_en      = g3_conv.fmt.bias_en;
+        blk.col_scale_en = g3_conv.fmt.col_scale_en;
+        blk.relu         = g3_conv.fmt.relu;
+        blk.gelu         = g3_conv.fmt.gelu;
+        blk.out_pitch16  = g3_conv.out.pitch16;
+      end
+
+      KIND_ATTN: begin
+        blk.attn.first_key     = g3_q.first_key;
+        blk.attn.keys_valid    = g3_keys_valid_q;
+        blk.attn.softmax_scale = g3_attn.softmax_scale;
+        blk.attn.scratch_addr  = AddrW'({g3_attn.scratch_addr16, 4'd0});
+        blk.attn.o_addr        = g3_q.o_addr + ScratchOut;
+        blk.attn.o_pitch16     = g3_attn.d >> 2;
+        if (!g3_q.pv) begin
+          // P in MXFP8 E4M3 at the head of the scratch area, 32 bytes a row
+          blk.attn.op     = EPI_ATTN_S;
+          blk.out_fmt     = OUT_MXFP8_E4;
+          blk.out_pitch16 = Pitch16W'(2);
+        end else if (g3_q.last_key) begin
+          blk.attn.op     = EPI_ATTN_LAST;
+          blk.out_fmt     = g3_attn.fmt.out_fmt;
+          blk.out_pitch16 = g3_attn.out.pitch16;
+        end else begin
+          blk.attn.op     = EPI_ATTN_PV;
+          blk.out_fmt     = OUT_FP32;
+          blk.out_pitch16 = g3_attn.d >> 2;
+        end
+      end
+
+      KIND_VECTOR: begin
+        blk.out_fmt      = scn_out_fmt_e'(g3_vec.fmt.out_fmt);
+        blk.bias_en      = g3_vec.fmt.bias_en;
+        blk.col_scale_en = g3_vec.fmt.scale_en;
+        blk.relu         = g3_vec.fmt.relu;
+        blk.gelu         = g3_vec.fmt.gelu;
+        blk.out_pitch16  = g3_vec.out.pitch16;
+      end
+
+      default: begin
+        blk.int_acc      = g3_gemm.fmt.a_fmt == ELEM_INT8;
+        blk.out_fmt      = g3_gemm.fmt.out_fmt;
+        blk.bias_en      = g3_gemm.fmt.bias_en;
+        blk.col_scale_en = g3_gemm.fmt.col_scale_en;
+        blk.relu         = g3_gemm.fmt.relu;
+        blk.gelu         = g3_gemm.fmt.gelu;
+        blk.out_pitch16  = g3_gemm.out_pitch16;
+      end
+    endcase
+  end
+
+  always_comb begin
+    tile              = '0;
+    tile.ctx          = g3_q.ctx;
+    tile.epoch        = g3_q.epoch;
+    tile.high_prio    = g3_q.high_prio;
+    tile.a_addr       = addr[SlotA];
+    tile.b_addr       = addr[SlotB];
+    tile.k_len        = g3_k_len_q;
+    tile.a_scale_addr = addr[SlotAs];
+    tile.b_scale_addr = addr[SlotBs];
+    tile.first_k      = g3_q.first_k;
+    tile.last_k       = g3_q.last_k;
+    tile.save_addr    = g3_q.save_addr;
+    tile.blk          = blk;
+
+    case (g3_q.kind)
+      KIND_CONV: begin
+        tile.a_fmt           = g3_conv.fmt.a_fmt;
+        tile.b_fmt           = g3_conv.fmt.b_fmt;
+        tile.scale_mode      = g3_conv.fmt.scale_mode;
+        tile.a_pitch16       = g3_conv.in_pixel_pitch16;
+        tile.b_pitch16       = g3_conv.weight.pitch16;
+        tile.a_scale_pitch16 = g3_conv.in_scale.pitch16;
+        tile.b_scale_pitch16 = g3_conv.w_scale.pitch16;
+        if (g3_conv.fmt.scale_mode == SCALE_E4M3_16) begin
+          tile.tensor_scale_a = g3_conv.tensor_scale_in;
+          tile.tensor_scale_b = g3_conv.tensor_scale_w;
+        end
+        tile.conv     = 1'b1;
+        tile.geom     = geom;
+        tile.ch_pitch = g3_q.chp;
+        tile.ky_first = g3_q.ky;
+        tile.kx_first = g3_q.kx;
+        tile.c_first  = g3_q.c;
+      end
+
+      KIND_ATTN: begin
+        tile.scale_mode = SCALE_E8M0_32;
+        if (!g3_q.pv) begin
+          tile.a_fmt           = g3_attn.fmt.q_fmt;
+          tile.b_fmt           = g3_attn.fmt.k_fmt;
+          tile.a_pitch16       = g3_attn.q.pitch16;
+          tile.b_pitch16       = g3_attn.k.pitch16;
+          tile.a_scale_pitch16 = g3_attn.q_scale.pitch16;
+          tile.b_scale_pitch16 = g3_attn.k_scale.pitch16;
+        end else begin
+          // P from the scratch area times the V rows of the key tile, read K x N
+          tile.a_fmt           = ELEM_E4M3;
+          tile.b_fmt           = g3_attn.fmt.v_fmt;
+          tile.b_kn            = 1'b1;
+          tile.a_pitch16       = Pitch16W'(2);
+          tile.b_pitch16       = g3_attn.v.pitch16;
+          tile.a_scale_pitch16 = Pitch16W'(2);
+          tile.b_scale_pitch16 = g3_attn.v_scale.pitch16;
+        end
+      end
+
+      default: begin
+        tile.a_fmt           = g3_gemm.fmt.a_fmt;
+        tile.b_fmt           = g3_gemm.fmt.b_fmt;
+        tile.scale_mode      = g3_gemm.fmt.scale_mode;
+        tile.b_kn            = g3_gemm.fmt.b_kn;
+        tile.a_pitch16       = g3_gemm.a_pitch16;
+        tile.b_pitch16       = g3_gemm.b_pitch16;
+        tile.a_scale_pitch16 = g3_gemm.a_scale_pitch16;
+        tile.b_scale_pitch16 = g3_gemm.b_scale_pitch16;
+        if (g3_gemm.fmt.scale_mode == SCALE_E4M3_16) begin
+          tile.tensor_scale_a = g3_gemm.w14;
+          tile.tensor_scale_b = g3_gemm.tensor_scale_b;
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    vjob                  = '0;
+    vjob.op               = scn_vec_op_e'(g3_vec.hdr.subop[2:0]);
+    vjob.in_fmt           = g3_vec.fmt.in_fmt;
+    vjob.in_addr          = addr[SlotA];
+    vjob.in_pitch16       = g3_vec.in.pitch16;
+    vjob.in_scale_addr    = addr[SlotAs];
+    vjob.in_scale_pitch16 = g3_vec.in_scale.pitch16;
+    vjob.cols_valid       = g3_n_valid_q;
+    vjob.param_a_addr     = g3_q.col_scale_addr;
+    vjob.param_b_addr     = g3_q.bias_addr;
+    vjob.scale_en         = g3_vec.fmt.scale_en;
+    vjob.eps              = g3_vec.eps;
+    vjob.blk              = blk;
+    if (vjob.op == VOP_DWCONV) begin
+      vjob.geom          = geom;
+      vjob.w_addr        = addr[SlotB];
+      vjob.channel_pitch = g3_q.chp;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_stg_tile_valid <= 1'b0;
       cmd_stg_tile       <= '0;
+      cmd_vec_job_valid  <= 1'b0;
+      cmd_vec_job        <= '0;
     end else begin
-      if (g3_valid_q) begin
+      if (g3_valid_q && !g3_vec_q) begin
         cmd_stg_tile_valid <= 1'b1;
         cmd_stg_tile       <= tile;
       end else if (cmd_stg_tile_ready) begin
         cmd_stg_tile_valid <= 1'b0;
       end
+      if (g3_valid_q && g3_vec_q) begin
+        cmd_vec_job_valid <= 1'b1;
+        cmd_vec_job       <= vjob;
+      end else if (cmd_vec_job_ready) begin
+        cmd_vec_job_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    tile_ctx_vec_sent = '0;
+    if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+      tile_ctx_vec_sent[cmd_vec_job.blk.ctx] = 1'b1;
     end
   end
 

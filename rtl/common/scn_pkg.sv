@@ -325,6 +325,116 @@ package scn_pkg;
     scn_desc_hdr_t        hdr;
   } scn_desc_gemm_t;
 
+  // CONV word 4 and word 5, also the DWCONV geometry of a VECTOR descriptor
+  typedef struct packed {
+    logic [3:0] dilation_w;
+    logic [3:0] dilation_h;
+    logic [3:0] stride_w;
+    logic [3:0] stride_h;
+    logic [7:0] kw;
+    logic [7:0] kh;
+  } scn_desc_kernel_t;
+
+  typedef struct packed {
+    logic [7:0] pad_right;
+    logic [7:0] pad_left;
+    logic [7:0] pad_bottom;
+    logic [7:0] pad_top;
+  } scn_desc_pad_t;
+
+  // Scratchpad tensor word of CONV, ATTN and VECTOR: 16-byte units
+  typedef struct packed {
+    logic [Pitch16W-1:0] pitch16;
+    logic [15:0]         addr16;
+  } scn_desc_tensor_t;
+
+  // CONV word 1 is laid out as GEMM word 1 with b_kn reserved
+  typedef struct packed {
+    logic [31:0]      tensor_scale_w;
+    logic [31:0]      tensor_scale_in;
+    logic [15:0]      col_scale_addr16;
+    logic [15:0]      bias_addr16;
+    scn_desc_tensor_t out_scale;
+    scn_desc_tensor_t w_scale;
+    scn_desc_tensor_t in_scale;
+    scn_desc_tensor_t out;
+    scn_desc_tensor_t weight;
+    scn_desc_tensor_t in;
+    logic [15:0]      in_pixel_pitch16;
+    logic [15:0]      ch_pitch;
+    scn_desc_pad_t    pad;
+    scn_desc_kernel_t kernel;
+    logic [15:0]      groups;
+    logic [15:0]      oc;
+    logic [15:0]      iw;
+    logic [15:0]      ih;
+    scn_gemm_fmt_t    fmt;
+    scn_desc_hdr_t    hdr;
+  } scn_desc_conv_t;
+
+  typedef struct packed {
+    logic [16:0]     reserved;
+    scn_elem_fmt_e   v_fmt;
+    scn_out_fmt_e    out_fmt;
+    scn_scale_mode_e scale_mode;
+    scn_elem_fmt_e   k_fmt;
+    scn_elem_fmt_e   q_fmt;
+  } scn_attn_fmt_t;
+
+  typedef struct packed {
+    logic [1:0][31:0] reserved_w15_w14;
+    logic [15:0]      reserved_w13;
+    logic [15:0]      scratch_addr16;
+    logic [31:0]      softmax_scale;
+    scn_desc_tensor_t out_scale;
+    scn_desc_tensor_t v_scale;
+    scn_desc_tensor_t k_scale;
+    scn_desc_tensor_t q_scale;
+    scn_desc_tensor_t out;
+    scn_desc_tensor_t v;
+    scn_desc_tensor_t k;
+    scn_desc_tensor_t q;
+    logic [15:0]      reserved_w3;
+    logic [15:0]      d;
+    logic [15:0]      lk;
+    logic [15:0]      lq;
+    scn_attn_fmt_t    fmt;
+    scn_desc_hdr_t    hdr;
+  } scn_desc_attn_t;
+
+  typedef struct packed {
+    logic [14:0] reserved_hi;
+    logic        gelu;
+    logic        relu;
+    logic        scale_en;
+    logic        bias_en;
+    logic        reserved_12;
+    logic [3:0]  out_fmt;
+    logic [3:0]  reserved_lo;
+    logic [3:0]  in_fmt;
+  } scn_vec_fmt_t;
+
+  typedef struct packed {
+    logic [2:0][31:0] reserved_w15_w13;
+    logic [31:0]      eps;
+    logic [15:0]      in_pixel_pitch16;
+    logic [15:0]      w_addr16;
+    logic [15:0]      param_b_addr16;
+    logic [15:0]      param_a_addr16;
+    scn_desc_tensor_t out_scale;
+    scn_desc_tensor_t in_scale;
+    scn_desc_tensor_t out;
+    scn_desc_tensor_t in;
+    scn_desc_pad_t    pad;
+    scn_desc_kernel_t kernel;
+    logic [15:0]      reserved_w3;
+    logic [15:0]      channels;
+    logic [15:0]      cols;
+    logic [15:0]      rows;
+    scn_vec_fmt_t     fmt;
+    scn_desc_hdr_t    hdr;
+  } scn_desc_vec_t;
+
   // --------------------------------------------------------------------------
   // Command processor to DMA engine
   // --------------------------------------------------------------------------
