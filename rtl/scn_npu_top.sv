@@ -169,9 +169,7 @@ module scn_npu_top
   logic                                               cmd_stg_tile_ready;
   scn_tile_cmd_t                                      cmd_stg_tile;
   logic                                               cmd_vec_job_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                               cmd_vec_job_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   scn_vec_cmd_t                                       cmd_vec_job;
   logic                                               stg_all_commit_valid;
   logic           [       CtxW-1:0]                   stg_all_commit_ctx;
@@ -324,6 +322,9 @@ module scn_npu_top
       .stg_all_cancel_ctx      (stg_all_cancel_ctx),
       .quant_cmd_blk_done_valid(quant_cmd_blk_done_valid),
       .quant_cmd_blk_done      (quant_cmd_blk_done),
+      .cmd_vec_job_valid       (cmd_vec_job_valid),
+      .cmd_vec_job_ready       (cmd_vec_job_ready),
+      .cmd_vec_job             (cmd_vec_job),
       .fault_all_stop          (fault_all_stop),
       .fault_all_epoch         (fault_all_epoch),
       .fault_all_clear         (fault_all_clear),
@@ -548,10 +549,6 @@ module scn_npu_top
   // --------------------------------------------------------------------------
   // Vector unit
   // --------------------------------------------------------------------------
-  // The command processor does not issue VECTOR tiles yet
-  assign cmd_vec_job_valid = 1'b0;
-  assign cmd_vec_job       = '0;
-
   scn_vector u_vector (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
