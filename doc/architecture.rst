@@ -326,6 +326,20 @@ cycle, but only while no GELU row is in flight, so rows leave in order. The
 descriptions of the GELU rows in flight are kept once per block in a
 four-entry buffer.
 
+ELEMENTWISE tiles of VECTOR jobs are read by a tile reader inside the vector
+unit. Each read lane fetches its word of every row (eight words for FP32, two
+for MXFP8, one for MXFP4) up to four rows ahead of the row being handed on,
+into a row buffer of 4,096 bits. An MX tile first reads its 32-byte scale run
+on lanes 6 and 7, and each element enters as ``RNE_f32(element × 2^(scale −
+127))``. The elementwise scale uses the column-scale multiplier of the
+epilogue, and the scale and bias vectors are fetched like those of an array
+block. The input takes array rows or tile rows for a whole block and switches
+only at a block boundary, with array rows first. The bias prefetch has the
+read lanes first, but a tile read that was presented keeps its lane until its
+grant. SOFTMAX, LAYERNORM and DWCONV tiles and the attention epilogues are
+not built, and ``cmd_vec_job_ready`` stays low for a tile of another
+operation.
+
 The arithmetic blocks of the vector unit are built from two pipelines, an
 FP32 multiply split into 16×16 partial products and an FP32 add. The
 following table gives their depths and those of the function lanes, which

@@ -549,6 +549,12 @@ module scn_npu_top
       .arr_vec_row_valid   (arr_vec_row_valid),
       .arr_vec_row_ready   (arr_vec_row_ready),
       .arr_vec_row         (arr_vec_row),
+      // The command processor does not issue VECTOR tiles yet
+      .cmd_vec_job_valid   (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cmd_vec_job_ready   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .cmd_vec_job         ('0),
       .vec_quant_row_valid (vec_quant_row_valid),
       .vec_quant_row_ready (vec_quant_row_ready),
       .vec_quant_row       (vec_quant_row),

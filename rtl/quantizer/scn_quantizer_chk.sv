@@ -6,20 +6,38 @@
 module scn_quantizer_chk
   import scn_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          vec_quant_row_valid,
-    input logic                          vec_quant_row_ready,
-    input scn_acc_row_t                  vec_quant_row,
-    input logic                          arr_quant_save_valid,
-    input logic                          arr_quant_save_ready,
-    input logic          [WbWrLanes-1:0] wb_spad_req_valid,
-    input scn_spad_req_t [WbWrLanes-1:0] wb_spad_req,
-    input logic          [WbWrLanes-1:0] spad_wb_req_ready,
-    input logic                          active_stale,
-    input logic                          quant_cmd_blk_done_valid,
-    input logic                          quant_stg_save_ack_valid
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               vec_quant_row_valid,
+    input logic                               vec_quant_row_ready,
+    input scn_acc_row_t                       vec_quant_row,
+    input logic                               arr_quant_save_valid,
+    input logic                               arr_quant_save_ready,
+    input logic          [WbWrLanes-1:0]      wb_spad_req_valid,
+    input scn_spad_req_t [WbWrLanes-1:0]      wb_spad_req,
+    input logic          [WbWrLanes-1:0]      spad_wb_req_ready,
+    input logic                               active_stale,
+    input logic                               quant_cmd_blk_done_valid,
+    input logic                               quant_stg_save_ack_valid,
+    input scn_blk_info_t                      active_info,
+    input logic          [          1:0]      nv_valid,
+    input logic          [          1:0][7:0] nv_scale
 );
+
+  // Lanes 4 and 5 carry FP32 and save rows, and otherwise only the second
+  // scale run of output format 5
+  a_second_run_nv_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_spad_req_valid[4] || wb_spad_req_valid[5]) && !active_info.save
+      && active_info.out_fmt != OUT_FP32 |-> active_info.out_fmt == OUT_NVFP4)
+  else $error("%m: second scale run written for output format %0d", active_info.out_fmt);
+
+  // E4M3 scale codes are never negative, and 0x7F only marks a NaN half
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    a_nv_scale_positive :
+    assert property (@(posedge clk) disable iff (!rst_n) nv_valid[half] |-> !nv_scale[half][7])
+    else $error("%m: negative E4M3 scale code %h", nv_scale[half]);
+  end
 
   a_one_input :
   assert property (@(posedge clk) disable iff (!rst_n) !(vec_quant_row_ready && arr_quant_save_ready))
@@ -67,5 +85,8 @@ bind scn_quantizer scn_quantizer_chk u_scn_quantizer_chk (
     .spad_wb_req_ready       (spad_wb_req_ready),
     .active_stale            (u_wb.active_stale),
     .quant_cmd_blk_done_valid(quant_cmd_blk_done_valid),
-    .quant_stg_save_ack_valid(quant_stg_save_ack_valid)
+    .quant_stg_save_ack_valid(quant_stg_save_ack_valid),
+    .active_info             (u_wb.active_q.info),
+    .nv_valid                ({2{valid_s21 && meta_s21.info.out_fmt == OUT_NVFP4}}),
+    .nv_scale                (nv_scale_s21)
 );
