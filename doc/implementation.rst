@@ -114,8 +114,8 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ====================== ============ ======== ======= ========= ========= =======
 ``scn_block_acc``      full         5,928    646     193.2     1,579.8   met
 ``scn_pe``             full         6,872    842     1,514.9   1,514.9   met
-``scn_quantizer``      full         91,603   13,609  1,003.8   --        met
-``scn_vector``         full         --       --      --        --        refused
+``scn_quantizer``      full         91,603   13,609  1,003.8   --        met (1)
+``scn_vector``         full         --       --      --        --        stopped
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
 ``scn_dma``            full         --       --      --        --        stalled
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
@@ -124,6 +124,10 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_host_if``        full         --       --      --        --        stalled
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
+
+(1) Measured before the prescale stages of output format 5 were added. They
+hold 34 FP32 multipliers and delay every row and its description by 20
+stages. The quantizer was not synthesized again.
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
 ``scn_cmd_proc`` holds two ``fakeram7_64x256``. Hold slack
@@ -175,9 +179,15 @@ the unit command that measured it.
    * - ``scn_vector``
      - no netlist
      - --
-     - The stage metadata ``meta_q`` (4 entries of 1,184 bits) is inferred
+     - The stage metadata ``meta_q`` (4 entries of 1,184 bits) was inferred
        as a 4,736-bit memory, and the flow refuses memories over 4,096 bits
-       outside ``scn_sram_sp``. Per-stage registers avoid the inference.
+       outside ``scn_sram_sp``. The metadata and every delay line are now
+       packed arrays, and the synthesis log of ``scripts/flow.sh unit
+       scn_vector`` lists no inferred memory, so the memory check passes.
+       ABC maps each of the 64 lane instances of that run on its own, and
+       the run had mapped 44 modules after 75 minutes on the loaded
+       machine when it was stopped, so cells and slack are not known. The
+       run predates the GELU stage and the tile reader.
 
 The worst paths of the units that met timing are listed in the following
 table for reference.

@@ -70,8 +70,18 @@ module scn_vec_job
   logic         [RowW-1:0] rows_read;
 
   // Only ELEMENTWISE tiles are taken. The other operations are not built,
-  // and the checker flags a tile of them.
-  assign cmd_vec_job_ready = !active_q && cmd_vec_job.op == VOP_ELEMENTWISE;
+  // and the checker flags a tile of them. The ready is held low in reset.
+  logic                    run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign cmd_vec_job_ready = run_q && !active_q && cmd_vec_job.op == VOP_ELEMENTWISE;
   assign mx_in = cmd_q.in_fmt != InFp32;
   assign tile_done = row_take && out_row_q == RowW'(Rows - 1);
   assign rows_read = RowW'(cmd_q.blk.m_valid);

@@ -33,8 +33,16 @@ module scn_vector_chk
     input logic                           func_row_valid,
     input logic                           func_row_ready,
     input logic                           func_in_gelu,
-    input logic                           func_lanes_empty
+    input logic                           func_lanes_empty,
+    input logic                           arr_vec_row_valid,
+    input scn_acc_row_t                   arr_vec_row
 );
+
+  // The attention epilogues are not built, so their blocks are flagged
+  a_attn_not_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_vec_row_valid |-> arr_vec_row.info.save || arr_vec_row.info.attn.op == EPI_GEMM)
+  else $error("%m: attention epilogue %0d is not built", arr_vec_row.info.attn.op);
 
   // ----------------------------------------------------------------------------
   // VECTOR tiles
@@ -169,5 +177,7 @@ bind scn_vector scn_vector_chk u_scn_vector_chk (
     .func_row_valid      (valid_q[Stages]),
     .func_row_ready      (func_row_ready),
     .func_in_gelu        (u_func.in_gelu),
-    .func_lanes_empty    (u_func.lanes_empty)
+    .func_lanes_empty    (u_func.lanes_empty),
+    .arr_vec_row_valid   (arr_vec_row_valid),
+    .arr_vec_row         (arr_vec_row)
 );
