@@ -9,4 +9,6 @@ rtl/vector/scn_vec_gelu.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv
+rtl/vector/scn_vec_func.sv
+rtl/vector/scn_vec_job.sv
 rtl/vector/scn_vector.sv
