@@ -305,164 +305,29 @@ module scn_cmd_ctx
                      && retire_ptr_q != check_ptr_q;
 
   // --------------------------------------------------------------------------
-  // Sequential state
-  // --------------------------------------------------------------------------
-
-  // --------------------------------------------------------------------------
   // Next tile position
   // --------------------------------------------------------------------------
 
-  scn_cmd_run_t                   run_next;
-  logic                           advance;
-  logic                           k_wrap;
-  logic                           n_wrap;
-  logic                           m_wrap;
-  logic                           g_wrap;
-  logic                           j_wrap;
-  logic                           c_carry;
-  logic         [  DimW-1:0]      c_next;
-  logic         [       1:0]      kx_carry;
-  logic         [       1:0][7:0] kx_next;
-  logic         [       1:0][7:0] ky_next;
-  logic                           ox_carry;
-  logic         [  DimW-1:0]      ox_next;
-  logic         [  DimW-1:0]      oy_next;
-  logic         [GroupW-1:0]      g_ocp_next;
+  scn_cmd_run_t run_next;
+  logic         advance;
+  logic         s_last;
 
   assign advance = (stg_ctx_commit && tile_out_q) || tile_ctx_vec_sent;
-  assign k_wrap  = run_q.k_idx == run_q.k_last;
-  assign n_wrap  = run_q.n_idx == run_q.n_last;
-  assign m_wrap  = run_q.m_idx == run_q.m_last;
-  assign g_wrap  = run_q.g_idx == run_q.g_last;
-  assign j_wrap  = run_q.j_idx == run_q.j_last;
 
-  // Each step is a compare and two adds side by side, so no stage holds more
-  // than one add. The kernel position moves by the quotient of the K range
-  // over the channel pitch, plus one when the channel offset wraps.
-  assign c_carry = run_q.c >= run_q.step.c_wrap;
-  assign c_next  = c_carry ? run_q.c - run_q.step.c_wrap : run_q.c + run_q.step.c_step;
-
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      kx_carry[i] = run_q.kx >= run_q.step.kx_wrap[i];
-      kx_next[i]  = kx_carry[i] ? run_q.kx - run_q.step.kx_wrap[i]
-                                : run_q.kx + run_q.step.kx_step[i];
-      ky_next[i] = run_q.ky + run_q.step.ky_step[i] + 8'(kx_carry[i]);
-    end
-  end
-
-  assign g_ocp_next = run_q.g_ocp + GroupW'(run_q.step.ocp);
-  assign ox_carry = run_q.ox >= run_q.step.ox_wrap;
-  assign ox_next = ox_carry ? run_q.ox - run_q.step.ox_wrap : run_q.ox + run_q.step.ox_step;
-  assign oy_next = run_q.oy + run_q.step.oy_step + DimW'(ox_carry);
-
-  always_comb begin
-    run_next = run_q;
-    case (run_q.kind)
-      KIND_CONV: begin
-        if (!k_wrap) begin
-          run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
-          run_next.c     = c_next;
-          run_next.kx    = kx_next[c_carry];
-          run_next.ky    = ky_next[c_carry];
-        end else begin
-          run_next.k_idx = '0;
-          run_next.c     = '0;
-          run_next.kx    = '0;
-          run_next.ky    = '0;
-          if (!n_wrap) begin
-            run_next.n_idx = run_q.n_idx + TileIdxW'(1);
-            run_next.col   = run_q.col + GroupW'(32);
-          end else begin
-            run_next.n_idx = '0;
-            run_next.col   = run_q.g_ocp;
-            if (!m_wrap) begin
-              run_next.m_idx = run_q.m_idx + TileIdxW'(1);
-              run_next.ox    = ox_next;
-              run_next.oy    = oy_next;
-            end else begin
-              run_next.m_idx = '0;
-              run_next.ox    = '0;
-              run_next.oy    = '0;
-              if (!g_wrap) begin
-                run_next.g_idx = run_q.g_idx + DimW'(1);
-                run_next.g_chp = run_q.g_chp + GroupW'(run_q.step.chp);
-                run_next.g_ocp = g_ocp_next;
-                run_next.col   = g_ocp_next;
-              end else begin
-                run_next.valid = 1'b0;
-              end
-            end
-          end
-        end
-      end
-
-      KIND_ATTN: begin
-        if (!run_q.pv) begin
-          if (!k_wrap) begin
-            run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
-          end else begin
-            run_next.k_idx = '0;
-            run_next.pv    = 1'b1;
-            run_next.j_idx = '0;
-          end
-        end else if (!j_wrap) begin
-          run_next.j_idx = run_q.j_idx + TileIdxW'(1);
-        end else begin
-          run_next.j_idx = '0;
-          run_next.pv    = 1'b0;
-          if (!n_wrap) begin
-            run_next.n_idx = run_q.n_idx + TileIdxW'(1);
-          end else begin
-            run_next.n_idx = '0;
-            if (!m_wrap) begin
-              run_next.m_idx = run_q.m_idx + TileIdxW'(1);
-            end else begin
-              run_next.valid = 1'b0;
-            end
-          end
-        end
-      end
-
-      KIND_VECTOR: begin
-        if (!n_wrap) begin
-          run_next.n_idx = run_q.n_idx + TileIdxW'(1);
-        end else begin
-          run_next.n_idx = '0;
-          if (!m_wrap) begin
-            run_next.m_idx = run_q.m_idx + TileIdxW'(1);
-            run_next.ox    = ox_next;
-            run_next.oy    = oy_next;
-          end else begin
-            run_next.valid = 1'b0;
-          end
-        end
-      end
-
-      default: begin
-        if (!k_wrap) begin
-          run_next.k_idx = run_q.k_idx + KTileIdxW'(1);
-        end else begin
-          run_next.k_idx = '0;
-          if (!n_wrap) begin
-            run_next.n_idx = run_q.n_idx + TileIdxW'(1);
-          end else begin
-            run_next.n_idx = '0;
-            if (!m_wrap) begin
-              run_next.m_idx = run_q.m_idx + TileIdxW'(1);
-            end else begin
-              run_next.valid = 1'b0;
-            end
-          end
-        end
-      end
-    endcase
-  end
+  scn_cmd_run_step u_run_step (
+      .step_run     (run_q),
+      .step_run_next(run_next),
+      .step_s_last  (s_last)
+  );
 
   // The first PV tile of a key tile waits for the write-back of its P tile
   logic p_wait_set;
 
-  assign p_wait_set = advance && run_q.kind == KIND_ATTN && !run_q.pv && k_wrap;
+  assign p_wait_set = advance && s_last;
+
+  // --------------------------------------------------------------------------
+  // Sequential state
+  // --------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

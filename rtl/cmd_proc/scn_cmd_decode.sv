@@ -41,24 +41,8 @@ module scn_cmd_decode
   localparam int unsigned XW = 32;
   localparam int unsigned ProductW = 2 * WordW;
   localparam int unsigned SumW = ProductW + 2;
-  localparam int unsigned NumW = 18;
-  localparam int unsigned QuotW = 17;
 
-  typedef struct packed {
-    logic                valid;
-    logic [CtxW-1:0]     ctx;
-    logic                load;
-    logic [RingPtrW-1:0] ptr;
-    logic                dma;
-    logic                compute;
-    scn_cmd_kind_e       kind;
-    logic                geom;
-    logic                opcode_fail;
-    logic                reserved_fail;
-    logic                dimension_fail;
-    logic                format_fail;
-    logic                align_fail;
-  } stage_t;
+  typedef scn_cmd_check_stage_t stage_t;
 
   // --------------------------------------------------------------------------
   // Selection
@@ -132,7 +116,7 @@ module scn_cmd_decode
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: field checks and padded extents
+  // Stage 1: field checks
   // --------------------------------------------------------------------------
 
   stage_t        s1;
@@ -172,455 +156,23 @@ module scn_cmd_decode
     s1.align_fail     = s1_align_fail;
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_conv_t             s1_conv;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [QuotW-1:0] s1_sum_h;
-  logic           [QuotW-1:0] s1_sum_w;
-  logic           [     11:0] s1_ocp32;
-  logic           [      5:0] s1_kstep32;
-
-  // CONV and the DWCONV subop keep their image and kernel at the same place
-  assign s1_conv = scn_desc_conv_t'(ram_decode_rdata);
-  assign s1_sum_h   = QuotW'(s1_conv.ih) + QuotW'(s1_conv.pad.pad_top)
-                    + QuotW'(s1_conv.pad.pad_bottom);
-  assign s1_sum_w   = QuotW'(s1_conv.iw) + QuotW'(s1_conv.pad.pad_left)
-                    + QuotW'(s1_conv.pad.pad_right);
-  assign s1_ocp32 = 12'((s1_conv.oc - DimW'(1)) >> 5) + 12'd1;
-  assign s1_kstep32 = (s1_conv.fmt.a_fmt == ELEM_E2M1) ? 6'd16 : 6'd8;
-
-  stage_t                p2_q;
-  logic   [DescBits-1:0] p2_desc_q;
-  logic   [   QuotW-1:0] p2_sum_h_q;
-  logic   [   QuotW-1:0] p2_sum_w_q;
-  logic   [        11:0] p2_ocp32_q;
-  logic   [         5:0] p2_kstep32_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p2_q <= '0;
-    end else begin
-      p2_q.valid <= s1.valid;
-      if (s1.valid) begin
-        p2_q <= s1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1.valid) begin
-      p2_desc_q    <= ram_decode_rdata;
-      p2_sum_h_q   <= s1_sum_h;
-      p2_sum_w_q   <= s1_sum_w;
-      p2_ocp32_q   <= s1_ocp32;
-      p2_kstep32_q <= s1_kstep32;
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Stage 2: kernel extents and group products
+  // Stages 2 to 8: window sizes and group products
   // --------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_conv_t p2_conv;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [11:0] p2_short;
+  stage_t                       p8_q;
+  logic          [DescBits-1:0] p8_desc_q;
+  scn_cmd_geom_t                p8_geom;
 
-  logic [31:0] p2_gocp;
-  logic [31:0] p2_gocp_m1;
-  logic [27:0] p2_groups_ocp32;
-  logic [27:0] p2_groups_m1_ocp32;
-
-  assign p2_conv            = scn_desc_conv_t'(p2_desc_q);
-
-  // Group products in runs of 32 channels, saturated past 32 bits
-  assign p2_groups_ocp32    = 28'(p2_conv.groups) * 28'(p2_ocp32_q);
-  assign p2_groups_m1_ocp32 = 28'(p2_conv.groups - DimW'(1)) * 28'(p2_ocp32_q);
-  assign p2_gocp            = |p2_groups_ocp32[27:27] ? '1 : {p2_groups_ocp32[26:0], 5'd0};
-  assign p2_gocp_m1         = |p2_groups_m1_ocp32[27:27] ? '1 : {p2_groups_m1_ocp32[26:0], 5'd0};
-  assign p2_short           = short_divide(p2_kstep32_q, p2_conv.ch_pitch >> 5);
-
-  stage_t                p3_q;
-  logic   [DescBits-1:0] p3_desc_q;
-  logic   [   QuotW-1:0] p3_sum_h_q;
-  logic   [   QuotW-1:0] p3_sum_w_q;
-  logic   [        11:0] p3_ext_h_m1_q;
-  logic   [        11:0] p3_ext_w_m1_q;
-  logic   [        15:0] p3_khkw_q;
-  logic   [        31:0] p3_gchp_q;
-  logic   [        31:0] p3_gocp_q;
-  logic   [        31:0] p3_gocp_m1_q;
-  logic   [        31:0] p3_ihiw_q;
-  logic   [    DimW-1:0] p3_oc_m1_q;
-  logic   [    DimW-1:0] p3_ocp_q;
-  logic   [         5:0] p3_pos_step_q;
-  logic   [         5:0] p3_c_step32_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p3_q <= '0;
-    end else begin
-      p3_q.valid <= p2_q.valid;
-      if (p2_q.valid) begin
-        p3_q <= p2_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p2_q.valid) begin
-      p3_desc_q     <= p2_desc_q;
-      p3_sum_h_q    <= p2_sum_h_q;
-      p3_sum_w_q    <= p2_sum_w_q;
-      p3_ext_h_m1_q <= 12'(p2_conv.kernel.dilation_h) * 12'(p2_conv.kernel.kh - 8'd1);
-      p3_ext_w_m1_q <= 12'(p2_conv.kernel.dilation_w) * 12'(p2_conv.kernel.kw - 8'd1);
-      p3_khkw_q     <= p2_conv.kernel.kh * p2_conv.kernel.kw;
-      p3_gchp_q     <= p2_conv.groups * p2_conv.ch_pitch;
-      p3_gocp_q     <= p2_gocp;
-      p3_gocp_m1_q  <= p2_gocp_m1;
-      p3_ihiw_q     <= p2_conv.ih * p2_conv.iw;
-      p3_oc_m1_q    <= p2_conv.oc - DimW'(1);
-      p3_ocp_q      <= DimW'({p2_ocp32_q, 5'd0});
-      p3_pos_step_q <= p2_short[11:6];
-      p3_c_step32_q <= p2_short[5:0];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 3: padded extents, K and kernel steps
-  // --------------------------------------------------------------------------
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_conv_t        p3_conv;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  p3_pad_fail;
-  logic           [11:0] p3_kx0;
-  logic           [11:0] p3_kx1;
-
-  assign p3_conv = scn_desc_conv_t'(p3_desc_q);
-  assign p3_pad_fail = 12'(p3_conv.pad.pad_top) > p3_ext_h_m1_q
-                     || 12'(p3_conv.pad.pad_bottom) > p3_ext_h_m1_q
-                     || 12'(p3_conv.pad.pad_left) > p3_ext_w_m1_q
-                     || 12'(p3_conv.pad.pad_right) > p3_ext_w_m1_q;
-  assign p3_kx0 = short_divide(p3_pos_step_q, DimW'(p3_conv.kernel.kw));
-  assign p3_kx1 = short_divide(p3_pos_step_q + 6'd1, DimW'(p3_conv.kernel.kw));
-
-  stage_t                     p4_q;
-  logic   [DescBits-1:0]      p4_desc_q;
-  logic   [    NumW-1:0]      p4_num_h_q;
-  logic   [    NumW-1:0]      p4_num_w_q;
-  logic                       p4_pad_fail_q;
-  logic   [        31:0]      p4_k_full_q;
-  logic   [        31:0]      p4_weight_rows_m1_q;
-  logic   [        15:0]      p4_khkw_q;
-  logic   [        31:0]      p4_gchp_q;
-  logic   [        31:0]      p4_gocp_q;
-  logic   [        31:0]      p4_ihiw_q;
-  logic   [    DimW-1:0]      p4_ocp_q;
-  logic   [         5:0]      p4_c_step32_q;
-  logic   [         1:0][5:0] p4_kx_step_q;
-  logic   [         1:0][5:0] p4_ky_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p4_q <= '0;
-    end else begin
-      p4_q.valid <= p3_q.valid;
-      if (p3_q.valid) begin
-        p4_q <= p3_q;
-      end
-    end
-  end
-
-  // The numerator of the output size is the padded size minus the kernel
-  // extent, negative when the padded image is smaller than the kernel
-  always_ff @(posedge clk) begin
-    if (p3_q.valid) begin
-      p4_desc_q           <= p3_desc_q;
-      p4_num_h_q          <= NumW'(p3_sum_h_q) + ~NumW'(p3_ext_h_m1_q);
-      p4_num_w_q          <= NumW'(p3_sum_w_q) + ~NumW'(p3_ext_w_m1_q);
-      p4_pad_fail_q       <= p3_pad_fail;
-      p4_k_full_q         <= p3_khkw_q * p3_conv.ch_pitch;
-      p4_weight_rows_m1_q <= p3_gocp_m1_q + 32'(p3_oc_m1_q);
-      p4_khkw_q           <= p3_khkw_q;
-      p4_gchp_q           <= p3_gchp_q;
-      p4_gocp_q           <= p3_gocp_q;
-      p4_ihiw_q           <= p3_ihiw_q;
-      p4_ocp_q            <= p3_ocp_q;
-      p4_c_step32_q       <= p3_c_step32_q;
-      p4_kx_step_q[0]     <= p3_kx0[5:0];
-      p4_kx_step_q[1]     <= p3_kx1[5:0];
-      p4_ky_step_q[0]     <= p3_kx0[11:6];
-      p4_ky_step_q[1]     <= p3_kx1[11:6];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stages 4 and 5: output size by long division over the stride
-  // --------------------------------------------------------------------------
-
-  // Each step is a five-bit compare and subtract, nine steps in the first
-  // stage and eight in the second
-  function automatic logic [QuotW+3:0] divide_steps(
-      input logic [QuotW-1:0] dividend, input logic [QuotW-1:0] quotient_in,
-      input logic [3:0] rest_in, input logic [3:0] divisor, input int first, input int last);
-    logic [4:0] part;
-    logic [3:0] rest;
-    logic [QuotW-1:0] quotient;
-    rest = rest_in;
-    quotient = quotient_in;
-    for (int b = QuotW - 1; b >= 0; b--) begin
-      if (b <= first && b >= last) begin
-        part = {rest, dividend[b]};
-        if (part >= {1'b0, divisor}) begin
-          part = part - {1'b0, divisor};
-          quotient[b] = 1'b1;
-        end
-        rest = part[3:0];
-      end
-    end
-    return {quotient, rest};
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_conv_t p4_conv;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [QuotW+3:0] p4_div_h;
-  logic [QuotW+3:0] p4_div_w;
-
-  assign p4_conv  = scn_desc_conv_t'(p4_desc_q);
-  assign p4_div_h = divide_steps(p4_num_h_q[QuotW-1:0], '0, '0, p4_conv.kernel.stride_h, 16, 8);
-  assign p4_div_w = divide_steps(p4_num_w_q[QuotW-1:0], '0, '0, p4_conv.kernel.stride_w, 16, 8);
-
-  stage_t                     p5_q;
-  logic   [DescBits-1:0]      p5_desc_q;
-  logic   [    NumW-1:0]      p5_num_h_q;
-  logic   [    NumW-1:0]      p5_num_w_q;
-  logic   [   QuotW+3:0]      p5_div_h_q;
-  logic   [   QuotW+3:0]      p5_div_w_q;
-  logic                       p5_pad_fail_q;
-  logic   [        31:0]      p5_k_full_q;
-  logic   [        31:0]      p5_weight_rows_m1_q;
-  logic   [        15:0]      p5_khkw_q;
-  logic   [        31:0]      p5_gchp_q;
-  logic   [        31:0]      p5_gocp_q;
-  logic   [        31:0]      p5_ihiw_q;
-  logic   [    DimW-1:0]      p5_ocp_q;
-  logic   [         5:0]      p5_c_step32_q;
-  logic   [         1:0][5:0] p5_kx_step_q;
-  logic   [         1:0][5:0] p5_ky_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p5_q <= '0;
-    end else begin
-      p5_q.valid <= p4_q.valid;
-      if (p4_q.valid) begin
-        p5_q <= p4_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p4_q.valid) begin
-      p5_desc_q           <= p4_desc_q;
-      p5_num_h_q          <= p4_num_h_q;
-      p5_num_w_q          <= p4_num_w_q;
-      p5_div_h_q          <= p4_div_h;
-      p5_div_w_q          <= p4_div_w;
-      p5_pad_fail_q       <= p4_pad_fail_q;
-      p5_k_full_q         <= p4_k_full_q;
-      p5_weight_rows_m1_q <= p4_weight_rows_m1_q;
-      p5_khkw_q           <= p4_khkw_q;
-      p5_gchp_q           <= p4_gchp_q;
-      p5_gocp_q           <= p4_gocp_q;
-      p5_ihiw_q           <= p4_ihiw_q;
-      p5_ocp_q            <= p4_ocp_q;
-      p5_c_step32_q       <= p4_c_step32_q;
-      p5_kx_step_q        <= p4_kx_step_q;
-      p5_ky_step_q        <= p4_ky_step_q;
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_conv_t p5_conv;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [QuotW+3:0] p5_div_h;
-  logic [QuotW+3:0] p5_div_w;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign p5_conv = scn_desc_conv_t'(p5_desc_q);
-  assign p5_div_h = divide_steps(
-      p5_num_h_q[QuotW-1:0], p5_div_h_q[QuotW+3:4], p5_div_h_q[3:0], p5_conv.kernel.stride_h, 7, 0
+  scn_cmd_geom u_geom (
+      .geom_in_stage (s1),
+      .geom_in_desc  (ram_decode_rdata),
+      .geom_out_stage(p8_q),
+      .geom_out_desc (p8_desc_q),
+      .geom_out      (p8_geom),
+      .clk           (clk),
+      .rst_n         (rst_n)
   );
-  assign p5_div_w = divide_steps(
-      p5_num_w_q[QuotW-1:0], p5_div_w_q[QuotW+3:4], p5_div_w_q[3:0], p5_conv.kernel.stride_w, 7, 0
-  );
-
-  stage_t                     p6_q;
-  logic   [DescBits-1:0]      p6_desc_q;
-  logic   [   QuotW-1:0]      p6_oh_m1_q;
-  logic   [   QuotW-1:0]      p6_ow_m1_q;
-  logic                       p6_small_fail_q;
-  logic                       p6_pad_fail_q;
-  logic   [        31:0]      p6_k_full_q;
-  logic   [        31:0]      p6_weight_rows_m1_q;
-  logic   [        15:0]      p6_khkw_q;
-  logic   [        31:0]      p6_gchp_q;
-  logic   [        31:0]      p6_gocp_q;
-  logic   [        31:0]      p6_ihiw_q;
-  logic   [    DimW-1:0]      p6_ocp_q;
-  logic   [         5:0]      p6_c_step32_q;
-  logic   [         1:0][5:0] p6_kx_step_q;
-  logic   [         1:0][5:0] p6_ky_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p6_q <= '0;
-    end else begin
-      p6_q.valid <= p5_q.valid;
-      if (p5_q.valid) begin
-        p6_q <= p5_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p5_q.valid) begin
-      p6_desc_q           <= p5_desc_q;
-      p6_oh_m1_q          <= p5_div_h[QuotW+3:4];
-      p6_ow_m1_q          <= p5_div_w[QuotW+3:4];
-      p6_small_fail_q     <= p5_num_h_q[NumW-1] || p5_num_w_q[NumW-1];
-      p6_pad_fail_q       <= p5_pad_fail_q;
-      p6_k_full_q         <= p5_k_full_q;
-      p6_weight_rows_m1_q <= p5_weight_rows_m1_q;
-      p6_khkw_q           <= p5_khkw_q;
-      p6_gchp_q           <= p5_gchp_q;
-      p6_gocp_q           <= p5_gocp_q;
-      p6_ihiw_q           <= p5_ihiw_q;
-      p6_ocp_q            <= p5_ocp_q;
-      p6_c_step32_q       <= p5_c_step32_q;
-      p6_kx_step_q        <= p5_kx_step_q;
-      p6_ky_step_q        <= p5_ky_step_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 6: output rows and columns
-  // --------------------------------------------------------------------------
-
-  stage_t                     p7_q;
-  logic   [DescBits-1:0]      p7_desc_q;
-  logic   [    NumW-1:0]      p7_oh_q;
-  logic   [    NumW-1:0]      p7_ow_q;
-  logic                       p7_small_fail_q;
-  logic                       p7_pad_fail_q;
-  logic   [        31:0]      p7_k_full_q;
-  logic   [        31:0]      p7_weight_rows_m1_q;
-  logic   [        15:0]      p7_khkw_q;
-  logic   [        31:0]      p7_gchp_q;
-  logic   [        31:0]      p7_gocp_q;
-  logic   [        31:0]      p7_ihiw_q;
-  logic   [    DimW-1:0]      p7_ocp_q;
-  logic   [         5:0]      p7_c_step32_q;
-  logic   [         1:0][5:0] p7_kx_step_q;
-  logic   [         1:0][5:0] p7_ky_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p7_q <= '0;
-    end else begin
-      p7_q.valid <= p6_q.valid;
-      if (p6_q.valid) begin
-        p7_q <= p6_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p6_q.valid) begin
-      p7_desc_q           <= p6_desc_q;
-      p7_oh_q             <= NumW'(p6_oh_m1_q) + NumW'(1);
-      p7_ow_q             <= NumW'(p6_ow_m1_q) + NumW'(1);
-      p7_small_fail_q     <= p6_small_fail_q;
-      p7_pad_fail_q       <= p6_pad_fail_q;
-      p7_k_full_q         <= p6_k_full_q;
-      p7_weight_rows_m1_q <= p6_weight_rows_m1_q;
-      p7_khkw_q           <= p6_khkw_q;
-      p7_gchp_q           <= p6_gchp_q;
-      p7_gocp_q           <= p6_gocp_q;
-      p7_ihiw_q           <= p6_ihiw_q;
-      p7_ocp_q            <= p6_ocp_q;
-      p7_c_step32_q       <= p6_c_step32_q;
-      p7_kx_step_q        <= p6_kx_step_q;
-      p7_ky_step_q        <= p6_ky_step_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 7: M and the row step of the output pixel
-  // --------------------------------------------------------------------------
-
-  logic [DimW-1:0] p7_ow_sat;
-  logic [    11:0] p7_row_step;
-
-  assign p7_ow_sat   = |p7_ow_q[NumW-1:DimW] ? '1 : p7_ow_q[DimW-1:0];
-  assign p7_row_step = short_divide(6'd32, p7_ow_sat);
-
-  stage_t                     p8_q;
-  logic   [DescBits-1:0]      p8_desc_q;
-  logic   [        31:0]      p8_m_full_q;
-  logic                       p8_m_big_q;
-  logic   [    DimW-1:0]      p8_ow_q;
-  logic   [         5:0]      p8_ox_step_q;
-  logic   [         5:0]      p8_oy_step_q;
-  logic                       p8_small_fail_q;
-  logic                       p8_pad_fail_q;
-  logic   [        31:0]      p8_k_full_q;
-  logic   [        31:0]      p8_weight_rows_m1_q;
-  logic   [        15:0]      p8_khkw_q;
-  logic   [        31:0]      p8_gchp_q;
-  logic   [        31:0]      p8_gocp_q;
-  logic   [        31:0]      p8_ihiw_q;
-  logic   [    DimW-1:0]      p8_ocp_q;
-  logic   [         5:0]      p8_c_step32_q;
-  logic   [         1:0][5:0] p8_kx_step_q;
-  logic   [         1:0][5:0] p8_ky_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p8_q <= '0;
-    end else begin
-      p8_q.valid <= p7_q.valid;
-      if (p7_q.valid) begin
-        p8_q <= p7_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p7_q.valid) begin
-      p8_desc_q           <= p7_desc_q;
-      p8_m_full_q         <= p7_oh_q[DimW-1:0] * p7_ow_q[DimW-1:0];
-      p8_m_big_q          <= |p7_oh_q[NumW-1:DimW] || |p7_ow_q[NumW-1:DimW];
-      p8_ow_q             <= p7_ow_sat;
-      p8_ox_step_q        <= p7_row_step[5:0];
-      p8_oy_step_q        <= p7_row_step[11:6];
-      p8_small_fail_q     <= p7_small_fail_q;
-      p8_pad_fail_q       <= p7_pad_fail_q;
-      p8_k_full_q         <= p7_k_full_q;
-      p8_weight_rows_m1_q <= p7_weight_rows_m1_q;
-      p8_khkw_q           <= p7_khkw_q;
-      p8_gchp_q           <= p7_gchp_q;
-      p8_gocp_q           <= p7_gocp_q;
-      p8_ihiw_q           <= p7_ihiw_q;
-      p8_ocp_q            <= p7_ocp_q;
-      p8_c_step32_q       <= p7_c_step32_q;
-      p8_kx_step_q        <= p7_kx_step_q;
-      p8_ky_step_q        <= p7_ky_step_q;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Stage 8: range operands, scale pitches and job shape
@@ -639,10 +191,10 @@ module scn_cmd_decode
   logic                                      s8_pitch_fail;
   scn_cmd_job_load_t                         s8_job;
 
-  assign p8_m_big = p8_m_big_q || |p8_m_full_q[31:DimW];
-  assign p8_late_dim_fail = p8_q.geom && (p8_small_fail_q || p8_pad_fail_q || p8_m_big
+  assign p8_m_big = p8_geom.m_big || |p8_geom.m_full[31:DimW];
+  assign p8_late_dim_fail = p8_q.geom && (p8_geom.small_fail || p8_geom.pad_fail || p8_m_big
                                           || (p8_q.kind == KIND_CONV
-                                              && |p8_k_full_q[31:DimW]));
+                                              && |p8_geom.k_full[31:DimW]));
 
   scn_cmd_ranges #(
       .Ranges(Ranges),
@@ -653,20 +205,20 @@ module scn_cmd_decode
       .range_is_dma        (p8_q.dma),
       .range_is_compute    (p8_q.compute),
       .range_kind          (p8_q.kind),
-      .range_m_count       (p8_m_full_q[DimW-1:0]),
-      .range_k_full        (p8_k_full_q),
-      .range_gchp          (p8_gchp_q),
-      .range_gocp          (p8_gocp_q),
-      .range_weight_rows_m1(p8_weight_rows_m1_q),
-      .range_ihiw          (p8_ihiw_q),
-      .range_khkw          (p8_khkw_q),
-      .range_ocp           (p8_ocp_q),
-      .range_ow            (p8_ow_q),
-      .range_ox_step       (p8_ox_step_q),
-      .range_oy_step       (p8_oy_step_q),
-      .range_c_step32      (p8_c_step32_q),
-      .range_kx_step       (p8_kx_step_q),
-      .range_ky_step       (p8_ky_step_q),
+      .range_m_count       (p8_geom.m_full[DimW-1:0]),
+      .range_k_full        (p8_geom.k_full),
+      .range_gchp          (p8_geom.gchp),
+      .range_gocp          (p8_geom.gocp),
+      .range_weight_rows_m1(p8_geom.weight_rows_m1),
+      .range_ihiw          (p8_geom.ihiw),
+      .range_khkw          (p8_geom.khkw),
+      .range_ocp           (p8_geom.ocp),
+      .range_ow            (p8_geom.ow),
+      .range_ox_step       (p8_geom.ox_step),
+      .range_oy_step       (p8_geom.oy_step),
+      .range_c_step32      (p8_geom.c_step32),
+      .range_kx_step       (p8_geom.kx_step),
+      .range_ky_step       (p8_geom.ky_step),
       .range_used          (s8_used),
       .range_input         (s8_input),
       .range_lo            (s8_lo),

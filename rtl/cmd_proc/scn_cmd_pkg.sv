@@ -129,6 +129,90 @@ package scn_cmd_pkg;
     scn_cmd_step_t        step;
   } scn_cmd_run_t;
 
+  // Descriptor in the check pipeline with its early results
+  typedef struct packed {
+    logic                valid;
+    logic [CtxW-1:0]     ctx;
+    logic                load;
+    logic [RingPtrW-1:0] ptr;
+    logic                dma;
+    logic                compute;
+    scn_cmd_kind_e       kind;
+    logic                geom;
+    logic                opcode_fail;
+    logic                reserved_fail;
+    logic                dimension_fail;
+    logic                format_fail;
+    logic                align_fail;
+  } scn_cmd_check_stage_t;
+
+  // Window sizes and group products of a CONV or DWCONV descriptor
+  typedef struct packed {
+    logic [31:0]     m_full;
+    logic            m_big;
+    logic [DimW-1:0] ow;
+    logic [5:0]      ox_step;
+    logic [5:0]      oy_step;
+    logic            small_fail;
+    logic            pad_fail;
+    logic [31:0]     k_full;
+    logic [31:0]     weight_rows_m1;
+    logic [15:0]     khkw;
+    logic [31:0]     gchp;
+    logic [31:0]     gocp;
+    logic [31:0]     ihiw;
+    logic [DimW-1:0] ocp;
+    logic [5:0]      c_step32;
+    logic [1:0][5:0] kx_step;
+    logic [1:0][5:0] ky_step;
+  } scn_cmd_geom_t;
+
+  // Address slots of a tile: each address is a base plus a product of two
+  // 16-bit operands, shifted
+  localparam int unsigned TileSlots = 6;
+  localparam int unsigned TileShiftW = 4;
+  localparam int unsigned TileSlotA = 0;
+  localparam int unsigned TileSlotB = 1;
+  localparam int unsigned TileSlotOut = 2;
+  localparam int unsigned TileSlotAs = 3;
+  localparam int unsigned TileSlotBs = 4;
+  localparam int unsigned TileSlotOs = 5;
+
+  typedef struct packed {
+    logic [TileSlots-1:0][SpadAddrW-1:0]  base;
+    logic [TileSlots-1:0][DimW-1:0]       x;
+    logic [TileSlots-1:0][DimW-1:0]       y;
+    logic [TileSlots-1:0][TileShiftW-1:0] shift;
+    logic [SpadAddrW-1:0]                 bias_addr;
+    logic [SpadAddrW-1:0]                 col_scale_addr;
+    logic [SpadAddrW-1:0]                 o_addr;
+    logic [16:0]                          k_rest;
+    logic [16:0]                          m_rest;
+    logic [16:0]                          n_rest;
+    logic [16:0]                          keys_rest;
+    logic                                 e2m1;
+    logic                                 first_k;
+    logic                                 last_k;
+    logic                                 last_block;
+    logic                                 vec;
+    scn_cmd_kind_e                        kind;
+    logic                                 pv;
+    logic                                 last_key;
+    logic                                 first_key;
+    logic [CtxW-1:0]                      ctx;
+    logic [EpochW-1:0]                    epoch;
+    logic                                 high_prio;
+    logic [JobIdW-1:0]                    job_id;
+    logic [SpadAddrW-1:0]                 save_addr;
+    logic [DimW-1:0]                      oy;
+    logic [DimW-1:0]                      ox;
+    logic [7:0]                           ky;
+    logic [7:0]                           kx;
+    logic [DimW-1:0]                      c;
+    logic [DimW-1:0]                      ow;
+    logic [DimW-1:0]                      chp;
+  } scn_cmd_tile_base_t;
+
   // --------------------------------------------------------------------------
   // Small quotients
   // --------------------------------------------------------------------------

@@ -31,15 +31,6 @@ module scn_cmd_tile_gen
 
   localparam int unsigned AddrW = SpadAddrW;
   localparam int unsigned ProdW = 2 * DimW;
-  localparam int unsigned ShiftW = 4;
-  localparam int unsigned Slots = 6;
-  localparam int unsigned SlotA = 0;
-  localparam int unsigned SlotB = 1;
-  localparam int unsigned SlotOut = 2;
-  localparam int unsigned SlotAs = 3;
-  localparam int unsigned SlotBs = 4;
-  localparam int unsigned SlotOs = 5;
-  localparam logic [AddrW-1:0] ScratchScales = AddrW'(12'h400);
   localparam logic [AddrW-1:0] ScratchOut = AddrW'(12'h800);
 
   // --------------------------------------------------------------------------
@@ -136,298 +127,20 @@ module scn_cmd_tile_gen
   // Stage 1: bases, multiplier operands and remainders
   // --------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_desc_gemm_t gemm;
-  scn_desc_conv_t conv;
-  scn_desc_attn_t attn;
-  scn_desc_vec_t  vec;
-  scn_cmd_run_t   run;
-  /* verilator lint_on UNUSEDSIGNAL */
+  scn_cmd_tile_base_t g1;
 
-  assign gemm = scn_desc_gemm_t'(ram_tile_rdata);
-  assign conv = scn_desc_conv_t'(ram_tile_rdata);
-  assign attn = scn_desc_attn_t'(ram_tile_rdata);
-  assign vec  = scn_desc_vec_t'(ram_tile_rdata);
-  assign run  = ctx_tile_run[g1_ctx_q];
+  scn_cmd_tile_base u_base (
+      .base_desc (ram_tile_rdata),
+      .base_run  (ctx_tile_run[g1_ctx_q]),
+      .base_vec  (g1_vec_q),
+      .base_ctx  (g1_ctx_q),
+      .base_epoch(g1_epoch_q),
+      .base_cfg  (host_all_ctx_cfg[g1_ctx_q]),
+      .base_out  (g1)
+  );
 
-  typedef struct packed {
-    logic [Slots-1:0][AddrW-1:0]  base;
-    logic [Slots-1:0][DimW-1:0]   x;
-    logic [Slots-1:0][DimW-1:0]   y;
-    logic [Slots-1:0][ShiftW-1:0] shift;
-    logic [AddrW-1:0]             bias_addr;
-    logic [AddrW-1:0]             col_scale_addr;
-    logic [AddrW-1:0]             o_addr;
-    logic [16:0]                  k_rest;
-    logic [16:0]                  m_rest;
-    logic [16:0]                  n_rest;
-    logic [16:0]                  keys_rest;
-    logic                         e2m1;
-    logic                         first_k;
-    logic                         last_k;
-    logic                         last_block;
-    logic                         vec;
-    scn_cmd_kind_e                kind;
-    logic                         pv;
-    logic                         last_key;
-    logic                         first_key;
-    logic [CtxW-1:0]              ctx;
-    logic [EpochW-1:0]            epoch;
-    logic                         high_prio;
-    logic [JobIdW-1:0]            job_id;
-    logic [AddrW-1:0]             save_addr;
-    logic [DimW-1:0]              oy;
-    logic [DimW-1:0]              ox;
-    logic [7:0]                   ky;
-    logic [7:0]                   kx;
-    logic [DimW-1:0]              c;
-    logic [DimW-1:0]              ow;
-    logic [DimW-1:0]              chp;
-  } stage1_t;
-
-  stage1_t             g1;
-  logic    [AddrW-1:0] m_row;
-  logic    [AddrW-1:0] k_byte;
-  logic    [     16:0] m_start;
-  logic    [     16:0] n_start;
-  logic    [     16:0] k_start;
-  logic    [AddrW-1:0] conv_col;
-  logic    [AddrW-1:0] out_col;
-  logic    [AddrW-1:0] vec_in_col;
-  logic    [      3:0] out_fmt;
-  logic                out_nvfp4;
-
-  // One K range is 256 bytes in every format, and a row tile is 32 rows
-  assign m_row   = AddrW'({run.m_idx, 5'd0});
-  assign k_byte  = AddrW'({run.k_idx, 8'd0});
-  assign m_start = {1'b0, run.m_idx, 5'd0};
-  assign n_start = {1'b0, run.n_idx, 5'd0};
-
-  always_comb begin
-    case (run.kind)
-      KIND_CONV: out_fmt = conv.fmt.out_fmt;
-      KIND_ATTN: out_fmt = attn.fmt.out_fmt;
-      KIND_VECTOR: out_fmt = vec.fmt.out_fmt;
-      default: out_fmt = gemm.fmt.out_fmt;
-    endcase
-  end
-  assign out_nvfp4 = out_fmt == 4'(OUT_NVFP4);
-
-  // Byte offset of a column run in a row of the output format
-  function automatic logic [AddrW-1:0] col_bytes(input logic [3:0] fmt,
-                                                 input logic [AddrW-1:0] col);
-    case (fmt)
-      4'(OUT_FP32):                 return col << 2;
-      4'(OUT_MXFP4), 4'(OUT_NVFP4): return col >> 1;
-      default:                      return col;
-    endcase
-  endfunction
-
-  assign conv_col   = AddrW'(run.col);
-  assign out_col    = col_bytes(out_fmt, AddrW'(n_start));
-  assign vec_in_col = col_bytes(vec.fmt.in_fmt, AddrW'(n_start));
-
-  always_comb begin
-    g1           = '0;
-    g1.vec       = g1_vec_q;
-    g1.kind      = run.kind;
-    g1.pv        = run.pv;
-    g1.ctx       = g1_ctx_q;
-    g1.epoch     = g1_epoch_q;
-    g1.high_prio = host_all_ctx_cfg[g1_ctx_q].high_prio;
-    g1.job_id    = ring_index(run.ptr, host_all_ctx_cfg[g1_ctx_q].ring_log2);
-    g1.save_addr = host_all_ctx_cfg[g1_ctx_q].save_base;
-    g1.first_k   = run.k_idx == '0;
-    g1.last_k    = run.k_idx == run.k_last;
-    g1.first_key = run.n_idx == '0;
-    g1.last_key  = run.n_idx == run.n_last;
-    g1.oy        = run.oy;
-    g1.ox        = run.ox;
-    g1.ky        = run.ky;
-    g1.kx        = run.kx;
-    g1.c         = run.c;
-    g1.ow        = run.step.ow;
-    g1.chp       = run.step.chp;
-    k_start      = '0;
-
-    case (run.kind)
-      KIND_CONV: begin
-        g1.e2m1 = conv.fmt.a_fmt == ELEM_E2M1;
-        k_start = g1.e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
-        g1.base[SlotA] = AddrW'({conv.in.addr16, 4'd0})
-                       + (g1.e2m1 ? AddrW'(run.g_chp >> 1) : AddrW'(run.g_chp));
-        g1.base[SlotB] = AddrW'({conv.weight.addr16, 4'd0}) + k_byte;
-        g1.x[SlotB] = DimW'(conv_col);
-        g1.y[SlotB] = conv.weight.pitch16;
-        g1.shift[SlotB] = 4'd4;
-        g1.base[SlotOut] = AddrW'({conv.out.addr16, 4'd0}) + col_bytes(out_fmt, conv_col);
-        g1.x[SlotOut] = DimW'(run.m_idx);
-        g1.y[SlotOut] = conv.out.pitch16;
-        g1.shift[SlotOut] = 4'd9;
-        g1.base[SlotAs] = AddrW'({conv.in_scale.addr16, 4'd0});
-        g1.x[SlotAs] = (conv.fmt.scale_mode == SCALE_E4M3_16) ? DimW'(run.g_chp >> 4)
-                                                               : DimW'(run.g_chp >> 5);
-        g1.y[SlotAs] = conv.in_scale.pitch16;
-        g1.shift[SlotAs] = 4'd4;
-        g1.base[SlotBs] = AddrW'({conv.w_scale.addr16, 4'd0}) + conv_col;
-        g1.x[SlotBs] = DimW'(run.k_idx);
-        g1.y[SlotBs] = conv.w_scale.pitch16;
-        g1.shift[SlotBs] = !g1.e2m1 ? 4'd7 : (conv.fmt.scale_mode == SCALE_E4M3_16) ? 4'd9 : 4'd8;
-        g1.base[SlotOs] = AddrW'({conv.out_scale.addr16, 4'd0}) + m_row;
-        g1.x[SlotOs] = out_nvfp4 ? DimW'(conv_col >> 4) : DimW'(conv_col >> 5);
-        g1.y[SlotOs] = conv.out_scale.pitch16;
-        g1.shift[SlotOs] = 4'd4;
-        g1.bias_addr = AddrW'({conv.bias_addr16, 4'd0}) + (conv_col << 2);
-        g1.col_scale_addr = AddrW'({conv.col_scale_addr16, 4'd0}) + (conv_col << 2);
-        g1.k_rest = {1'b0, run.step.k} - k_start;
-        g1.m_rest = {1'b0, run.step.m} - m_start;
-        g1.n_rest = {1'b0, conv.oc} - n_start;
-        g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last
-                      && run.g_idx == run.g_last;
-      end
-
-      KIND_ATTN: begin
-        g1.e2m1   = attn.fmt.q_fmt == ELEM_E2M1;
-        k_start   = g1.e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
-        g1.o_addr = AddrW'({attn.scratch_addr16, 4'd0}) + AddrW'({run.j_idx, 7'd0});
-        if (!run.pv) begin
-          g1.base[SlotA] = AddrW'({attn.q.addr16, 4'd0}) + k_byte;
-          g1.x[SlotA] = DimW'(run.m_idx);
-          g1.y[SlotA] = attn.q.pitch16;
-          g1.shift[SlotA] = 4'd9;
-          g1.base[SlotB] = AddrW'({attn.k.addr16, 4'd0}) + k_byte;
-          g1.x[SlotB] = DimW'(run.n_idx);
-          g1.y[SlotB] = attn.k.pitch16;
-          g1.shift[SlotB] = 4'd9;
-          g1.base[SlotAs] = AddrW'({attn.q_scale.addr16, 4'd0}) + m_row;
-          g1.x[SlotAs] = DimW'(run.k_idx);
-          g1.y[SlotAs] = attn.q_scale.pitch16;
-          g1.shift[SlotAs] = g1.e2m1 ? 4'd8 : 4'd7;
-          g1.base[SlotBs] = AddrW'({attn.k_scale.addr16, 4'd0}) + AddrW'(n_start);
-          g1.x[SlotBs] = DimW'(run.k_idx);
-          g1.y[SlotBs] = attn.k_scale.pitch16;
-          g1.shift[SlotBs] = g1.e2m1 ? 4'd8 : 4'd7;
-          g1.base[SlotOut] = AddrW'({attn.scratch_addr16, 4'd0});
-          g1.base[SlotOs] = AddrW'({attn.scratch_addr16, 4'd0}) + ScratchScales;
-        end else begin
-          g1.base[SlotA] = AddrW'({attn.scratch_addr16, 4'd0});
-          g1.base[SlotAs] = AddrW'({attn.scratch_addr16, 4'd0}) + ScratchScales;
-          g1.base[SlotB] = AddrW'({attn.v.addr16, 4'd0}) + AddrW'({run.j_idx, 5'd0});
-          g1.x[SlotB] = DimW'(run.n_idx);
-          g1.y[SlotB] = attn.v.pitch16;
-          g1.shift[SlotB] = 4'd9;
-          g1.base[SlotBs] = AddrW'({attn.v_scale.addr16, 4'd0}) + AddrW'({run.j_idx, 5'd0});
-          g1.x[SlotBs] = DimW'(run.n_idx);
-          g1.y[SlotBs] = attn.v_scale.pitch16;
-          g1.shift[SlotBs] = 4'd4;
-          if (g1.last_key) begin
-            g1.base[SlotOut] = AddrW'({attn.out.addr16, 4'd0}) +
-                col_bytes(out_fmt, AddrW'({run.j_idx, 5'd0}));
-            g1.x[SlotOut] = DimW'(run.m_idx);
-            g1.y[SlotOut] = attn.out.pitch16;
-            g1.shift[SlotOut] = 4'd9;
-            g1.base[SlotOs] = AddrW'({attn.out_scale.addr16, 4'd0}) + m_row;
-            g1.x[SlotOs] = out_nvfp4 ? DimW'({run.j_idx, 1'b0}) : DimW'(run.j_idx);
-            g1.y[SlotOs] = attn.out_scale.pitch16;
-            g1.shift[SlotOs] = 4'd4;
-          end else begin
-            // The multiplier adds the 0x800 offset of the output block
-            g1.base[SlotOut] = g1.o_addr;
-            g1.x[SlotOut] = DimW'(1);
-            g1.y[SlotOut] = DimW'(ScratchOut >> 4);
-            g1.shift[SlotOut] = 4'd4;
-          end
-        end
-        // A PV tile is one K range of at most 32 keys
-        if (run.pv) begin
-          g1.first_k = 1'b1;
-          g1.last_k  = 1'b1;
-        end
-        g1.k_rest = run.pv ? 17'd32 : {1'b0, attn.d} - k_start;
-        g1.m_rest = {1'b0, attn.lq} - m_start;
-        g1.keys_rest = {1'b0, attn.lk} - n_start;
-        g1.n_rest = run.pv ? 17'd32 : g1.keys_rest;
-        g1.last_block = run.pv && g1.last_key && run.m_idx == run.m_last && run.j_idx == run.j_last;
-      end
-
-      KIND_VECTOR: begin
-        if (vec.hdr.subop == 8'(VOP_DWCONV)) begin
-          g1.base[SlotA] = AddrW'({vec.in.addr16, 4'd0}) + vec_in_col;
-          g1.base[SlotAs] = AddrW'({vec.in_scale.addr16, 4'd0});
-          g1.m_rest = {1'b0, run.step.m} - m_start;
-          g1.n_rest = {1'b0, vec.channels} - n_start;
-        end else begin
-          g1.base[SlotA] = AddrW'({vec.in.addr16, 4'd0}) + vec_in_col;
-          g1.x[SlotA] = DimW'(run.m_idx);
-          g1.y[SlotA] = vec.in.pitch16;
-          g1.shift[SlotA] = 4'd9;
-          g1.base[SlotAs] = AddrW'({vec.in_scale.addr16, 4'd0}) + m_row;
-          g1.m_rest = {1'b0, vec.rows} - m_start;
-          g1.n_rest = {1'b0, vec.cols} - n_start;
-        end
-        g1.x[SlotAs] = DimW'(run.n_idx);
-        g1.y[SlotAs] = vec.in_scale.pitch16;
-        g1.shift[SlotAs] = 4'd4;
-        g1.base[SlotOut] = AddrW'({vec.out.addr16, 4'd0}) + out_col;
-        g1.x[SlotOut] = DimW'(run.m_idx);
-        g1.y[SlotOut] = vec.out.pitch16;
-        g1.shift[SlotOut] = 4'd9;
-        g1.base[SlotOs] = AddrW'({vec.out_scale.addr16, 4'd0}) + m_row;
-        g1.x[SlotOs] = out_nvfp4 ? DimW'({run.n_idx, 1'b0}) : DimW'(run.n_idx);
-        g1.y[SlotOs] = vec.out_scale.pitch16;
-        g1.shift[SlotOs] = 4'd4;
-        g1.base[SlotB] = AddrW'({vec.w_addr16, 4'd0}) + AddrW'({run.n_idx, 7'd0});
-        g1.bias_addr = AddrW'({vec.param_b_addr16, 4'd0}) + AddrW'({run.n_idx, 7'd0});
-        g1.col_scale_addr = AddrW'({vec.param_a_addr16, 4'd0}) + AddrW'({run.n_idx, 7'd0});
-        g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last;
-      end
-
-      default: begin
-        g1.e2m1 = gemm.fmt.a_fmt == ELEM_E2M1;
-        k_start = g1.e2m1 ? {run.k_idx, 9'd0} : {1'b0, run.k_idx, 8'd0};
-        g1.base[SlotA] = gemm.a_addr + k_byte;
-        g1.x[SlotA] = DimW'(run.m_idx);
-        g1.y[SlotA] = gemm.a_pitch16;
-        g1.shift[SlotA] = 4'd9;
-        if (gemm.fmt.b_kn) begin
-          g1.base[SlotB] = gemm.b_addr + ((gemm.fmt.b_fmt == ELEM_E2M1) ? AddrW'({run.n_idx, 4'd0})
-                                                                        : AddrW'({run.n_idx, 5'd0}));
-          g1.x[SlotB] = DimW'(run.k_idx);
-          g1.shift[SlotB] = (gemm.fmt.b_fmt == ELEM_E2M1) ? 4'd13 : 4'd12;
-        end else begin
-          g1.base[SlotB] = gemm.b_addr + k_byte;
-          g1.x[SlotB] = DimW'(run.n_idx);
-          g1.shift[SlotB] = 4'd9;
-        end
-        g1.y[SlotB] = gemm.b_pitch16;
-        g1.base[SlotOut] = gemm.out_addr + out_col;
-        g1.x[SlotOut] = DimW'(run.m_idx);
-        g1.y[SlotOut] = gemm.out_pitch16;
-        g1.shift[SlotOut] = 4'd9;
-        g1.base[SlotAs] = gemm.a_scale_addr + m_row;
-        g1.x[SlotAs] = DimW'(run.k_idx);
-        g1.y[SlotAs] = gemm.a_scale_pitch16;
-        g1.shift[SlotAs] = !g1.e2m1 ? 4'd7 : (gemm.fmt.scale_mode == SCALE_E4M3_16) ? 4'd9 : 4'd8;
-        g1.base[SlotBs] = gemm.b_scale_addr + AddrW'(n_start);
-        g1.x[SlotBs] = DimW'(run.k_idx);
-        g1.y[SlotBs] = gemm.b_scale_pitch16;
-        g1.shift[SlotBs] = g1.shift[SlotAs];
-        g1.base[SlotOs] = gemm.out_scale_addr + m_row;
-        g1.x[SlotOs] = DimW'(run.n_idx);
-        g1.y[SlotOs] = gemm.a_scale_pitch16;
-        g1.shift[SlotOs] = out_nvfp4 ? 4'd5 : 4'd4;
-        g1.bias_addr = gemm.bias_addr + AddrW'({run.n_idx, 7'd0});
-        g1.col_scale_addr = gemm.w14[AddrW-1:0] + AddrW'({run.n_idx, 7'd0});
-        g1.k_rest = {1'b0, gemm.k} - k_start;
-        g1.m_rest = {1'b0, gemm.m} - m_start;
-        g1.n_rest = {1'b0, gemm.n} - n_start;
-        g1.last_block = run.m_idx == run.m_last && run.n_idx == run.n_last;
-      end
-    endcase
-  end
-
-  stage1_t                g2_q;
-  logic    [DescBits-1:0] g2_desc_q;
+  scn_cmd_tile_base_t                g2_q;
+  logic               [DescBits-1:0] g2_desc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,15 +179,15 @@ module scn_cmd_tile_gen
   // --------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  stage1_t                           g3_q;
-  logic    [DescBits-1:0]            g3_desc_q;
+  scn_cmd_tile_base_t                            g3_q;
+  logic               [ DescBits-1:0]            g3_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [   Slots-1:0][ProdW-1:0] g3_prod_q;
-  logic    [  TileKW-1:0]            g3_k_len_q;
-  logic    [         5:0]            g3_m_valid_q;
-  logic    [         5:0]            g3_n_valid_q;
-  logic    [         5:0]            g3_keys_valid_q;
-  logic    [        16:0]            k_limit;
+  logic               [TileSlots-1:0][ProdW-1:0] g3_prod_q;
+  logic               [   TileKW-1:0]            g3_k_len_q;
+  logic               [          5:0]            g3_m_valid_q;
+  logic               [          5:0]            g3_n_valid_q;
+  logic               [          5:0]            g3_keys_valid_q;
+  logic               [         16:0]            k_limit;
 
   assign k_limit = g2_q.e2m1 ? 17'(TileKMax) : 17'(TileCyclesMax);
 
@@ -482,7 +195,7 @@ module scn_cmd_tile_gen
     if (g2_valid_q) begin
       g3_q      <= g2_q;
       g3_desc_q <= g2_desc_q;
-      for (int s = 0; s < Slots; s++) begin
+      for (int s = 0; s < TileSlots; s++) begin
         g3_prod_q[s] <= g2_q.x[s] * g2_q.y[s];
       end
       // The PV K length is the key count of its tile
@@ -501,10 +214,10 @@ module scn_cmd_tile_gen
   // Stage 3: addresses and commands
   // --------------------------------------------------------------------------
 
-  logic [Slots-1:0][AddrW-1:0] addr;
+  logic [TileSlots-1:0][AddrW-1:0] addr;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
+    for (int s = 0; s < TileSlots; s++) begin
       addr[s] = g3_q.base[s] + AddrW'(g3_prod_q[s] << g3_q.shift[s]);
     end
   end
@@ -559,8 +272,8 @@ module scn_cmd_tile_gen
     blk.last_block     = g3_q.last_block;
     blk.m_valid        = g3_m_valid_q;
     blk.n_valid        = g3_n_valid_q;
-    blk.out_addr       = addr[SlotOut];
-    blk.out_scale_addr = addr[SlotOs];
+    blk.out_addr       = addr[TileSlotOut];
+    blk.out_scale_addr = addr[TileSlotOs];
     blk.bias_addr      = g3_q.bias_addr;
     blk.col_scale_addr = g3_q.col_scale_addr;
     blk.attn.op        = EPI_GEMM;
@@ -625,11 +338,11 @@ module scn_cmd_tile_gen
     tile.ctx          = g3_q.ctx;
     tile.epoch        = g3_q.epoch;
     tile.high_prio    = g3_q.high_prio;
-    tile.a_addr       = addr[SlotA];
-    tile.b_addr       = addr[SlotB];
+    tile.a_addr       = addr[TileSlotA];
+    tile.b_addr       = addr[TileSlotB];
     tile.k_len        = g3_k_len_q;
-    tile.a_scale_addr = addr[SlotAs];
-    tile.b_scale_addr = addr[SlotBs];
+    tile.a_scale_addr = addr[TileSlotAs];
+    tile.b_scale_addr = addr[TileSlotBs];
     tile.first_k      = g3_q.first_k;
     tile.last_k       = g3_q.last_k;
     tile.save_addr    = g3_q.save_addr;
@@ -698,9 +411,9 @@ module scn_cmd_tile_gen
     vjob                  = '0;
     vjob.op               = scn_vec_op_e'(g3_vec.hdr.subop[2:0]);
     vjob.in_fmt           = g3_vec.fmt.in_fmt;
-    vjob.in_addr          = addr[SlotA];
+    vjob.in_addr          = addr[TileSlotA];
     vjob.in_pitch16       = g3_vec.in.pitch16;
-    vjob.in_scale_addr    = addr[SlotAs];
+    vjob.in_scale_addr    = addr[TileSlotAs];
     vjob.in_scale_pitch16 = g3_vec.in_scale.pitch16;
     vjob.cols_valid       = g3_n_valid_q;
     vjob.param_a_addr     = g3_q.col_scale_addr;
@@ -710,7 +423,7 @@ module scn_cmd_tile_gen
     vjob.blk              = blk;
     if (vjob.op == VOP_DWCONV) begin
       vjob.geom          = geom;
-      vjob.w_addr        = addr[SlotB];
+      vjob.w_addr        = addr[TileSlotB];
       vjob.channel_pitch = g3_q.chp;
     end
   end
