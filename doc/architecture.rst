@@ -168,6 +168,38 @@ operand. VECTOR tiles bypass the scheduler and the array. They go straight to
 the vector unit, which takes rows from the drain buffer first, and complete
 through ``quant_cmd_blk_done`` like array blocks.
 
+The fields of a tile that the interface specification leaves to the design
+are set as given in the following table. Addresses are byte addresses, and
+``g``, ``m0``, ``n0``, ``k0``, ``t`` and ``j`` are the group, the first row,
+column and K element of the tile, the key tile and the 32-column run of D.
+
+=============================== ===================================================================
+Tile                            Fields
+=============================== ===================================================================
+CONV                            ``a_pitch16`` = IN_PIXEL_PITCH, ``geom.row_pitch16`` = IN_ROW_PITCH,
+                                ``b_addr`` = weight row ``g × OCP + n0`` at element ``k0``,
+                                ``b_scale_addr`` at block ``k0 / BS`` and row ``g × OCP + n0``
+ATTN S                          A = Q rows ``m0`` at ``k0``, B = K rows ``32t`` at ``k0`` (N×K),
+                                P written as MXFP8 E4M3 at the scratch area with pitch 2 and its
+                                scales at scratch + 0x400, ``n_valid`` = ``keys_valid`` = L
+ATTN PV                         A = P at the scratch area (pitch 2, scales at + 0x400), B = V rows
+                                ``32t`` at column ``32j`` (K×N), ``k_len`` = L in one K range.
+                                ``EPI_ATTN_PV`` writes FP32 to ``o_addr`` with ``o_pitch16`` = D/4,
+                                and ``EPI_ATTN_LAST`` writes OUT_FMT to the output
+VECTOR                          ``in_addr`` at row ``m0`` and lane ``n0``. DWCONV has ``in_addr``
+                                at lane ``n0`` of pixel (0, 0), ``geom`` for output pixel ``m0``,
+                                ``w_addr`` = W_ADDR + 4 × ``n0`` and ``channel_pitch`` = CP, which
+                                are zero for the other subops
+=============================== ===================================================================
+
+The overlap rule of the dispatch takes the following ranges, each from the
+first to the last byte of the partition check, rounded to whole words. The
+outputs of a GEMM, CONV or VECTOR job are its output rows and output scales,
+and its inputs are every other range that the partition check takes. An ATTN
+job has the output rows, the output scales and the scratch area as outputs,
+and Q, K, V, their scales and the scratch area as inputs, because the scratch
+area is both written and read by the job.
+
 2.4 Context scheduler
 ---------------------
 
@@ -278,8 +310,24 @@ access, so the reactions of other units (zeroed ring pointers, a new state)
 are visible to the next read. The command processor fetches descriptors in
 bursts of at most eight beats per context, one burst outstanding per
 context, into a descriptor RAM of 64 entries of 512 bits. Checks run in a
-pipeline with the range multiplies split into 16×16 steps. The tile
-generator needs about six cycles from a grant to a tile command.
+pipeline of thirteen stages with the range multiplies split into 16×16
+steps. The output size of a window is found there by long division over the
+stride in nine and eight five-bit steps over two stages, so no stage divides.
+The same pipeline, run again when a compute job reaches the head of its
+queue, gives the job's shape and the quotients that step its tiles. The
+output pixel of a row tile moves by 32 div OW and 32 mod OW, and the K start
+of a CONV tile moves by one K range over the channel pitch and the kernel
+width. The step itself is a compare with two adds side by side.
+
+The tile generator is shared by the eight contexts. It takes a scheduler
+grant in its own cycle, reads the descriptor and builds the tile in three
+stages of one add or one 16×16 product, so a tile command follows its grant
+after five cycles. An array tile and a VECTOR tile can be in its stages at
+once, each with its output register reserved from selection on, so neither
+waits for the other. The job state of a context advances at the commit of
+its tile (array) or the handshake of its VECTOR tile. The first PV tile of
+a key tile is held, with ``cmd_sched_tile_ready`` low, until
+``quant_cmd_blk_done`` reports the ``EPI_ATTN_S`` block of the same job.
 
 The scheduler keeps a deficit per context and level, a budget counter per
 high-priority context and a watchdog counter per context. A context counts
@@ -419,8 +467,9 @@ that measured it.
      - 33,150 busy of 37,749 (``make test``, case ``utilization_mxfp4_256``)
    * - Tile issue within a context
      - back to back
-     - about 6 cycles from grant to tile command, read from the command
-       processor design, not measured
+     - five cycles from grant to tile command by design; no gap between
+       tiles of 16 array cycles or more when each grant follows the commit
+       of the tile before it (``make test``, unit test ``cmd_proc``)
    * - Scratchpad wait per request
      - 16 cycles
      - 8 + K − 1 cycles for K lanes on one bank by design, 15 cycles

@@ -126,7 +126,9 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ====================== ============ ======== ======= ========= ========= =======
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
-``scn_cmd_proc`` holds two ``fakeram7_64x256``. Hold slack
+``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_cmd_proc`` figures
+were measured before the CONV, ATTN and VECTOR checks and tiles were added,
+and the unit has not been synthesized since. Hold slack
 before clock tree synthesis lies between -5 and -52 ps on every unit. These
 are flop-to-flop paths without logic under an ideal clock, which the hold
 repair after clock tree synthesis is expected to fix.
