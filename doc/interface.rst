@@ -896,8 +896,13 @@ zero. The scale pitch must therefore be at least M rounded up to 32.
 
 A K range of one tile holds at most 512 elements and at most 256 array
 cycles, so E2M1 tiles take 512 elements and INT8 and FP8 tiles take 256.
-Tiles of one output block run in increasing K order. The numerical result
-does not depend on the tiling (section 7).
+Tiles of one output block run in increasing K order. Every K range of a
+block except its last holds the full 512 or 256 elements, and the last holds
+the rest of K after padding. A tile streams four E2M1 elements or one INT8
+or FP8 element per array cycle, so its array cycles are the elements of its
+K range divided by 4 (E2M1) or 1. For example, a tile with K = 2048 in
+MXFP4 takes four K ranges of 128 cycles, and one with K = 200 takes one of
+56 cycles. The numerical result does not depend on the tiling (section 7).
 
 6.9 Descriptor checks
 ---------------------
@@ -960,7 +965,9 @@ the scheduler, 4 for the DMA engine and 5 for the scratchpad. The descriptor
 index is the ring index of the descriptor that faulted, or of the oldest
 descriptor not yet retired when the fault is not tied to one descriptor.
 The address is the burst address for WINDOW, SLVERR and DECERR, the byte
-address for PARTITION, and the detail code for MALFORMED.
+address for PARTITION, the detail code for MALFORMED and zero for WATCHDOG.
+A watchdog fault is reported by the scheduler (unit 3), and its descriptor
+index is that of the oldest descriptor not yet retired.
 
 On its first fault a context enters FAULTED, records the syndrome and sets
 ``IRQ_STATUS.FAULT``. Later faults of the context only set OVERFLOW. The
@@ -991,6 +998,37 @@ limit or token bucket), and none of it completes. A context whose only
 outstanding work is an event wait counts only when nothing else of it is in
 flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
 fault.
+
+The counters of section 5.3 count as follows. ``BUSY`` counts the cycles
+charged to the context, so it is at least the array cycles (section 6.8) of
+the tiles that the context has started, and the busy counts of all contexts
+together grow by at most one per cycle. ``STALL`` counts the cycles in which
+the context has a tile ready to issue and another context holds the array.
+``RD_BYTES`` counts, for every read beat that the context accepts, the bytes
+of the beat that its descriptor fetch or DMA_LOAD uses, and ``WR_BYTES``
+counts the bytes with their strobe set in every write beat that the context
+sends.
+
+6.12 Memory bandwidth
+---------------------
+
+Each context has a token bucket of ``TB_DEPTH`` bytes, which starts full and
+gains ``TB_RATE`` / 256 bytes per cycle up to its depth. A ``TB_RATE`` of zero
+leaves the context unlimited. Every burst of the context takes tokens, reads
+and writes alike and descriptor fetches included. A burst may issue when the
+bucket is not negative, and its length (beats × 64 bytes) is subtracted when
+its address is issued. Over any interval of T cycles a limited context
+therefore issues at most ``TB_DEPTH + T × TB_RATE / 256 + 1,024`` bytes, and
+a context whose bursts wait for nothing but tokens issues at least
+``T × TB_RATE / 256 − TB_DEPTH − 1,024`` bytes.
+
+While any high-priority context is enabled, the bursts of all low-priority
+contexts together, descriptor fetches included, hold at most
+``LP_READ_TAGS`` read tags and ``LP_WRITE_TAGS`` write tags. A read holds its
+tag from its address until its last beat or later, and a write from its
+address until its response or later, so the low-priority reads and writes
+open on the memory port never exceed these numbers. Two read tags are kept
+for high-priority contexts alone.
 
 .. include:: numerics.rst
 

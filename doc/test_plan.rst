@@ -27,7 +27,26 @@ Component            Behavior
 ``tb_axi_chk``       Memory port rules of section 2.3 of the interface
                      specification (below).
 ``tb_axil_chk``      Host port handshakes and the quiet ports of section 3.1.
+``tb_stream_mon``    Bytes issued, read and written and bursts open per stream ID
+                     (AxUSER), open low-priority reads and writes, and the
+                     streams with bursts open at the first rise of each
+                     interrupt line (``tb_axi_stream_mon``).
+``tb_tile_probe``    Bound to the stager's ``stg_all_commit_*`` and
+                     ``stg_all_cancel_*`` ports. Each commit takes the next tile
+                     of the context from the model's list, which gives the
+                     array timeline, and a commit of another context after a
+                     tile that did not carry its block's final K range counts
+                     as a save.
+``tb_reset_probe``   Bound to the fault unit's ``fault_all_clear``, records the
+                     cycle in which a context reset ends.
 ==================== ===============================================================
+
+The testbench never reads a counter or status of the design to form an
+expected value. Shares of array cycles come from the tile timeline, in which
+a tile occupies the array from its commit for the array cycles that the model
+gives it (interface specification section 6.8), cut at the next commit. Bytes
+per window come from the address handshakes on the memory port, and the
+counters of the design are compared with these counts.
 
 The memory model has the latency profiles in the following table. A case
 selects one with ``LATENCY``.
@@ -121,11 +140,65 @@ Command                         Action
 ``MEM_LINE addr data``          Host write of one 64-byte memory line (ring refill)
 ``LATENCY profile``             Memory latency profile
 ``TIMEOUT cycles``              Cycle limit of the watchdog
-``UTIL ctx mark percent``       Busy counter over the cycles from the mark to the
-                                last rise of ``irq[ctx]``, printed as ``METRIC
-                                utilization``, fails below the percentage
-``END``                         Compare memory and interrupts, then pass
+``UTIL ctx mark percent``       Array cycles of the context's tiles on the tile
+                                timeline from the mark to the last rise of
+                                ``irq[ctx]``, printed as ``METRIC utilization``,
+                                fails below the percentage
+``WN addr data [resp]``         Register write with no host delay
+``WRITE_UNTIL_OKAY addr data    Writes with no host delay until OKAY, SLVERR
+cycles``                        accepted meanwhile (doorbell during RESETTING)
+``RESET_DONE ctx mark``         Prints the cycles from the end of the context
+                                reset to this line
+``WAIT_TILE ctx tile delta      Waits for the commit of a model tile, then until
+cycles lead``                   its end plus delta, less the lead measured for
+                                context ``lead`` (-1 for none)
+``LEAD ctx mark``               Cycles from the mark to the context's next commit
+``TILE_SKIP ctx job``           Next model tile of the context is the first of the
+                                job at this ring position (after a context reset)
+``TILE_FREE ctx``               Commits of a faulted context are not checked
+``TILES_DONE ctx``              Every model tile of the context committed
+``EXPECT what ctx min``         At least min saves, restores, cancels or commits
+``CHECK_SAVED ctx``             The context is off the array in mid-block now
+``INFLIGHT_AT_IRQ ctx user      At least min other streams had bursts open when
+min``                           ``irq[ctx]`` first rose
+``OPEN_NOW user min``           The stream has at least min bursts open now
+``DRAIN user cycles``           Waits until the stream has no burst open
+``START_DELAY ctx mark max``    Mark to the context's first commit, ``METRIC
+                                start_delay``, fails above max (0 reports only)
+``START_AFTER ctx mark min``    Fails when the first commit came before min
+``IRQ_AFTER ctx mark min``      Fails when ``irq[ctx]`` rose before min
+``LATENCY_OF name ctx mark``    Mark to the last rise of ``irq[ctx]`` as ``METRIC``
+``RATIO name num den max``      Ratio of two latencies in percent, fails above max
+``SHARE mark window n tol       Shares of array cycles per window after the first
+ctx weight ...``                while every context is backlogged, ``METRIC
+                                share``, fails beyond tol points or with fewer
+                                than n windows
+``WATCH user``, ``TBKT user     Bytes issued per window between the stream's first
+rate depth window``             and last burst against the bucket bounds of the
+                                interface specification section 6.12
+``PRIO_HIGH user``,             Declares a high-priority stream, checks the open
+``TAG_CAP reads writes``,       low-priority reads and writes in every cycle, and
+``TAG_CAP_REACHED r w``         fails when the traffic never reached the numbers
+``COUNTERS ctx user``           Counters from the context page and the manager
+                                page, equal to each other, bytes equal to the
+                                stream's port counts, busy at least the model's
+                                array cycles of the committed tiles
+``COUNTERS_SPAN mark``          Busy counters summed at most the cycles since mark
+``STALL_AT_LEAST ctx other``    Stall at least half the array cycles that the
+                                other context ran between this context's first
+                                and last commit
+``END``                         Waits until every burst on the memory port has
+                                completed, compares memory and interrupts, then
+                                passes
 =============================== ===================================================
+
+A case whose JSON spec has a ``script`` is expanded by
+``dv/model/scn_model/scenario.py``. Its steps ring a batch of one context
+(the model runs the batch at its doorbell), wait for tiles, reset contexts
+and issue the checks above. The stall check uses half of the other
+context's array cycles because readiness cannot be seen from the ports, and
+a backlogged context with resident operands is ready for all but the grant
+and commit cycles of each switch.
 
 2.3 Case list
 -------------
@@ -163,6 +236,70 @@ Case                       Shows                                          Findin
 ``utilization_mxfp4_256``  256x256x2048 MXFP4 as 64 block GEMMs at 200    DR-11      ``METRIC utilization``
                            cycles read latency, at least 80 % busy
 ========================== ============================================== ========== ===========================
+
+The cases of the tenant guarantees are listed in the following table. Unless
+the table says otherwise, the GEMMs are MXFP4 to FP32, and the outputs of
+every context that does not fault are compared bit for bit with the model.
+
+================================ ============================================== ========== ===========================
+Case                             Shows                                          Finding    Cover points
+================================ ============================================== ========== ===========================
+``preempt_long_mxfp4``           High-priority doorbells inside three output    DR-2       saves, restores
+                                 blocks of a 64x64x2048 low-priority job
+``preempt_last_tile_end``        High-priority doorbells swept from 8 cycles    --         no save at a job end
+                                 before to 36 after the end of the last tile
+                                 of eight single-block jobs
+``preempt_during_restore``       A second high-priority context arrives while   --         cancel of a pending
+                                 the preempted context's restore tile is                   restore
+                                 pending
+``preempt_alternate_short_dr2``  Weight 15 with 128-cycle tiles against weight  DR-2,      save and restore at
+                                 1 with 8-cycle tiles at QUANTUM 8              DR-10      every long tile
+``preempt_reset_before_restore`` A preempted context is reset and runs a new    DR-6       no stale restore
+                                 job in the same partition
+``preempt_fault_before_restore`` A preempted context takes a window fault,      DR-6       fault while saved
+                                 then a reset and a new job
+``fault_window_burst``           Window fault in mid-load beside three GEMM     --         syndrome, drain, other
+                                 contexts                                                  streams in flight
+``fault_malformed_desc``         Reserved bit set, own load in flight           --         as above
+``fault_watchdog_expiry``        Event wait that nothing signals, limit 1,500   DR-7       as above, not before
+                                                                                           the limit
+``fault_slverr_burst``           SLVERR on the fifth burst of a 16 KiB load     --         as above
+``fault_decerr_burst``           DECERR on the fifth burst of a 16 KiB load     --         as above
+``reset_ctx_tile_dma``           Context reset with a tile in the array and     DR-6       reset drain, doorbell
+                                 its load open, doorbell retried until the                 at the end of RESETTING
+                                 reset ends, new job in the same partition
+``reset_block_three_contexts``   ``rst_n`` while three contexts run, a read     --         block reset in traffic
+                                 offered in reset, then every job again
+``wdog_stuck_event``             Watchdog fault no earlier than its limit       DR-7       watchdog expiry
+``wdog_starved_weight1_dr7``     Weight 1 with a 20,000-cycle limit waits over  DR-7       no watchdog while
+                                 20,000 cycles behind seven weight-15 contexts             waiting for a grant
+``share_weighted_1124``          Weights 1:1:2:4 with MXFP4 K=2048, INT8 K=512, DR-10      ``METRIC share``
+                                 MXFP4 K=480 and MXFP4 K=1024 tiles, every
+                                 100,000-cycle window after the first within
+                                 3 points
+``iso_hp_mxfp8_64``              High-priority 64x64x512 MXFP8 GEMM and store   DR-5,      ``METRIC start_delay``,
+                                 while seven low-priority contexts saturate the DR-9       ``iso_completion``
+                                 array and the port after fetching across their
+                                 ring ends; start within 1,000 cycles,
+                                 completion within 125% of standalone
+``iso_hp_mxfp4_64``              The same with MXFP4 operands, a measurement    DR-5,      as above
+                                 of the mechanism until MXFP8 inputs are built  DR-9
+``tbkt_rate_window``             16 bytes per cycle with a 4 KiB bucket beside  --         ``METRIC tbkt``
+                                 an unlimited context, per 2,048-cycle window
+``tbkt_lp_tag_caps``             Six low-priority streams at 200 cycles of      DR-5,      ``METRIC lp_tags``
+                                 latency never hold more than 14 reads and 4    DR-9
+                                 writes while a high-priority context is
+                                 enabled
+``counters_two_contexts``        Counters of two contexts against the port      --         both pages, kept over a
+                                 counts and the model's tile cycles                        context reset
+================================ ============================================== ========== ===========================
+
+The isolation cases measure the standalone latency first, in the same run
+with the other contexts idle, from the doorbell of the GEMM and store to the
+rise of the interrupt. The loaded run is rung once the last low-priority
+context has started its GEMMs. Faulting contexts ring their doorbell 150
+cycles after the others, so that their fault meets bursts of at least two
+other streams, which ``INFLIGHT_AT_IRQ`` checks.
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first
@@ -316,5 +453,5 @@ error responses and the exact 200-cycle latency were all seen.
 4. Not yet covered
 ==================
 
-Preemption, fair sharing, isolation latency, the token bucket, the watchdog
-and context reset under traffic have no top-level case yet.
+No isolation case runs ATTN in the low-priority contexts yet, and the
+isolation target is measured with MXFP8 inputs only once the PE builds them.

@@ -465,3 +465,38 @@ overshoot within one quantum apart from restore waits.
 
 An unbounded proof of the grant bound with ``abc pdr`` did not converge
 within five minutes, so the proof above is bounded.
+
+9. Targets
+==========
+
+The targets of the requirements are measured by top-level cases of
+``make test``. Each case prints its figure as a ``METRIC`` line and fails
+when the figure misses the requirement. The figures are formed by the
+testbench from the ports and from the tile commits that it observes at the
+stager's boundary, never from a counter of the design (test plan section
+1). The following table gives each target with its case and the figure
+measured so far.
+
+=================== ============================= ============================ ==========================================
+Target              Requirement                   Case                         Measured
+=================== ============================= ============================ ==========================================
+Utilization         at least 80% of the cycles    ``utilization_mxfp4_256``    not run with the testbench's tile count
+                    from doorbell to interrupt                                 yet
+Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      not run yet, about 333,000 array cycles
+                    within 3 points of its share
+                    in every 100,000-cycle window
+                    after the first
+Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``          not run, MXFP8 inputs are not built
+                    doorbell
+Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``          not run, MXFP8 inputs are not built
+Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         not run yet
+                    the bounds of interface
+                    section 6.12
+Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         not run yet
+                    open on the port
+=================== ============================= ============================ ==========================================
+
+The full-size top simulated at 9 to 30 cycles per second on the shared host
+when these cases were written (``make test``, case ``preempt_long_mxfp4``,
+7,700 cycles in 892 s), so the fair-sharing case needs the faster
+simulation build before it fits the time limit of one case.
