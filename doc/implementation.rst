@@ -13,7 +13,10 @@ with ``SCN_TOP``, its sources come from ``rtl/scn_npu.f`` through
 reduced builds. Yosys reads the sources with the slang frontend and
 ``SCN_ASAP7`` defined, so every ``scn_sram_sp`` instance of more than 4,096
 bits becomes a ``fakeram7_2048x39``, ``fakeram7_256x256`` or
-``fakeram7_64x256`` macro.
+``fakeram7_64x256`` macro. Hierarchy is kept, and the frontend runs with
+instance caching (``SYNTH_SLANG_ARGS``), so each parameter set of a module
+becomes one Yosys module. Without it every instance was a module of its own,
+and the 1,024 ``scn_pe`` instances would each have been mapped separately.
 
 ``scripts/flow.sh`` drives the flow. The commands are listed in the
 following table.
@@ -30,7 +33,9 @@ Command                        Result
 
 Synthesis timing is reported by ``syn/timing.tcl`` on the synthesized
 netlist with ideal clocks. Resets are not yet buffered at that point, so
-only register data pins and outputs are timed. Build products are written to
+only register data pins and outputs are timed. The report gives the cell,
+flop and macro counts, the worst slacks and the twenty worst setup
+endpoints with their start points. Build products are written to
 ``build/syn/<top>/``.
 
 2. Constraints
@@ -88,12 +93,30 @@ colour of its log, and the netlist is small. ``SYNTH_ARGS = -noabc`` removes
 only the generic ABC pass inside the Yosys ``synth`` command, never the
 mapping to the liberty cells, and ``ABC_AREA`` selects a script that also
 computes choices. The flow has no setting that drops the choice step, so the
-cure is in the RTL (section 5). ``SYNTH_HIERARCHICAL = 1`` is kept because it
-gives ABC one module at a time, which bounds the run time of the full design.
+cure is in the RTL. ``SYNTH_HIERARCHICAL = 1`` is kept because it gives ABC
+one module at a time, which bounds the run time of the full design.
 
-The read path of ``scn_dma_rd`` (44,561 gates) shows the same behaviour, and
+In ``scn_host_if`` every register's next value was the write data merged
+with the word read back through the read multiplexer shared by all context
+pages, so each register input depended on the whole multiplexer. Each
+register now merges the strobed bytes with its own value, the write checks
+read only the control and mask words of the context written, and the
+per-context registers form their own module (``scn_host_if_ctx``). ABC
+then maps the unit in 121 s in all, and the unit meets timing (section 4).
+
+The read path of ``scn_dma_rd`` (44,561 gates) showed the same behaviour, and
 ``scripts/flow.sh unit scn_dma`` did not finish within 20 minutes. The same
-input maps without choices in 65 s. ``scripts/flow.sh unit
+input maps without choices in 65 s. Each carry register depended on two
+chained 32-way multiplexers there (the beat's tag record, then the previous
+burst's carry word), in the same cycle as the realignment. A lookup register
+now reads the tag record and the three seam words of a beat one cycle ahead,
+with the word written by the beat in process taken instead when both meet,
+and the realignment and the word emission are modules of their own
+(``scn_dma_rd_align``, ``scn_dma_rd_emit``). ``scripts/flow.sh unit scn_dma``
+on this version mapped ``scn_dma`` itself and was then stopped by its
+45-minute limit after 38 minutes in ABC on ``scn_dma_rd``, of which about
+5 minutes were CPU time, on a machine at a load of 25 to 47. Whether the
+module still stalls or was only starved of CPU is therefore not known. ``scripts/flow.sh unit
 scn_operand_stager`` was stopped after 25 minutes, ten of them in ABC on
 ``scn_stg_wave`` (112,965 gates) on a heavily loaded machine. Whether that
 module stalls in the same way was not measured.
@@ -117,16 +140,20 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_quantizer``      full         91,603   13,609  1,003.8   --        met
 ``scn_vector``         full         --       --      --        --        refused
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
-``scn_dma``            full         --       --      --        --        stalled
+``scn_dma``            full         --       --      --        --        stopped
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
 ``scn_ctx_sched``      full         11,612   980     198.7     907.7     met
 ``scn_operand_stager`` full         --       --      --        --        stopped
-``scn_host_if``        full         --       --      --        --        stalled
+``scn_host_if``        full         33,944   4,404   861.9     1,218.2   met
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
-``scn_cmd_proc`` holds two ``fakeram7_64x256``. Hold slack
+``scn_cmd_proc`` holds two ``fakeram7_64x256``. The
+``scn_ctx_sched`` row was measured before the round skip of the scheduler
+was added. ``scripts/flow.sh unit scn_ctx_sched`` on the current RTL was
+stopped by its 30-minute limit in ABC on ``scn_ctx_sched`` on the same
+loaded machine, so the current figures are not known. Hold slack
 before clock tree synthesis lies between -5 and -52 ps on every unit. These
 are flop-to-flop paths without logic under an ideal clock, which the hold
 repair after clock tree synthesis is expected to fix.
@@ -160,18 +187,17 @@ the unit command that measured it.
        bank decode and arbitration of each bank. It must come from
        registered state (a skid buffer at the requester port) so that no
        valid-to-ready path crosses the unit.
-   * - ``scn_host_if``
+   * - ``scn_host_if`` (before the fix)
      - no netlist
      - --
-     - ABC does not finish (section 3). The register write merges the byte
-       strobes into the word read back through the read multiplexer shared
-       by every context page, so each register input depends on the whole
-       multiplexer. This is the likely cause but was not confirmed. Merging
-       against the register's own value removes that cone.
+     - ABC did not finish (section 3). The registers now merge writes
+       against their own value, and the unit meets 2.5 ns with 861.9 ps of
+       slack (``scripts/flow.sh unit scn_host_if``).
    * - ``scn_dma``
      - no netlist
      - --
-     - ``scn_dma_rd`` stalls ABC in the same way. Its timing is unknown.
+     - ABC on ``scn_dma_rd`` did not finish within the run's limit
+       (section 3). Its timing is unknown.
    * - ``scn_vector``
      - no netlist
      - --
@@ -191,6 +217,10 @@ Unit                   Worst path                                     Slack
                        to output ``bacc_pe_final``
 ``scn_ctx_sched``      input ``host_all_glb_cfg`` to ``deficit_q``    198.7
 ``scn_ctx_sched``      ``budget_left_q`` to ``deficit_q``             907.7
+``scn_host_if``        input ``fault_host_state`` to the doorbell     861.9
+                       tail register
+``scn_host_if``        write address slot of ``scn_host_if_axi`` to   1,218.2
+                       the doorbell tail register
 ``scn_cmd_proc``       input ``quant_cmd_blk_done`` to the progress   667.2
                        flag of a context
 ``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
@@ -222,12 +252,27 @@ time limit during its first iteration, so routed DRC, the final timing at
 both corners and the ``finish`` stage are not known for this unit. No other
 unit was laid out.
 
-7. What was not run
-===================
+7. Whole design
+===============
 
-``scripts/flow.sh synth`` was not run. The full design holds 1,024 ``scn_pe``
-instances of about 6,900 cells each, about seven million cells in total, and
-its ``scn_host_if`` and ``scn_dma`` modules do not get through ABC. The
-full-design cell count and slack are therefore not known. ``scn_mac_array``
-was not synthesized as a whole, and the gate-level test of a synthesized
-netlist in Icarus was not run.
+``scn_npu_top`` was taken through synthesis once at full size with
+hierarchy kept and instance caching on, from a copy of the sources, with
+its address space and run time capped so that it could not starve other
+builds:
+
+``prlimit --as=12000000000 -- timeout 5700 scripts/flow.sh synth``
+
+The frontend step (``1_1_yosys_canonicalize``) elaborated the whole design
+in 13 min 50 s with a peak of 274 MB (295 MB for the whole process tree),
+on a machine at a load of 20 to 47. The synthesis step (``1_2_yosys``) then ran for 70 min
+with 5 min 26 s of CPU time and 162 MB of memory, and was stopped by hand
+inside the first coarse pass (``OPT_CLEAN`` of step 3.6.14), before any
+module had reached ABC, so that the run ended within its session. The full-design cells, flops,
+macros and slack are therefore not known, and no result of this run counts
+as a pass.
+
+The array cannot be reduced for a shorter run from the flow configuration
+alone. ``ArrayRows`` and ``ArrayCols`` are constants of ``scn_pkg`` rather
+than parameters of ``scn_npu_top``, so ``SCN_PARAMS`` has nothing to
+override. ``scn_mac_array`` was not synthesized as a whole, and the
+gate-level test of a synthesized netlist in Icarus was not run.
