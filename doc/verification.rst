@@ -6,7 +6,7 @@ Scioto-NPU Verification Flow
 ===========
 
 Every check of the design is started from the Makefile in the repository
-root. The test command is ``make check``, which runs four stages in order and
+root. The test command is ``make check``, which runs six stages and
 continues past a failing stage so that one run reports all of them. The CI
 entry ``.ci/run`` sets up Python for the reference model and then runs the
 same command.
@@ -20,8 +20,10 @@ Target       Script                       Checks
                                           on every shipped build
 ``test``     ``scripts/run_tests.sh``     Self-checking unit and top-level tests
 ``elab``     ``scripts/elab.sh``          Yosys elaboration of every shipped build
+``formal``   ``scripts/formal.sh``        SymbiYosys proofs
 ``mutants``  ``scripts/mutants_run.sh``   One-line RTL faults from the mutant table
-``check``    ``scripts/check.sh``         All four stages above
+``coverage`` ``scripts/coverage.sh``      Line and branch coverage of ``rtl/``
+``check``    ``scripts/check.sh``         All six stages above
 ============ ============================ =============================================
 
 Each stage prints one closing line ``N passed, N failed`` and exits non-zero
@@ -67,7 +69,7 @@ Fail              ``TEST <test> FAIL: <reason>`` is printed, then ``$fatal``
 Watchdog          A cycle limit that fails the test when it expires
 Seed              ``+seed=<n>`` seeds every random process, default 1
 Initial state     Built with ``--x-initial unique --x-assign unique`` and run
-                  with ``+verilator+rand+reset+2``
+                  with ``+verilator+rand+reset+2`` and ``+verilator+seed+<n>``
 Expected values   From a scoreboard, reference model or independent
                   implementation in the testbench, never from the design
 Stimulus          Random on fixed seeds, with backpressure on every ready
@@ -89,6 +91,13 @@ built in ``build/unit/<test>/`` with Verilator ``--binary --timing --assert``
 and runs with a fixed seed (``SEED``, default 1). Warnings do not stop a
 testbench build, but the shipped RTL is held to ``-Wall`` by ``make lint``.
 
+Every run starts from its own random initial state. The stimulus seed
+``+seed=<n>`` is ``SEED`` unless the ``runs.txt`` line gives its own, and the
+initial-state seed ``+verilator+seed+<n>`` equals the stimulus seed unless the
+line gives its own. Both seeds are printed on the first line of the run's
+log, so a failing run can be repeated alone. ``SEED`` must be a positive
+integer, because Verilator draws a fresh seed from the system for zero.
+
 Each test is classified as in the following table.
 
 ============ ===================================================================
@@ -109,11 +118,73 @@ removed.
 2.4 Top-level tests
 -------------------
 
-Top-level cases share one simulation binary built from ``dv/top/tb.f`` with
-the top module ``tb_top`` (``TOP_TB_F`` and ``TOP_MODULE``). The cases to run
-are named in ``TOP_TESTS``, and each runs as ``+case=<name>`` and prints
+Top-level cases share one simulation binary built from ``dv/tb/tb_top.f``
+with the top module ``tb_top`` (``TOP_TB_F`` and ``TOP_MODULE``). The cases to
+run are named in ``TOP_TESTS``, and each runs as ``+case=<name>`` and prints
 ``TEST <name> PASS`` or ``TEST <name> FAIL: <reason>``. Their results are
-reported together with the unit tests.
+reported together with the unit tests. Every case runs with
+``+verilator+seed+<SEED>``.
+
+The top is built once per run, beside the unit tests, because its Verilator
+pass runs on one thread for several minutes. Its C++ is compiled with
+``TOP_OPT`` (default ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1``) and with
+``--threads TOP_THREADS`` when that is above 1 (default 1). Cases then run
+``JOBS / TOP_THREADS`` at a time, so threads and cases together never exceed
+``JOBS``. Long cases start first. The length of a case is its wall time in
+the previous run (``build/top/seconds/<case>``), and a case without one goes
+ahead of all others, largest generated input first, which is the order of a
+fresh clone.
+
+2.5 Simulation speed
+--------------------
+
+The full-size top holds 1,024 instances of ``scn_pe``. Verilator 5.052
+emits separate C++ for every instance, even where the code of two instances
+is the same, because module ports are replaced by the nets they connect to
+and inlined functions get numbered temporaries in each instance. The array
+alone is 154 MB of C++ and about 10 MB of machine code at ``-O1``, and all of
+it runs in every cycle. A ``perf`` profile of ``mxfp4_square_64`` puts 74%
+of the time in the per-instance code of ``scn_pe`` and 10% in the rest of
+the design, so the simulation is bound by instruction fetch from memory. The
+assertion checkers are not a large share. Every assertion stays on.
+
+The measurements are listed in the following table. Each is one run of
+``mxfp4_square_64`` (2,400 cycles) alone on a binary built with the options
+of ``make test`` and the change shown. The host had 8 cores and a load
+average of 20 to 45 from other builds, and builds used at most 4 jobs, so
+the times are long compared with a quiet host.
+
+============================== ============= ============ ===================
+Build                          Build time    Run time     Cycles per second
+============================== ============= ============ ===================
+``-O0``, quiet host            not measured  about 24 s   about 100
+``-O1``, quiet host, ``-j 8``  6.5 min       12.2 s       200
+``-O1``, loaded host           not measured  17.6 s       136
+``scn_pe`` as a library,       17 min        20.0 s       120
+``-O1``, loaded host
+============================== ============= ============ ===================
+
+The first two rows were measured earlier on a quiet host and the other two
+on the loaded host, all on the same RTL. The required speed-up of ten times
+over the ``-O0`` build is not met.
+
+Building ``scn_pe`` once as a Verilator library (``--lib-create``, which is
+what ``--hierarchical`` does for a ``hier_block``) shares its code among the
+1,024 instances and cuts the C++ of the top by about four times, but each
+instance then calls the library through a DPI wrapper three times a cycle,
+and that overhead took the time that the shared code saved. The same build
+with ``--hierarchical`` showed a false failure of ``scn_pe_chk`` in the first
+cycle after reset. The cause is the ``bind`` of ``scn_pe_chk``, which Verilator
+applies to the wrapper module in the parent build as well as to the PE in
+the library. The wrapper has no ``bacc_pe_exchange`` or ``bacc_pe_acc_valid``,
+so the bind creates undriven implicit nets that start at random values. Left
+out of the parent build, the checker runs only inside the library, and the
+case passes.
+
+Compiling the top with ``-fno-inline-funcs-eager`` keeps the functions of
+``scn_block_acc_add`` as calls and cuts the C++ of the array from 154 MB to
+88 MB. Its speed and that of ``--threads 4`` were not measured, because the
+builds did not finish on the loaded host.
 
 3. Checkers
 ===========
@@ -242,7 +313,13 @@ with eqy, and at most two survivors may be waived, each with a reason in
 
 ``make mutants`` runs ``scripts/mutants_run.sh``. Every test named in the
 table runs on its own unchanged copy of the tree, in the same job pool as
-the mutants, and a row whose baseline test fails is counted as failed. A
+the mutants, and a row whose baseline test fails is counted as failed. The
+RTL keeps changing under the table, so a row is applied to the line that
+holds its old text. That is the line named in the row when it still holds
+the text, and otherwise the one line of the file that matches the text as a
+whole. The report then gives the line found and the line it moved from. A
+row whose old text is on no line is reported as removed, and one whose text
+is on several other lines is reported as ambiguous. A
 survivor with a proof script ``dv/mutants/eqy/<id>.eqy`` is then compared
 with an unchanged copy of its module by eqy. The outcomes are listed in the
 following table.
@@ -255,7 +332,9 @@ equivalent   The test passed and eqy proved the module unchanged       passed
 survived     The test passed                                           failed
 timeout      Wall-clock timeout, which is not a kill                   failed
 nobuild      The mutant did not build, so the row must leave the table failed
-gone         The line no longer holds the old text                     failed
+removed      No line holds the old text, so the row must leave the     failed
+             table
+ambiguous    Several lines hold the old text, none of them the row's   failed
 baseline     The named test fails on the unchanged tree                failed
 ============ ========================================================= ==========
 
@@ -465,3 +544,35 @@ overshoot within one quantum apart from restore waits.
 
 An unbounded proof of the grant bound with ``abc pdr`` did not converge
 within five minutes, so the proof above is bounded.
+
+9. Coverage
+===========
+
+``make coverage`` runs ``scripts/coverage.sh``. It builds every unit test
+and the top with Verilator ``--coverage-line``, which counts every statement
+block and both arms of every ``if``, ``case`` item and ``?:``. Each unit run
+and each top-level case writes its own counts, and ``verilator_coverage``
+merges them and writes an lcov file. The script counts the lines (``DA``
+records) and branches (``BRDA`` records) of files under ``rtl/`` and prints
+both percentages, then ``PASS`` or ``FAIL`` for each against the required
+90%, and the closing line ``N passed, N failed``. Points that were never
+hit are listed in ``build/coverage/missed.txt``.
+
+The top-level part uses a coverage build of the full-size top, built with
+the same options as the test build, and runs only the cases in
+``COVERAGE_CASES`` (default ``gemm_single_tile_store``,
+``mxfp4_square_64``, ``slverr_isolation`` and ``reset_mid_traffic``) to keep
+the stage short. Every unit test runs whole. A run that fails still counts
+when it wrote its counts, and a run stopped by an assertion writes none.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with a
+path pattern, an optional line range and the reason. An exclusion without a
+reason fails the stage. The exclusions are listed in the following table.
+
+================================== ==================================================
+Excluded                           Reason
+================================== ==================================================
+``rtl/*/*_chk.sv``                 Checker modules are assertions bound into the
+                                   design, not design logic
+``rtl/common/scn_common_binds.sv`` Bind statements of the common checkers only
+================================== ==================================================

@@ -211,6 +211,15 @@ fi
 # Run in parallel
 # ----------------------------------------------------------------------------
 
+# The top builds beside the unit tests, because its Verilator pass runs on
+# one thread for minutes
+if [ ${#cases[@]} -gt 0 ]; then
+  # A case whose files are missing fails when the testbench opens them
+  mkdir -p "$OUT/top"
+  python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1
+  build_top &
+  top_build=$!
+fi
 if [ ${#units[@]} -gt 0 ]; then
   printf '%s\n' "${units[@]}" | xargs -P "$JOBS" -I{} "$0" --unit {}
 fi
@@ -218,10 +227,7 @@ if [ ${#models[@]} -gt 0 ]; then
   printf '%s\n' "${models[@]}" | xargs -P "$JOBS" -I{} "$0" --model {}
 fi
 if [ ${#cases[@]} -gt 0 ]; then
-  # A case whose files are missing fails when the testbench opens them
-  mkdir -p "$OUT/top"
-  python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1
-  build_top
+  wait "$top_build"
   # Long cases start first. A case's length is its wall time in the last run,
   # and cases not run before go ahead of those, largest input first.
   mkdir -p "$OUT/top/seconds"
