@@ -93,10 +93,19 @@ gives ABC one module at a time, which bounds the run time of the full design.
 
 The read path of ``scn_dma_rd`` (44,561 gates) shows the same behaviour, and
 ``scripts/flow.sh unit scn_dma`` did not finish within 20 minutes. The same
-input maps without choices in 65 s. ``scripts/flow.sh unit
-scn_operand_stager`` was stopped after 25 minutes, ten of them in ABC on
-``scn_stg_wave`` (112,965 gates) on a heavily loaded machine. Whether that
-module stalls in the same way was not measured.
+input maps without choices in 65 s. A full-size ``scripts/flow.sh unit
+scn_operand_stager`` run of the stager before im2col reached ABC on
+``scn_stg_wave`` (112,965 gates) after 28 minutes and was stopped 42 minutes
+later with that call still running, at a machine load average of about 40.
+The flow gives every instance of a kept module its own ABC call, so the
+stager also makes one call per walker and per word buffer. ``flow.sh``
+therefore builds the stager at 8 rows by 8 columns (``Rows 8 Cols 8``). That
+run of the stager with im2col reached ABC on ``scn_stg_wave`` after 67
+minutes, at a load average near 50, and was ended 30 minutes later with
+that call still running, so no cell count or slack exists for the stager
+yet. Runs of ``scn_stg_scale_gather``, ``scn_stg_conv_rows`` and
+``scn_stg_walker`` alone were ended during canonicalization for the same
+reason.
 
 4. Unit results
 ===============
@@ -119,7 +128,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_dma``            full         --       --      --        --        stalled
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
 ``scn_ctx_sched``      full         11,612   980     198.7     907.7     met
-``scn_operand_stager`` full         --       --      --        --        stopped
+``scn_operand_stager`` Rows/Cols 8  --       --      --        --        stopped
 ``scn_host_if``        full         --       --      --        --        stalled
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
