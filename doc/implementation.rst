@@ -134,6 +134,31 @@ before clock tree synthesis lies between -5 and -52 ps on every unit. These
 are flop-to-flop paths without logic under an ideal clock, which the hold
 repair after clock tree synthesis is expected to fix.
 
+4.1 Processing element
+----------------------
+
+``scn_pe`` holds the multipliers and block accumulator paths of every format
+(INT8, MXFP8 in all four pairings, MXFP4 and E2M1 with E4M3 scales) and was
+synthesized alone with ``scripts/flow.sh unit scn_pe``, timed at the slow
+corner against 2,500 ps. Its cells by module are listed in the following
+table.
+
+============================ ======== =================================================
+Module                       Cells    Contents
+============================ ======== =================================================
+``scn_pe``                   775      operand registers, active and shadow accumulators
+``scn_block_acc``            6,517    products, span sums, digit products, term register
+``scn_block_acc_norm``       6,324    chunked term sum, carries, magnitude, normalization
+``scn_block_acc_add``        8,754    frame align, chunk sums, carry select, rounding
+Total                        22,370   2,029 flops
+============================ ======== =================================================
+
+Every register-to-register path meets 2.5 ns, and the worst five all end in
+the chunk sums of the frame adder with 917 to 935 ps of slack. The 14 by 18
+bit digit products and the FP8 product shift-and-add are not among them. The
+array holds 1,024 PEs, so the PEs alone come to 22,906,880 cells and
+2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
+
 5. Failing paths
 ================
 
@@ -204,31 +229,6 @@ Unit                   Worst path                                     Slack
 ``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
 ``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
 ====================== ============================================== ========
-
-5.1 Processing element
-----------------------
-
-``scn_pe`` holds the multipliers and block accumulator paths of every format
-(INT8, MXFP8 in all four pairings, MXFP4 and E2M1 with E4M3 scales) and was
-synthesized alone with ``scripts/flow.sh unit scn_pe``, timed at the slow
-corner against 2,500 ps. Its cells by module are listed in the following
-table.
-
-============================ ======== =================================================
-Module                       Cells    Contents
-============================ ======== =================================================
-``scn_pe``                   775      operand registers, active and shadow accumulators
-``scn_block_acc``            6,517    products, span sums, digit products, term register
-``scn_block_acc_norm``       6,324    chunked term sum, carries, magnitude, normalization
-``scn_block_acc_add``        8,754    frame align, chunk sums, carry select, rounding
-Total                        22,370   2,029 flops
-============================ ======== =================================================
-
-Every register-to-register path meets 2.5 ns, and the worst five all end in
-the chunk sums of the frame adder with 917 to 935 ps of slack. The 14 by 18
-bit digit products and the FP8 product shift-and-add are not among them. The
-array holds 1,024 PEs, so the PEs alone come to 22,906,880 cells and
-2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
 
 6. Layout
 =========
