@@ -112,7 +112,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
                                                      slack     reg to
                                                                reg slack
 ====================== ============ ======== ======= ========= ========= =======
-``scn_pe``             full         22,370   2,029   917.4     917.4     met
+``scn_pe``             full         22,449   2,029   700.6     700.6     met
 ``scn_quantizer``      full         91,603   13,609  1,003.8   --        met (1)
 ``scn_vector``         full         --       --      --        --        stopped
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
@@ -148,15 +148,15 @@ Module                       Cells    Contents
 ============================ ======== =================================================
 ``scn_pe``                   775      operand registers, active and shadow accumulators
 ``scn_block_acc``            6,517    products, span sums, digit products, term register
-``scn_block_acc_norm``       6,324    chunked term sum, carries, magnitude, normalization
-``scn_block_acc_add``        8,754    frame align, chunk sums, carry select, rounding
-Total                        22,370   2,029 flops
+``scn_block_acc_norm``       6,268    chunked term sum, carries, magnitude, normalization
+``scn_block_acc_add``        8,889    frame align, chunk sums, carry select, rounding
+Total                        22,449   2,029 flops
 ============================ ======== =================================================
 
 Every register-to-register path meets 2.5 ns, and the worst five all end in
-the chunk sums of the frame adder with 917 to 935 ps of slack. The 14 by 18
+the chunk sums of the frame adder with 701 to 779 ps of slack. The 14 by 18
 bit digit products and the FP8 product shift-and-add are not among them. The
-array holds 1,024 PEs, so the PEs alone come to 22,906,880 cells and
+array holds 1,024 PEs, so the PEs alone come to 22,987,776 cells and
 2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
 
 5. Failing paths
@@ -219,7 +219,7 @@ table for reference.
 ====================== ============================================== ========
 Unit                   Worst path                                     Slack
 ====================== ============================================== ========
-``scn_pe``             ``small_b`` through a 26-bit chunk add with    917.4
+``scn_pe``             ``small_b`` through a 26-bit chunk add with    700.6
                        carry in one to ``sum1_c`` in the block
                        accumulator's frame adder
 ``scn_ctx_sched``      input ``host_all_glb_cfg`` to ``deficit_q``    198.7
@@ -259,7 +259,7 @@ unit was laid out.
 ===================
 
 ``scripts/flow.sh synth`` was not run. The full design holds 1,024 ``scn_pe``
-instances of 22,370 cells each, about 23 million cells in total, and
+instances of 22,449 cells each, about 23 million cells in total, and
 its ``scn_host_if`` and ``scn_dma`` modules do not get through ABC. The
 full-design cell count and slack are therefore not known. ``scn_mac_array``
 was not synthesized as a whole, and the gate-level test of a synthesized
