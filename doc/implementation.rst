@@ -145,7 +145,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
                                                      slack     reg to
                                                                reg slack
 ====================== ============ ======== ======= ========= ========= =======
-``scn_pe``             full         22,370   2,029   917.4     917.4     met
+``scn_pe``             full         22,449   2,029   700.6     700.6     met
 ``scn_quantizer``      full         91,603   13,609  1,003.8   --        met (1)
 ``scn_vector``         full         --       --      --        --        stopped
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
@@ -171,6 +171,31 @@ in ABC on a loaded machine, so the current figures are not known. Hold slack
 before clock tree synthesis lies between -5 and -52 ps on every unit. These
 are flop-to-flop paths without logic under an ideal clock, which the hold
 repair after clock tree synthesis is expected to fix.
+
+4.1 Processing element
+----------------------
+
+``scn_pe`` holds the multipliers and block accumulator paths of every format
+(INT8, MXFP8 in all four pairings, MXFP4 and E2M1 with E4M3 scales) and was
+synthesized alone with ``scripts/flow.sh unit scn_pe``, timed at the slow
+corner against 2,500 ps. Its cells by module are listed in the following
+table.
+
+============================ ======== =================================================
+Module                       Cells    Contents
+============================ ======== =================================================
+``scn_pe``                   775      operand registers, active and shadow accumulators
+``scn_block_acc``            6,517    products, span sums, digit products, term register
+``scn_block_acc_norm``       6,268    chunked term sum, carries, magnitude, normalization
+``scn_block_acc_add``        8,889    frame align, chunk sums, carry select, rounding
+Total                        22,449   2,029 flops
+============================ ======== =================================================
+
+Every register-to-register path meets 2.5 ns, and the worst five all end in
+the chunk sums of the frame adder with 701 to 779 ps of slack. The 14 by 18
+bit digit products and the FP8 product shift-and-add are not among them. The
+array holds 1,024 PEs, so the PEs alone come to 22,987,776 cells and
+2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
 
 5. Failing paths
 ================
@@ -231,7 +256,7 @@ table for reference.
 ====================== ============================================== ========
 Unit                   Worst path                                     Slack
 ====================== ============================================== ========
-``scn_pe``             ``small_b`` through a 26-bit chunk add with    917.4
+``scn_pe``             ``small_b`` through a 26-bit chunk add with    700.6
                        carry in one to ``sum1_c`` in the block
                        accumulator's frame adder
 ``scn_ctx_sched``      input ``host_all_glb_cfg`` to ``deficit_q``    198.7
@@ -245,31 +270,6 @@ Unit                   Worst path                                     Slack
 ``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
 ``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
 ====================== ============================================== ========
-
-5.1 Processing element
-----------------------
-
-``scn_pe`` holds the multipliers and block accumulator paths of every format
-(INT8, MXFP8 in all four pairings, MXFP4 and E2M1 with E4M3 scales) and was
-synthesized alone with ``scripts/flow.sh unit scn_pe``, timed at the slow
-corner against 2,500 ps. Its cells by module are listed in the following
-table.
-
-============================ ======== =================================================
-Module                       Cells    Contents
-============================ ======== =================================================
-``scn_pe``                   775      operand registers, active and shadow accumulators
-``scn_block_acc``            6,517    products, span sums, digit products, term register
-``scn_block_acc_norm``       6,324    chunked term sum, carries, magnitude, normalization
-``scn_block_acc_add``        8,754    frame align, chunk sums, carry select, rounding
-Total                        22,370   2,029 flops
-============================ ======== =================================================
-
-Every register-to-register path meets 2.5 ns, and the worst five all end in
-the chunk sums of the frame adder with 917 to 935 ps of slack. The 14 by 18
-bit digit products and the FP8 product shift-and-add are not among them. The
-array holds 1,024 PEs, so the PEs alone come to 22,906,880 cells and
-2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
 
 6. Layout
 =========
@@ -318,6 +318,6 @@ as a pass.
 The array cannot be reduced for a shorter run from the flow configuration
 alone. ``ArrayRows`` and ``ArrayCols`` are constants of ``scn_pkg`` rather
 than parameters of ``scn_npu_top``, so ``SCN_PARAMS`` has nothing to
-override. The full design holds 1,024 ``scn_pe`` instances of 22,370 cells
+override. The full design holds 1,024 ``scn_pe`` instances of 22,449 cells
 each, about 23 million cells for the array alone. ``scn_mac_array`` was not synthesized as a whole, and the
 gate-level test of a synthesized netlist in Icarus was not run.
