@@ -307,13 +307,85 @@ operand) on lanes 4 to 7, A and B scales on lanes 8 and 9, and restore data
 on lanes 10 and 11. Per-row and per-column word buffers feed the wavefront
 register, and a triangular register array applies the skew. For the E4M3
 mode with tensor scales, a table of the tensor-scale product and its
-multiples forms the combined B scale.
+multiples forms the combined B scale. Each lane walker queues its requests
+in a two-entry skid buffer and starts the walk of the next tile in the cycle
+of its last load, so back-to-back tiles reach the array without a bubble
+when every read is granted.
 
-Each PE registers its operands, forms four E2M1 products or one INT8 product,
-sums a span in the block accumulator, and adds it to the FP32 accumulator
-through an 11-stage scale-and-add pipeline with one rounding. An operand at a
-PE input exchanges the accumulators 14 cycles later. After a boundary has
-reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
+A CONV tile is accepted like a GEMM tile. In the following 35 cycles a
+window table records, for each of the 32 tile rows, the word address of
+channel 0 at the window origin, the signed origin row and column and the
+origin's index in the input scale plane. The rows step through the output
+image in raster order from ``(oy_first, ox_first)`` by adding the stride,
+and the products with the pitches are formed once per tile over two
+pipeline stages. The A walkers then step the kernel position along K (the
+next channel word, then the next kernel column, then the next kernel row)
+by adding the dilated pitch offsets, and each request address is the row
+origin plus the kernel offset. A position outside the image issues no read.
+It leaves the request queue at once and returns a zero word through a
+delay line of the read latency, in order with the reads of its lane.
+
+The A scales of a CONV tile come from a different input pixel in every row,
+so lane 8 is then driven by a scale gather instead of its walker. The gather
+computes the scale addresses of eight rows per cycle and splits them into
+runs whose scales share one word. A run reads that word once, or not at all
+when it is the word read last, and a padded row takes the unit scale (E8M0
+0x7F or E4M3 0x38). Two 16-byte words per block are assembled and written
+to the A scale buffers like the words of a GEMM scale run. A block needs at
+least four cycles, so the gather keeps up with MXFP4 blocks of eight cycles
+whenever the 32 rows need at most eight runs, as they do for stride 1 and 2
+over an output row of 32 or more pixels.
+
+Each PE registers its operands and forms per beat four E2M1 products, one
+INT8 product or one FP8 product. INT8 products are summed in a 32-bit
+register that wraps. E2M1 products are summed per span, or per half span in
+the E4M3 mode, in a 32-bit register. Every scaled format then feeds one exact
+term sum of 100 bits, held as four 25-bit chunks whose carries wait one
+cycle in flops, so each cycle holds a single chunk-wide add. An FP8 product
+is one term per beat. An E2M1 span or half span is one token, multiplied by
+its scales as four digit products (the token times the A scale significand
+times 13 bits of the B significand), one per cycle. FP8 terms are delayed by
+four cycles, so every format adds the last term of a span five cycles after
+the span closes, and tokens of different formats never meet.
+
+The span sum is resolved, made a magnitude and normalized in four stages.
+The scale-and-add loop then forms ``RNE_f32(acc + V)`` in a 104-bit frame.
+The operand with the higher leading position is placed exactly with three
+zero guard bits, and the other is shifted right with every lost bit ORed into
+the frame's least significant bit. Each 26-bit chunk is added with a carry in
+of zero and of one, a carry select picks the sum and, for a subtraction that
+turns negative, the complement of the sum without the +1. The loop reads the
+accumulator in its first stage and writes it after the fifth, so one span
+can pass every six cycles against the eight that the E2M1 formats need. A
+boundary flag enters this pipeline five cycles after the boundary reaches the
+span stage, behind the last span of its block and six cycles ahead of the
+first span of the next one.
+
+The registers of the block accumulator are listed in the following table,
+counted in cycles after the operand reaches the PE input.
+
+====== ==============================================================
+Cycle  Registered result
+====== ==============================================================
+1      operands of the PE
+2      products of the beat
+3      span or half-span token, its digits and the span exponent
+4 to 7 digit products in the term register, FP8 terms in the delay
+8      span sum after its last term
+9      chunks with their held carries added
+10     carries between chunks resolved
+11     magnitude and sign
+12     normalized span value and its leading position
+13     accumulator and span aligned in the frame
+14     chunk sums with carry in zero and one
+15     selected magnitude and normalization distance
+16     24 result bits, round bit and sticky bit
+17     rounded FP32 result, or the exchange tag
+18     exchanged value in the shadow register
+====== ==============================================================
+
+An operand at a PE input exchanges the accumulators 18 cycles later. After a
+boundary has reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
 from the last row up, and the buffer feeds the epilogue or the save path.
 Restore rows enter the top of the chain in the same order.
 

@@ -168,6 +168,9 @@ module scn_npu_top
   logic                                               cmd_stg_tile_valid;
   logic                                               cmd_stg_tile_ready;
   scn_tile_cmd_t                                      cmd_stg_tile;
+  logic                                               cmd_vec_job_valid;
+  logic                                               cmd_vec_job_ready;
+  scn_vec_cmd_t                                       cmd_vec_job;
   logic                                               stg_all_commit_valid;
   logic           [       CtxW-1:0]                   stg_all_commit_ctx;
   logic                                               stg_all_cancel_valid;
@@ -319,6 +322,9 @@ module scn_npu_top
       .stg_all_cancel_ctx      (stg_all_cancel_ctx),
       .quant_cmd_blk_done_valid(quant_cmd_blk_done_valid),
       .quant_cmd_blk_done      (quant_cmd_blk_done),
+      .cmd_vec_job_valid       (cmd_vec_job_valid),
+      .cmd_vec_job_ready       (cmd_vec_job_ready),
+      .cmd_vec_job             (cmd_vec_job),
       .fault_all_stop          (fault_all_stop),
       .fault_all_epoch         (fault_all_epoch),
       .fault_all_clear         (fault_all_clear),
@@ -546,15 +552,12 @@ module scn_npu_top
   scn_vector u_vector (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
+      .cmd_vec_job_valid   (cmd_vec_job_valid),
+      .cmd_vec_job_ready   (cmd_vec_job_ready),
+      .cmd_vec_job         (cmd_vec_job),
       .arr_vec_row_valid   (arr_vec_row_valid),
       .arr_vec_row_ready   (arr_vec_row_ready),
       .arr_vec_row         (arr_vec_row),
-      // The command processor does not issue VECTOR tiles yet
-      .cmd_vec_job_valid   (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .cmd_vec_job_ready   (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .cmd_vec_job         ('0),
       .vec_quant_row_valid (vec_quant_row_valid),
       .vec_quant_row_ready (vec_quant_row_ready),
       .vec_quant_row       (vec_quant_row),
