@@ -184,7 +184,7 @@ the unit command that measured it.
        packed arrays, and the synthesis log of ``scripts/flow.sh unit
        scn_vector`` lists no inferred memory, so the memory check passes.
        ABC maps each of the 64 lane instances of that run on its own, and
-       the run had mapped 44 modules after 75 minutes on the loaded
+       the run had mapped 46 modules after 90 minutes on the loaded
        machine when it was stopped, so cells and slack are not known. The
        run predates the GELU stage and the tile reader.
 
