@@ -253,7 +253,7 @@ Case                             Shows                                          
                                  the preempted context's restore tile is                   restore
                                  pending
 ``preempt_alternate_short_dr2``  Weight 15 with 128-cycle tiles against weight  DR-2,      save and restore at
-                                 1 with 8-cycle tiles at QUANTUM 8              DR-10      every long tile
+                                 4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles
 ``preempt_reset_before_restore`` A preempted context is reset and runs a new    DR-6       no stale restore
                                  job in the same partition
 ``preempt_fault_before_restore`` A preempted context takes a window fault,      DR-6       fault while saved

@@ -496,6 +496,10 @@ Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         n
                     open on the port
 =================== ============================= ============================ ==========================================
 
+The counter checks of ``counters_two_contexts`` passed (``make test``): the
+busy counters were 108.3% and 101.6% of the model's array cycles, their sum
+6,449 of 9,719 cycles, and the byte counters equal to the port counts.
+
 The full-size top simulated at 9 to 30 cycles per second on the shared host
 when these cases were written (``make test``, case ``preempt_long_mxfp4``,
 7,700 cycles in 892 s), so the fair-sharing case needs the faster
