@@ -280,13 +280,14 @@ module scn_cmd_tile_gen
 
     case (g3_q.kind)
       KIND_CONV: begin
-        blk.int_acc      = g3_conv.fmt.a_fmt == ELEM_INT8;
-        blk.out_fmt      = g3_conv.fmt.out_fmt;
-        blk.bias_en      = g3_conv.fmt.bias_en;
-        blk.col_scale_en = g3_conv.fmt.col_scale_en;
-        blk.relu         = g3_conv.fmt.relu;
-        blk.gelu         = g3_conv.fmt.gelu;
-        blk.out_pitch16  = g3_conv.out.pitch16;
+        blk.int_acc           = g3_conv.fmt.a_fmt == ELEM_INT8;
+        blk.out_fmt           = g3_conv.fmt.out_fmt;
+        blk.bias_en           = g3_conv.fmt.bias_en;
+        blk.col_scale_en      = g3_conv.fmt.col_scale_en;
+        blk.relu              = g3_conv.fmt.relu;
+        blk.gelu              = g3_conv.fmt.gelu;
+        blk.out_pitch16       = g3_conv.out.pitch16;
+        blk.out_scale_pitch16 = g3_conv.out_scale.pitch16;
       end
 
       KIND_ATTN: begin
@@ -302,9 +303,10 @@ module scn_cmd_tile_gen
           blk.out_fmt     = OUT_MXFP8_E4;
           blk.out_pitch16 = Pitch16W'(2);
         end else if (g3_q.last_key) begin
-          blk.attn.op     = EPI_ATTN_LAST;
-          blk.out_fmt     = g3_attn.fmt.out_fmt;
-          blk.out_pitch16 = g3_attn.out.pitch16;
+          blk.attn.op           = EPI_ATTN_LAST;
+          blk.out_fmt           = g3_attn.fmt.out_fmt;
+          blk.out_pitch16       = g3_attn.out.pitch16;
+          blk.out_scale_pitch16 = g3_attn.out_scale.pitch16;
         end else begin
           blk.attn.op     = EPI_ATTN_PV;
           blk.out_fmt     = OUT_FP32;
@@ -313,22 +315,24 @@ module scn_cmd_tile_gen
       end
 
       KIND_VECTOR: begin
-        blk.out_fmt      = scn_out_fmt_e'(g3_vec.fmt.out_fmt);
-        blk.bias_en      = g3_vec.fmt.bias_en;
-        blk.col_scale_en = g3_vec.fmt.scale_en;
-        blk.relu         = g3_vec.fmt.relu;
-        blk.gelu         = g3_vec.fmt.gelu;
-        blk.out_pitch16  = g3_vec.out.pitch16;
+        blk.out_fmt           = scn_out_fmt_e'(g3_vec.fmt.out_fmt);
+        blk.bias_en           = g3_vec.fmt.bias_en;
+        blk.col_scale_en      = g3_vec.fmt.scale_en;
+        blk.relu              = g3_vec.fmt.relu;
+        blk.gelu              = g3_vec.fmt.gelu;
+        blk.out_pitch16       = g3_vec.out.pitch16;
+        blk.out_scale_pitch16 = g3_vec.out_scale.pitch16;
       end
 
       default: begin
-        blk.int_acc      = g3_gemm.fmt.a_fmt == ELEM_INT8;
-        blk.out_fmt      = g3_gemm.fmt.out_fmt;
-        blk.bias_en      = g3_gemm.fmt.bias_en;
-        blk.col_scale_en = g3_gemm.fmt.col_scale_en;
-        blk.relu         = g3_gemm.fmt.relu;
-        blk.gelu         = g3_gemm.fmt.gelu;
-        blk.out_pitch16  = g3_gemm.out_pitch16;
+        blk.int_acc           = g3_gemm.fmt.a_fmt == ELEM_INT8;
+        blk.out_fmt           = g3_gemm.fmt.out_fmt;
+        blk.bias_en           = g3_gemm.fmt.bias_en;
+        blk.col_scale_en      = g3_gemm.fmt.col_scale_en;
+        blk.relu              = g3_gemm.fmt.relu;
+        blk.gelu              = g3_gemm.fmt.gelu;
+        blk.out_pitch16       = g3_gemm.out_pitch16;
+        blk.out_scale_pitch16 = g3_gemm.a_scale_pitch16;
       end
     endcase
   end

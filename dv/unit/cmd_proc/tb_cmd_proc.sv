@@ -422,6 +422,7 @@ module tb_cmd_proc;
           t.blk.n_valid = 6'((d.n - n0 < 32) ? d.n - n0 : 32);
           t.blk.out_addr = 20'(d.out_addr + m0 * d.out_pitch * 16 + out_col_bytes);
           t.blk.out_pitch16 = 16'(d.out_pitch);
+          t.blk.out_scale_pitch16 = 16'(d.as_pitch);
           t.blk.out_scale_addr = 20'(d.os_addr + ((d.out_fmt == 5) ? 2 * ni : ni) * d.as_pitch * 16
                                      + m0);
           t.blk.bias_addr = 20'(d.bias_addr + n0 * 4);
@@ -705,6 +706,7 @@ module tb_cmd_proc;
             t.blk.n_valid = 6'(min32(d.oc - n0));
             t.blk.out_addr = 20'(d.out_addr + m0 * d.out_pitch * 16 + col * out_half / 2);
             t.blk.out_pitch16 = 16'(d.out_pitch);
+            t.blk.out_scale_pitch16 = 16'(d.os_pitch);
             t.blk.out_scale_addr = 20'(d.os_addr + (col / bso) * d.os_pitch * 16 + m0);
             t.blk.bias_addr = 20'(d.bias_addr + col * 4);
             t.blk.col_scale_addr = 20'(d.w14 + col * 4);
@@ -800,6 +802,7 @@ module tb_cmd_proc;
             x.blk.out_addr = 20'(d.out_addr + 32 * i * d.out_pitch * 16
                                  + 32 * j * half_bytes_of_out(d.out_fmt) / 2);
             x.blk.out_pitch16 = 16'(d.out_pitch);
+            x.blk.out_scale_pitch16 = 16'(d.os_pitch);
             x.blk.out_scale_addr = 20'(d.os_addr + ((d.out_fmt == 5) ? 2 * j : j) * d.os_pitch * 16
                                        + 32 * i);
           end else begin
@@ -877,6 +880,7 @@ module tb_cmd_proc;
         v.blk.out_addr = 20'(d.out_addr + m0 * d.out_pitch * 16
                              + n0 * half_bytes_of_out(d.out_fmt) / 2);
         v.blk.out_pitch16 = 16'(d.out_pitch);
+        v.blk.out_scale_pitch16 = 16'(d.os_pitch);
         v.blk.out_scale_addr = 20'(d.os_addr + ((d.out_fmt == 5) ? 2 * ni : ni) * d.os_pitch * 16
                                    + m0);
         v.blk.bias_addr = 20'(d.pb_addr + 4 * n0);
@@ -1826,6 +1830,12 @@ module tb_cmd_proc;
     if (got.blk.out_pitch16 != want.blk.out_pitch16)
       $display(
           "  blk.out_pitch16: got %0h expected %0h", got.blk.out_pitch16, want.blk.out_pitch16
+      );
+    if (got.blk.out_scale_pitch16 != want.blk.out_scale_pitch16)
+      $display(
+          "  blk.out_scale_pitch16: got %0h expected %0h",
+          got.blk.out_scale_pitch16,
+          want.blk.out_scale_pitch16
       );
     if (got.blk.out_scale_addr != want.blk.out_scale_addr)
       $display(
