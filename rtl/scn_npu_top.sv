@@ -117,6 +117,7 @@ module scn_npu_top
   scn_fault_t                                         cmd_fault;
   logic                                               sched_fault_valid;
   scn_fault_t                                         sched_fault;
+  scn_fault_t                                         sched_fault_named;
   logic                                               dma_fault_valid;
   scn_fault_t                                         dma_fault;
   logic                                               spad_fault_valid;
@@ -596,13 +597,21 @@ module scn_npu_top
   // --------------------------------------------------------------------------
   // Faults, context state and counters
   // --------------------------------------------------------------------------
+  // The scheduler has no descriptor index, so a watchdog fault is named by
+  // the oldest descriptor of its context that has not retired
+  always_comb begin
+    sched_fault_named = sched_fault;
+    sched_fault_named.desc_idx = scn_cmd_pkg::ring_index(
+        cmd_host_retire[sched_fault.ctx], host_all_ctx_cfg[sched_fault.ctx].ring_log2);
+  end
+
   scn_fault_ctr u_fault_ctr (
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .cmd_fault_valid            (cmd_fault_valid),
       .cmd_fault                  (cmd_fault),
       .sched_fault_valid          (sched_fault_valid),
-      .sched_fault                (sched_fault),
+      .sched_fault                (sched_fault_named),
       .dma_fault_valid            (dma_fault_valid),
       .dma_fault                  (dma_fault),
       .spad_fault_valid           (spad_fault_valid),
