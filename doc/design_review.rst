@@ -10,8 +10,8 @@ only the requirements and the plan. They worked concrete cases through it and
 reported faults that they could show with a failing case. A second review of
 the plan added the cases R2-1 to R2-6. Each finding below gives the failing
 case, its severity, the fix now in the design, and the test or run that covers
-it. A test described here as planned is in the test plan but does not run
-yet, and the known-issues list carries it.
+it. Whether each named test passes today is given by ``make test`` and the
+known-issues list, not by this record.
 
 2. Findings
 ===========
@@ -36,7 +36,7 @@ The following table lists every finding.
      - A long MXFP4 tile preempted by an 8-cycle tile resumes at once and restores from a save area that is not yet written.
      - high
      - A context with save words not yet acknowledged by the write-back is not eligible for a restore. Restore data goes through a 4 KiB restore buffer.
-     - Unit test ``operand_stager`` checks that no restore read precedes its save acknowledge. The two-context top-level case is planned.
+     - Unit test ``operand_stager`` checks that no restore read precedes its save acknowledge. Top-level cases ``preempt_long_mxfp4`` and ``preempt_alternate_short_dr2`` (two contexts alternating long and very short tiles with a small quantum).
    * - DR-3
      - A DMA_LOAD whose memory and scratchpad addresses differ mod 16 splits a scratchpad word across two bursts that return in either order, and each whole-word write wipes the other.
      - high
@@ -51,37 +51,37 @@ The following table lists every finding.
      - A high-priority job's store waits behind 12 low-priority write bursts, giving 131% of its standalone latency.
      - high
      - Low-priority contexts hold at most 14 read and 4 write tags while a high-priority context is enabled. An AW issues only when at most one earlier burst has W beats unsent.
-     - Unit test ``dma`` scenario ``lpcap`` (low-priority tag caps). The isolation target test is planned.
+     - Unit test ``dma`` scenario ``lpcap`` (low-priority tag caps). Top-level cases ``iso_hp_mxfp8_64`` (isolation target) and ``tbkt_lp_tag_caps`` (tag caps counted at the memory port).
    * - DR-6
      - A context reset with a tile in flight completes at once, and the old tile's write-back lands in a new tenant's data.
      - high
      - In-flight work carries a per-context epoch that a fault or reset advances, and stale work is dropped. A reset completes only when nothing of the context is in flight.
-     - Unit tests ``fault_ctr`` (reset waits for every busy bit) and ``quantizer`` (stale blocks write nothing). The top-level reset-mid-tile case is planned.
+     - Unit tests ``fault_ctr`` (reset waits for every busy bit) and ``quantizer`` (stale blocks write nothing). Top-level cases ``reset_ctx_tile_dma`` (reset with a tile in the array and bursts open, then a new job in the same partition), ``preempt_reset_before_restore`` and ``preempt_fault_before_restore``.
    * - DR-7
      - A starved weight-1 context whose store waits on its own GEMM's event trips a 20,000-cycle watchdog.
      - high
      - The watchdog pauses while work waits for a grant, and an event wait counts only when nothing else of the context is in flight.
-     - Unit test ``ctx_sched`` (a starved weight-1 context never faults, a real stall does).
+     - Unit test ``ctx_sched`` (a starved weight-1 context never faults, a real stall does). Top-level cases ``wdog_starved_weight1_dr7``, ``wdog_stuck_event`` and ``fault_watchdog_expiry``.
    * - DR-8
      - E2M1 with E4M3 scales and K=64 rounds after each 16-element half and after a separate tensor-scale multiply, so the error exceeds the (K/32)·2^-24 bound.
      - high
      - Exactly one rounding per 32 K-elements in every format, with the halves summed exactly and the tensor scales inside the exact combined scale.
-     - Unit test ``block_acc`` (one large span then many sub-ulp spans, MXFP4) and ``model_numerics`` (accuracy bound). The E4M3-per-16 path is not built.
+     - Unit test ``block_acc`` (one large span then many sub-ulp spans in every format, and the shared tensor scale), ``model_numerics`` and ``model_jobs`` (accuracy bound), and top-level case ``fmt_large_then_small``.
    * - DR-9
      - Low-priority fetches across ring ends fill 14 read tags, or a slow softmax epilogue holds the chain, pushing the high-priority start past 1,000 cycles.
      - high
      - Low-priority fetches count against the low-priority cap, two read tags are reserved for high priority, a 32-row drain buffer follows the chain, and every epilogue takes at most eight cycles per row.
-     - Unit test ``dma`` scenario ``lpcap``. The isolation target test with low-priority ATTN is planned.
+     - Unit test ``dma`` scenario ``lpcap``. Top-level cases ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` with low-priority contexts fetching across their ring ends. Low-priority ATTN is not part of them, because the attention epilogues are not built.
    * - DR-10
      - Restore bandwidth was missing from the scratchpad budget.
      - medium
      - Restore is prefetched at about two words per cycle on its own lanes, and restore waits are charged to the incoming context.
-     - Unit test ``operand_stager`` (restore over its own lanes). The fair-sharing target test is planned.
+     - Unit test ``operand_stager`` (restore over its own lanes). Top-level cases ``share_weighted_1124`` (fair-sharing target) and ``preempt_alternate_short_dr2``.
    * - DR-11
      - Eight panel jobs lose about 150 cycles at each job boundary and give 82% utilization, or 79.9% with a 4-cycle tile gap.
      - medium
      - A compute job whose inputs do not overlap earlier outputs starts once the previous job's last tile has entered. Tiles issue back to back. One GEMM per output block behind panel events.
-     - Unit test ``cmd_proc`` (overlap rule and back-to-back tiles). Top-level case ``utilization_mxfp4_256``.
+     - Unit tests ``cmd_proc`` (overlap rule, back-to-back tiles) and ``operand_stager`` (rate runs with no bubble between tiles). Top-level case ``utilization_mxfp4_256``, measured from the testbench's own count of array tiles.
    * - R2-1
      - J3 reads J1's output while a slow epilogue still writes it, because J3 was compared only with J2's outputs.
      - high
@@ -111,4 +111,4 @@ The following table lists every finding.
      - Both operands carry their own tensor scale, and rounding their product before the job breaks the accuracy bound.
      - high
      - The job carries one FP32 tensor scale per operand, and their product enters the exact combined scale.
-     - Specified in the numerics chapter and modelled, and the stager forms the combined B scale (unit test ``operand_stager``). The PE path for this mode is not built.
+     - Unit tests ``block_acc`` (shared tensor scale with 24 significant bits) and ``operand_stager`` (combined B scale). Top-level case ``fmt_nvfp4``.
