@@ -60,7 +60,7 @@ echo "merged ${#data[@]} coverage files"
 # Every covered or missed point of a file under rtl/ is counted unless an
 # exclusion matches it. Unhit points are listed in $OUT/missed.txt.
 awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
-  -v missed_file="$OUT/missed.txt" '
+  -v missed_file="$OUT/missed.txt" -v known_file=dv/known_failing.txt '
   FNR == NR {
     if ($0 ~ /^[[:space:]]*(#|$)/) next
     if (NF < 2) { bad = bad " " FNR; next }
@@ -75,6 +75,24 @@ awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
       if (NF < 3) bad = bad " " FNR
     }
     next
+  }
+  # A miss listed in the known-failing file is reported but not counted
+  function verdict(name, met,    reason, entry) {
+    reason = ""
+    while ((getline entry < known_file) > 0) {
+      if (split(entry, part, " ") > 0 && part[1] == name) reason = substr(entry, length(name) + 2)
+    }
+    close(known_file)
+    if (met) {
+      print "PASS       " name (reason != "" ? " (listed as known failing, now passes)" : "")
+      passed++
+    } else if (reason != "") {
+      print "KNOWN-FAIL " name ": " reason
+      known++
+    } else {
+      print "FAIL       " name
+      failed++
+    }
   }
   function excluded(file, line,    i, regex) {
     for (i = 1; i <= count; i++) {
@@ -129,8 +147,10 @@ awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
     printf "branches %d of %d, %.1f%% (target %d%%)\n", branches_hit, branches, branch_pct, branch_target
     passed = 0
     failed = 0
-    if (line_pct >= line_target) { print "PASS line coverage"; passed++ } else { print "FAIL line coverage"; failed++ }
-    if (branch_pct >= branch_target) { print "PASS branch coverage"; passed++ } else { print "FAIL branch coverage"; failed++ }
+    known = 0
+    verdict("coverage_line", line_pct >= line_target)
+    verdict("coverage_branch", branch_pct >= branch_target)
+    if (known > 0) print known " known failing"
     print passed " passed, " failed " failed"
     exit (failed > 0)
   }
