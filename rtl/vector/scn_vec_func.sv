@@ -62,6 +62,7 @@ module scn_vec_func
   logic                         info_pop;
   logic         [InfoDepth-1:0] info_used_q;
   logic                         info_room;
+  logic         [ InfoPtrW-1:0] info_tail_q;
 
   assign advance     = !out_valid_q || vec_quant_row_ready;
   assign in_gelu     = vec_func_row.info.gelu;
@@ -123,7 +124,6 @@ module scn_vec_func
   // the serializer and the output, and one entry per block is enough
   scn_blk_info_t [InfoDepth-1:0] info_q;
   logic          [ InfoPtrW-1:0] info_head_q;
-  logic          [ InfoPtrW-1:0] info_tail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

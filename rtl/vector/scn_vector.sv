@@ -221,6 +221,7 @@ module scn_vector
   logic      [Stages:1] valid_q;
   vec_meta_t [Stages:1] meta_q;
   vec_meta_t            meta_s0;
+  logic                 func_row_ready;
 
   always_comb begin
     meta_s0.info       = row_s0.info;
@@ -251,7 +252,6 @@ module scn_vector
     end
   end
 
-  logic       func_row_ready;
   logic [1:0] scale_ready;
   logic [1:0] bias_ready;
   logic       wait_scale;
