@@ -461,7 +461,8 @@ only at a block boundary, with array rows first. The bias prefetch has the
 read lanes first, but a tile read that was presented keeps its lane until its
 grant. SOFTMAX, LAYERNORM and DWCONV tiles and the attention epilogues are
 not built, and ``cmd_vec_job_ready`` stays low for a tile of another
-operation.
+operation. The reciprocal square root lane is built and tested alone but is
+not yet connected to a tile.
 
 The arithmetic blocks of the vector unit are built from two pipelines, an
 FP32 multiply split into 16×16 partial products and an FP32 add. The
@@ -477,6 +478,7 @@ Block              Stages Built from
 ``scn_vec_ldexp``  2      exponent add, subnormal rounding
 ``scn_vec_exp``    73     7 multiplies and 7 adds
 ``scn_vec_recip``  60     5 multiplies and 4 adds
+``scn_vec_rsqrt``  65     6 multiplies, 4 adds and an exponent subtract
 ``scn_vec_gelu``   179    5 multiplies, 2 adds, one exp and one recip
 ================== ====== ==================================================
 

@@ -5,6 +5,7 @@ rtl/vector/scn_vec_fadd.sv
 rtl/vector/scn_vec_ldexp.sv
 rtl/vector/scn_vec_exp.sv
 rtl/vector/scn_vec_recip.sv
+rtl/vector/scn_vec_rsqrt.sv
 rtl/vector/scn_vec_gelu.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv

@@ -6,7 +6,7 @@
 """Writes the line file read by tb_vector. Line kinds, numbers in hex:
 
     F <function> <x> <expected>             function lane check, 0 exp,
-                                            1 recip, 2 GELU
+                                            1 recip, 2 GELU, 3 rsqrt
     P <ready_percent> <out_ready_percent>   phase start
     M <word_addr> <data>                    scratchpad word
     R <ctx> <int> <col_scale> <bias> <relu> <gelu> <scale_addr> <bias_addr>
@@ -64,6 +64,7 @@ def random_int(rng):
 FUNC_EXP = 0
 FUNC_RECIP = 1
 FUNC_GELU = 2
+FUNC_RSQRT = 3
 
 
 def f32(value):
@@ -112,10 +113,25 @@ def gelu_inputs(rng):
     return edges
 
 
+def rsqrt_inputs(rng):
+    edges = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001,
+             0x00000001, 0x00000002, 0x00000003, 0x80000001, 0x007FFFFF, 0x00400000, 0x00200001,
+             0x7F7FFFFF, 0xBF800000, 0x00800000, 0x00800001, 0x3F800000, 0x40000000, 0x40800000,
+             0x3FFFFFFF, 0x407FFFFF, 0x3E800000]
+    for value in (1.0, 2.0, 3.0, 4.0, 1e-5, 1.00001, 0.25):
+        edges += neighbours(f32(value))
+    edges += [(rng.randrange(1, 255) << 23) | rng.randrange(1 << 23) for _ in range(400)]
+    edges += [(rng.randrange(120, 135) << 23) | rng.randrange(1 << 23) for _ in range(100)]
+    edges += [rng.randrange(1 << 23) for _ in range(50)]
+    edges += [rng.getrandbits(32) for _ in range(50)]
+    return edges
+
+
 def function_lines(rng):
     lines = []
     models = ((FUNC_EXP, exp_inputs, nm.exp_f32), (FUNC_RECIP, recip_inputs, nm.recip_f32),
-              (FUNC_GELU, gelu_inputs, nm.gelu_f32))
+              (FUNC_GELU, gelu_inputs, nm.gelu_f32),
+              (FUNC_RSQRT, rsqrt_inputs, nm.rsqrt_f32))
     for function, inputs, model in models:
         values = inputs(rng)
         expect = model(np.array(values, dtype=np.uint32))

@@ -65,15 +65,16 @@ module tb_vector;
   // Function lanes
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned NumFunctions = 3;
-  localparam int unsigned FunctionLatency[NumFunctions] = '{73, 60, 179};
-  localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu"};
+  localparam int unsigned NumFunctions = 4;
+  localparam int unsigned FunctionLatency[NumFunctions] = '{73, 60, 179, 65};
+  localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu", "rsqrt"};
 
   logic [Fp32W-1:0] function_x[NumFunctions];
   logic [Fp32W-1:0] function_y[NumFunctions];
   logic [Fp32W-1:0] function_input_q[NumFunctions][$];
   logic [Fp32W-1:0] function_expect_q[NumFunctions][$];
   int unsigned function_checked;
+  int unsigned function_checked_each[NumFunctions];
 
   scn_vec_exp u_exp (
       .clk           (clk),
@@ -94,6 +95,13 @@ module tb_vector;
       .gelu_enable     (1'b1),
       .gelu_x_s0       (function_x[2]),
       .gelu_result_s179(function_y[2])
+  );
+
+  scn_vec_rsqrt u_rsqrt (
+      .clk             (clk),
+      .rsqrt_enable    (1'b1),
+      .rsqrt_x_s0      (function_x[3]),
+      .rsqrt_result_s65(function_y[3])
   );
 
   // Every lane takes one input per cycle and is checked its latency later
@@ -123,6 +131,7 @@ module tb_vector;
                  ));
           end
           function_checked++;
+          function_checked_each[function_index]++;
         end
         if (cycle < count[function_index]) begin
           function_x[function_index] = function_input_q[function_index].pop_front();
@@ -348,6 +357,7 @@ module tb_vector;
     reads             = 0;
     for (int stage = 0; stage < SpadRdLatency; stage++) return_valid[stage] = '0;
     function_checked = 0;
+    function_checked_each = '{default: 0};
     block_job = '0;
     block_done = 1;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
@@ -372,7 +382,7 @@ module tb_vector;
         end
         "P": begin
           if (function_input_q[0].size() + function_input_q[1].size()
-              + function_input_q[2].size() > 0) begin
+              + function_input_q[2].size() + function_input_q[3].size() > 0) begin
             run_functions();
           end
           void'($fscanf(file, "%h %h", ready_percent, out_ready_percent));
@@ -474,6 +484,11 @@ module tb_vector;
     if (checked == 0 || reads == 0 || function_checked == 0 || gelu_rate_checked == 0
         || tile_rows_checked == 0) begin
       fail("no traffic ran");
+    end
+    for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+      if (function_checked_each[function_index] == 0) begin
+        fail($sformatf("no %s values checked", FunctionName[function_index]));
+      end
     end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
              function_checked, phases, checked, tile_rows_checked, reads);
