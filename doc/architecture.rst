@@ -459,10 +459,31 @@ epilogue, and the scale and bias vectors are fetched like those of an array
 block. The input takes array rows or tile rows for a whole block and switches
 only at a block boundary, with array rows first. The bias prefetch has the
 read lanes first, but a tile read that was presented keeps its lane until its
-grant. SOFTMAX, LAYERNORM and DWCONV tiles and the attention epilogues are
-not built, and ``cmd_vec_job_ready`` stays low for a tile of another
-operation. The reciprocal square root lane is built and tested alone but is
-not yet connected to a tile.
+grant. DWCONV tiles and the attention epilogues are not built, and
+``cmd_vec_job_ready`` stays low for a DWCONV tile.
+
+SOFTMAX and LAYERNORM rows pass through ``scn_vec_norm`` between the tile
+reader and the epilogue input. It splits a row into eight chunks of four lanes
+and sends one chunk per cycle into a fixed-latency pipeline, so a row is taken
+every eight cycles. Row sums and maxima use ``scn_vec_reduce``, which forms
+the first two tree levels inside a chunk and the last three across chunks, in
+the tree order of the numerics chapter. A result that every lane of a row
+needs (the maximum, the reciprocal of the sum, the mean and the reciprocal
+standard deviation) is held in one register from chunk 0 to chunk 7 of its
+row. The LAYERNORM row leaves as ``d × rsqrt(variance + eps)``, and the
+epilogue applies gamma and beta as its elementwise scale and bias, read from
+``param_a_addr`` and ``param_b_addr``. SOFTMAX rows leave the epilogue
+unchanged. Rows of another operation wait until the rows in flight have left,
+so rows stay in order. The following table gives the stages from chunk 0 to
+the last result chunk.
+
+===================== ====== ============================================
+Pipeline              Stages Steps
+===================== ====== ============================================
+``scn_vec_softmax``   191    maximum, subtract, exp, sum, recip, multiply
+``scn_vec_layernorm`` 197    sum, mean, subtract, square, sum, variance,
+                             eps add, rsqrt, multiply
+===================== ====== ============================================
 
 The arithmetic blocks of the vector unit are built from two pipelines, an
 FP32 multiply split into 16×16 partial products and an FP32 add. The

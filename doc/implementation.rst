@@ -248,7 +248,8 @@ the unit command that measured it.
        ABC maps each of the 64 lane instances of that run on its own, and
        the run had mapped 46 modules after 90 minutes on the loaded
        machine when it was stopped, so cells and slack are not known. The
-       run predates the GELU stage and the tile reader.
+       run predates the GELU stage, the tile reader and the SOFTMAX and
+       LAYERNORM pipelines.
 
 The worst paths of the units that met timing are listed in the following
 table for reference.

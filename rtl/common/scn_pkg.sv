@@ -618,6 +618,17 @@ package scn_pkg;
     scn_blk_info_t        blk;
   } scn_vec_cmd_t;
 
+  // Four-lane chunk of a SOFTMAX or LAYERNORM row inside the vector unit.
+  // chunk k holds lanes 4k to 4k+3, and lanes at or past count are excluded.
+  typedef struct packed {
+    logic             valid;
+    logic [2:0]       chunk;
+    logic [4:0]       row;
+    logic             last_row;
+    logic [5:0]       count;
+    logic [Fp32W-1:0] eps;
+  } scn_vec_chunk_tag_t;
+
   // --------------------------------------------------------------------------
   // Operand lanes, stager to array edge
   // --------------------------------------------------------------------------

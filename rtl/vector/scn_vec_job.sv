@@ -18,9 +18,12 @@ module scn_vec_job
     input  scn_vec_cmd_t cmd_vec_job,
 
     // Rows into the epilogue
-    output logic         job_vec_row_valid,
-    input  logic         vec_job_row_ready,
-    output scn_acc_row_t job_vec_row,
+    output logic                     job_vec_row_valid,
+    input  logic                     vec_job_row_ready,
+    output scn_acc_row_t             job_vec_row,
+    output scn_vec_op_e              job_vec_op,
+    output logic         [      5:0] job_vec_count,
+    output logic         [Fp32W-1:0] job_vec_eps,
 
     // Scratchpad read lanes, granted only when the bias prefetch leaves them
     output logic          [RD_LANES-1:0]                   job_spad_req_valid,
@@ -69,8 +72,8 @@ module scn_vec_job
   logic         [     3:0] row_words;
   logic         [RowW-1:0] rows_read;
 
-  // Only ELEMENTWISE tiles are taken. The other operations are not built,
-  // and the checker flags a tile of them. The ready is held low in reset.
+  // DWCONV tiles are not built, and the checker flags a tile of them. The
+  // ready is held low in reset.
   logic                    run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,7 +84,8 @@ module scn_vec_job
     end
   end
 
-  assign cmd_vec_job_ready = run_q && !active_q && cmd_vec_job.op == VOP_ELEMENTWISE;
+  assign cmd_vec_job_ready = run_q && !active_q && (cmd_vec_job.op == VOP_ELEMENTWISE
+                          || cmd_vec_job.op == VOP_SOFTMAX || cmd_vec_job.op == VOP_LAYERNORM);
   assign mx_in = cmd_q.in_fmt != InFp32;
   assign tile_done = row_take && out_row_q == RowW'(Rows - 1);
   assign rows_read = RowW'(cmd_q.blk.m_valid);
@@ -350,8 +354,15 @@ module scn_vec_job
     job_vec_row.info.col_scale_en   = cmd_q.scale_en;
     job_vec_row.info.col_scale_addr = cmd_q.param_a_addr;
     job_vec_row.info.bias_addr      = cmd_q.param_b_addr;
-    job_vec_row.row                 = out_row_q[4:0];
-    job_vec_row.last_row            = out_row_q == RowW'(Rows - 1);
+    // LAYERNORM takes gamma and beta in the epilogue as its scale and bias
+    if (cmd_q.op == VOP_SOFTMAX || cmd_q.op == VOP_LAYERNORM) begin
+      job_vec_row.info.col_scale_en = cmd_q.op == VOP_LAYERNORM;
+      job_vec_row.info.bias_en      = cmd_q.op == VOP_LAYERNORM;
+      job_vec_row.info.relu         = 1'b0;
+      job_vec_row.info.gelu         = 1'b0;
+    end
+    job_vec_row.row      = out_row_q[4:0];
+    job_vec_row.last_row = out_row_q == RowW'(Rows - 1);
     for (int lane = 0; lane < LANES; lane++) begin
       if (mx_in) begin
         lane_value = convert(cmd_q.in_fmt, codes[lane], row_scale);
@@ -367,6 +378,9 @@ module scn_vec_job
   end
 
   assign job_vec_row_valid = row_ready;
+  assign job_vec_op        = cmd_q.op;
+  assign job_vec_count     = cmd_q.cols_valid;
+  assign job_vec_eps       = cmd_q.eps;
 
   // ----------------------------------------------------------------------------
   // Busy

@@ -44,7 +44,7 @@ module scn_vec_rsqrt
   end
 
   logic        [22:0] fraction_s1;
-  logic signed [ 9:0] exponent_s1;
+  logic signed [ 8:0] exponent_s1;
   special_t           special_s1;
   special_t           special_s64;
 
@@ -53,10 +53,10 @@ module scn_vec_rsqrt
       special_s1 <= special_s0;
       if (rsqrt_x_s0[30:23] == 8'd0) begin
         fraction_s1 <= 23'(rsqrt_x_s0[22:0] << (mantissa_lz + 5'd1));
-        exponent_s1 <= -10'sd127 - 10'(mantissa_lz);
+        exponent_s1 <= -9'sd127 - 9'(mantissa_lz);
       end else begin
         fraction_s1 <= rsqrt_x_s0[22:0];
-        exponent_s1 <= $signed({2'b00, rsqrt_x_s0[30:23]}) - 10'sd127;
+        exponent_s1 <= $signed({1'b0, rsqrt_x_s0[30:23]}) - 9'sd127;
       end
     end
   end
@@ -223,15 +223,14 @@ module scn_vec_rsqrt
   // y = S + S * h, then y * 2^-floor(E/2)
   // ----------------------------------------------------------------------------
 
-  logic        [Fp32W-1:0] root_table_s52;
-  logic        [Fp32W-1:0] root_table_s59;
-  logic        [Fp32W-1:0] product_s59;
+  logic [Fp32W-1:0] root_table_s52;
+  logic [Fp32W-1:0] root_table_s59;
+  logic [Fp32W-1:0] product_s59;
   // The polynomial result is positive, so its sign bit is not read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [Fp32W-1:0] y_s64;
+  logic [Fp32W-1:0] y_s64;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [      9:0] exponent_s64;
-  logic signed [      9:0] half_exponent;
+  logic [      7:0] half_exponent_s64;
 
   scn_vec_delay #(
       .WIDTH(Fp32W),
@@ -253,14 +252,15 @@ module scn_vec_rsqrt
       .delay_out   (root_table_s59)
   );
 
+  // floor(E / 2) of E in [-149, 127] fits eight bits
   scn_vec_delay #(
-      .WIDTH(10),
+      .WIDTH(8),
       .DEPTH(63)
   ) u_exponent_delay (
       .clk         (clk),
       .delay_enable(rsqrt_enable),
-      .delay_in    (exponent_s1),
-      .delay_out   (exponent_s64)
+      .delay_in    (exponent_s1[8:1]),
+      .delay_out   (half_exponent_s64)
   );
 
   scn_vec_fmul u_y_mul (
@@ -280,8 +280,7 @@ module scn_vec_rsqrt
   );
 
   // y lies in (0.5, 1] and the input exponent in [-149, 127], so the result
-  // stays normal and the scaling is an exact exponent add
-  assign half_exponent = exponent_s64 >>> 1;
+  // stays normal and the scaling is an exact exponent subtract
 
   // ----------------------------------------------------------------------------
   // Special cases
@@ -296,7 +295,7 @@ module scn_vec_rsqrt
       end else if (special_s64.infinite) begin
         rsqrt_result_s65 <= '0;
       end else begin
-        rsqrt_result_s65 <= {1'b0, 8'(y_s64[30:23] - half_exponent[7:0]), y_s64[22:0]};
+        rsqrt_result_s65 <= {1'b0, 8'(y_s64[30:23] - half_exponent_s64), y_s64[22:0]};
       end
     end
   end

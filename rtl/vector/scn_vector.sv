@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_vector.sv
-// FP32 epilogue and ELEMENTWISE vector tiles
+// FP32 epilogue and VECTOR tiles
 // ============================================================================
 
 module scn_vector
@@ -65,9 +65,16 @@ module scn_vector
   // VECTOR tile reader
   // ----------------------------------------------------------------------------
 
+  logic                           read_row_valid;
+  logic                           read_row_ready;
+  scn_acc_row_t                   read_row;
+  scn_vec_op_e                    read_op;
+  logic          [           5:0] read_count;
+  logic          [     Fp32W-1:0] read_eps;
   logic                           job_row_valid;
   logic                           job_row_ready;
   scn_acc_row_t                   job_row;
+  logic          [    NumCtx-1:0] norm_busy;
   logic          [VecRdLanes-1:0] job_req_valid;
   scn_spad_req_t [VecRdLanes-1:0] job_req;
   logic          [VecRdLanes-1:0] job_req_ready;
@@ -82,14 +89,34 @@ module scn_vector
       .cmd_vec_job_valid (cmd_vec_job_valid),
       .cmd_vec_job_ready (cmd_vec_job_ready),
       .cmd_vec_job       (cmd_vec_job),
-      .job_vec_row_valid (job_row_valid),
-      .vec_job_row_ready (job_row_ready),
-      .job_vec_row       (job_row),
+      .job_vec_row_valid (read_row_valid),
+      .vec_job_row_ready (read_row_ready),
+      .job_vec_row       (read_row),
+      .job_vec_op        (read_op),
+      .job_vec_count     (read_count),
+      .job_vec_eps       (read_eps),
       .job_spad_req_valid(job_req_valid),
       .job_spad_req      (job_req),
       .spad_job_req_ready(job_req_ready),
       .spad_job_rdata    (spad_vec_rdata),
       .job_vec_busy      (job_busy)
+  );
+
+  scn_vec_norm #(
+      .LANES(LANES)
+  ) u_norm (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_norm_row_valid(read_row_valid),
+      .norm_job_row_ready(read_row_ready),
+      .job_norm_row      (read_row),
+      .job_norm_op       (read_op),
+      .job_norm_count    (read_count),
+      .job_norm_eps      (read_eps),
+      .norm_vec_row_valid(job_row_valid),
+      .vec_norm_row_ready(job_row_ready),
+      .norm_vec_row      (job_row),
+      .norm_vec_busy     (norm_busy)
   );
 
   // ----------------------------------------------------------------------------
@@ -425,7 +452,7 @@ module scn_vector
   end
 
   always_comb begin
-    busy_d = fetch_busy | func_busy | job_busy;
+    busy_d = fetch_busy | func_busy | job_busy | norm_busy;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (skid_count_q[ctx] != 2'd0) begin
         busy_d[ctx] = 1'b1;

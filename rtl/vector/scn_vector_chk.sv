@@ -55,10 +55,10 @@ module scn_vector_chk
   ))
   else $error("%m: VECTOR tile changed before it was taken");
 
-  // Only ELEMENTWISE tiles are built
+  // DWCONV tiles are not built
   a_job_supported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_vec_job_valid |-> cmd_vec_job.op == VOP_ELEMENTWISE)
+      cmd_vec_job_valid |-> cmd_vec_job.op inside {VOP_ELEMENTWISE, VOP_SOFTMAX, VOP_LAYERNORM})
   else $error("%m: VECTOR operation %0d is not built", cmd_vec_job.op);
 
   a_tile_row_stable :

@@ -7,6 +7,11 @@ rtl/vector/scn_vec_exp.sv
 rtl/vector/scn_vec_recip.sv
 rtl/vector/scn_vec_rsqrt.sv
 rtl/vector/scn_vec_gelu.sv
+rtl/vector/scn_vec_fmax.sv
+rtl/vector/scn_vec_reduce.sv
+rtl/vector/scn_vec_softmax.sv
+rtl/vector/scn_vec_layernorm.sv
+rtl/vector/scn_vec_norm.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv

@@ -1,1 +1,2 @@
 rtl/vector/scn_vector_chk.sv
+rtl/vector/scn_vec_norm_chk.sv

@@ -14,7 +14,8 @@
     O <32 lane words>                       expected output row, in order
     J <ctx> <in_fmt> <in_addr> <in_pitch16> <in_scale_addr> <cols>
       <m_valid> <scale_en> <param_a> <param_b> <bias_en> <relu> <gelu>
-      <job_id>                              ELEMENTWISE tile
+      <job_id> <op> <eps>                   VECTOR tile, op 1 ELEMENTWISE,
+                                            2 SOFTMAX, 3 LAYERNORM
     V <row> <32 lane words>                 expected row of the last tile
     Z                                       phase end
     Q                                       end of file"""
@@ -186,9 +187,12 @@ def block(rng, out, region):
 
 
 # ----------------------------------------------------------------------------
-# ELEMENTWISE tiles
+# VECTOR tiles
 # ----------------------------------------------------------------------------
 IN_FP32 = 0
+OP_ELEMENTWISE = 1
+OP_SOFTMAX = 2
+OP_LAYERNORM = 3
 IN_FORMATS = {2: nm.FMT_E4M3, 3: nm.FMT_E5M2, 4: nm.FMT_E2M1}
 VECTOR_JOB_FLAG = 0x800
 
@@ -215,8 +219,29 @@ def random_scale(rng):
     return rng.randrange(110, 145)
 
 
-def vector_tile(rng, out, region, job):
+def norm_input(rng):
+    """Mostly moderate values, so that rows do not all saturate."""
+    pick = rng.randrange(40)
+    if pick == 0:
+        return rng.choice(SPECIAL_F32)
+    if pick == 1:
+        return random_f32(rng, 30)
+    return f32(rng.uniform(-1.0, 1.0) * 2.0 ** rng.randrange(-6, 6))
+
+
+def random_eps(rng):
+    pick = rng.randrange(6)
+    if pick == 0:
+        return 0
+    if pick == 1:
+        return random_f32(rng, 20) & 0x7FFFFFFF
+    return f32(rng.choice((1e-5, 1e-6, 1e-12, 0.25)))
+
+
+def vector_tile(rng, out, region, job, op=OP_ELEMENTWISE):
     in_fmt = rng.choice((IN_FP32, IN_FP32, 2, 3, 4))
+    if op != OP_ELEMENTWISE:
+        in_fmt = rng.choice((IN_FP32, IN_FP32, IN_FP32, 2, 3, 4))
     m_valid = rng.choice((32, rng.randrange(1, 33)))
     cols = rng.choice((32, rng.randrange(1, 33)))
     words = {IN_FP32: 8, 2: 2, 3: 2, 4: 1}[in_fmt]
@@ -229,6 +254,7 @@ def vector_tile(rng, out, region, job):
     bias_en = rng.randrange(2)
     activation = rng.choice((nm.ACT_NONE, nm.ACT_RELU, nm.ACT_GELU))
     ctx = rng.randrange(8)
+    eps = random_eps(rng)
     scales = [random_f32(rng, 20) for _ in range(LANES)]
     biases = [random_f32(rng, 20) for _ in range(LANES)]
     for word, data in enumerate(vector_words(scales)):
@@ -236,6 +262,10 @@ def vector_tile(rng, out, region, job):
     for word, data in enumerate(vector_words(biases)):
         out.append(f"M {param_b // 16 + word:x} {data:032x}")
     row_scales = [random_scale(rng) for _ in range(32)]
+    if op != OP_ELEMENTWISE:
+        # Scales near one, so that few rows are all NaN or one-hot
+        row_scales = [rng.randrange(118, 129) if rng.randrange(8) else scale
+                      for scale in row_scales]
     if in_fmt != IN_FP32:
         run = bytes(row_scales)
         out.append(f"M {scale_addr // 16:x} {int.from_bytes(run[:16], 'little'):032x}")
@@ -243,7 +273,8 @@ def vector_tile(rng, out, region, job):
     expect = []
     for row in range(32):
         if in_fmt == IN_FP32:
-            raw = [random_f32(rng, 30) for _ in range(LANES)]
+            draw = random_f32 if op == OP_ELEMENTWISE else lambda rng, _: norm_input(rng)
+            raw = [draw(rng, 30) for _ in range(LANES)]
             data = b"".join(v.to_bytes(4, "little") for v in raw)
             values = raw
         else:
@@ -260,14 +291,28 @@ def vector_tile(rng, out, region, job):
                 out.append(f"M {in_addr // 16 + row * pitch16 + word:x} "
                            f"{int.from_bytes(data[16 * word:16 * word + 16], 'little'):032x}")
         x = [value if (lane < cols and row < m_valid) else 0 for lane, value in enumerate(values)]
-        if scale_en:
-            x = nm.mul_f32(np.array(x, dtype=np.uint32), np.array(scales, dtype=np.uint32))
-        result = nm.epilogue(x, False, bias_bits=biases if bias_en else None, activation=activation)
+        x = np.array(x, dtype=np.uint32)
+        if op == OP_SOFTMAX:
+            result = nm.softmax_row(x, cols)
+        elif op == OP_LAYERNORM:
+            # Lanes past COLS are dropped by the write-back. The epilogue
+            # still applies the full gamma and beta words to their +0.0.
+            result = nm.layernorm_row(x, cols, np.array(scales, dtype=np.uint32),
+                                      np.array(biases, dtype=np.uint32), np.uint32(eps))
+            padded = nm.add_f32(nm.mul_f32(np.zeros(LANES, dtype=np.uint32),
+                                           np.array(scales, dtype=np.uint32)),
+                                np.array(biases, dtype=np.uint32))
+            result = np.where(np.arange(LANES) < cols, result, padded)
+        else:
+            if scale_en:
+                x = nm.mul_f32(x, np.array(scales, dtype=np.uint32))
+            result = nm.epilogue(x, False, bias_bits=biases if bias_en else None,
+                                 activation=activation)
         expect.append(f"V {row:x} " + " ".join(f"{int(v):x}" for v in result))
     out.append(f"J {ctx:x} {in_fmt:x} {in_addr:x} {pitch16:x} {scale_addr:x} {cols:x} {m_valid:x} "
                f"{scale_en:x} {param_a:x} {param_b:x} {bias_en:x} "
                f"{int(activation == nm.ACT_RELU):x} {int(activation == nm.ACT_GELU):x} "
-               f"{VECTOR_JOB_FLAG | job:x}")
+               f"{VECTOR_JOB_FLAG | job:x} {op:x} {eps:x}")
     out += expect
     return param_b + 128
 
@@ -281,9 +326,13 @@ def main():
     lines = function_lines(rng)
     region = 0
     job = 0
-    for ready, out_ready, blocks, tiles in ((100, 100, 6, 0), (60, 80, 8, 0), (30, 50, 6, 0),
-                                            (90, 100, 8, 0), (100, 100, 0, 6), (100, 100, 6, 6),
-                                            (50, 70, 6, 8)):
+    phases = ((100, 100, 6, 0, (OP_ELEMENTWISE,)), (60, 80, 8, 0, (OP_ELEMENTWISE,)),
+              (30, 50, 6, 0, (OP_ELEMENTWISE,)), (90, 100, 8, 0, (OP_ELEMENTWISE,)),
+              (100, 100, 0, 6, (OP_ELEMENTWISE,)), (100, 100, 6, 6, (OP_ELEMENTWISE,)),
+              (50, 70, 6, 8, (OP_ELEMENTWISE,)), (100, 100, 0, 6, (OP_SOFTMAX, OP_LAYERNORM)),
+              (100, 100, 4, 8, (OP_SOFTMAX, OP_LAYERNORM, OP_ELEMENTWISE)),
+              (40, 60, 4, 8, (OP_SOFTMAX, OP_LAYERNORM, OP_ELEMENTWISE)))
+    for ready, out_ready, blocks, tiles, ops in phases:
         lines.append(f"P {ready:x} {out_ready:x}")
         expect = []
         for _ in range(blocks):
@@ -291,7 +340,7 @@ def main():
             expect += block_expect
         for _ in range(tiles):
             job += 1
-            region = vector_tile(rng, lines, region, job)
+            region = vector_tile(rng, lines, region, job, rng.choice(ops))
         lines += expect
         lines.append("Z")
     lines.append("Q")

@@ -205,6 +205,7 @@ module tb_vector;
   scn_vec_cmd_t job_q[$];
   scn_acc_row_t tile_expect_q[$];
   int unsigned tile_rows_checked = 0;
+  int unsigned tile_rows_of_op[8] = '{default: 0};
 
   always @(posedge clk) begin
     if (rst_n && vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.info.job_id[JobIdW-1])
@@ -414,9 +415,9 @@ module tb_vector;
           rows_q.push_back(row);
         end
         "J": begin
-          for (int index = 0; index < 14; index++) void'($fscanf(file, "%h", value[index]));
+          for (int index = 0; index < 16; index++) void'($fscanf(file, "%h", value[index]));
           job                  = '0;
-          job.op               = VOP_ELEMENTWISE;
+          job.op               = scn_vec_op_e'(value[14]);
           job.blk.ctx          = CtxW'(value[0]);
           job.in_fmt           = 4'(value[1]);
           job.in_addr          = SpadAddrW'(value[2]);
@@ -436,7 +437,7 @@ module tb_vector;
           job.blk.out_pitch16  = Pitch16W'($urandom);
           job.blk.last_block   = 1'($urandom);
           job.blk.col_scale_en = 1'($urandom);
-          job.eps              = $urandom;
+          job.eps              = value[15];
           job_q.push_back(job);
         end
         "V": begin
@@ -446,10 +447,17 @@ module tb_vector;
           row.info.col_scale_en   = job.scale_en;
           row.info.col_scale_addr = job.param_a_addr;
           row.info.bias_addr      = job.param_b_addr;
-          row.row                 = 5'(value[0]);
-          row.last_row            = value[0] == 31;
+          if (job.op != VOP_ELEMENTWISE) begin
+            row.info.col_scale_en = job.op == VOP_LAYERNORM;
+            row.info.bias_en      = job.op == VOP_LAYERNORM;
+            row.info.relu         = 1'b0;
+            row.info.gelu         = 1'b0;
+          end
+          row.row      = 5'(value[0]);
+          row.last_row = value[0] == 31;
           for (int lane = 0; lane < Lanes; lane++) void'($fscanf(file, "%h", row.data[lane]));
           tile_expect_q.push_back(row);
+          tile_rows_of_op[job.op]++;
         end
         "O": begin
           for (int lane = 0; lane < Lanes; lane++) begin
@@ -485,6 +493,11 @@ module tb_vector;
         || tile_rows_checked == 0) begin
       fail("no traffic ran");
     end
+    // Every phase waits until its expected tile rows are all checked
+    if (tile_rows_of_op[VOP_ELEMENTWISE] == 0 || tile_rows_of_op[VOP_SOFTMAX] == 0
+        || tile_rows_of_op[VOP_LAYERNORM] == 0) begin
+      fail("a VECTOR operation ran no tile");
+    end
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       if (function_checked_each[function_index] == 0) begin
         fail($sformatf("no %s values checked", FunctionName[function_index]));
@@ -492,6 +505,9 @@ module tb_vector;
     end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
              function_checked, phases, checked, tile_rows_checked, reads);
+    $display("vector: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d",
+             tile_rows_of_op[VOP_ELEMENTWISE], tile_rows_of_op[VOP_SOFTMAX],
+             tile_rows_of_op[VOP_LAYERNORM]);
     $display("TEST vector PASS");
     $finish;
   end

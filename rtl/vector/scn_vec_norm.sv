@@ -1,0 +1,289 @@
+// ============================================================================
+// scn_vec_norm.sv
+// SOFTMAX and LAYERNORM rows of VECTOR tiles
+// ============================================================================
+
+module scn_vec_norm
+  import scn_pkg::*;
+#(
+    parameter int unsigned LANES = VecLanes
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rows from the tile reader
+    input  logic                     job_norm_row_valid,
+    output logic                     norm_job_row_ready,
+    input  scn_acc_row_t             job_norm_row,
+    input  scn_vec_op_e              job_norm_op,
+    input  logic         [      5:0] job_norm_count,
+    input  logic         [Fp32W-1:0] job_norm_eps,
+
+    // Rows to the epilogue
+    output logic         norm_vec_row_valid,
+    input  logic         vec_norm_row_ready,
+    output scn_acc_row_t norm_vec_row,
+
+    output logic [NumCtx-1:0] norm_vec_busy
+);
+
+  localparam int unsigned ChunkLanes = 4;
+  localparam int unsigned Chunks = LANES / ChunkLanes;
+  localparam int unsigned InfoDepth = 4;
+  localparam int unsigned InfoPtrW = $clog2(InfoDepth);
+  localparam int unsigned FlightW = 6;
+  localparam int unsigned ChunkW = 3;
+
+  if (Chunks != 8) begin : g_lane_check
+    $error("scn_vec_norm: a row must take eight chunks of four lanes");
+  end
+
+  // ----------------------------------------------------------------------------
+  // Entry
+  // ----------------------------------------------------------------------------
+
+  // Rows of one operation follow each other at one per eight cycles. A row
+  // of the other operation, or one that passes through, waits until the
+  // rows in flight have left, so rows leave in order.
+  logic                            advance;
+  logic                            out_valid_q;
+  logic                            in_norm;
+  logic                            in_softmax_op;
+  logic                            in_take;
+  logic                            serial_valid_q;
+  logic                            serial_last;
+  logic [   ChunkW-1:0]            serial_chunk_q;
+  logic [    LANES-1:0][Fp32W-1:0] serial_data_q;
+  logic [          4:0]            serial_row_q;
+  logic                            serial_last_row_q;
+  logic                            serial_softmax_q;
+  logic [          5:0]            serial_count_q;
+  logic [    Fp32W-1:0]            serial_eps_q;
+  logic [  FlightW-1:0]            flight_q;
+  logic                            flight_softmax_q;
+  logic                            in_block_q;
+  logic                            info_push;
+  logic                            info_pop;
+  logic                            info_room;
+  logic [InfoDepth-1:0]            info_used_q;
+  logic [ InfoPtrW-1:0]            info_head_q;
+  logic [ InfoPtrW-1:0]            info_tail_q;
+  logic                            row_done;
+
+  assign advance       = !out_valid_q || vec_norm_row_ready;
+  assign in_norm       = job_norm_op == VOP_SOFTMAX || job_norm_op == VOP_LAYERNORM;
+  assign in_softmax_op = job_norm_op == VOP_SOFTMAX;
+  assign serial_last   = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
+  assign info_room     = !info_used_q[info_tail_q];
+
+  always_comb begin
+    if (in_norm) begin
+      norm_job_row_ready = advance && (!serial_valid_q || serial_last)
+                        && (flight_q == '0 || flight_softmax_q == in_softmax_op)
+                        && (in_block_q || info_room);
+    end else begin
+      norm_job_row_ready = advance && !serial_valid_q && flight_q == '0;
+    end
+  end
+
+  assign in_take   = job_norm_row_valid && norm_job_row_ready;
+  assign info_push = in_take && in_norm && !in_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block_q       <= 1'b0;
+      flight_q         <= '0;
+      flight_softmax_q <= 1'b0;
+    end else begin
+      if (in_take && in_norm) begin
+        in_block_q       <= !job_norm_row.last_row;
+        flight_softmax_q <= in_softmax_op;
+      end
+      flight_q <= flight_q + FlightW'(in_take && in_norm) - FlightW'(advance && row_done);
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Serializer
+  // ----------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_valid_q <= 1'b0;
+      serial_chunk_q <= '0;
+    end else if (advance) begin
+      if (in_take && in_norm) begin
+        serial_valid_q <= 1'b1;
+        serial_chunk_q <= '0;
+      end else if (serial_last) begin
+        serial_valid_q <= 1'b0;
+        serial_chunk_q <= '0;
+      end else if (serial_valid_q) begin
+        serial_chunk_q <= serial_chunk_q + ChunkW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && in_take && in_norm) begin
+      serial_data_q     <= job_norm_row.data;
+      serial_row_q      <= job_norm_row.row;
+      serial_last_row_q <= job_norm_row.last_row;
+      serial_softmax_q  <= in_softmax_op;
+      serial_count_q    <= job_norm_count;
+      serial_eps_q      <= job_norm_eps;
+    end
+  end
+
+  scn_vec_chunk_tag_t                  serial_tag;
+  scn_vec_chunk_tag_t                  softmax_tag_in;
+  scn_vec_chunk_tag_t                  norm_tag_in;
+  logic               [3:0][Fp32W-1:0] serial_chunk;
+
+  always_comb begin
+    serial_tag.valid    = serial_valid_q;
+    serial_tag.chunk    = serial_chunk_q;
+    serial_tag.row      = serial_row_q;
+    serial_tag.last_row = serial_last_row_q;
+    serial_tag.count    = serial_count_q;
+    serial_tag.eps      = serial_eps_q;
+    for (int lane = 0; lane < ChunkLanes; lane++) begin
+      serial_chunk[lane] = serial_data_q[ChunkLanes*serial_chunk_q+lane];
+    end
+    softmax_tag_in       = serial_tag;
+    softmax_tag_in.valid = serial_valid_q && serial_softmax_q;
+    norm_tag_in          = serial_tag;
+    norm_tag_in.valid    = serial_valid_q && !serial_softmax_q;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Pipelines
+  // ----------------------------------------------------------------------------
+
+  scn_vec_chunk_tag_t                  softmax_tag_out;
+  scn_vec_chunk_tag_t                  norm_tag_out;
+  logic               [3:0][Fp32W-1:0] softmax_chunk_out;
+  logic               [3:0][Fp32W-1:0] norm_chunk_out;
+
+  scn_vec_softmax u_softmax (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .softmax_enable    (advance),
+      .softmax_tag_s0    (softmax_tag_in),
+      .softmax_chunk_s0  (serial_chunk),
+      .softmax_tag_s191  (softmax_tag_out),
+      .softmax_chunk_s191(softmax_chunk_out)
+  );
+
+  scn_vec_layernorm u_layernorm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .norm_enable    (advance),
+      .norm_tag_s0    (norm_tag_in),
+      .norm_chunk_s0  (serial_chunk),
+      .norm_tag_s197  (norm_tag_out),
+      .norm_chunk_s197(norm_chunk_out)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Block descriptions of rows in flight
+  // ----------------------------------------------------------------------------
+
+  // At most 26 rows are in flight, so at most three blocks, and one entry
+  // per block is enough
+  scn_blk_info_t [InfoDepth-1:0] info_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_head_q <= '0;
+      info_tail_q <= '0;
+      info_used_q <= '0;
+    end else begin
+      if (info_push) begin
+        info_tail_q              <= info_tail_q + InfoPtrW'(1);
+        info_used_q[info_tail_q] <= 1'b1;
+      end
+      if (info_pop) begin
+        info_head_q              <= info_head_q + InfoPtrW'(1);
+        info_used_q[info_head_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_push) begin
+      info_q[info_tail_q] <= job_norm_row.info;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Collector and output
+  // ----------------------------------------------------------------------------
+
+  // The count and eps are not needed past the pipelines
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_vec_chunk_tag_t                        out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               [      3:0][Fp32W-1:0] out_chunk;
+  logic               [LANES-1:0][Fp32W-1:0] collect_q;
+  logic               [LANES-1:0][Fp32W-1:0] collect_row;
+  scn_acc_row_t                              out_row_q;
+
+  // Only one pipeline holds rows at a time
+  assign out_tag   = softmax_tag_out.valid ? softmax_tag_out : norm_tag_out;
+  assign out_chunk = softmax_tag_out.valid ? softmax_chunk_out : norm_chunk_out;
+  assign row_done  = out_tag.valid && out_tag.chunk == ChunkW'(Chunks - 1);
+  assign info_pop  = advance && row_done && out_tag.last_row;
+
+  always_comb begin
+    collect_row = collect_q;
+    for (int lane = 0; lane < ChunkLanes; lane++) begin
+      collect_row[ChunkLanes*out_tag.chunk+lane] = out_chunk[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && out_tag.valid) begin
+      collect_q <= collect_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= row_done || (in_take && !in_norm);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && row_done) begin
+      out_row_q.info     <= info_q[info_head_q];
+      out_row_q.row      <= out_tag.row;
+      out_row_q.last_row <= out_tag.last_row;
+      out_row_q.data     <= collect_row;
+    end else if (advance && in_take && !in_norm) begin
+      out_row_q <= job_norm_row;
+    end
+  end
+
+  assign norm_vec_row_valid = out_valid_q;
+  assign norm_vec_row       = out_row_q;
+
+  // ----------------------------------------------------------------------------
+  // Busy
+  // ----------------------------------------------------------------------------
+
+  always_comb begin
+    norm_vec_busy = '0;
+    if (out_valid_q) begin
+      norm_vec_busy[out_row_q.info.ctx] = 1'b1;
+    end
+    for (int entry = 0; entry < InfoDepth; entry++) begin
+      if (info_used_q[entry]) begin
+        norm_vec_busy[info_q[entry].ctx] = 1'b1;
+      end
+    end
+  end
+
+endmodule

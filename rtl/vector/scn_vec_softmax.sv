@@ -1,0 +1,204 @@
+// ============================================================================
+// scn_vec_softmax.sv
+// Row softmax at four lanes per cycle
+// ============================================================================
+
+module scn_vec_softmax
+  import scn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic softmax_enable,
+
+    input scn_vec_chunk_tag_t                  softmax_tag_s0,
+    input logic               [3:0][Fp32W-1:0] softmax_chunk_s0,
+
+    output scn_vec_chunk_tag_t                  softmax_tag_s191,
+    output logic               [3:0][Fp32W-1:0] softmax_chunk_s191
+);
+
+  localparam int unsigned Latency = 191;
+  localparam int unsigned MaxStage = 12;
+  localparam int unsigned ExpOutStage = 91;
+  localparam int unsigned RecipOutStage = 183;
+  localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
+
+  function automatic logic lane_in_row(input logic [2:0] chunk, input logic [5:0] count,
+                                       input logic [1:0] lane);
+    return {1'b0, chunk, lane} < count;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Chunk tags
+  // ----------------------------------------------------------------------------
+
+  logic               [Latency:1] valid_q;
+  scn_vec_chunk_tag_t [Latency:1] tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (softmax_enable) begin
+      valid_q <= {valid_q[Latency-1:1], softmax_tag_s0.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (softmax_enable) begin
+      tag_q[1] <= softmax_tag_s0;
+      for (int stage = 2; stage <= Latency; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Row maximum, lanes past the count as -Inf
+  // ----------------------------------------------------------------------------
+
+  logic [      3:0][Fp32W-1:0] max_in;
+  // The result is taken by stage rather than by its valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        max_valid;
+  logic                        sum_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Fp32W-1:0]            max_result;
+  logic [Fp32W-1:0]            max_q;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      max_in[lane] = lane_in_row(softmax_tag_s0.chunk, softmax_tag_s0.count, 2'(lane)) ?
+          softmax_chunk_s0[lane] : MinusInf;
+    end
+  end
+
+  scn_vec_reduce #(
+      .MAXIMUM(1'b1)
+  ) u_max (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reduce_enable        (softmax_enable),
+      .reduce_chunk_valid_s0(softmax_tag_s0.valid),
+      .reduce_chunk_index_s0(softmax_tag_s0.chunk),
+      .reduce_chunk_s0      (max_in),
+      .reduce_result_valid  (max_valid),
+      .reduce_result        (max_result)
+  );
+
+  always_ff @(posedge clk) begin
+    if (softmax_enable && valid_q[MaxStage] && tag_q[MaxStage].chunk == 3'd0) begin
+      max_q <= max_result;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // e = exp(x - max), lanes past the count as +0.0
+  // ----------------------------------------------------------------------------
+
+  logic [3:0][Fp32W-1:0] x_s13;
+  logic [3:0][Fp32W-1:0] shifted_s18;
+  logic [3:0][Fp32W-1:0] exp_s91;
+  logic [3:0][Fp32W-1:0] e_s91;
+  logic [3:0][Fp32W-1:0] e_s184;
+
+  scn_vec_delay #(
+      .WIDTH(4 * Fp32W),
+      .DEPTH(MaxStage + 1)
+  ) u_x_delay (
+      .clk         (clk),
+      .delay_enable(softmax_enable),
+      .delay_in    (softmax_chunk_s0),
+      .delay_out   (x_s13)
+  );
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_exp_lane
+    scn_vec_fadd u_sub (
+        .clk           (clk),
+        .fadd_enable   (softmax_enable),
+        .fadd_a_s0     (x_s13[lane]),
+        .fadd_b_s0     ({!max_q[31], max_q[30:0]}),
+        .fadd_result_s5(shifted_s18[lane])
+    );
+
+    scn_vec_exp u_exp (
+        .clk           (clk),
+        .exp_enable    (softmax_enable),
+        .exp_x_s0      (shifted_s18[lane]),
+        .exp_result_s73(exp_s91[lane])
+    );
+
+    assign e_s91[lane] = lane_in_row(
+        tag_q[ExpOutStage].chunk, tag_q[ExpOutStage].count, 2'(lane)
+    ) ? exp_s91[lane] : '0;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Sum and its reciprocal
+  // ----------------------------------------------------------------------------
+
+  logic [Fp32W-1:0] sum_s123;
+  logic [Fp32W-1:0] inverse_s183;
+  logic [Fp32W-1:0] inverse_q;
+
+  scn_vec_reduce #(
+      .MAXIMUM(1'b0)
+  ) u_sum (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reduce_enable        (softmax_enable),
+      .reduce_chunk_valid_s0(valid_q[ExpOutStage]),
+      .reduce_chunk_index_s0(tag_q[ExpOutStage].chunk),
+      .reduce_chunk_s0      (e_s91),
+      .reduce_result_valid  (sum_valid),
+      .reduce_result        (sum_s123)
+  );
+
+  scn_vec_recip u_recip (
+      .clk             (clk),
+      .recip_enable    (softmax_enable),
+      .recip_x_s0      (sum_s123),
+      .recip_result_s60(inverse_s183)
+  );
+
+  always_ff @(posedge clk) begin
+    if (softmax_enable && valid_q[RecipOutStage] && tag_q[RecipOutStage].chunk == 3'd0) begin
+      inverse_q <= inverse_s183;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // y = e * (1 / sum)
+  // ----------------------------------------------------------------------------
+
+  logic [3:0][Fp32W-1:0] y_s191;
+
+  scn_vec_delay #(
+      .WIDTH(4 * Fp32W),
+      .DEPTH(RecipOutStage + 1 - ExpOutStage)
+  ) u_e_delay (
+      .clk         (clk),
+      .delay_enable(softmax_enable),
+      .delay_in    (e_s91),
+      .delay_out   (e_s184)
+  );
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
+    scn_vec_fmul u_mul (
+        .clk           (clk),
+        .fmul_enable   (softmax_enable),
+        .fmul_a_s0     (e_s184[lane]),
+        .fmul_b_s0     (inverse_q),
+        .fmul_result_s7(y_s191[lane])
+    );
+
+    assign softmax_chunk_s191[lane] = lane_in_row(
+        tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
+    ) ? y_s191[lane] : '0;
+  end
+
+  always_comb begin
+    softmax_tag_s191       = tag_q[Latency];
+    softmax_tag_s191.valid = valid_q[Latency];
+  end
+
+endmodule
