@@ -65,15 +65,16 @@ module tb_vector;
   // Function lanes
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned NumFunctions = 3;
-  localparam int unsigned FunctionLatency[NumFunctions] = '{73, 60, 179};
-  localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu"};
+  localparam int unsigned NumFunctions = 4;
+  localparam int unsigned FunctionLatency[NumFunctions] = '{73, 60, 179, 65};
+  localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu", "rsqrt"};
 
   logic [Fp32W-1:0] function_x[NumFunctions];
   logic [Fp32W-1:0] function_y[NumFunctions];
   logic [Fp32W-1:0] function_input_q[NumFunctions][$];
   logic [Fp32W-1:0] function_expect_q[NumFunctions][$];
   int unsigned function_checked;
+  int unsigned function_checked_each[NumFunctions];
 
   scn_vec_exp u_exp (
       .clk           (clk),
@@ -94,6 +95,13 @@ module tb_vector;
       .gelu_enable     (1'b1),
       .gelu_x_s0       (function_x[2]),
       .gelu_result_s179(function_y[2])
+  );
+
+  scn_vec_rsqrt u_rsqrt (
+      .clk             (clk),
+      .rsqrt_enable    (1'b1),
+      .rsqrt_x_s0      (function_x[3]),
+      .rsqrt_result_s65(function_y[3])
   );
 
   // Every lane takes one input per cycle and is checked its latency later
@@ -123,6 +131,7 @@ module tb_vector;
                  ));
           end
           function_checked++;
+          function_checked_each[function_index]++;
         end
         if (cycle < count[function_index]) begin
           function_x[function_index] = function_input_q[function_index].pop_front();
@@ -196,6 +205,7 @@ module tb_vector;
   scn_vec_cmd_t job_q[$];
   scn_acc_row_t tile_expect_q[$];
   int unsigned tile_rows_checked = 0;
+  int unsigned tile_rows_of_op[8] = '{default: 0};
 
   always @(posedge clk) begin
     if (rst_n && vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.info.job_id[JobIdW-1])
@@ -348,6 +358,7 @@ module tb_vector;
     reads             = 0;
     for (int stage = 0; stage < SpadRdLatency; stage++) return_valid[stage] = '0;
     function_checked = 0;
+    function_checked_each = '{default: 0};
     block_job = '0;
     block_done = 1;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
@@ -372,7 +383,7 @@ module tb_vector;
         end
         "P": begin
           if (function_input_q[0].size() + function_input_q[1].size()
-              + function_input_q[2].size() > 0) begin
+              + function_input_q[2].size() + function_input_q[3].size() > 0) begin
             run_functions();
           end
           void'($fscanf(file, "%h %h", ready_percent, out_ready_percent));
@@ -404,9 +415,9 @@ module tb_vector;
           rows_q.push_back(row);
         end
         "J": begin
-          for (int index = 0; index < 14; index++) void'($fscanf(file, "%h", value[index]));
+          for (int index = 0; index < 16; index++) void'($fscanf(file, "%h", value[index]));
           job                  = '0;
-          job.op               = VOP_ELEMENTWISE;
+          job.op               = scn_vec_op_e'(value[14]);
           job.blk.ctx          = CtxW'(value[0]);
           job.in_fmt           = 4'(value[1]);
           job.in_addr          = SpadAddrW'(value[2]);
@@ -426,7 +437,7 @@ module tb_vector;
           job.blk.out_pitch16  = Pitch16W'($urandom);
           job.blk.last_block   = 1'($urandom);
           job.blk.col_scale_en = 1'($urandom);
-          job.eps              = $urandom;
+          job.eps              = value[15];
           job_q.push_back(job);
         end
         "V": begin
@@ -436,10 +447,17 @@ module tb_vector;
           row.info.col_scale_en   = job.scale_en;
           row.info.col_scale_addr = job.param_a_addr;
           row.info.bias_addr      = job.param_b_addr;
-          row.row                 = 5'(value[0]);
-          row.last_row            = value[0] == 31;
+          if (job.op != VOP_ELEMENTWISE) begin
+            row.info.col_scale_en = job.op == VOP_LAYERNORM;
+            row.info.bias_en      = job.op == VOP_LAYERNORM;
+            row.info.relu         = 1'b0;
+            row.info.gelu         = 1'b0;
+          end
+          row.row      = 5'(value[0]);
+          row.last_row = value[0] == 31;
           for (int lane = 0; lane < Lanes; lane++) void'($fscanf(file, "%h", row.data[lane]));
           tile_expect_q.push_back(row);
+          tile_rows_of_op[job.op]++;
         end
         "O": begin
           for (int lane = 0; lane < Lanes; lane++) begin
@@ -475,8 +493,21 @@ module tb_vector;
         || tile_rows_checked == 0) begin
       fail("no traffic ran");
     end
+    // Every phase waits until its expected tile rows are all checked
+    if (tile_rows_of_op[VOP_ELEMENTWISE] == 0 || tile_rows_of_op[VOP_SOFTMAX] == 0
+        || tile_rows_of_op[VOP_LAYERNORM] == 0) begin
+      fail("a VECTOR operation ran no tile");
+    end
+    for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+      if (function_checked_each[function_index] == 0) begin
+        fail($sformatf("no %s values checked", FunctionName[function_index]));
+      end
+    end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
              function_checked, phases, checked, tile_rows_checked, reads);
+    $display("vector: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d",
+             tile_rows_of_op[VOP_ELEMENTWISE], tile_rows_of_op[VOP_SOFTMAX],
+             tile_rows_of_op[VOP_LAYERNORM]);
     $display("TEST vector PASS");
     $finish;
   end
