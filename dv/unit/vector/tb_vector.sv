@@ -206,6 +206,10 @@ module tb_vector;
   scn_acc_row_t tile_expect_q[$];
   int unsigned tile_rows_checked = 0;
   int unsigned tile_rows_of_op[8] = '{default: 0};
+  scn_vec_op_e tile_op_q[$];
+  int unsigned tile_rows_in_block = 0;
+  int unsigned last_tile_out_cycle = 0;
+  int unsigned norm_rate_checked = 0;
 
   always @(posedge clk) begin
     if (rst_n && vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.info.job_id[JobIdW-1])
@@ -233,7 +237,24 @@ module tb_vector;
                ));
         end
       end
+      // A SOFTMAX or LAYERNORM row takes at most eight cycles once its tile
+      // is streaming
+      if (tile_op_q[0] inside {VOP_SOFTMAX, VOP_LAYERNORM} && ready_percent == 100
+          && out_ready_percent == 100 && tile_rows_in_block >= 2) begin
+        if (cycle_count - last_tile_out_cycle > 8) begin
+          fail($sformatf(
+               "tile %h row %0d took %0d cycles",
+               tile_expect_q[0].info.job_id,
+               tile_expect_q[0].row,
+               cycle_count - last_tile_out_cycle
+               ));
+        end
+        norm_rate_checked++;
+      end
+      tile_rows_in_block  = vec_quant_row.last_row ? 0 : tile_rows_in_block + 1;
+      last_tile_out_cycle = cycle_count;
       void'(tile_expect_q.pop_front());
+      void'(tile_op_q.pop_front());
       tile_rows_checked++;
     end else if (rst_n && vec_quant_row_valid && vec_quant_row_ready) begin
       if (expect_q.size() == 0 || sent_q.size() == 0) fail("unexpected output row");
@@ -458,6 +479,7 @@ module tb_vector;
           for (int lane = 0; lane < Lanes; lane++) void'($fscanf(file, "%h", row.data[lane]));
           tile_expect_q.push_back(row);
           tile_rows_of_op[job.op]++;
+          tile_op_q.push_back(job.op);
         end
         "O": begin
           for (int lane = 0; lane < Lanes; lane++) begin
@@ -495,7 +517,7 @@ module tb_vector;
     end
     // Every phase waits until its expected tile rows are all checked
     if (tile_rows_of_op[VOP_ELEMENTWISE] == 0 || tile_rows_of_op[VOP_SOFTMAX] == 0
-        || tile_rows_of_op[VOP_LAYERNORM] == 0) begin
+        || tile_rows_of_op[VOP_LAYERNORM] == 0 || norm_rate_checked == 0) begin
       fail("a VECTOR operation ran no tile");
     end
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
@@ -505,9 +527,9 @@ module tb_vector;
     end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
              function_checked, phases, checked, tile_rows_checked, reads);
-    $display("vector: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d",
+    $display("vector: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d, %0d timed",
              tile_rows_of_op[VOP_ELEMENTWISE], tile_rows_of_op[VOP_SOFTMAX],
-             tile_rows_of_op[VOP_LAYERNORM]);
+             tile_rows_of_op[VOP_LAYERNORM], norm_rate_checked);
     $display("TEST vector PASS");
     $finish;
   end
