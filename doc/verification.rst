@@ -597,12 +597,13 @@ both percentages, then ``PASS`` or ``FAIL`` for each against the required
 90%, and the closing line ``N passed, N failed``. Points that were never
 hit are listed in ``build/coverage/missed.txt``.
 
-The top-level part uses a coverage build of the full-size top, built with
-the same options as the test build, and runs only the cases in
-``COVERAGE_CASES`` (default ``gemm_single_tile_store``,
-``mxfp4_square_64``, ``slverr_isolation`` and ``reset_mid_traffic``) to keep
-the stage short. Every unit test runs whole. A run that fails still counts
-when it wrote its counts, and a run stopped by an assertion writes none.
+By default the stage runs the unit tests only. Top-level cases named in
+``COVERAGE_CASES`` (for example ``make coverage
+COVERAGE_CASES="gemm_single_tile_store mxfp4_square_64"``) add a coverage
+build of the full-size top, which takes about 18 minutes on an idle
+8-core machine, so CI leaves them out and its figure is that of the unit
+tests alone. Every unit test runs whole. A run that fails still counts when
+it wrote its counts, and a run stopped by an assertion writes none.
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with a
 path pattern, an optional line range and the reason. An exclusion without a

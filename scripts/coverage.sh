@@ -5,8 +5,8 @@
 # ============================================================================
 #
 # Usage: scripts/coverage.sh
-# Runs every unit test and the top-level cases in COVERAGE_CASES on builds
-# with --coverage-line, merges the counts with verilator_coverage and reports
+# Runs every unit test, and the top-level cases in COVERAGE_CASES if any, on
+# builds with --coverage-line, merges the counts with verilator_coverage and reports
 # the lines and branches of rtl/ that are not excluded in EXCLUSIONS.
 # Environment: SEED, JOBS, TEST_TIMEOUT, COVERAGE_CASES.
 
@@ -19,7 +19,9 @@ OUT=build/coverage
 EXCLUSIONS=dv/coverage_exclusions.txt
 LINE_TARGET=90
 BRANCH_TARGET=90
-COVERAGE_CASES=${COVERAGE_CASES:-gemm_single_tile_store mxfp4_square_64 slverr_isolation reset_mid_traffic}
+# Top-level cases need a second build of the full-size top, about 18
+# minutes, so none run unless named
+COVERAGE_CASES=${COVERAGE_CASES-}
 
 fail() {
   echo "$1"
