@@ -15,58 +15,75 @@ its features and no known data corruption or hang.
 
    * - Item
      - Reason
-   * - CONV, ATTN and VECTOR descriptors
-     - Not built. The command processor rejects these opcodes as malformed
-       (detail OPCODE), and the stager has no im2col.
-   * - GELU and layer-normalization, softmax and depthwise epilogues
-     - Not built. The GELU bit of a GEMM is ignored. The algorithms are
-       specified in the numerics chapter and modelled in Python.
-   * - Output format 5 (E2M1 with E4M3 scales per 16)
-     - Not built in the quantizer. The block description also lacks the
-       output scale pitch that its second scale run needs.
+   * - Attention epilogues
+     - Not built. The command processor accepts ATTN and issues its S and PV
+       tiles, but the vector unit has no ``EPI_ATTN_S``, ``EPI_ATTN_PV`` or
+       ``EPI_ATTN_LAST`` step, and its checker stops the simulation at the
+       first attention block. The ``attn_*`` cases fail for this reason.
+   * - VECTOR DWCONV
+     - Not built in the vector unit. A DWCONV tile is never accepted, so its
+       job does not complete (case ``vec_dwconv``).
+   * - Top-level simulation speed
+     - The full-size top simulates at about 200 cycles per second (``-O1``),
+       against the ten times the ``-O0`` build (about 1,000 cycles per
+       second) that was aimed at. Verilator 5.052 emits separate code for
+       each of the 1,024 PEs, about 10 MB of machine code run every cycle.
+       Building the PE as a library shared the code but its call overhead ate
+       the saving.
+   * - Fair-sharing and isolation targets
+     - Not measured at the top level. ``share_weighted_1124`` needs about
+       333,000 array cycles and ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64``
+       about 70,000 cycles with eight contexts active, which at the current
+       simulation speed pass the 900-second limit of one case. The scheduler
+       unit test measures 0.90 points of worst deviation for 1:1:2:4 weights
+       at QUANTUM 256, 64, 16 and 1 (``make test``, unit test ``ctx_sched``).
+   * - CI run time
+     - ``make check`` takes over an hour on 8 cores against the half hour
+       aimed at. The full-size top takes about 18 minutes to build and each
+       of the 61 top-level cases takes 3 to 6 minutes.
+   * - Scratchpad ready timing
+     - The lane ready is formed combinationally through bank decode and
+       arbitration and misses 2.5 ns by 0.47 ns at four banks
+       (``scripts/flow.sh unit scn_spad``). A registered ready needs an
+       interface change that every requester sees: read data a variable
+       number of cycles after the handshake, writes performed at the bank
+       grant, and a write-done pulse for the write-back and the DMA engine.
+       It has not been made.
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
-       bank, so the 16-cycle bound of the plan holds only up to 9 lanes per
-       bank. Thirty-six lanes can in principle target one bank.
+       bank. A bank serves one request per cycle, so no arbiter can keep the
+       16-cycle bound of the plan for more than 17 contenders, and 36 lanes
+       and the scrub can target one bank.
+   * - Synthesis of the DMA engine, stager, vector unit and quantizer
+     - ``scripts/flow.sh unit`` runs of ``scn_dma``, ``scn_operand_stager``
+       and ``scn_vector`` were stopped in ABC on a heavily loaded machine,
+       so their timing is unknown. The quantizer, the scheduler and the
+       command processor were last synthesized before this landing's
+       changes to them. The host interface and the PE meet 2.5 ns.
+   * - Synthesis and layout of the whole design
+     - ``make synth`` of the full design was stopped in its first coarse pass
+       after 70 minutes. The array alone is about 23 million cells (1,024
+       PEs of 22,449 cells, ``scripts/flow.sh unit scn_pe``). ``make pnr``
+       has not completed detailed routing on any unit, and no synthesized
+       netlist has run a top-level test.
+   * - PE size
+     - The PE grew from 6,872 to 22,449 cells when the FP8 and E4M3-scaled
+       paths were added. Its wide stages are fully pipelined although a span
+       arrives at most every eight cycles, so an iterative normalizer and
+       frame adder would save flops.
+   * - Quantizer depth
+     - Every row passes the 20 prescale stages of output format 5, with its
+       34 FP32 multipliers, whatever its output format.
+   * - CONV scale gather rate
+     - A CONV block needs at least 4 cycles of input-scale reads. It keeps
+       up with MXFP4 only when the 32 rows of a tile need at most 8 reads,
+       so small images with large strides and every E2M1 CONV with E4M3
+       scales run below the full array rate.
    * - Coverage
-     - No ``coverage`` target exists yet.
+     - COVERAGE_FIGURE
    * - Formal proofs
      - The scheduler bound is a bounded check of 40 cycles, and the DMA is
        proved in its walker and read-steering modules, not as a whole.
-   * - MXFP8 inputs (E4M3 and E5M2 in any pairing) and E2M1 with E4M3 scales per 16
-     - Not built in the PE. A block of these formats trips the block
-       accumulator's format assertion. The top-level case
-       ``gemm_scale_pitch_m197``, which uses MXFP8 inputs, fails for this reason
-       and is listed in ``dv/known_failing.txt``. The stager already forms the
-       combined B scale of the E4M3 mode.
-   * - Preemption and restore at the top level
-     - The save, restore and high-priority replacement paths are tested in the
-       stager, array and scheduler unit tests only. No top-level case preempts
-       a context, and the fair-sharing and isolation targets are not measured.
-   * - Context reset at the top level
-     - Tested in the fault unit, DMA and quantizer unit tests. No top-level
-       case resets a context in the middle of a tile.
-   * - Timing of the scratchpad ready
-     - The lane ready is formed combinationally through bank decode and
-       arbitration and misses 2.5 ns by 0.47 ns at four banks
-       (``scripts/flow.sh unit scn_spad``).
-   * - Synthesis of the host interface, DMA engine, stager and vector unit
-     - The flow's ABC mapping stalls on ``scn_host_if`` and ``scn_dma_rd``,
-       the stager was stopped after 25 minutes, and the vector unit's 4,736-bit
-       stage register is refused as a memory outside ``scn_sram_sp``. Their
-       timing is unknown.
-   * - Synthesis and layout of the whole design
-     - ``make synth`` has not been run on the full design (about seven million
-       cells), and ``make pnr`` has not completed detailed routing on any unit.
-       No synthesized netlist has run a top-level test.
-   * - CI run time
-     - ``make check`` takes well over the ten minutes aimed at, because the
-       full-size top (1,024 PEs) takes several minutes to build and its
-       simulation runs near 100 cycles per second.
    * - File length
-     - ``scn_host_if.sv``, ``scn_cmd_decode.sv`` and ``scn_dma.sv`` are past
-       the guide of about 600 lines of logic and should be split.
-   * - Scheduler first turn and small quanta
-     - A context whose turn starts in the first cycle after reset gets no
-       credit for that turn. With a QUANTUM below the charge of one tile, a
-       context skips whole rounds until its deficit is positive.
+     - ``scn_dma_wr.sv`` (590 lines of logic) and ``scn_cmd_ctx.sv`` (621
+       lines) are at the guide of about 600 lines of logic.

@@ -928,6 +928,9 @@ module tb_top;
           real percent;
           count = $sscanf(text, "%s %d %s %d", word, first, response, second);
           if (count != 4 || !marks.exists(response)) fail("bad UTIL line");
+          // WAIT_IRQ returns in the clock edge that raises the line, which
+          // the interrupt monitor may not have recorded yet
+          @(posedge clk);
           // Array cycles of the context's tiles as the testbench saw them commit
           span = u_irq_mon.last_rise[first] - marks[response];
           busy = tb_tile_pkg::cycles_in(first, marks[response], u_irq_mon.last_rise[first]);
@@ -1077,6 +1080,7 @@ module tb_top;
         "IRQ_AFTER": begin
           count = $sscanf(text, "%s %d %s %d", word, first, response, second);
           if (count != 4 || !marks.exists(response)) fail("bad IRQ_AFTER line");
+          @(posedge clk);
           $display("IRQ %0d rose %0d cycles after %s", first,
                    u_irq_mon.last_rise[first] - marks[response], response);
           if (u_irq_mon.last_rise[first] - marks[response] < second) begin
@@ -1097,6 +1101,7 @@ module tb_top;
           string name;
           count = $sscanf(text, "%s %s %d %s", word, name, first, response);
           if (count != 4 || !marks.exists(response)) fail("bad LATENCY_OF line");
+          @(posedge clk);
           metrics[name] = real'(u_irq_mon.last_rise[first] - marks[response]);
           $display("METRIC %s %0.0f cycles", name, metrics[name]);
         end
