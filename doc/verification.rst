@@ -280,6 +280,11 @@ No undriven net      ``check -assert``
 No multiple drivers  ``check -assert``
 ==================== ================================================================
 
+The PE is kept as one module through ``flatten``, because 1,024 flattened
+copies need more than 17 GB in Yosys. Every PE output comes from a flop, so
+no loop passes through a PE instance, and ``check`` and ``scc`` also run on
+the PE module itself.
+
 Note that ``read_slang`` turns an incomplete ``always_comb`` into a mux that
 feeds itself, so such a latch is reported as a logic loop. The script also
 fails when any of these passes is missing from the Yosys log.

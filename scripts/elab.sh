@@ -42,12 +42,16 @@ while read -r top filelist _; do
     echo "missing file list $filelist" >"$log"
     status=1
   else
+    # The PE stays one module, because 1,024 flattened copies need more
+    # memory than the machine has. Every PE output comes from a flop, so no
+    # loop can pass through a PE instance, and scc checks the PE module itself.
     yosys -q -l "$log" -p "
-      read_slang -f $filelist --top $top
+      read_slang --disable-instance-caching=false -f $filelist --top $top
       hierarchy -check -top $top
       proc
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
       log ELAB no latch
+      setattr -mod -set keep_hierarchy 1 scn_pe
       flatten
       check -assert
       scc

@@ -12,6 +12,7 @@ module tb_top;
   localparam int unsigned MemAddrW = 48;
   localparam int unsigned MemDataW = 512;
   localparam int unsigned MemUserW = 16;
+  localparam longint unsigned LeadTimeout = 200_000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and cycle count
@@ -981,7 +982,13 @@ module tb_top;
         "LEAD": begin
           count = $sscanf(text, "%s %d %s", word, first, response);
           if (count != 3 || !marks.exists(response)) fail("bad LEAD line");
+          // The line follows the doorbell at once, so wait for the first commit
+          third = cycle + LeadTimeout;
           second = tb_tile_pkg::first_commit_after(first, marks[response]);
+          while (second == 0 && cycle < third) begin
+            @(posedge clk);
+            second = tb_tile_pkg::first_commit_after(first, marks[response]);
+          end
           if (second == 0) fail($sformatf("line %0d: context %0d ran no tile", line_number, first));
           lead_cycles[first] = second - marks[response];
           $display("LEAD context %0d first commit %0d cycles after %s", first, lead_cycles[first],
