@@ -84,6 +84,9 @@ package tb_tile_pkg;
   function automatic void tile_commit(input int unsigned ctx);
     int unsigned cycles;
     cycles = 0;
+    // The model lists GEMM tiles only, so a context whose ring holds no GEMM
+    // (CONV and ATTN jobs) has its commits counted but not matched
+    if (tiles[ctx].size() == 0) tile_unchecked[ctx] = 1'b1;
     if (!tile_unchecked[ctx]) begin
       if (tile_cursor[ctx] >= tiles[ctx].size()) begin
         fail($sformatf("context %0d committed tile %0d, the model has %0d", ctx, tile_cursor[ctx],
