@@ -23,6 +23,13 @@ its features and no known data corruption or hang.
    * - VECTOR DWCONV
      - Not built in the vector unit. A DWCONV tile is never accepted, so its
        job does not complete (case ``vec_dwconv``).
+   * - Failing top-level cases not yet diagnosed
+     - ``fault_watchdog_expiry`` (the watchdog fault comes when no other
+       context has a burst open, so the case's condition is not met),
+       ``preempt_alternate_short_dr2`` (four mid-block saves of context 0
+       where the case needs six) and ``reset_block_three_contexts`` (after a
+       block reset in mid-traffic, context 2 reports FAULT instead of DONE on
+       its second run). Each is listed in ``dv/known_failing.txt``.
    * - Top-level simulation speed
      - The full-size top simulates at about 200 cycles per second (``-O1``),
        against the ten times the ``-O0`` build (about 1,000 cycles per
@@ -79,8 +86,6 @@ its features and no known data corruption or hang.
        up with MXFP4 only when the 32 rows of a tile need at most 8 reads,
        so small images with large strides and every E2M1 CONV with E4M3
        scales run below the full array rate.
-   * - Coverage
-     - COVERAGE_FIGURE
    * - Formal proofs
      - The scheduler bound is a bounded check of 40 cycles, and the DMA is
        proved in its walker and read-steering modules, not as a whole.

@@ -551,7 +551,7 @@ An unbounded proof of the grant bound with ``abc pdr`` did not converge
 within five minutes, so the proof above is bounded.
 
 9. Targets
-===
+==========
 
 The targets of the requirements are measured by top-level cases of
 ``make test``. Each case prints its figure as a ``METRIC`` line and fails
@@ -564,31 +564,32 @@ measured so far.
 =================== ============================= ============================ ==========================================
 Target              Requirement                   Case                         Measured
 =================== ============================= ============================ ==========================================
-Utilization         at least 80% of the cycles    ``utilization_mxfp4_256``    not run with the testbench's tile count
-                    from doorbell to interrupt                                 yet
-Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      not run yet, about 333,000 array cycles
-                    within 3 points of its share
+Utilization         at least 80% of the cycles    ``utilization_mxfp4_256``    87.4% (32,768 array cycles of 37,490)
+                    from doorbell to interrupt
+Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      not measured, about 333,000 array cycles
+                    within 3 points of its share                               pass the 900-second limit of one case
                     in every 100,000-cycle window
                     after the first
-Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``          not run, MXFP8 inputs are not built
-                    doorbell
-Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``          not run, MXFP8 inputs are not built
-Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         not run yet
-                    the bounds of interface
+Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``          not measured, the standalone and loaded
+                    doorbell                                                   runs pass the 900-second limit of one case
+Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``          not measured, as above
+Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.229 bytes per cycle over 17,186 cycles
+                    the bounds of interface                                    at a configured 16.000, within the bounds
                     section 6.12
-Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         not run yet
+Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         at most 14 reads and 4 writes open
                     open on the port
 =================== ============================= ============================ ==========================================
 
 The counter checks of ``counters_two_contexts`` passed (``make test``): the
-busy counters were 108.3% and 101.6% of the model's array cycles, their sum
-6,449 of 9,719 cycles, and the byte counters equal to the port counts.
+busy counters were 116.4% and 101.6% of the model's array cycles, and the
+byte counters equal to the port counts.
 
-The full-size top simulated at 9 to 30 cycles per second on the shared host
-when these cases were written (``make test``, case ``preempt_long_mxfp4``,
-7,700 cycles in 892 s), so the fair-sharing case needs the faster
-simulation build before it fits the time limit of one case.
-=======
+The full-size top simulates at about 200 cycles per second on an idle
+machine (``-O1``), so the fair-sharing and isolation cases pass the
+900-second limit of one case. The token-bucket and tag-cap figures were
+measured by ``make test`` on the design before this landing's last vector-unit
+and testbench changes, the utilization figure on the final design.
+
 10. Coverage
 ============
 

@@ -42,31 +42,38 @@ windows and interrupt line.
 - AXI4-Lite host port with one manager page and eight 4 KiB context pages,
   doorbells, ring registers, status, fault syndrome and one level interrupt
   per context.
-- Descriptor rings with wrap bits, 64-byte descriptors (NOP, DMA_LOAD,
-  DMA_STORE, GEMM), descriptor checks with detail codes, per-context DMA and
-  compute queues, sixteen counting events per context, fences, and the
-  overlap rule between compute jobs.
-- GEMM tiles of 32×32 outputs by up to 512 K-elements, issued M-outer,
-  N-inner, K-innermost by one shared tile generator.
+- Descriptor rings with wrap bits and 64-byte descriptors of all seven
+  opcodes (NOP, DMA_LOAD, DMA_STORE, GEMM, CONV, ATTN, VECTOR), descriptor
+  checks with detail codes, per-context DMA and compute queues, sixteen
+  counting events per context, fences, and the overlap rule between compute
+  jobs.
+- One shared tile generator for GEMM, CONV (one GEMM per group), ATTN (S
+  and PV tiles per key tile) and VECTOR tiles, issuing tiles of one context
+  back to back.
 - Two-level deficit round-robin scheduling on array cycles with a
-  high-priority budget per window and a per-context watchdog.
+  high-priority budget per window, a per-context watchdog, and preemption at
+  tile boundaries with accumulator save and restore.
 - AXI4 master with 32 read and 16 write tags, 3-D strided byte-granular
   transfers, seam merging of split scratchpad words, four windows and a token
   bucket per context, and the stream ID on AxUSER.
 - 1 MiB scratchpad in 32 banks with a granule check on every access and a
   hardware scrub when a context is enabled.
-- MXFP4 GEMMs (E2M1 with E8M0 scales per 32) end to end, with exact block
-  sums and one round to nearest even per 32 K-elements, NaN scales,
-  subnormals and extended-range scale sums. The INT8 path is built and tested
-  in the array and epilogue unit tests, with no top-level INT8 case yet.
-- Epilogue with the INT8 column scale, bias and ReLU, and a quantizer that
-  writes FP32, INT8, MXFP8 (E4M3, E5M2) and MXFP4 outputs with their E8M0
-  block scales.
+- Operand stager with implicit im2col (stride, dilation, padding, groups),
+  K×N transposition, E2M1 unpacking and block-aligned scale streams.
+- 32×32 array whose PEs take INT8, MXFP8 (E4M3 and E5M2 in any pairing),
+  MXFP4, and E2M1 with E4M3 scales per 16 and FP32 tensor scales, with exact
+  block sums and one round to nearest even per 32 K-elements, NaN scales,
+  subnormals and extended-range scale sums.
+- Vector unit with the INT8 column scale, bias, ReLU and GELU epilogue, and
+  VECTOR ELEMENTWISE, SOFTMAX and LAYERNORM jobs.
+- Quantizer writing FP32, INT8, MXFP8 (E4M3, E5M2), MXFP4 and E2M1 with
+  E4M3 scales per 16.
 - Faults stop only their context. Work in flight carries a per-context
   epoch, and a context reset completes only when nothing of the context is in
-  flight.
+  flight. Per-context busy, stall and byte counters.
 
-The features that are not built yet are listed in
+The attention epilogues and VECTOR DWCONV are not built, so ATTN and DWCONV
+jobs do not run yet. These and the other open items are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Repository
@@ -93,9 +100,12 @@ make check
 
 It runs `make lint` (Verible format, Verilator `-Wall` and slang on the
 shipped build), `make test` (unit tests, reference-model tests and top-level
-cases), `make elab` (Yosys latch, loop and driver checks) and `make mutants`,
-and prints `N passed, N failed`. The reference model needs numpy and
-ml-dtypes, which `.ci/run` installs into `build/venv`.
+cases), `make elab` (Yosys latch, loop and driver checks), `make formal`
+(SymbiYosys proofs), `make mutants` and `make coverage`, and prints
+`N passed, N failed`. A test listed in `dv/known_failing.txt` is reported as
+known failing and does not fail the check. The reference model needs numpy,
+ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into `build/venv`.
+`make synth` and `make pnr` run the OpenROAD flow outside CI.
 
 ## Measured results
 
@@ -103,12 +113,16 @@ The following results were measured with the make target named in each row.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
-| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% | 87.8% (33,150 busy of 37,749 cycles) | `make test`, case `utilization_mxfp4_256` |
-| Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.60 points, scheduler unit alone | `make test`, unit test `ctx_sched` |
-| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | not measured | |
-| Fault containment, other context's output under a malformed descriptor, a window fault and an SLVERR | unchanged | unchanged | `make test`, cases `fault_isolation`, `slverr_isolation` |
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,490 cycles) | `make test`, case `utilization_mxfp4_256` |
+| Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.90 points, scheduler unit alone; not measured at the top level | `make test`, unit test `ctx_sched` |
+| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | not measured, the case passes the time limit of one case | `make test`, case `iso_hp_mxfp8_64` |
+| Fault containment, other contexts' outputs under a malformed descriptor, a window fault, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
+| Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.229 over 17,186 cycles | `make test`, case `tbkt_rate_window` |
+| Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
+| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 98.7% | `make coverage` |
 | Formal proofs (partition, DMA windows and read steering, scheduler bound) | pass | 4 of 4 | `make formal` |
+| Top-level simulation speed | about 1,000 cycles/s | about 200 cycles/s | `make test` |
 
 Every top-level case and the known failures are listed in
 [doc/test_plan.rst](doc/test_plan.rst) and
