@@ -280,10 +280,11 @@ No undriven net      ``check -assert``
 No multiple drivers  ``check -assert``
 ==================== ================================================================
 
-The PE is kept as one module through ``flatten``, because 1,024 flattened
-copies need more than 17 GB in Yosys. Every PE output comes from a flop, so
-no loop passes through a PE instance, and ``check`` and ``scc`` also run on
-the PE module itself.
+``read_slang`` flattens the whole design, and 1,024 copies of the PE need
+more than 17 GB in Yosys. The full build therefore reads ``scn_pe`` as a
+black box, and the PE is elaborated and checked as a build of its own.
+Every PE output comes from a flop, so no loop passes through a PE
+instance. The two builds take about two minutes together.
 
 Note that ``read_slang`` turns an incomplete ``always_comb`` into a mux that
 feeds itself, so such a latch is reported as a logic loop. The script also

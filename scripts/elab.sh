@@ -28,30 +28,40 @@ REQUIRED=(
   'Found 0 SCCs.'
 )
 
+if [ ! -f "$BUILDS" ]; then
+  echo "no build list $BUILDS"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 passed=0
 failed=0
 builds=0
 
-while read -r top filelist _; do
+# read_slang flattens the whole design, and 1,024 PE copies need more memory
+# than the machine has, so the full build reads the PE as a black box and
+# the PE is checked as a build of its own. Every PE output comes from a flop,
+# so no loop can pass through a PE instance.
+BLACKBOX_PE="--blackboxed-module scn_pe"
+
+while read -r top filelist extra; do
   case "$top" in '' | '#'*) continue ;; esac
   builds=$((builds + 1))
   log="$LOG_DIR/$top.log"
   status=0
+  slang_args=""
+  [ "$extra" = "blackbox-pe" ] && slang_args=$BLACKBOX_PE
 
   if [ ! -f "$filelist" ]; then
     echo "missing file list $filelist" >"$log"
     status=1
   else
-    # The PE stays one module, because 1,024 flattened copies need more
-    # memory than the machine has. Every PE output comes from a flop, so no
-    # loop can pass through a PE instance, and scc checks the PE module itself.
     yosys -q -l "$log" -p "
-      read_slang --disable-instance-caching=false -f $filelist --top $top
+      read_slang $slang_args -f $filelist --top $top
       hierarchy -check -top $top
       proc
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
       log ELAB no latch
-      setattr -mod -set keep_hierarchy 1 scn_pe
       flatten
       check -assert
       scc
@@ -71,7 +81,11 @@ while read -r top filelist _; do
     failed=$((failed + 1))
     printf 'FAIL elab %s (see %s)\n' "$top" "$log"
   fi
-done < <(cat "$BUILDS" 2>/dev/null)
+done < <(
+  awk '$1 !~ /^#/ && NF >= 2 { print $1, $2, ($1 == "scn_npu_top" ? "blackbox-pe" : "") }' \
+    "$BUILDS" 2>/dev/null
+  echo "scn_pe rtl/scn_npu.f"
+)
 
 if [ "$builds" -eq 0 ]; then
   echo "no builds listed in $BUILDS"

@@ -313,8 +313,15 @@ module scn_vector
       fetch_owns[lane]         = fetch_req_valid[lane] && !job_holding_q[lane];
       vec_spad_req_valid[lane] = fetch_owns[lane] || job_req_valid[lane];
       vec_spad_req[lane]       = fetch_owns[lane] ? fetch_req[lane] : job_req[lane];
-      fetch_req_ready[lane]    = spad_vec_req_ready[lane] && fetch_owns[lane];
-      job_req_ready[lane]      = spad_vec_req_ready[lane] && !fetch_owns[lane];
+    end
+  end
+
+  // Readies in a process of their own, so no elaborated mux chain joins them
+  // to the requests they answer
+  always_comb begin
+    for (int lane = 0; lane < VecRdLanes; lane++) begin
+      fetch_req_ready[lane] = spad_vec_req_ready[lane] && fetch_owns[lane];
+      job_req_ready[lane]   = spad_vec_req_ready[lane] && !fetch_owns[lane];
     end
   end
 
