@@ -45,9 +45,10 @@ its features and no known data corruption or hang.
        unit test measures 0.90 points of worst deviation for 1:1:2:4 weights
        at QUANTUM 256, 64, 16 and 1 (``make test``, unit test ``ctx_sched``).
    * - CI run time
-     - ``make check`` takes over an hour on 8 cores against the half hour
-       aimed at. The full-size top takes about 18 minutes to build and each
-       of the 61 top-level cases takes 3 to 6 minutes.
+     - ``make check`` is estimated at about 70 minutes on 8 cores against
+       the half hour aimed at. The full-size top takes about 18 minutes to
+       build and each of the 61 top-level cases takes 3 to 6 minutes. The
+       whole run was not timed on this landing.
    * - Scratchpad ready timing
      - The lane ready is formed combinationally through bank decode and
        arbitration and misses 2.5 ns by 0.47 ns at four banks

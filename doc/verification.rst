@@ -412,10 +412,20 @@ all of it is the Verilator C++ build of each copy, up to 5 minutes for
 
 ``.ci/run`` must pass with an empty ``HOME`` and no standard input. It
 creates a virtual environment in ``build/venv`` from the system Python and
-installs numpy, ml-dtypes and onnxruntime with pip, because the pyenv shim on
-the path depends on the caller's ``HOME``. The environment is placed first on
-the path, and ``make check`` then runs. The closing line of the run is the
-summed ``N passed, N failed`` line of ``make check``.
+installs numpy, ml-dtypes, onnxruntime and onnx with pip, because the pyenv
+shim on the path depends on the caller's ``HOME``. The environment is placed
+first on the path, and ``make check`` then runs. The closing line of the run
+is the summed ``N passed, N failed`` line of ``make check``.
+
+The stages of this landing were run one by one on a shared machine, not as
+one ``make check``: lint, the unit tests, the model tests and the formal
+proofs on a clone a few commits before the final one; the top-level cases on
+the final RTL, with the CONV and preemption cases that the last testbench
+changes affect run again on a rebuild; elaboration, the new and moved
+mutants and coverage on the final RTL. The wall time of a whole run on an
+idle 8-core machine is estimated at about 70 minutes from these stages
+(top build about 18 minutes, top-level cases about 25, mutants and coverage
+about 25), not measured.
 
 8. Formal proofs
 ================
