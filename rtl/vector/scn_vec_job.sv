@@ -61,10 +61,14 @@ module scn_vec_job
   // ----------------------------------------------------------------------------
 
   logic                    active_q;
-  // The fields of the operations that are not built are not read
+  // The geometry fields are read by the DWCONV datapath from the command
+  // itself
   /* verilator lint_off UNUSEDSIGNAL */
   scn_vec_cmd_t            cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                    dwconv_q;
+  logic                    job_take;
+  logic                    dwconv_start;
   logic         [RowW-1:0] out_row_q;
   logic                    row_take;
   logic                    tile_done;
@@ -72,8 +76,7 @@ module scn_vec_job
   logic         [     3:0] row_words;
   logic         [RowW-1:0] rows_read;
 
-  // DWCONV tiles are not built, and the checker flags a tile of them. The
-  // ready is held low in reset.
+  // The ready is held low in reset
   logic                    run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,11 +87,12 @@ module scn_vec_job
     end
   end
 
-  assign cmd_vec_job_ready = run_q && !active_q && (cmd_vec_job.op == VOP_ELEMENTWISE
-                          || cmd_vec_job.op == VOP_SOFTMAX || cmd_vec_job.op == VOP_LAYERNORM);
-  assign mx_in = cmd_q.in_fmt != InFp32;
-  assign tile_done = row_take && out_row_q == RowW'(Rows - 1);
-  assign rows_read = RowW'(cmd_q.blk.m_valid);
+  assign cmd_vec_job_ready = run_q && !active_q;
+  assign job_take          = cmd_vec_job_valid && cmd_vec_job_ready;
+  assign dwconv_start      = job_take && cmd_vec_job.op == VOP_DWCONV;
+  assign mx_in             = cmd_q.in_fmt != InFp32;
+  assign tile_done         = row_take && out_row_q == RowW'(Rows - 1);
+  assign rows_read         = RowW'(cmd_q.blk.m_valid);
 
   always_comb begin
     unique case (cmd_q.in_fmt)
@@ -101,10 +105,12 @@ module scn_vec_job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q  <= 1'b0;
+      dwconv_q  <= 1'b0;
       out_row_q <= '0;
     end else begin
-      if (cmd_vec_job_valid && cmd_vec_job_ready) begin
+      if (job_take) begin
         active_q  <= 1'b1;
+        dwconv_q  <= cmd_vec_job.op == VOP_DWCONV;
         out_row_q <= '0;
       end else if (tile_done) begin
         active_q <= 1'b0;
@@ -135,8 +141,8 @@ module scn_vec_job
 
   always_comb begin
     for (int lane = 0; lane < RD_LANES; lane++) begin
-      row_req[lane] = active_q && lane < int'(row_words) && issue_row_q[lane] < rows_read
-                   && issue_row_q[lane] < out_row_q + RowW'(Slots);
+      row_req[lane] = active_q && !dwconv_q && lane < int'(row_words)
+                   && issue_row_q[lane] < rows_read && issue_row_q[lane] < out_row_q + RowW'(Slots);
       scale_req[lane] = 1'b0;
     end
     for (int word = 0; word < ScaleWords; word++) begin
@@ -150,7 +156,7 @@ module scn_vec_job
       scale_pend_q <= '0;
     end else if (cmd_vec_job_valid && cmd_vec_job_ready) begin
       issue_row_q  <= '0;
-      scale_pend_q <= (cmd_vec_job.in_fmt != InFp32) ? '1 : '0;
+      scale_pend_q <= (cmd_vec_job.in_fmt != InFp32 && cmd_vec_job.op != VOP_DWCONV) ? '1 : '0;
     end else begin
       for (int lane = 0; lane < RD_LANES; lane++) begin
         if (row_req[lane] && spad_job_req_ready[lane]) begin
@@ -176,9 +182,14 @@ module scn_vec_job
   end
 
   // MX tiles read their 32-byte scale run first, on lanes that MX rows leave
-  // free
+  // free. A DWCONV tile hands every lane to its own reader.
+  logic          [RD_LANES-1:0] row_grant;
+  logic          [RD_LANES-1:0] dw_req_valid;
+  scn_spad_req_t [RD_LANES-1:0] dw_req;
+
   always_comb begin
     for (int lane = 0; lane < RD_LANES; lane++) begin
+      row_grant[lane]              = (row_req[lane] || scale_req[lane]) && spad_job_req_ready[lane];
       job_spad_req_valid[lane]     = row_req[lane] || scale_req[lane];
       job_spad_req[lane].ctx       = cmd_q.blk.ctx;
       job_spad_req[lane].high_prio = cmd_q.blk.high_prio;
@@ -188,6 +199,10 @@ module scn_vec_job
       if (scale_req[lane]) begin
         job_spad_req[lane].word_addr = cmd_q.in_scale_addr[SpadAddrW-1:4]
                                      + SpadWordAddrW'(lane - ScaleLane);
+      end
+      if (dwconv_q) begin
+        job_spad_req_valid[lane] = dw_req_valid[lane];
+        job_spad_req[lane]       = dw_req[lane];
       end
     end
   end
@@ -212,7 +227,7 @@ module scn_vec_job
       scale_valid_q <= '0;
     end else begin
       for (int lane = 0; lane < RD_LANES; lane++) begin
-        return_q[lane][0].valid <= job_spad_req_valid[lane] && spad_job_req_ready[lane];
+        return_q[lane][0].valid <= row_grant[lane];
         return_q[lane][0].scale <= scale_req[lane];
         return_q[lane][0].slot  <= issue_row_q[lane][SlotW-1:0];
         for (int stage = 1; stage < SpadRdLatency; stage++) begin
@@ -327,27 +342,47 @@ module scn_vec_job
     return result;
   endfunction
 
-  logic                         row_ready;
-  logic [       LANES-1:0][7:0] codes;
-  logic [       Fp32W-1:0]      lane_value;
-  logic [SpadWordBits-1:0]      scale_word;
-  logic [             7:0]      row_scale;
+  logic                                      row_ready;
+  logic [       LANES-1:0][             7:0] codes;
+  logic [       Fp32W-1:0]                   lane_value;
+  logic [SpadWordBits-1:0]                   scale_word;
+  logic [             7:0]                   row_scale;
+  logic [    RD_LANES-1:0][SpadWordBits-1:0] raw_words;
+  logic [             7:0]                   raw_scale;
+  logic [       LANES-1:0][       Fp32W-1:0] converted;
+  logic [    RD_LANES-1:0][SpadWordBits-1:0] dw_words;
+  logic [             7:0]                   dw_scale;
+  logic                                      dw_row_valid;
+  logic [       LANES-1:0][       Fp32W-1:0] dw_row_data;
 
-  assign row_ready = active_q && (mx_in ? scale_valid_q == '1 : 1'b1)
-                  && (out_row_q >= rows_read
-                      || (word_valid_q[out_slot] | ~((RD_LANES)'((1 << row_words) - 1))) == '1);
+  assign row_ready = active_q && (dwconv_q ? dw_row_valid
+                               : (mx_in ? scale_valid_q == '1 : 1'b1)
+                                 && (out_row_q >= rows_read
+                                     || (word_valid_q[out_slot]
+                                         | ~((RD_LANES)'((1 << row_words) - 1))) == '1));
   assign row_take = row_ready && vec_job_row_ready;
 
+  // One conversion serves the tile row and the DWCONV pixel
   always_comb begin
     scale_word = scale_q[out_row_q[4]];
     row_scale  = scale_word[8*out_row_q[3:0]+:8];
+    raw_words  = dwconv_q ? dw_words : slot_q[out_slot];
+    raw_scale  = dwconv_q ? dw_scale : row_scale;
     for (int lane = 0; lane < LANES; lane++) begin
       if (cmd_q.in_fmt == InMxfp8E4 || cmd_q.in_fmt == InMxfp8E5) begin
-        codes[lane] = slot_q[out_slot][lane/SpadWordB][8*(lane%SpadWordB)+:8];
+        codes[lane] = raw_words[lane/SpadWordB][8*(lane%SpadWordB)+:8];
       end else begin
-        codes[lane] = {4'd0, slot_q[out_slot][0][4*lane+:4]};
+        codes[lane] = {4'd0, raw_words[0][4*lane+:4]};
+      end
+      if (mx_in) begin
+        converted[lane] = convert(cmd_q.in_fmt, codes[lane], raw_scale);
+      end else begin
+        converted[lane] = raw_words[lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
       end
     end
+  end
+
+  always_comb begin
     job_vec_row.info                = cmd_q.blk;
     job_vec_row.info.save           = 1'b0;
     job_vec_row.info.int_acc        = 1'b0;
@@ -364,11 +399,7 @@ module scn_vec_job
     job_vec_row.row      = out_row_q[4:0];
     job_vec_row.last_row = out_row_q == RowW'(Rows - 1);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (mx_in) begin
-        lane_value = convert(cmd_q.in_fmt, codes[lane], row_scale);
-      end else begin
-        lane_value = slot_q[out_slot][lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
-      end
+      lane_value = dwconv_q ? dw_row_data[lane] : converted[lane];
       // Lanes past COLS and rows past m_valid enter as +0.0
       if (lane >= int'(cmd_q.cols_valid) || out_row_q >= rows_read) begin
         lane_value = '0;
@@ -381,6 +412,36 @@ module scn_vec_job
   assign job_vec_op        = cmd_q.op;
   assign job_vec_count     = cmd_q.cols_valid;
   assign job_vec_eps       = cmd_q.eps;
+
+  // ----------------------------------------------------------------------------
+  // DWCONV datapath
+  // ----------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dw_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scn_vec_dwconv #(
+      .LANES   (LANES),
+      .RD_LANES(RD_LANES)
+  ) u_dwconv (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_dw_start      (dwconv_start),
+      .job_dw_cmd        (cmd_vec_job),
+      .dw_spad_req_valid (dw_req_valid),
+      .dw_spad_req       (dw_req),
+      .spad_dw_req_ready (spad_job_req_ready),
+      .spad_dw_rdata     (spad_job_rdata),
+      .dw_job_pixel_words(dw_words),
+      .dw_job_pixel_scale(dw_scale),
+      .job_dw_pixel      (converted),
+      .job_dw_out_row    (out_row_q),
+      .dw_job_row_valid  (dw_row_valid),
+      .job_dw_row_take   (row_take && dwconv_q),
+      .dw_job_row_data   (dw_row_data),
+      .dw_job_busy       (dw_busy)
+  );
 
   // ----------------------------------------------------------------------------
   // Busy

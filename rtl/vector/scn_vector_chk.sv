@@ -55,11 +55,11 @@ module scn_vector_chk
   ))
   else $error("%m: VECTOR tile changed before it was taken");
 
-  // DWCONV tiles are not built
+  // Every VECTOR tile names a known operation
   a_job_supported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_vec_job_valid |-> cmd_vec_job.op inside {VOP_ELEMENTWISE, VOP_SOFTMAX, VOP_LAYERNORM})
-  else $error("%m: VECTOR operation %0d is not built", cmd_vec_job.op);
+      cmd_vec_job_valid |-> cmd_vec_job.op inside {VOP_ELEMENTWISE, VOP_SOFTMAX, VOP_LAYERNORM, VOP_DWCONV})
+  else $error("%m: VECTOR operation %0d is unknown", cmd_vec_job.op);
 
   a_tile_row_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

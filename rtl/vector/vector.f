@@ -16,5 +16,10 @@ rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv
 rtl/vector/scn_vec_func.sv
+rtl/vector/scn_vec_dwconv_pkg.sv
+rtl/vector/scn_vec_dwconv_seq.sv
+rtl/vector/scn_vec_dwconv_read.sv
+rtl/vector/scn_vec_dwconv_mac.sv
+rtl/vector/scn_vec_dwconv.sv
 rtl/vector/scn_vec_job.sv
 rtl/vector/scn_vector.sv
