@@ -459,8 +459,42 @@ epilogue, and the scale and bias vectors are fetched like those of an array
 block. The input takes array rows or tile rows for a whole block and switches
 only at a block boundary, with array rows first. The bias prefetch has the
 read lanes first, but a tile read that was presented keeps its lane until its
-grant. DWCONV tiles and the attention epilogues are not built, and
-``cmd_vec_job_ready`` stays low for a DWCONV tile.
+grant. The attention epilogues are not built.
+
+DWCONV tiles are read and summed by ``scn_vec_dwconv`` inside the tile
+reader, which hands it every read lane for the tile. The 32 output pixels of
+a tile are taken in groups of eight. For each group a sequencer walks the
+kernel positions with ``ky`` outer and ``kx`` inner, and at each position
+issues one item for the position's 32 weights and then one item per pixel of
+the group. It steps the window origin of each pixel through the output image
+in raster order, so nothing divides, and forms the pixel and scale addresses
+in three stages of one 16×16 product or one add. A position outside the image,
+or a pixel past ``m_valid``, is marked padded and reads nothing. An FP32 pixel
+takes all eight lanes, an MXFP8 pixel lanes 0 and 1 and an MXFP4 pixel lane
+0, and an MX pixel reads the word that holds its scale byte on lane 7. Each
+lane walks an eight-entry item queue on its own, and an item leaves the queue
+once its words have arrived. A pixel then passes the MX conversion of the
+tile reader, one FP32 multiply and one FP32 add per lane. Its sum is kept in
+one of two banks of eight rows, so the sum of a pixel is read for the next
+kernel position at least nine items after it was written, which covers the
+five add stages. The first position adds -0.0, which returns every product
+unchanged. A group starts only when the rows of the group two before it have
+left its bank. Groups wholly past ``m_valid`` are not read, and their rows
+leave as zero.
+
+With every lane granted, a DWCONV tile issues one item per cycle, so a group
+of eight output pixels takes ``9 × KH × KW`` cycles, 1.125 read slots per
+kernel position and output row. The following table gives the stages of a
+pixel from the head of the item queue.
+
+==================== ====== ============================================
+Step                 Stages Content
+==================== ====== ============================================
+Pixel register       1      converted pixel and the position's weights
+``scn_vec_fmul``     7      product
+``scn_vec_fadd``     5      sum with the bank row, or with -0.0
+Bank write           1      row sum, marked final at the last position
+==================== ====== ============================================
 
 SOFTMAX and LAYERNORM rows pass through ``scn_vec_norm`` between the tile
 reader and the epilogue input. It splits a row into eight chunks of four lanes

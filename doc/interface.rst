@@ -775,14 +775,14 @@ DWCONV convolves every channel of an image of IH × IW pixels with its own
 KH × KW FP32 kernel, with stride, dilation and padding as in CONV, and
 produces an image of OH × OW pixels with the formulas of section 6.5. The
 channels are processed in lane groups of 32, one lane per channel, and lanes
-past CHANNELS are written as zero. For output pixel ``(oy, ox)`` and channel
-``c`` each kernel position gives ``p = x × w``, where ``x`` is the input
-value at ``(iy, ix)`` of section 6.5, or +0.0 at a padded position. The sum
-is ``acc = p`` for the first kernel position and ``acc = acc + p`` for each
-later one, with ``ky`` outer and ``kx`` inner, every operation rounded to
-binary32 (section 7.6). The ELEMENTWISE steps that word 1 enables follow,
-with per-channel scale and bias. Lanes past CHANNELS enter the quantizer as
-+0.0, as lanes past N do in GEMM.
+past CHANNELS are written as zero. Output pixel ``(oy, ox)`` of channel
+``c`` is the sum over the kernel positions of the input value at ``(iy,
+ix)`` of section 6.5 times the weight, in the order and with the roundings
+of section 7.6.10. Nothing is read for a padded position. The ELEMENTWISE
+steps that word 1 enables follow, with per-channel scale and bias. Lanes
+past CHANNELS enter the quantizer as +0.0, as lanes past N do in GEMM. A
+DWCONV tile is 32 output pixels by one run of 32 channels, and tiles run
+with pixels outer.
 
 The following table gives the fields of words 1 to 15.
 

@@ -425,7 +425,23 @@ lanes give +0.0.
 5. ``w = var + eps``, ``g = rsqrt(w)``
 6. ``y_i = d_i * g``, ``y_i = y_i * gamma_i``, ``y_i = y_i + beta_i``
 
-7.6.10 Measured accuracy
+7.6.10 Depthwise convolution
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DWCONV output (section 6.7) of one channel at one output pixel sums over
+the KH × KW kernel positions. At each position ``x`` is the input value,
+converted to FP32 as section 6.7 gives for the input format, or +0.0 at a
+padded position, and ``w`` is the FP32 weight of the channel. A padded
+position therefore still gives NaN for an infinite or NaN weight. The
+positions are taken with ``ky`` outer and ``kx`` inner.
+
+1. ``acc = x * w`` at the first position
+2. ``p = x * w``, ``acc = acc + p`` at every later position
+
+The elementwise steps of section 7.6.1 then follow, with the scale and bias
+of the channel.
+
+7.6.11 Measured accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The error of each function was measured against float64 evaluation of the
@@ -543,7 +559,7 @@ Accuracy bound of section 7.5.6  exact Fraction and float64 dot products,
                                  K from 1 to 520, plus the large-then-small
                                  cases
 INT8 path                        NumPy int64 sums wrapped to 32 bits
-exp, recip, rsqrt, GELU          float64, with the bounds of section 7.6.10
+exp, recip, rsqrt, GELU          float64, with the bounds of section 7.6.11
 Tree sums, softmax, layer norm   a separately written recursive tree, and
                                  float64 within stated tolerances
 Quantizer                        ml-dtypes conversions of the scaled values,

@@ -402,6 +402,9 @@ Case                            Shows                                           
 ``vec_layernorm``               24 FP32 lanes, 32 MXFP8 E5M2 lanes into INT8, 5 lanes  reciprocal of n, eps
 ``vec_dwconv``                  FP32 3x3 stride 2 with scale, bias and ReLU, MXFP8     padding, dilation,
                                 E4M3 3x2 dilation 2 into MXFP4                         channels past 32
+``vec_dwconv_mx_gelu``          MXFP4 5x1 dilation 2 by stride 2 with bias and GELU    MXFP4 and E5M2 pixels,
+                                into MXFP8, MXFP8 E5M2 2x3 stride 2 with scale over    asymmetric padding, GELU
+                                70 channels into FP32
 =============================== ====================================================== ===========================
 
 The ATTN inputs are normal values quantized by the quantizer rules, with the

@@ -27,7 +27,7 @@ except ImportError as error:
 
 SEED = 20240611
 
-# Bounds in ulp checked by the sweeps (section 7.6.10 of the specification)
+# Bounds in ulp checked by the sweeps (section 7.6.11 of the specification)
 EXP_BOUND = 1.05
 RECIP_BOUND = 1.05
 RSQRT_BOUND = 1.05
