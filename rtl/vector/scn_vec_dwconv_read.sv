@@ -136,9 +136,6 @@ module scn_vec_dwconv_read
       lane_entry[lane] = issue_ptr_q[lane][EntryW-1:0];
       lane_has_item[lane] = issue_ptr_q[lane] != write_ptr_q;
       read_spad_req_valid[lane] = lane_has_item[lane] && need_q[lane_entry[lane]][lane];
-      lane_grant[lane] = read_spad_req_valid[lane] && spad_read_req_ready[lane];
-      lane_step[lane]     = lane_has_item[lane] && (!need_q[lane_entry[lane]][lane]
-                                                    || spad_read_req_ready[lane]);
       read_spad_req[lane].ctx = ctx_q;
       read_spad_req[lane].high_prio = high_prio_q;
       read_spad_req[lane].write = 1'b0;
@@ -147,6 +144,15 @@ module scn_vec_dwconv_read
       if (lane == ScaleLane && !item_q[lane_entry[lane]].weight && in_fmt_q != InFp32) begin
         read_spad_req[lane].word_addr = item_q[lane_entry[lane]].scale_addr[SpadAddrW-1:4];
       end
+    end
+  end
+
+  // Grants in a process of their own, so no elaborated mux chain joins the
+  // readies to the requests they answer
+  always_comb begin
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      lane_grant[lane] = read_spad_req_valid[lane] && spad_read_req_ready[lane];
+      lane_step[lane]  = lane_has_item[lane] && (!read_spad_req_valid[lane] || spad_read_req_ready[lane]);
     end
   end
 

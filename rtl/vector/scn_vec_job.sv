@@ -187,9 +187,12 @@ module scn_vec_job
   logic          [RD_LANES-1:0] dw_req_valid;
   scn_spad_req_t [RD_LANES-1:0] dw_req;
 
+  // The grant is formed outside the request process, so no elaborated mux
+  // chain joins the ready to the request it answers
+  assign row_grant = (row_req | scale_req) & spad_job_req_ready;
+
   always_comb begin
     for (int lane = 0; lane < RD_LANES; lane++) begin
-      row_grant[lane]              = (row_req[lane] || scale_req[lane]) && spad_job_req_ready[lane];
       job_spad_req_valid[lane]     = row_req[lane] || scale_req[lane];
       job_spad_req[lane].ctx       = cmd_q.blk.ctx;
       job_spad_req[lane].high_prio = cmd_q.blk.high_prio;
