@@ -64,6 +64,9 @@ JOBS = [
          pad=(0, 0, 0, 0), in_fmt=IN_FP32, scale=1, bias=1, relu=0, gelu=0),
     dict(name="e4m3_tall_kernel", ih=12, iw=5, channels=96, kh=5, kw=1, stride=(1, 1),
          dilation=(2, 1), pad=(4, 3, 0, 0), in_fmt=IN_MXFP8_E4M3, scale=1, bias=1, relu=1, gelu=0),
+    # One kernel position and slow GELU rows, so later groups wait for their bank
+    dict(name="fp32_pointwise_gelu", ih=6, iw=7, channels=32, kh=1, kw=1, stride=(1, 1),
+         dilation=(1, 1), pad=(0, 0, 0, 0), in_fmt=IN_FP32, scale=0, bias=1, relu=0, gelu=1),
 ]
 
 
