@@ -490,6 +490,10 @@ def expand(name, spec):
                 script.add("CLEAR_IRQ", ctx, f"{context.irq_status:x}")
                 context.irq_status = 0
                 rises[ctx] += 1
+    # Every array tile that the model lists must have committed by now
+    for ctx in builds:
+        if npu.contexts[ctx].state != reg.STATE_FAULTED:
+            script.add("TILES_DONE", ctx)
     script.add("END")
     script.tiles = scenario.tile_lines(builds)
 

@@ -84,9 +84,8 @@ package tb_tile_pkg;
   function automatic void tile_commit(input int unsigned ctx);
     int unsigned cycles;
     cycles = 0;
-    // The model lists GEMM tiles only, so a context whose ring holds no GEMM
-    // (CONV and ATTN jobs) has its commits counted but not matched
-    if (tiles[ctx].size() == 0) tile_unchecked[ctx] = 1'b1;
+    // Only a faulted context is left unchecked (TILE_FREE), because the
+    // number of its tiles that commit before the fault stops it is free
     if (!tile_unchecked[ctx]) begin
       if (tile_cursor[ctx] >= tiles[ctx].size()) begin
         fail($sformatf("context %0d committed tile %0d, the model has %0d", ctx, tile_cursor[ctx],

@@ -22,17 +22,11 @@ SAVE_BYTES = 4096
 # ----------------------------------------------------------------------------
 # Tiles
 # ----------------------------------------------------------------------------
-def gemm_tiles(d):
-    """(cycles, final K) of every tile of a GEMM, in issue order.
+def k_range_cycles(padded_k, e2m1):
+    """Array cycles of each K range of one output block.
 
     Every K range but the last of a block holds 512 elements (E2M1) or 256
     (INT8, FP8). E2M1 takes four elements per cycle, the others one."""
-    e2m1 = d["a_fmt"] == nm.FMT_E2M1
-    if d["scale_mode"] == nm.SCALE_NONE:
-        padded_k = d["k"]
-    else:
-        bs = desc.block_size(d["scale_mode"])
-        padded_k = desc.ceil_div(d["k"], bs) * bs
     span = 512 if e2m1 else 256
     ranges = []
     start = 0
@@ -40,21 +34,62 @@ def gemm_tiles(d):
         length = min(span, padded_k - start)
         ranges.append(length // 4 if e2m1 else length)
         start += length
+    return ranges
+
+
+def block_tiles(ranges, blocks):
+    """(cycles, final K) of the tiles of `blocks` output blocks in a row."""
     tiles = []
-    for _ in range(desc.ceil_div(d["m"], 32) * desc.ceil_div(d["n"], 32)):
+    for _ in range(blocks):
         for index, cycles in enumerate(ranges):
             tiles.append((cycles, index == len(ranges) - 1))
     return tiles
 
 
+def gemm_tiles(d):
+    """(cycles, final K) of every tile of a GEMM, in issue order: output
+    blocks M-outer and N-inner, K ranges innermost."""
+    if d["scale_mode"] == nm.SCALE_NONE:
+        padded_k = d["k"]
+    else:
+        padded_k = desc.ceil_div(d["k"], desc.block_size(d["scale_mode"])) * desc.block_size(d["scale_mode"])
+    blocks = desc.ceil_div(d["m"], 32) * desc.ceil_div(d["n"], 32)
+    return block_tiles(k_range_cycles(padded_k, d["a_fmt"] == nm.FMT_E2M1), blocks)
+
+
+def conv_tiles(d):
+    """Tiles of a CONV: one GEMM per group in increasing group order, each
+    with M = OH x OW, N = OC and K = KH x KW x CH_PITCH. The channel pitch is
+    a multiple of 32, so K needs no padding."""
+    oh, ow = desc.conv_output_size(d)
+    k = d["kh"] * d["kw"] * d["ch_pitch"]
+    blocks = desc.ceil_div(oh * ow, 32) * desc.ceil_div(d["oc"], 32)
+    return block_tiles(k_range_cycles(k, d["in_fmt"] == nm.FMT_E2M1), blocks * d["groups"])
+
+
+def attn_tiles(d):
+    """Tiles of an ATTN: per query block, per key tile, the S tile in K
+    ranges over D, then one PV tile per 32 columns of D. A PV tile streams
+    the E4M3 P of the key tile, L keys padded to one block of 32, in one K
+    range."""
+    s_tile = block_tiles(k_range_cycles(d["d"], d["q_fmt"] == nm.FMT_E2M1), 1)
+    pv_tiles = block_tiles([32], d["d"] // 32)
+    key_tiles = desc.ceil_div(d["lk"], 32)
+    return (s_tile + pv_tiles) * key_tiles * desc.ceil_div(d["lq"], 32)
+
+
+ARRAY_TILES = {desc.OP_GEMM: gemm_tiles, desc.OP_CONV: conv_tiles, desc.OP_ATTN: attn_tiles}
+
+
 def context_tiles(build):
-    """Tiles of every GEMM in a context's ring list, with its ring position."""
+    """Array tiles of every GEMM, CONV and ATTN in a context's ring list,
+    with its ring position. VECTOR jobs do not use the array and have none."""
     out = []
     for position, words in enumerate(build.ring):
         d = desc.decode(words)
-        if d["opcode"] != desc.OP_GEMM or desc.check(d, build.granules):
+        if d["opcode"] not in ARRAY_TILES or desc.check(d, build.granules):
             continue
-        tiles = gemm_tiles(d)
+        tiles = ARRAY_TILES[d["opcode"]](d)
         for index, (cycles, final_k) in enumerate(tiles):
             out.append((position, cycles, final_k, index == len(tiles) - 1))
     return out
