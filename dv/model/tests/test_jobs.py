@@ -344,6 +344,38 @@ def test_softmax():
         expect(np.all(result[:, length:] == 0), f"softmax lanes past {length} not zero")
 
 
+def test_online_softmax():
+    """The key-tile recurrence of the attention epilogue (m, s, e and the
+    rescale c) against onnxruntime Softmax over the whole row. The weight of
+    key i is e_i times the later tiles' c over the final s."""
+    rng = np.random.default_rng(16)
+    for keys in (32, 77, 256):
+        scores = (rng.standard_normal((64, desc.ceil32(keys))) * 6).astype(np.float32)
+        scores[:, keys:] = 0
+        scale = nm.f32_to_bits(0.7)
+        m = np.full(64, 0xFF800000, dtype=np.uint32)
+        s = np.zeros(64, dtype=np.uint32)
+        weights = np.zeros((64, desc.ceil32(keys)))
+        tiles = desc.ceil_div(keys, 32)
+        for tile in range(tiles):
+            length = min(32, keys - 32 * tile)
+            lanes = slice(32 * tile, 32 * tile + 32)
+            m, s, e, c = nm.softmax_online_step(m, s, scores[:, lanes].view(np.uint32), length, scale)
+            weights[:, :32 * tile] *= nm.as_f32(c).astype(np.float64)[:, None]
+            weights[:, lanes] = nm.as_f32(e).astype(np.float64)
+            expect(np.all(weights[:, 32 * tile + length:32 * tile + 32] == 0),
+                   f"online softmax over {keys} keys: masked lanes of tile {tile} not zero")
+        weights /= nm.as_f32(s).astype(np.float64)[:, None]
+        x = scores[:, :keys].astype(np.float64) * float(nm.bits_to_f32(scale))
+        onnx = ort_softmax(x)
+        # Each tile adds the rounding of its rescale factor and of the sum
+        tolerance = softmax_tolerance(x, onnx) + 2.0 ** -22 * tiles * onnx
+        error = np.abs(weights[:, :keys] - onnx)
+        expect(np.all(error <= tolerance),
+               f"online softmax over {keys} keys differs from onnxruntime by {np.max(error / tolerance):.2f} "
+               "of the tolerance")
+
+
 def softmax_tolerance(x, reference):
     """The rounding of x - m moves exp by |x - m| * 2^-24 of itself, and exp,
     the tree sum, recip and the product add a few ulps."""
@@ -568,6 +600,7 @@ def main():
     test_large_then_small()
     test_conv()
     test_softmax()
+    test_online_softmax()
     test_attn()
     test_vector()
     if FAILURES:
