@@ -31,7 +31,7 @@ The following table lists every finding.
      - One 32×32×256 GEMM then a store that waits on it. The accumulator exchange fires only on the next block's first wavefront, so the last block never drains. An exchange can also fire while the previous block's last span is still being added.
      - high
      - The stager sends a flush wavefront when a block's final K tile has entered and no next tile is committed. The boundary reaches the accumulator behind the block accumulator's pipeline.
-     - Unit tests ``mac_array`` (back-to-back blocks of minimum K, flush) and ``operand_stager`` (flush placement). Top-level case ``gemm_single_tile_store``.
+     - Unit tests ``mac_array`` (back-to-back blocks of minimum K, flush) and ``operand_stager`` (flush placement). Top-level cases ``gemm_single_tile_store`` and, for single-context attention, ``attn_seq32_d64_mxfp8`` and ``attn_seq32_d128_mxfp4`` (one key tile, whose PV tiles wait for the write-back of the S block).
    * - DR-2
      - A long MXFP4 tile preempted by an 8-cycle tile resumes at once and restores from a save area that is not yet written.
      - high
@@ -56,7 +56,7 @@ The following table lists every finding.
      - A context reset with a tile in flight completes at once, and the old tile's write-back lands in a new tenant's data.
      - high
      - In-flight work carries a per-context epoch that a fault or reset advances, and stale work is dropped. A reset completes only when nothing of the context is in flight.
-     - Unit tests ``fault_ctr`` (reset waits for every busy bit) and ``quantizer`` (stale blocks write nothing). Top-level cases ``reset_ctx_tile_dma`` (reset with a tile in the array and bursts open, then a new job in the same partition), ``preempt_reset_before_restore`` and ``preempt_fault_before_restore``.
+     - Unit tests ``fault_ctr`` (reset waits for every busy bit) and ``quantizer`` (stale blocks write nothing). Top-level cases ``reset_ctx_tile_dma`` (reset with a tile in the array and bursts open, then a new job in the same partition), ``reset_ctx_mid_epilogue`` (reset while an output block is in the epilogue and write-back, then a new job in the same partition), ``preempt_reset_before_restore`` and ``preempt_fault_before_restore``.
    * - DR-7
      - A starved weight-1 context whose store waits on its own GEMM's event trips a 20,000-cycle watchdog.
      - high

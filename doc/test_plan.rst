@@ -36,10 +36,25 @@ Component            Behavior
                      of the context from the model's list, which gives the
                      array timeline, and a commit of another context after a
                      tile that did not carry its block's final K range counts
-                     as a save.
+                     as a save. A commit past the end of the list fails the
+                     case.
 ``tb_reset_probe``   Bound to the fault unit's ``fault_all_clear``, records the
                      cycle in which a context reset ends.
 ==================== ===============================================================
+
+The model lists the array tiles of every GEMM, CONV and ATTN descriptor that
+passes its checks, in the order of interface specification sections 6.5,
+6.6 and 6.8 (``tiles.txt``). A CONV is one GEMM per group, groups in
+increasing order. An ATTN runs, for each query block and each key tile, the
+S tile in K ranges over D and then one PV tile per 32 columns of D, which
+streams the E4M3 P of the key tile padded to 32 keys in 32 array cycles.
+VECTOR jobs do not use the array and list no tile. The order within a
+context is fixed by the specification, so every commit is matched. The only
+exception is a context that has faulted (``TILE_FREE``), because how many of
+its tiles commit before the fault stops it is free. A context reset moves
+the context to the first tile of the next job (``TILE_SKIP``). A case
+without a ``script`` ends with ``TILES_DONE`` for each context that does not
+fault.
 
 The testbench never reads a counter or status of the design to form an
 expected value. Shares of array cycles come from the tile timeline, in which
@@ -123,74 +138,74 @@ cut.
 The commands of ``host.cmd`` are listed in the following table. Addresses and
 data are hex, counts are decimal, and an omitted response means OKAY.
 
-=============================== ===================================================
-Command                         Action
-=============================== ===================================================
-``W addr data [resp]``          Register write with all strobes
-``WS addr data strb [resp]``    Register write with the given strobes
-``R addr value mask [resp]``    Register read, compared under the mask
-``WAIT_IRQ ctx cycles``         Wait for ``irq[ctx]``, fail after the cycles
-``CLEAR_IRQ ctx bits``          Write the bits to the context's ``IRQ_STATUS``
-``WAIT cycles``                 Idle
-``POLL addr value mask cycles`` Read until the masked value matches
-``MARK name``                   Record the current cycle
-``RESET_PULSE cycles [addr v]`` Assert ``rst_n`` between edges for the cycles; with
-                                an address, a read offered in reset must return v
-``MEM_ERR low high resp``       Error range of the memory model
-``MEM_LINE addr data``          Host write of one 64-byte memory line (ring refill)
-``LATENCY profile``             Memory latency profile
-``TIMEOUT cycles``              Cycle limit of the watchdog
-``UTIL ctx mark percent``       Array cycles of the context's tiles on the tile
-                                timeline from the mark to the last rise of
-                                ``irq[ctx]``, printed as ``METRIC utilization``,
-                                fails below the percentage
-``WN addr data [resp]``         Register write with no host delay
-``WRITE_UNTIL_OKAY addr data    Writes with no host delay until OKAY, SLVERR
-cycles``                        accepted meanwhile (doorbell during RESETTING)
-``RESET_DONE ctx mark``         Prints the cycles from the end of the context
-                                reset to this line
-``WAIT_TILE ctx tile delta      Waits for the commit of a model tile, then until
-cycles lead``                   its end plus delta, less the lead measured for
-                                context ``lead`` (-1 for none)
-``LEAD ctx mark``               Cycles from the mark to the context's next commit
-``TILE_SKIP ctx job``           Next model tile of the context is the first of the
-                                job at this ring position (after a context reset)
-``TILE_FREE ctx``               Commits of a faulted context are not checked
-``TILES_DONE ctx``              Every model tile of the context committed
-``EXPECT what ctx min``         At least min saves, restores, cancels or commits
-``CHECK_SAVED ctx``             The context is off the array in mid-block now
-``INFLIGHT_AT_IRQ ctx user      At least min other streams had bursts open when
-min``                           ``irq[ctx]`` first rose
-``OPEN_NOW user min``           The stream has at least min bursts open now
-``DRAIN user cycles``           Waits until the stream has no burst open
-``START_DELAY ctx mark max``    Mark to the context's first commit, ``METRIC
-                                start_delay``, fails above max (0 reports only)
-``START_AFTER ctx mark min``    Fails when the first commit came before min
-``IRQ_AFTER ctx mark min``      Fails when ``irq[ctx]`` rose before min
-``LATENCY_OF name ctx mark``    Mark to the last rise of ``irq[ctx]`` as ``METRIC``
-``RATIO name num den max``      Ratio of two latencies in percent, fails above max
-``SHARE mark window n tol       Shares of array cycles per window after the first
-ctx weight ...``                while every context is backlogged, ``METRIC
-                                share``, fails beyond tol points or with fewer
-                                than n windows
-``WATCH user``, ``TBKT user     Bytes issued per window between the stream's first
-rate depth window``             and last burst against the bucket bounds of the
-                                interface specification section 6.12
-``PRIO_HIGH user``,             Declares a high-priority stream, checks the open
-``TAG_CAP reads writes``,       low-priority reads and writes in every cycle, and
-``TAG_CAP_REACHED r w``         fails when the traffic never reached the numbers
-``COUNTERS ctx user``           Counters from the context page and the manager
-                                page, equal to each other, bytes equal to the
-                                stream's port counts, busy at least the model's
-                                array cycles of the committed tiles
-``COUNTERS_SPAN mark``          Busy counters summed at most the cycles since mark
-``STALL_AT_LEAST ctx other``    Stall at least half the array cycles that the
-                                other context ran between this context's first
-                                and last commit
-``END``                         Waits until every burst on the memory port has
-                                completed, compares memory and interrupts, then
-                                passes
-=============================== ===================================================
+=============================================== ===================================================
+Command                                         Action
+=============================================== ===================================================
+``W addr data [resp]``                          Register write with all strobes
+``WS addr data strb [resp]``                    Register write with the given strobes
+``R addr value mask [resp]``                    Register read, compared under the mask
+``WAIT_IRQ ctx cycles``                         Wait for ``irq[ctx]``, fail after the cycles
+``CLEAR_IRQ ctx bits``                          Write the bits to the context's ``IRQ_STATUS``
+``WAIT cycles``                                 Idle
+``POLL addr value mask cycles``                 Read until the masked value matches
+``MARK name``                                   Record the current cycle
+``RESET_PULSE cycles [addr v]``                 Assert ``rst_n`` between edges for the cycles; with
+                                                an address, a read offered in reset must return v
+``MEM_ERR low high resp``                       Error range of the memory model
+``MEM_LINE addr data``                          Host write of one 64-byte memory line (ring refill)
+``LATENCY profile``                             Memory latency profile
+``TIMEOUT cycles``                              Cycle limit of the watchdog
+``UTIL ctx mark percent``                       Array cycles of the context's tiles on the tile
+                                                timeline from the mark to the last rise of
+                                                ``irq[ctx]``, printed as ``METRIC utilization``,
+                                                fails below the percentage
+``WN addr data [resp]``                         Register write with no host delay
+``WRITE_UNTIL_OKAY addr data cycles``           Writes with no host delay until OKAY, SLVERR
+                                                accepted meanwhile (doorbell during RESETTING)
+``RESET_DONE ctx mark``                         Prints the cycles from the end of the context
+                                                reset to this line
+``WAIT_TILE ctx tile delta cycles lead``        Waits for the commit of a model tile, then until
+                                                its end plus delta, less the lead measured for
+                                                context ``lead`` (-1 for none)
+``LEAD ctx mark``                               Cycles from the mark to the context's next commit
+``TILE_SKIP ctx job``                           Next model tile of the context is the first of the
+                                                job at this ring position (after a context reset)
+``TILE_FREE ctx``                               Commits of a faulted context are not checked
+``TILES_DONE ctx``                              Every model tile of the context committed
+``EXPECT what ctx min``                         At least min saves, restores, cancels or commits
+``CHECK_SAVED ctx``                             The context is off the array in mid-block now
+``INFLIGHT_AT_IRQ ctx user min``                At least min other streams had bursts open when
+                                                ``irq[ctx]`` first rose
+``OPEN_NOW user min``                           The stream has at least min bursts open now
+``DRAIN user cycles``                           Waits until the stream has no burst open
+``START_DELAY ctx mark max``                    Mark to the context's first commit, ``METRIC
+                                                start_delay``, fails above max (0 reports only)
+``START_AFTER ctx mark min``                    Fails when the first commit came before min
+``IRQ_AFTER ctx mark min``                      Fails when ``irq[ctx]`` rose before min
+``LATENCY_OF name ctx mark``                    Mark to the last rise of ``irq[ctx]`` as ``METRIC``
+``RATIO name num den max``                      Ratio of two latencies in percent, fails above max
+``SHARE mark window n tol ctx weight ...``      Shares of array cycles per window after the first
+                                                while every context is backlogged, ``METRIC
+                                                share``, fails beyond tol points or with fewer
+                                                than n windows
+``WATCH user``, ``TBKT user rate depth window`` Bytes issued per window between the stream's first
+                                                and last burst against the bucket bounds of the
+                                                interface specification section 6.12
+``PRIO_HIGH user``,                             Declares a high-priority stream, checks the open
+``TAG_CAP reads writes``,                       low-priority reads and writes in every cycle, and
+``TAG_CAP_REACHED r w``                         fails when the traffic never reached the numbers
+``COUNTERS ctx user``                           Counters from the context page and the manager
+                                                page, equal to each other, bytes equal to the
+                                                stream's port counts, busy at least the model's
+                                                array cycles of the committed tiles
+``COUNTERS_SPAN mark``                          Busy counters summed at most the cycles since mark
+``STALL_AT_LEAST ctx other``                    Stall at least half the array cycles that the
+                                                other context ran between this context's first
+                                                and last commit
+``END``                                         Waits until every burst on the memory port has
+                                                completed, compares memory and interrupts, then
+                                                passes
+=============================================== ===================================================
 
 A case whose JSON spec has a ``script`` is expanded by
 ``dv/model/scn_model/scenario.py``. Its steps ring a batch of one context
@@ -268,6 +283,10 @@ Case                             Shows                                          
 ``reset_ctx_tile_dma``           Context reset with a tile in the array and     DR-6       reset drain, doorbell
                                  its load open, doorbell retried until the                 at the end of RESETTING
                                  reset ends, new job in the same partition
+``reset_ctx_mid_epilogue``       Context reset 40 cycles after the last K tile  DR-6       no stale write-back
+                                 of its first output block, while the block is             into a new job
+                                 in the epilogue and write-back, then a new job
+                                 in the same partition
 ``reset_block_three_contexts``   ``rst_n`` while three contexts run, a read     --         block reset in traffic
                                  offered in reset, then every job again
 ``wdog_stuck_event``             Watchdog fault no earlier than its limit       DR-7       watchdog expiry
@@ -382,8 +401,8 @@ values in the input.
 =============================== ====================================================== ===========================
 Case                            Shows                                                  Cover points
 =============================== ====================================================== ===========================
-``conv_stride2_pad_mxfp8``      3x3, stride 2, padding 1, 0, 2, 1, 40 channels,        padded positions, bias,
-                                E4M3 x E5M2, bias and ReLU, MXFP8 E4M3 out             ReLU
+``conv_stride2_pad_mxfp8``      3x3, stride 2, padding 1, 0, 2, 1, 40 channels, E4M3 x padded positions, bias,
+                                E5M2, bias and ReLU, MXFP8 E4M3 out                    ReLU
 ``conv_dilated_groups2_mxfp4``  3x3, dilation 2, two groups of 20 channels, MXFP4,     groups, dilation, GELU
                                 bias and GELU, FP32 out
 ``conv_depthwise_int8``         Six groups of one channel, 3x2, stride 1 and 2,        groups equal to channels,
@@ -392,20 +411,100 @@ Case                            Shows                                           
                                 scales, format 5 out                                   format 5 scale planes
 ``conv_e5m2_k_tiles``           3x3 over 33 channels (K=576, tiles end inside the      K tiles across kernel
                                 kernel), E5M2 inputs, MXFP4 and FP32 out               positions
+``conv_e4m3_groups_bias_relu``  Five groups of one channel, 2x3, dilation 1 and 2,     MX scale planes per group,
+                                padding 1, 0, 3, 1, E4M3 x E4M3, bias and ReLU, MXFP8  bias and ReLU after groups
+                                E5M2 out
+``conv_int8_stride2_gelu``      3x3, stride 2, padding 0, 2, 1, 0, 45 channels, INT8   INT8 epilogue with GELU
+                                with column scales, bias and GELU, FP32 out
+``conv_nvfp4_groups2_relu``     3x3, dilation 2, two groups of 40 channels (K=576),    two E2M1 K tiles, mode 2
+                                E2M1 with E4M3 scales and tensor scales, bias and      with groups
+                                ReLU, FP32 out
+``conv_e5m2_dilated_gelu``      3x2, dilation 2 and 1, stride 1 and 2, 50 channels,    E5M2 with GELU
+                                E5M2 x E5M2, bias and GELU, format 5 out
 ``attn_seq32_d64_mxfp8``        LQ=LK=32, D=64, E4M3 Q, K and V, FP32 out              one key tile
+``attn_seq32_d64_mxfp4``        LQ=20, LK=32, D=64, MXFP4 Q and K, E4M3 V, MXFP8 E5M2  ragged queries in one tile
+                                out
+``attn_seq32_d128_mxfp4``       LQ=LK=32, D=128, MXFP4 Q and K, E5M2 V, FP32 out       four PV tiles
+``attn_seq32_d128_mxfp8``       LQ=LK=32, D=128, E5M2 Q, K and V, format 5 out         E5M2 scores
+``attn_seq77_d64_mxfp8``        LQ=LK=77, D=64, E4M3 x E5M2, E4M3 V, MXFP4 out         masked keys with FP8
 ``attn_seq77_d128_mxfp4``       LQ=LK=77, D=128, MXFP4 Q and K, E5M2 V, MXFP8 out      masked keys, ragged queries
 ``attn_seq256_d64_mxfp8``       LQ=50, LK=256, D=64, E5M2 x E4M3, E5M2 V and out       eight key tiles, rescale
-``attn_seq256_d128_mxfp4``      LQ=33, LK=256, D=128, MXFP4, E4M3 V, format 5 out      two PV tiles per key tile
-``vec_elementwise``             FP32, MXFP4 and MXFP8 E5M2 rows with scale, bias,      MX input decode, ragged
-                                ReLU and GELU, into MXFP8, FP32 and format 5           columns
+``attn_seq256_d128_mxfp4``      LQ=33, LK=256, D=128, MXFP4, E4M3 V, format 5 out      four PV tiles per key tile
+``vec_elementwise``             FP32, MXFP4 and MXFP8 E5M2 rows with scale, bias, ReLU MX input decode, ragged
+                                and GELU, into MXFP8, FP32 and format 5                columns
+``vec_elementwise_ragged``      One row of 3 MXFP8 E4M3 lanes with ReLU into INT8, 65  one row, one row past two
+                                FP32 rows of 33 lanes with GELU into MXFP8 E5M2        row tiles
 ``vec_softmax``                 29 FP32 lanes, 32 MXFP8 lanes and a single lane        lane masks of the tree
 ``vec_layernorm``               24 FP32 lanes, 32 MXFP8 E5M2 lanes into INT8, 5 lanes  reciprocal of n, eps
-``vec_dwconv``                  FP32 3x3 stride 2 with scale, bias and ReLU, MXFP8     padding, dilation,
-                                E4M3 3x2 dilation 2 into MXFP4                         channels past 32
+``vec_dwconv``                  FP32 3x3 stride 2 with scale, bias and ReLU, MXFP8     padding, dilation, channels
+                                E4M3 3x2 dilation 2 into MXFP4                         past 32
+``vec_dwconv_mx_gelu``          20 MXFP8 E5M2 channels 2x2 with bias and GELU into     MX scale planes, two lane
+                                INT8, 64 MXFP4 channels 3x1 stride 2 with scale into   groups
+                                format 5
 =============================== ====================================================== ===========================
 
 The ATTN inputs are normal values quantized by the quantizer rules, with the
 score scale ``1/sqrt(D)``, so that the softmax is neither flat nor one-hot.
+
+2.6 Requirement coverage
+------------------------
+
+The requirements ask for the CONV, ATTN and VECTOR cases in the following
+table at the top level, each compared bit for bit with the model. Every pair
+of sequence length, head size and operand format of ATTN is reached by at
+least one case. Whether a case passes today is given by ``make test`` and
+the known-issues list.
+
+====================================== ===============================================================================
+Requirement                            Cases
+====================================== ===============================================================================
+CONV stride 1                          ``conv_dilated_groups2_mxfp4``, ``conv_e4m3_groups_bias_relu``,
+                                       ``conv_nvfp4_groups2_relu``, ``conv_e5m2_k_tiles`` (first job)
+CONV stride 2                          ``conv_stride2_pad_mxfp8``, ``conv_int8_stride2_gelu``, ``conv_e5m2_k_tiles``
+                                       (second job), and on one axis ``conv_depthwise_int8``,
+                                       ``conv_nvfp4_mixed_stride``, ``conv_e5m2_dilated_gelu``
+CONV dilation 1                        ``conv_stride2_pad_mxfp8``, ``conv_int8_stride2_gelu``, ``conv_e5m2_k_tiles``
+CONV dilation 2                        ``conv_dilated_groups2_mxfp4``, ``conv_nvfp4_groups2_relu``, and on one axis
+                                       ``conv_depthwise_int8``, ``conv_nvfp4_mixed_stride``,
+                                       ``conv_e4m3_groups_bias_relu``, ``conv_e5m2_dilated_gelu``
+CONV asymmetric padding                ``conv_stride2_pad_mxfp8`` (1, 0, 2, 1), ``conv_int8_stride2_gelu``,
+                                       ``conv_e4m3_groups_bias_relu``, ``conv_nvfp4_mixed_stride``,
+                                       ``conv_dilated_groups2_mxfp4``, ``conv_nvfp4_groups2_relu``,
+                                       ``conv_e5m2_dilated_gelu``
+CONV one group                         ``conv_stride2_pad_mxfp8``, ``conv_int8_stride2_gelu``,
+                                       ``conv_e5m2_dilated_gelu``, ``conv_e5m2_k_tiles``, ``conv_nvfp4_mixed_stride``
+CONV two groups                        ``conv_dilated_groups2_mxfp4``, ``conv_nvfp4_groups2_relu``
+CONV groups equal to the channel count ``conv_depthwise_int8`` (INT8, six), ``conv_e4m3_groups_bias_relu`` (MXFP8,
+                                       five)
+CONV channels not a multiple of 32     every CONV case (1, 20, 33, 40, 45, 48, 50 and 70 channels)
+CONV MXFP8 E4M3 input                  ``conv_stride2_pad_mxfp8`` (E4M3 x E5M2), ``conv_e4m3_groups_bias_relu`` (E4M3
+                                       x E4M3)
+CONV MXFP8 E5M2 input                  ``conv_e5m2_k_tiles`` (E5M2 x E4M3 and E5M2 x E5M2), ``conv_e5m2_dilated_gelu``
+CONV MXFP4 with E8M0 scales            ``conv_dilated_groups2_mxfp4``
+CONV E2M1 with E4M3 scales per 16      ``conv_nvfp4_mixed_stride``, ``conv_nvfp4_groups2_relu``
+CONV INT8                              ``conv_depthwise_int8``, ``conv_int8_stride2_gelu``
+CONV bias and ReLU                     ``conv_stride2_pad_mxfp8`` (E4M3), ``conv_e4m3_groups_bias_relu`` (E4M3),
+                                       ``conv_nvfp4_groups2_relu`` (E2M1 mode 2)
+CONV bias and GELU                     ``conv_dilated_groups2_mxfp4`` (MXFP4), ``conv_int8_stride2_gelu`` (INT8),
+                                       ``conv_e5m2_dilated_gelu`` (E5M2)
+ATTN sequence length 32                ``attn_seq32_d64_mxfp8``, ``attn_seq32_d64_mxfp4``, ``attn_seq32_d128_mxfp4``,
+                                       ``attn_seq32_d128_mxfp8``
+ATTN sequence length 77                ``attn_seq77_d128_mxfp4``, ``attn_seq77_d64_mxfp8``
+ATTN sequence length 256               ``attn_seq256_d64_mxfp8``, ``attn_seq256_d128_mxfp4``
+ATTN head size 64                      ``attn_seq32_d64_mxfp8``, ``attn_seq32_d64_mxfp4``, ``attn_seq77_d64_mxfp8``,
+                                       ``attn_seq256_d64_mxfp8``
+ATTN head size 128                     ``attn_seq32_d128_mxfp4``, ``attn_seq32_d128_mxfp8``,
+                                       ``attn_seq77_d128_mxfp4``, ``attn_seq256_d128_mxfp4``
+ATTN MXFP8 operands                    ``attn_seq32_d64_mxfp8``, ``attn_seq32_d128_mxfp8``, ``attn_seq77_d64_mxfp8``,
+                                       ``attn_seq256_d64_mxfp8``
+ATTN MXFP4 operands                    ``attn_seq32_d64_mxfp4``, ``attn_seq32_d128_mxfp4``, ``attn_seq77_d128_mxfp4``,
+                                       ``attn_seq256_d128_mxfp4``
+VECTOR ELEMENTWISE, ragged rows        ``vec_elementwise`` (45, 33 and 7 rows), ``vec_elementwise_ragged`` (1 and 65
+                                       rows)
+VECTOR SOFTMAX, ragged rows            ``vec_softmax`` (37, 70 and 3 rows)
+VECTOR LAYERNORM, ragged rows          ``vec_layernorm`` (50, 31 and 9 rows)
+VECTOR DWCONV, ragged rows             ``vec_dwconv`` (15 and 42 output pixels), ``vec_dwconv_mx_gelu`` (20 and 4)
+====================================== ===============================================================================
 
 3. Model checks
 ===============
@@ -438,6 +537,9 @@ CONV                           a direct float64 convolution, itself checked agai
                                1, 2 and the channel count), then the bound per group
 Softmax                        onnxruntime Softmax (double), within ``2^-23 (|x - m| + 8)`` of
                                each value
+Key-tile softmax               onnxruntime Softmax (double) over 32, 77 and 256 keys of the
+                               weights that the running maximum, sum and rescale factors give,
+                               within the softmax tolerance plus ``2^-22`` per key tile
 ATTN                           float64 attention with onnxruntime Softmax, within 2^-3 of the
                                largest V value of each column
 VECTOR                         NumPy float32 for ELEMENTWISE, onnxruntime Softmax, float64
@@ -445,6 +547,43 @@ VECTOR                         NumPy float32 for ELEMENTWISE, onnxruntime Softma
                                the MX input decode
 Descriptor checks              each detail code of CONV, ATTN and VECTOR
 ============================== ====================================================================
+
+``dv/model/tests/test_cases.py`` checks the expected values of the top-level
+cases themselves. It expands every case that holds CONV, ATTN or VECTOR jobs,
+copies the scratchpad before and after each job as the model ran it, and
+reads operands and outputs by the layouts of interface specification
+sections 6.5 to 6.8 with ml-dtypes decodes, not by the model's readers. The
+checks are listed in the following table. Each compares the written output
+with the reference within the error that the FP32 steps may add plus half a
+step of the output format at its written scale, and the script prints the
+largest distance as a share of its limit. It ends with ``TEST model_cases
+PASS``.
+
+============================== ====================================================================
+Job                            Reference
+============================== ====================================================================
+CONV                           float64 convolution by shifted windows, checked against
+                               onnxruntime Conv (float32) with the descriptor's strides,
+                               dilations, padding and groups. The model's FP32 accumulators of
+                               each group lie within ``ceil(K/32) * 2^-24`` of the sum of
+                               absolute products (INT32 sums equal), and the written output
+                               matches the float64 column scale, bias, ReLU or GELU.
+ATTN                           float64 flash attention by the steps of numerics section 7.6.8
+                               with P rounded to E4M3 by ml-dtypes under the OCP scale. It is
+                               checked against onnxruntime Softmax attention within ``2^-4`` of
+                               the weighted magnitudes. A P element whose FP32 value may round
+                               to another E4M3 code adds that difference to the bound, and a
+                               row whose P scale may differ falls back to ``2^-3`` of the
+                               largest V value.
+VECTOR                         float64 ELEMENTWISE steps, onnxruntime Softmax, float64 layer
+                               normalization and onnxruntime Conv with one group per channel
+                               for DWCONV, on inputs decoded as the unit takes them
+============================== ====================================================================
+
+Faults planted by replacing model functions in a separate run each made
+``model_cases`` fail: padding left and right swapped, dilation ignored,
+groups rotated, key lanes past L not masked, the score scale off by 25 %,
+the bias dropped, and eps multiplied by four.
 
 The testbench models are checked by ``tb_top_models``, which runs the host
 model against a small register slave and the memory model against a random
@@ -455,5 +594,7 @@ error responses and the exact 200-cycle latency were all seen.
 4. Not yet covered
 ==================
 
-No isolation case runs ATTN in the low-priority contexts yet, and the
-isolation target is measured with MXFP8 inputs only once the PE builds them.
+No isolation case runs ATTN in the low-priority contexts yet (DR-9), and the
+isolation and fair-sharing cases do not finish within the 900-second limit
+of one case at the current simulation speed, so DR-5, DR-9 and DR-10 have no
+completed top-level run.

@@ -186,6 +186,17 @@ Compiling the top with ``-fno-inline-funcs-eager`` keeps the functions of
 88 MB. Its speed and that of ``--threads 4`` were not measured, because the
 builds did not finish on the loaded host.
 
+2.6 Reference-model tests
+-------------------------
+
+Each ``dv/model/tests/test_<name>.py`` is a test named ``model_<name>``,
+which ``make test`` runs beside the unit tests. It passes when it exits with
+code 0 and prints ``TEST model_<name> PASS``. The checks of each script are
+given in section 3 of the top-level test plan and, for ``model_numerics``,
+in section 7.8 of the interface specification. ``model_cases`` expands the
+top-level case specs itself, so it also fails when a case spec cannot be
+expanded.
+
 3. Checkers
 ===========
 
