@@ -25,6 +25,7 @@ module scn_quant_wb
     input  logic          [              7:0]            quant_wb_scale_high_s27,
     input  logic          [SpadWordAddrW-1:0]            quant_wb_scale_word_s27,
     input  logic                                         quant_wb_special_s27,
+    input  logic          [ SpadWordBits-1:0]            quant_wb_values_s27,
 
     // Scratchpad write lanes
     output logic          [WR_LANES-1:0] wb_spad_req_valid,
@@ -47,6 +48,8 @@ module scn_quant_wb
   localparam int unsigned NibbleLanes = 2 * SpadWordB;
   localparam int unsigned ScaleLane = 2;
   localparam int unsigned ScaleHighLane = ScaleLane + ScaleWords;
+  localparam int unsigned ValuesLane = WR_LANES - 1;
+  localparam logic [SpadWordAddrW-1:0] ValuesOffset = SpadWordAddrW'(12'h600 >> 4);
 
   if (RowWords != WR_LANES) begin : g_lane_check
     $error("scn_quant_wb: one FP32 row must fill the write lanes");
@@ -183,6 +186,14 @@ module scn_quant_wb
         group_s27.req[ScaleLane+word].word_addr = quant_wb_info_s27.out_scale_addr[SpadAddrW-1:4]
                                                + SpadWordAddrW'(word);
       end
+    end
+    // An attention S row also writes its running maximum, sum and rescale
+    // factor into the scratch area, on a lane that its E4M3 row leaves free
+    if (!quant_wb_info_s27.save && quant_wb_info_s27.attn.op == EPI_ATTN_S && row_written) begin
+      group_pend_s27[ValuesLane] = 1'b1;
+      group_s27.req[ValuesLane].word_addr = quant_wb_info_s27.attn.scratch_addr[SpadAddrW-1:4]
+                                          + ValuesOffset + SpadWordAddrW'(quant_wb_row_s27);
+      group_s27.req[ValuesLane].wdata = quant_wb_values_s27;
     end
     if (!quant_wb_info_s27.save && nv_out && quant_wb_last_row_s27) begin
       group_pend_s27[ScaleHighLane+:ScaleWords] = '1;

@@ -12,9 +12,11 @@ module scn_quantizer
     input logic rst_n,
 
     // Epilogue rows
-    input  logic         vec_quant_row_valid,
-    output logic         vec_quant_row_ready,
-    input  scn_acc_row_t vec_quant_row,
+    input  logic                            vec_quant_row_valid,
+    output logic                            vec_quant_row_ready,
+    input  scn_acc_row_t                    vec_quant_row,
+    // Row values word of an attention S row
+    input  logic         [SpadWordBits-1:0] vec_quant_values,
 
     // Save rows
     input  logic         arr_quant_save_valid,
@@ -51,10 +53,11 @@ module scn_quantizer
   end
 
   typedef struct packed {
-    scn_blk_info_t   info;
-    logic [4:0]      row;
-    logic            last_row;
-    logic [1:0][7:0] nv_scale;
+    scn_blk_info_t           info;
+    logic [4:0]              row;
+    logic                    last_row;
+    logic [1:0][7:0]         nv_scale;
+    logic [SpadWordBits-1:0] attn_values;
   } quant_meta_t;
 
   // ----------------------------------------------------------------------------
@@ -111,10 +114,11 @@ module scn_quantizer
 
   always_ff @(posedge clk) begin
     if (advance && take_in) begin
-      meta_s1.info     <= in_row.info;
-      meta_s1.row      <= in_row.row;
-      meta_s1.last_row <= in_row.last_row;
-      meta_s1.nv_scale <= '0;
+      meta_s1.info        <= in_row.info;
+      meta_s1.row         <= in_row.row;
+      meta_s1.last_row    <= in_row.last_row;
+      meta_s1.nv_scale    <= '0;
+      meta_s1.attn_values <= select_save_q ? '0 : vec_quant_values;
       for (int lane = 0; lane < LANES; lane++) begin
         if (in_row.info.save || (lane < int'(in_row.info.n_valid))) begin
           value_s1[lane] <= in_row.data[lane];
@@ -486,6 +490,7 @@ module scn_quantizer
       .quant_wb_scale_high_s27 (meta_s27.nv_scale[1]),
       .quant_wb_scale_word_s27 (scale_word_s27),
       .quant_wb_special_s27    (special_s27),
+      .quant_wb_values_s27     (meta_s27.attn_values),
       .wb_spad_req_valid       (wb_spad_req_valid),
       .wb_spad_req             (wb_spad_req),
       .spad_wb_req_ready       (spad_wb_req_ready),

@@ -40,6 +40,7 @@ module tb_quantizer;
       .vec_quant_row_valid     (vec_quant_row_valid),
       .vec_quant_row_ready     (vec_quant_row_ready),
       .vec_quant_row           (vec_quant_row),
+      .vec_quant_values   ('0),
       .arr_quant_save_valid    (arr_quant_save_valid),
       .arr_quant_save_ready    (arr_quant_save_ready),
       .arr_quant_save          (arr_quant_save),
