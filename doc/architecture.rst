@@ -287,6 +287,7 @@ Signal                          Dir   Type                         Meaning
 ``arr_quant_save``              out   ``scn_acc_row_t``            raw accumulator row
 ``vec_quant_row_valid/ready``   out   stream                       epilogue output row
 ``vec_quant_row``               out   ``scn_acc_row_t``            FP32 row
+``vec_quant_values``            out   4 × ``Fp32W``                row values of an ``EPI_ATTN_S`` row, zero otherwise
 ``quant_stg_save_ack_valid``    out   1                            pulse, a save block is written
 ``quant_stg_save_ack_ctx``      out   ``CtxW``                     its context
 =============================== ===== ============================ ==================================================
@@ -459,8 +460,8 @@ epilogue, and the scale and bias vectors are fetched like those of an array
 block. The input takes array rows or tile rows for a whole block and switches
 only at a block boundary, with array rows first. The bias prefetch has the
 read lanes first, but a tile read that was presented keeps its lane until its
-grant. DWCONV tiles and the attention epilogues are not built, and
-``cmd_vec_job_ready`` stays low for a DWCONV tile.
+grant. DWCONV tiles are not built, and ``cmd_vec_job_ready`` stays low for
+a DWCONV tile.
 
 SOFTMAX and LAYERNORM rows pass through ``scn_vec_norm`` between the tile
 reader and the epilogue input. It splits a row into eight chunks of four lanes
@@ -484,6 +485,45 @@ Pipeline              Stages Steps
 ``scn_vec_layernorm`` 197    sum, mean, subtract, square, sum, variance,
                              eps add, rsqrt, multiply
 ===================== ====== ============================================
+
+Array blocks with an attention epilogue leave the array stream at the input
+of the vector unit and pass ``scn_vec_attn``. Its loader holds two rows. For
+each row it reads the row values word from the scratch area and, for a PV or
+LAST row after the first key tile, the eight words of the resident output
+row, one word per read lane with lane 0 reading the row values first. Rows
+past ``m_valid`` read nothing. A row then goes through the pipeline in eight
+chunks of four lanes, straight from its loader entry, and the entry is
+refilled in the cycle its last chunk leaves. With reads that are granted at
+once a row is taken every eight cycles. On the read lanes the bias prefetch
+comes first, then attention reads, then tile reads, and a request that was
+presented keeps its lane until its grant.
+
+An S row multiplies by ``softmax_scale``, takes the tile maximum and the new
+running maximum, subtracts it, takes the exponential and the tile sum, and
+forms the rescale factor and the new running sum from the running values of
+its row. These values pass from stage to stage in a 32-entry side buffer
+indexed by the row's sequence number, because at most 18 S rows are in the
+pipeline. A PV row multiplies the output row by the rescale factor and adds
+the PV row on the same multiplier and adder. A LAST row then multiplies by
+the reciprocal of the running sum, and a PV row multiplies by one, which is
+exact. The PV path is shorter, so a PV row enters only while no S row is in
+flight. The following table gives the stages from chunk 0 to the last result
+chunk.
+
+===================== ====== ==============================================
+Path                  Stages Steps
+===================== ====== ==============================================
+S                     136    scale, tile maximum, running maximum, subtract,
+                             exp, tile sum, rescale and sum update
+PV and LAST           68     rescale, add, recip of the sum, multiply
+===================== ====== ==============================================
+
+Finished attention rows rejoin the output at a block boundary, so attention
+blocks and other blocks can leave in either order. An S row carries its new
+running maximum, running sum and rescale factor on ``vec_quant_values``. The
+write-back writes that word on its eighth lane at ``scratch_addr + 0x600 +
+16 × row`` with the row's P codes, for rows below ``m_valid``, so the row
+values land before the block completes.
 
 The arithmetic blocks of the vector unit are built from two pipelines, an
 FP32 multiply split into 16×16 partial products and an FP32 add. The

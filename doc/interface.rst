@@ -666,7 +666,8 @@ before it has entered the array. For key tile 0 the running maximum is
 them is read from the scratch area. In the PV epilogue of the last key tile,
 ``r = recip(s)`` and ``y_i = O_i × r`` follow step 7, and ``y`` is quantized
 to OUT_FMT (section 7.7) and written to the output instead of the scratch
-area. Output rows past LQ are not written.
+area. Output rows past LQ are not written. For query rows past LQ no P row,
+row values or output row is written to the scratch area and none is read.
 
 The following table gives the fields of words 1 to 15.
 

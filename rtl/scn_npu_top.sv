@@ -228,6 +228,7 @@ module scn_npu_top
   logic                                               vec_quant_row_valid;
   logic                                               vec_quant_row_ready;
   scn_acc_row_t                                       vec_quant_row;
+  logic           [            3:0][       Fp32W-1:0] vec_quant_values;
   logic                                               quant_stg_save_ack_valid;
   logic           [       CtxW-1:0]                   quant_stg_save_ack_ctx;
   logic                                               quant_cmd_blk_done_valid;
@@ -562,6 +563,7 @@ module scn_npu_top
       .vec_quant_row_valid (vec_quant_row_valid),
       .vec_quant_row_ready (vec_quant_row_ready),
       .vec_quant_row       (vec_quant_row),
+      .vec_quant_values    (vec_quant_values),
       .vec_spad_req_valid  (vec_spad_req_valid),
       .vec_spad_req        (vec_spad_req),
       .spad_vec_req_ready  (spad_vec_req_ready),
@@ -580,6 +582,7 @@ module scn_npu_top
       .vec_quant_row_valid     (vec_quant_row_valid),
       .vec_quant_row_ready     (vec_quant_row_ready),
       .vec_quant_row           (vec_quant_row),
+      .vec_quant_values        (vec_quant_values),
       .arr_quant_save_valid    (arr_quant_save_valid),
       .arr_quant_save_ready    (arr_quant_save_ready),
       .arr_quant_save          (arr_quant_save),

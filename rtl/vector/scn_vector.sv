@@ -22,9 +22,11 @@ module scn_vector
     input  scn_vec_cmd_t cmd_vec_job,
 
     // Rows to the quantizer
-    output logic         vec_quant_row_valid,
-    input  logic         vec_quant_row_ready,
-    output scn_acc_row_t vec_quant_row,
+    output logic                            vec_quant_row_valid,
+    input  logic                            vec_quant_row_ready,
+    output scn_acc_row_t                    vec_quant_row,
+    // Row values word of an attention S row, written by the write-back
+    output logic         [SpadWordBits-1:0] vec_quant_values,
 
     // Scratchpad read lanes
     output logic          [VecRdLanes-1:0]                   vec_spad_req_valid,
@@ -120,6 +122,51 @@ module scn_vector
   );
 
   // ----------------------------------------------------------------------------
+  // Attention epilogues
+  // ----------------------------------------------------------------------------
+
+  // Attention blocks leave the array stream here and rejoin it at the
+  // output, a whole block at a time
+  logic                             arr_attn;
+  logic                             attn_in_valid;
+  logic                             attn_in_ready;
+  logic                             main_arr_valid;
+  logic                             main_arr_ready;
+  logic                             attn_out_valid;
+  logic                             attn_out_ready;
+  scn_acc_row_t                     attn_out_row;
+  logic          [SpadWordBits-1:0] attn_out_values;
+  logic          [  VecRdLanes-1:0] attn_req_valid;
+  scn_spad_req_t [  VecRdLanes-1:0] attn_req;
+  logic          [  VecRdLanes-1:0] attn_req_ready;
+  logic          [      NumCtx-1:0] attn_busy;
+
+  assign arr_attn          = !arr_vec_row.info.save && arr_vec_row.info.attn.op != EPI_GEMM;
+  assign attn_in_valid     = arr_vec_row_valid && arr_attn;
+  assign main_arr_valid    = arr_vec_row_valid && !arr_attn;
+  assign arr_vec_row_ready = arr_attn ? attn_in_ready : main_arr_ready;
+
+  scn_vec_attn #(
+      .LANES   (LANES),
+      .RD_LANES(VecRdLanes)
+  ) u_attn (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arr_attn_row_valid (attn_in_valid),
+      .attn_arr_row_ready (attn_in_ready),
+      .arr_attn_row       (arr_vec_row),
+      .attn_vec_row_valid (attn_out_valid),
+      .vec_attn_row_ready (attn_out_ready),
+      .attn_vec_row       (attn_out_row),
+      .attn_vec_values    (attn_out_values),
+      .attn_spad_req_valid(attn_req_valid),
+      .attn_spad_req      (attn_req),
+      .spad_attn_req_ready(attn_req_ready),
+      .spad_attn_rdata    (spad_vec_rdata),
+      .attn_vec_busy      (attn_busy)
+  );
+
+  // ----------------------------------------------------------------------------
   // Input selection and buffer
   // ----------------------------------------------------------------------------
 
@@ -143,10 +190,10 @@ module scn_vector
   scn_acc_row_t row_s0;
   logic    vector_s0;
 
-  assign arr_vec_row_ready = in_ready && !select_job_q;
-  assign job_row_ready = in_ready && select_job_q && (source_in_block_q || !arr_vec_row_valid);
-  assign in_valid          = select_job_q ? job_row_valid && (source_in_block_q || !arr_vec_row_valid)
-                                         : arr_vec_row_valid;
+  assign main_arr_ready = in_ready && !select_job_q;
+  assign job_row_ready = in_ready && select_job_q && (source_in_block_q || !main_arr_valid);
+  assign in_valid          = select_job_q ? job_row_valid && (source_in_block_q || !main_arr_valid)
+                                         : main_arr_valid;
   assign in_row.vector = select_job_q;
   assign in_row.row = select_job_q ? job_row : arr_vec_row;
   assign in_fire = in_valid && in_ready;
@@ -160,7 +207,7 @@ module scn_vector
         source_in_block_q <= !in_row.row.last_row;
       end
       if (!source_in_block_q && !in_fire) begin
-        if (arr_vec_row_valid) begin
+        if (main_arr_valid) begin
           select_job_q <= 1'b0;
         end else if (job_row_valid) begin
           select_job_q <= 1'b1;
@@ -303,16 +350,45 @@ module scn_vector
   logic          [VecRdLanes-1:0] fetch_req_valid;
   scn_spad_req_t [VecRdLanes-1:0] fetch_req;
   logic          [VecRdLanes-1:0] fetch_req_ready;
-  logic          [VecRdLanes-1:0] fetch_owns;
-  logic          [VecRdLanes-1:0] job_holding_q;
 
-  // The prefetch has the lanes first, but a tile read that was presented and
-  // not granted keeps its lane, so every request holds until its grant
+  // Each lane serves the prefetch first, then attention, then tile reads. A
+  // request that was presented and not granted keeps its lane, so every
+  // request holds until its grant.
+  typedef enum logic [1:0] {
+    LANE_FETCH = 2'd0,
+    LANE_ATTN  = 2'd1,
+    LANE_JOB   = 2'd2
+  } lane_user_e;
+
+  logic       [VecRdLanes-1:0] holding_q;
+  lane_user_e [VecRdLanes-1:0] holder_q;
+  lane_user_e [VecRdLanes-1:0] lane_user;
+
   always_comb begin
     for (int lane = 0; lane < VecRdLanes; lane++) begin
-      fetch_owns[lane]         = fetch_req_valid[lane] && !job_holding_q[lane];
-      vec_spad_req_valid[lane] = fetch_owns[lane] || job_req_valid[lane];
-      vec_spad_req[lane]       = fetch_owns[lane] ? fetch_req[lane] : job_req[lane];
+      if (holding_q[lane]) begin
+        lane_user[lane] = holder_q[lane];
+      end else if (fetch_req_valid[lane]) begin
+        lane_user[lane] = LANE_FETCH;
+      end else if (attn_req_valid[lane]) begin
+        lane_user[lane] = LANE_ATTN;
+      end else begin
+        lane_user[lane] = LANE_JOB;
+      end
+      unique case (lane_user[lane])
+        LANE_FETCH: begin
+          vec_spad_req_valid[lane] = fetch_req_valid[lane];
+          vec_spad_req[lane]       = fetch_req[lane];
+        end
+        LANE_ATTN: begin
+          vec_spad_req_valid[lane] = attn_req_valid[lane];
+          vec_spad_req[lane]       = attn_req[lane];
+        end
+        default: begin
+          vec_spad_req_valid[lane] = job_req_valid[lane];
+          vec_spad_req[lane]       = job_req[lane];
+        end
+      endcase
     end
   end
 
@@ -320,16 +396,23 @@ module scn_vector
   // to the requests they answer
   always_comb begin
     for (int lane = 0; lane < VecRdLanes; lane++) begin
-      fetch_req_ready[lane] = spad_vec_req_ready[lane] && fetch_owns[lane];
-      job_req_ready[lane]   = spad_vec_req_ready[lane] && !fetch_owns[lane];
+      fetch_req_ready[lane] = spad_vec_req_ready[lane] && lane_user[lane] == LANE_FETCH;
+      attn_req_ready[lane]  = spad_vec_req_ready[lane] && lane_user[lane] == LANE_ATTN;
+      job_req_ready[lane]   = spad_vec_req_ready[lane] && lane_user[lane] == LANE_JOB;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_holding_q <= '0;
+      holding_q <= '0;
+      for (int lane = 0; lane < VecRdLanes; lane++) begin
+        holder_q[lane] <= LANE_FETCH;
+      end
     end else begin
-      job_holding_q <= ~fetch_owns & job_req_valid & ~spad_vec_req_ready;
+      for (int lane = 0; lane < VecRdLanes; lane++) begin
+        holding_q[lane] <= vec_spad_req_valid[lane] && !spad_vec_req_ready[lane];
+        holder_q[lane]  <= lane_user[lane];
+      end
     end
   end
 
@@ -414,6 +497,9 @@ module scn_vector
 
   scn_acc_row_t              func_row;
   logic         [NumCtx-1:0] func_busy;
+  logic                      func_out_valid;
+  logic                      func_out_ready;
+  scn_acc_row_t              func_out_row;
 
   assign func_row.info     = meta_q[Stages].info;
   assign func_row.row      = meta_q[Stages].row;
@@ -428,11 +514,48 @@ module scn_vector
       .vec_func_row_valid (valid_q[Stages]),
       .func_vec_row_ready (func_row_ready),
       .vec_func_row       (func_row),
-      .vec_quant_row_valid(vec_quant_row_valid),
-      .vec_quant_row_ready(vec_quant_row_ready),
-      .vec_quant_row      (vec_quant_row),
+      .vec_quant_row_valid(func_out_valid),
+      .vec_quant_row_ready(func_out_ready),
+      .vec_quant_row      (func_out_row),
       .func_vec_busy      (func_busy)
   );
+
+  // ----------------------------------------------------------------------------
+  // Output merge of attention blocks
+  // ----------------------------------------------------------------------------
+
+  // A stream keeps the output for a whole block, and the other one takes
+  // over at a block boundary when it has a row waiting
+  logic select_attn_q;
+  logic out_in_block_q;
+  logic out_take;
+
+  assign vec_quant_row_valid = select_attn_q ? attn_out_valid : func_out_valid;
+  assign vec_quant_row       = select_attn_q ? attn_out_row : func_out_row;
+  assign vec_quant_values    = select_attn_q ? attn_out_values : '0;
+  assign attn_out_ready      = select_attn_q && vec_quant_row_ready;
+  assign func_out_ready      = !select_attn_q && vec_quant_row_ready;
+  assign out_take            = vec_quant_row_valid && vec_quant_row_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_attn_q  <= 1'b0;
+      out_in_block_q <= 1'b0;
+    end else begin
+      if (out_take) begin
+        out_in_block_q <= !vec_quant_row.last_row;
+      end
+      if (!out_in_block_q && !vec_quant_row_valid) begin
+        if (select_attn_q && func_out_valid) begin
+          select_attn_q <= 1'b0;
+        end else if (!select_attn_q && attn_out_valid) begin
+          select_attn_q <= 1'b1;
+        end
+      end else if (out_take && vec_quant_row.last_row) begin
+        select_attn_q <= select_attn_q ? !func_out_valid : attn_out_valid;
+      end
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -459,7 +582,7 @@ module scn_vector
   end
 
   always_comb begin
-    busy_d = fetch_busy | func_busy | job_busy | norm_busy;
+    busy_d = fetch_busy | func_busy | job_busy | norm_busy | attn_busy;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (skid_count_q[ctx] != 2'd0) begin
         busy_d[ctx] = 1'b1;

@@ -6,43 +6,70 @@
 module scn_vector_chk
   import scn_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           vec_quant_row_valid,
-    input logic                           vec_quant_row_ready,
-    input scn_acc_row_t                   vec_quant_row,
-    input logic          [VecRdLanes-1:0] vec_spad_req_valid,
-    input scn_spad_req_t [VecRdLanes-1:0] vec_spad_req,
-    input logic          [VecRdLanes-1:0] spad_vec_req_ready,
-    input logic          [VecRdLanes-1:0] spad_vec_rdata_valid,
-    input logic          [VecRdLanes-1:0] return_valid,
-    input logic                           launch,
-    input logic                           fetch_idle,
-    input logic                           cmd_vec_job_valid,
-    input logic                           cmd_vec_job_ready,
-    input scn_vec_cmd_t                   cmd_vec_job,
-    input logic                           job_row_valid,
-    input logic                           job_row_ready,
-    input scn_acc_row_t                   job_row,
-    input logic          [VecRdLanes-1:0] job_req_valid,
-    input scn_spad_req_t [VecRdLanes-1:0] job_req,
-    input logic          [VecRdLanes-1:0] job_req_ready,
-    input logic          [VecRdLanes-1:0] fetch_req_ready,
-    input logic                           select_job_q,
-    input logic                           source_in_block_q,
-    input logic                           func_row_valid,
-    input logic                           func_row_ready,
-    input logic                           func_in_gelu,
-    input logic                           func_lanes_empty,
-    input logic                           arr_vec_row_valid,
-    input scn_acc_row_t                   arr_vec_row
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             vec_quant_row_valid,
+    input logic                             vec_quant_row_ready,
+    input scn_acc_row_t                     vec_quant_row,
+    input logic          [  VecRdLanes-1:0] vec_spad_req_valid,
+    input scn_spad_req_t [  VecRdLanes-1:0] vec_spad_req,
+    input logic          [  VecRdLanes-1:0] spad_vec_req_ready,
+    input logic          [  VecRdLanes-1:0] spad_vec_rdata_valid,
+    input logic          [  VecRdLanes-1:0] return_valid,
+    input logic                             launch,
+    input logic                             fetch_idle,
+    input logic                             cmd_vec_job_valid,
+    input logic                             cmd_vec_job_ready,
+    input scn_vec_cmd_t                     cmd_vec_job,
+    input logic                             job_row_valid,
+    input logic                             job_row_ready,
+    input scn_acc_row_t                     job_row,
+    input logic          [  VecRdLanes-1:0] job_req_valid,
+    input scn_spad_req_t [  VecRdLanes-1:0] job_req,
+    input logic          [  VecRdLanes-1:0] job_req_ready,
+    input logic          [  VecRdLanes-1:0] fetch_req_ready,
+    input logic                             select_job_q,
+    input logic                             source_in_block_q,
+    input logic                             func_row_valid,
+    input logic                             func_row_ready,
+    input logic                             func_in_gelu,
+    input logic                             func_lanes_empty,
+    input logic                             arr_vec_row_valid,
+    input logic                             arr_vec_row_ready,
+    input scn_acc_row_t                     arr_vec_row,
+    input logic          [  VecRdLanes-1:0] attn_req_ready,
+    input logic          [  VecRdLanes-1:0] attn_return_valid,
+    input logic                             select_attn_q,
+    input logic                             out_in_block_q,
+    input logic          [SpadWordBits-1:0] vec_quant_values
 );
 
-  // The attention epilogues are not built, so their blocks are flagged
-  a_attn_not_built :
+  // ----------------------------------------------------------------------------
+  // Array rows and the attention merge
+  // ----------------------------------------------------------------------------
+
+  a_arr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arr_vec_row_valid |-> arr_vec_row.info.save || arr_vec_row.info.attn.op == EPI_GEMM)
-  else $error("%m: attention epilogue %0d is not built", arr_vec_row.info.attn.op);
+      arr_vec_row_valid && !arr_vec_row_ready |=> arr_vec_row_valid && $stable(
+      arr_vec_row
+  ))
+  else $error("%m: array row changed before it was taken");
+
+  // The source may change with the take of a block's last row
+  a_merge_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_in_block_q && !(vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.last_row)
+      |=> $stable(
+      select_attn_q
+  ))
+  else $error("%m: output source switched inside a block");
+
+  a_values_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_quant_row_valid && !vec_quant_row_ready |=> $stable(
+      vec_quant_values
+  ))
+  else $error("%m: row values changed before the row was taken");
 
   // ----------------------------------------------------------------------------
   // VECTOR tiles
@@ -130,9 +157,15 @@ module scn_vector_chk
     else $error("%m: read request dropped before its grant");
 
     a_lane_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {job_req_ready[lane], fetch_req_ready[lane], attn_req_ready[lane]}
+    ))
+    else $error("%m: one grant went to two lane users");
+
+    a_attn_data_on_time :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(job_req_ready[lane] && fetch_req_ready[lane]))
-    else $error("%m: one grant went to both lane users");
+        attn_return_valid[lane] |-> spad_vec_rdata_valid[lane])
+    else $error("%m: attention read data missing at the fixed latency");
 
     a_job_hold_until_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,5 +212,11 @@ bind scn_vector scn_vector_chk u_scn_vector_chk (
     .func_in_gelu        (u_func.in_gelu),
     .func_lanes_empty    (u_func.lanes_empty),
     .arr_vec_row_valid   (arr_vec_row_valid),
-    .arr_vec_row         (arr_vec_row)
+    .arr_vec_row_ready   (arr_vec_row_ready),
+    .arr_vec_row         (arr_vec_row),
+    .attn_req_ready      (attn_req_ready),
+    .attn_return_valid   (u_attn.u_load.return_valid),
+    .select_attn_q       (select_attn_q),
+    .out_in_block_q      (out_in_block_q),
+    .vec_quant_values    (vec_quant_values)
 );

@@ -12,6 +12,8 @@ rtl/vector/scn_vec_reduce.sv
 rtl/vector/scn_vec_softmax.sv
 rtl/vector/scn_vec_layernorm.sv
 rtl/vector/scn_vec_norm.sv
+rtl/vector/scn_vec_attn_load.sv
+rtl/vector/scn_vec_attn.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
 rtl/vector/scn_vec_fetch.sv

@@ -1,2 +1,3 @@
 rtl/vector/scn_vector_chk.sv
 rtl/vector/scn_vec_norm_chk.sv
+rtl/vector/scn_vec_attn_chk.sv

@@ -17,6 +17,11 @@
       <job_id> <op> <eps>                   VECTOR tile, op 1 ELEMENTWISE,
                                             2 SOFTMAX, 3 LAYERNORM
     V <row> <32 lane words>                 expected row of the last tile
+    A <ctx> <op> <first_key> <keys> <m_valid> <softmax_scale> <scratch>
+      <o_addr> <o_pitch16> <row> <last_row> <32 lane words>
+                                            attention row, op 1 S, 2 PV,
+                                            3 LAST
+    B <checked> <values> <32 lane words>    expected attention row, in order
     Z                                       phase end
     Q                                       end of file"""
 
@@ -317,6 +322,101 @@ def vector_tile(rng, out, region, job, op=OP_ELEMENTWISE):
     return param_b + 128
 
 
+# ----------------------------------------------------------------------------
+# Attention epilogues
+# ----------------------------------------------------------------------------
+EPI_ATTN_S = 1
+EPI_ATTN_PV = 2
+EPI_ATTN_LAST = 3
+
+
+def score_value(rng, spread):
+    """Scores near a common level, with some infinities and NaNs."""
+    pick = rng.randrange(60)
+    if pick == 0:
+        return rng.choice((nm.F32_NEG_INF, nm.F32_POS_INF, nm.F32_CANONICAL_NAN, 0x80000000,
+                           0x00000001))
+    if pick == 1:
+        return random_f32(rng, 30)
+    return f32(rng.gauss(0.0, spread))
+
+
+def running_values(rng):
+    """A running maximum, sum and rescale factor as an earlier tile leaves them."""
+    pick = rng.randrange(24)
+    if pick == 0:
+        return nm.F32_NEG_INF, 0, 0
+    if pick == 1:
+        return random_f32(rng, 20), random_f32(rng, 20) & 0x7FFFFFFF, random_f32(rng, 20)
+    level = f32(rng.gauss(0.0, 4.0))
+    total = f32(rng.uniform(1.0, 200.0))
+    rescale = f32(rng.uniform(0.0, 1.0))
+    return level, total, rescale
+
+
+def values_word(values):
+    data = b"".join(int(v).to_bytes(4, "little") for v in list(values) + [0])
+    return int.from_bytes(data, "little")
+
+
+def attention_block(rng, out, region, op, first_key):
+    """One S, PV or LAST block. Returns the next free region and its lines."""
+    ctx = rng.randrange(8)
+    keys = rng.choice((32, rng.randrange(1, 33)))
+    m_valid = rng.choice((32, rng.randrange(1, 33)))
+    scale = f32(rng.choice((0.125, 0.08838835, 1.0, rng.uniform(0.01, 2.0))))
+    if rng.randrange(12) == 0:
+        scale = random_f32(rng, 10)
+    spread = rng.choice((0.5, 4.0, 20.0))
+    scratch = region
+    o_pitch16 = rng.choice((8, 16, 32))
+    o_addr = scratch + 0x800 + 128 * rng.randrange(o_pitch16 // 8)
+    expect = []
+    order = list(range(ROWS)) if rng.random() < 0.5 else list(range(ROWS - 1, -1, -1))
+    for row in order:
+        kept = row < m_valid
+        if op == EPI_ATTN_S:
+            scores = [score_value(rng, spread) if lane < keys else rng.getrandbits(32)
+                      for lane in range(LANES)]
+            m_old, s_old, c_old = running_values(rng)
+            if first_key:
+                m_old, s_old = nm.F32_NEG_INF, 0
+            elif kept:
+                out.append(f"M {(scratch + 0x600) // 16 + row:x} "
+                           f"{values_word((m_old, s_old, c_old)):032x}")
+            m_new, s_new, e, c = nm.softmax_online_step(
+                np.uint32(m_old), np.uint32(s_old), np.array(scores, dtype=np.uint32), keys,
+                np.uint32(scale))
+            raw = scores
+            result = [int(v) for v in e]
+            values = values_word((int(m_new), int(s_new), int(c)))
+        else:
+            raw = [f32(rng.gauss(0.0, 3.0)) if rng.randrange(40) else random_f32(rng, 30)
+                   for _ in range(LANES)]
+            m_old, s_old, c_old = running_values(rng)
+            o_row = [f32(rng.gauss(0.0, 3.0)) if rng.randrange(40) else random_f32(rng, 30)
+                     for _ in range(LANES)]
+            if first_key:
+                o_row = [0] * LANES
+            if kept:
+                out.append(f"M {(scratch + 0x600) // 16 + row:x} "
+                           f"{values_word((m_old, s_old, c_old)):032x}")
+                if not first_key:
+                    for word, data in enumerate(vector_words(o_row)):
+                        out.append(f"M {o_addr // 16 + row * o_pitch16 + word:x} {data:032x}")
+            o_new = nm.attention_rescale(np.array(o_row, dtype=np.uint32), np.uint32(c_old),
+                                         np.array(raw, dtype=np.uint32))
+            if op == EPI_ATTN_LAST:
+                o_new = nm.attention_finalize(o_new, np.uint32(s_old))
+            result = [int(v) for v in o_new]
+            values = 0
+        out.append(f"A {ctx:x} {op:x} {int(first_key):x} {keys:x} {m_valid:x} {scale:x} "
+                   f"{scratch:x} {o_addr:x} {o_pitch16:x} {row:x} {int(row == order[-1]):x} "
+                   + " ".join(f"{v:x}" for v in raw))
+        expect.append(f"B {int(kept):x} {values:x} " + " ".join(f"{v:x}" for v in result))
+    return scratch + 0x800 + 128 * 32 * 4, expect
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -332,11 +432,21 @@ def main():
               (50, 70, 6, 8, (OP_ELEMENTWISE,)), (100, 100, 0, 6, (OP_SOFTMAX, OP_LAYERNORM)),
               (100, 100, 4, 8, (OP_SOFTMAX, OP_LAYERNORM, OP_ELEMENTWISE)),
               (40, 60, 4, 8, (OP_SOFTMAX, OP_LAYERNORM, OP_ELEMENTWISE)))
-    for ready, out_ready, blocks, tiles, ops in phases:
+    # Attention phases, alone and mixed with epilogue blocks and tiles
+    phases += ((100, 100, 0, 0, (), 6), (100, 100, 3, 0, (OP_ELEMENTWISE,), 6),
+               (50, 70, 3, 3, (OP_SOFTMAX, OP_ELEMENTWISE), 8), (30, 40, 2, 2, (OP_LAYERNORM,), 6))
+    for ready, out_ready, blocks, tiles, ops, *attention in phases:
         lines.append(f"P {ready:x} {out_ready:x}")
         expect = []
-        for _ in range(blocks):
-            region, block_expect = block(rng, lines, region)
+        kinds = ["block"] * blocks + ["attention"] * (attention[0] if attention else 0)
+        rng.shuffle(kinds)
+        for kind in kinds:
+            if kind == "block":
+                region, block_expect = block(rng, lines, region)
+            else:
+                op = rng.choice((EPI_ATTN_S, EPI_ATTN_S, EPI_ATTN_PV, EPI_ATTN_LAST))
+                region, block_expect = attention_block(rng, lines, region, op,
+                                                       rng.randrange(3) == 0)
             expect += block_expect
         for _ in range(tiles):
             job += 1

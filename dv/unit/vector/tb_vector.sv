@@ -27,6 +27,7 @@ module tb_vector;
   logic                                             vec_quant_row_valid;
   logic                                             vec_quant_row_ready;
   scn_acc_row_t                                     vec_quant_row;
+  logic          [SpadWordBits-1:0]                 vec_quant_values;
   logic          [VecRdLanes-1:0]                   vec_spad_req_valid;
   scn_spad_req_t [VecRdLanes-1:0]                   vec_spad_req;
   logic          [VecRdLanes-1:0]                   spad_vec_req_ready;
@@ -47,6 +48,7 @@ module tb_vector;
       .vec_quant_row_valid (vec_quant_row_valid),
       .vec_quant_row_ready (vec_quant_row_ready),
       .vec_quant_row       (vec_quant_row),
+      .vec_quant_values(vec_quant_values),
       .vec_spad_req_valid  (vec_spad_req_valid),
       .vec_spad_req        (vec_spad_req),
       .spad_vec_req_ready  (spad_vec_req_ready),
@@ -211,9 +213,80 @@ module tb_vector;
   int unsigned last_tile_out_cycle = 0;
   int unsigned norm_rate_checked = 0;
 
+  // Attention rows leave in their own order, and rows past m_valid carry no
+  // checked values because the write-back drops them
+  typedef struct packed {
+    logic                                  checked;
+    logic [SpadWordBits-1:0]               values;
+    logic [Lanes-1:0][Fp32W-1:0]           data;
+  } attn_expect_t;
+
+  attn_expect_t attn_expect_q[$];
+  scn_acc_row_t attn_sent_q[$];
+  int unsigned  attn_checked = 0;
+  int unsigned  attn_rows_of_op[4] = '{default: 0};
+  int unsigned  attn_rows_in_block = 0;
+  int unsigned  attn_last_out_cycle = 0;
+  int unsigned  attn_rate_checked = 0;
+
   always @(posedge clk) begin
-    if (rst_n && vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.info.job_id[JobIdW-1])
-        begin
+    if (rst_n && vec_quant_row_valid && vec_quant_row_ready
+        && vec_quant_row.info.attn.op != EPI_GEMM) begin
+      if (attn_expect_q.size() == 0 || attn_sent_q.size() == 0) fail("unexpected attention row");
+      if (vec_quant_row.info !== attn_sent_q[0].info || vec_quant_row.row !== attn_sent_q[0].row
+          || vec_quant_row.last_row !== attn_sent_q[0].last_row) begin
+        fail($sformatf(
+             "attention row %0d lost its description (got row %0d, info %h vs %h)",
+             attn_sent_q[0].row,
+             vec_quant_row.row,
+             vec_quant_row.info,
+             attn_sent_q[0].info
+             ));
+      end
+      if (attn_expect_q[0].checked) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (vec_quant_row.data[lane] !== attn_expect_q[0].data[lane]) begin
+            fail($sformatf(
+                 "attention op %0d row %0d lane %0d got %h expected %h (input %h)",
+                 vec_quant_row.info.attn.op,
+                 attn_sent_q[0].row,
+                 lane,
+                 vec_quant_row.data[lane],
+                 attn_expect_q[0].data[lane],
+                 attn_sent_q[0].data[lane]
+                 ));
+          end
+        end
+        if (vec_quant_values !== attn_expect_q[0].values) begin
+          fail($sformatf(
+               "attention op %0d row %0d values %h expected %h",
+               vec_quant_row.info.attn.op,
+               attn_sent_q[0].row,
+               vec_quant_values,
+               attn_expect_q[0].values
+               ));
+        end
+      end
+      // An attention row takes at most eight cycles once its block is
+      // streaming
+      if (ready_percent == 100 && out_ready_percent == 100 && attn_rows_in_block >= 3) begin
+        if (cycle_count - attn_last_out_cycle > 8) begin
+          fail($sformatf(
+               "attention row %0d took %0d cycles",
+               attn_sent_q[0].row,
+               cycle_count - attn_last_out_cycle
+               ));
+        end
+        attn_rate_checked++;
+      end
+      attn_rows_in_block  = vec_quant_row.last_row ? 0 : attn_rows_in_block + 1;
+      attn_last_out_cycle = cycle_count;
+      attn_rows_of_op[vec_quant_row.info.attn.op]++;
+      void'(attn_expect_q.pop_front());
+      void'(attn_sent_q.pop_front());
+      attn_checked++;
+    end else if (rst_n && vec_quant_row_valid && vec_quant_row_ready
+        && vec_quant_row.info.job_id[JobIdW-1]) begin
       if (tile_expect_q.size() == 0) fail("unexpected tile row");
       if (vec_quant_row.info !== tile_expect_q[0].info || vec_quant_row.row !== tile_expect_q[0].row
           || vec_quant_row.last_row !== tile_expect_q[0].last_row) begin
@@ -343,7 +416,11 @@ module tb_vector;
       arr_vec_row_valid = 1'b1;
       arr_vec_row       = rows_q[0];
       do @(negedge clk); while (!row_fire);
-      sent_q.push_back(rows_q.pop_front());
+      if (rows_q[0].info.attn.op != EPI_GEMM) begin
+        attn_sent_q.push_back(rows_q.pop_front());
+      end else begin
+        sent_q.push_back(rows_q.pop_front());
+      end
       arr_vec_row_valid = 1'b0;
     end
   endtask
@@ -356,8 +433,11 @@ module tb_vector;
     string                                      path;
     int                                         file;
     string                                      kind;
-    int unsigned                                value      [42];
+    int unsigned                                value      [48];
     logic         [      JobIdW-1:0]            block_job;
+    scn_out_fmt_e                               block_fmt;
+    logic                                       block_high;
+    logic         [             5:0]            block_n_valid;
     scn_vec_cmd_t                               job;
     bit                                         block_done;
     int unsigned                                seed;
@@ -481,6 +561,47 @@ module tb_vector;
           tile_rows_of_op[job.op]++;
           tile_op_q.push_back(job.op);
         end
+        "A": begin
+          for (int index = 0; index < 11 + Lanes; index++) begin
+            void'($fscanf(file, "%h", value[index]));
+          end
+          row                         = '0;
+          row.info.ctx                = CtxW'(value[0]);
+          row.info.attn.op            = scn_epi_op_e'(value[1]);
+          row.info.attn.first_key     = value[2][0];
+          row.info.attn.keys_valid    = 6'(value[3]);
+          row.info.m_valid            = 6'(value[4]);
+          row.info.attn.softmax_scale = value[5];
+          row.info.attn.scratch_addr  = SpadAddrW'(value[6]);
+          row.info.attn.o_addr        = SpadAddrW'(value[7]);
+          row.info.attn.o_pitch16     = Pitch16W'(value[8]);
+          if (block_done) begin
+            block_job     = JobIdW'($urandom) & ~(JobIdW'(1) << (JobIdW - 1));
+            block_fmt     = scn_out_fmt_e'($urandom_range(5));
+            block_high    = 1'($urandom);
+            block_n_valid = 6'($urandom_range(1, 32));
+          end
+          row.info.out_fmt   = block_fmt;
+          row.info.high_prio = block_high;
+          row.info.n_valid   = block_n_valid;
+          block_done      = value[10][0];
+          row.info.job_id = block_job;
+          row.row         = 5'(value[9]);
+          row.last_row    = value[10][0];
+          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[11+lane];
+          rows_q.push_back(row);
+        end
+        "B": begin
+          attn_expect_t expect_attn;
+          void'($fscanf(file, "%h %h", value[0], data));
+          expect_attn.checked = value[0][0];
+          expect_attn.values  = data;
+          for (int lane = 0; lane < Lanes; lane++) begin
+            void'($fscanf(file, "%h", value[1]));
+            expect_attn.data[lane] = value[1];
+          end
+          attn_expect_q.push_back(expect_attn);
+        end
         "O": begin
           for (int lane = 0; lane < Lanes; lane++) begin
             void'($fscanf(file, "%h", value[0]));
@@ -496,7 +617,7 @@ module tb_vector;
             drive_jobs();
             begin
               while (rows_q.size() > 0 || expect_q.size() > 0 || job_q.size() > 0
-                     || tile_expect_q.size() > 0) begin
+                     || tile_expect_q.size() > 0 || attn_expect_q.size() > 0) begin
                 @(posedge clk);
                 cycles++;
                 if (cycles > PhaseCycleLimit) begin
@@ -530,6 +651,13 @@ module tb_vector;
     $display("vector: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d, %0d timed",
              tile_rows_of_op[VOP_ELEMENTWISE], tile_rows_of_op[VOP_SOFTMAX],
              tile_rows_of_op[VOP_LAYERNORM], norm_rate_checked);
+    if (attn_rows_of_op[EPI_ATTN_S] == 0 || attn_rows_of_op[EPI_ATTN_PV] == 0
+        || attn_rows_of_op[EPI_ATTN_LAST] == 0 || attn_rate_checked == 0) begin
+      fail("an attention epilogue ran no block");
+    end
+    $display("vector: attention rows S %0d, PV %0d, LAST %0d, %0d timed",
+             attn_rows_of_op[EPI_ATTN_S], attn_rows_of_op[EPI_ATTN_PV],
+             attn_rows_of_op[EPI_ATTN_LAST], attn_rate_checked);
     $display("TEST vector PASS");
     $finish;
   end

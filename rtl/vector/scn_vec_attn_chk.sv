@@ -1,0 +1,157 @@
+// ============================================================================
+// scn_vec_attn_chk.sv
+// Attention epilogue assertions
+// ============================================================================
+
+module scn_vec_attn_chk
+  import scn_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             arr_attn_row_valid,
+    input logic                             attn_arr_row_ready,
+    input scn_acc_row_t                     arr_attn_row,
+    input logic                             attn_vec_row_valid,
+    input logic                             vec_attn_row_ready,
+    input scn_acc_row_t                     attn_vec_row,
+    input logic          [SpadWordBits-1:0] attn_vec_values,
+    input logic          [  VecRdLanes-1:0] attn_spad_req_valid,
+    input scn_spad_req_t [  VecRdLanes-1:0] attn_spad_req,
+    input logic          [  VecRdLanes-1:0] spad_attn_req_ready,
+    input logic                             advance,
+    input logic                             start,
+    input logic                             start_score,
+    input logic                             load_pop,
+    input logic                             load_head,
+    input logic          [             1:0] load_complete,
+    input logic          [             5:0] score_flight_q,
+    input logic                             score_out,
+    input logic                             pv_out,
+    input logic                             info_push,
+    input logic          [             3:0] info_used_q,
+    input logic          [             1:0] info_tail_q,
+    input logic                             tile_max_valid,
+    input logic                             tile_max_expected,
+    input logic                             sum_valid,
+    input logic                             sum_expected
+);
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_attn_row_valid && !attn_arr_row_ready |=> arr_attn_row_valid && $stable(
+      arr_attn_row
+  ))
+  else $error("%m: attention row changed before it was taken");
+
+  a_in_attention :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_attn_row_valid |-> arr_attn_row.info.attn.op != EPI_GEMM && !arr_attn_row.info.save)
+  else $error("%m: a block without an attention epilogue was steered here");
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attn_vec_row_valid && !vec_attn_row_ready
+      |=> attn_vec_row_valid && $stable(
+      attn_vec_row
+  ) && $stable(
+      attn_vec_values
+  ))
+  else $error("%m: attention output changed before it was taken");
+
+  a_values_only_score :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attn_vec_row_valid && attn_vec_values != '0 |-> attn_vec_row.info.attn.op == EPI_ATTN_S)
+  else $error("%m: row values sent with a PV row");
+
+  for (genvar lane = 0; lane < VecRdLanes; lane++) begin : g_lane
+    a_hold_until_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        attn_spad_req_valid[lane] && !spad_attn_req_ready[lane]
+        |=> attn_spad_req_valid[lane] && $stable(
+        attn_spad_req[lane]
+    ))
+    else $error("%m: attention read dropped before its grant");
+
+    a_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        attn_spad_req_valid[lane] |-> !attn_spad_req[lane].write)
+    else $error("%m: attention lane issued a write");
+  end
+
+  // ----------------------------------------------------------------------------
+  // Sequencing
+  // ----------------------------------------------------------------------------
+
+  a_pop_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) load_pop |-> load_complete[load_head])
+  else $error("%m: entry left before its reads returned");
+
+  // A PV row behind an S row would overtake it on the shorter path
+  a_pv_after_score :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && !start_score |-> score_flight_q == '0)
+  else $error("%m: PV row started with S rows in flight");
+
+  a_one_path_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !(score_out && pv_out))
+  else $error("%m: both paths delivered a chunk");
+
+  // The side entries hold 32 S rows, and at most 18 fit in the pipeline
+  a_side_room :
+  assert property (@(posedge clk) disable iff (!rst_n) score_flight_q <= 6'd18)
+  else $error("%m: %0d S rows in flight", score_flight_q);
+
+  a_info_room :
+  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> !info_used_q[info_tail_q])
+  else $error("%m: block description pushed into a used entry");
+
+  // ----------------------------------------------------------------------------
+  // Stage alignment
+  // ----------------------------------------------------------------------------
+
+  a_tile_max_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> tile_max_valid == tile_max_expected)
+  else $error("%m: tile maximum out of step with its row");
+
+  a_sum_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> sum_valid == sum_expected)
+  else $error("%m: tile sum out of step with its row");
+
+endmodule
+
+bind scn_vec_attn scn_vec_attn_chk u_scn_vec_attn_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arr_attn_row_valid(arr_attn_row_valid),
+    .attn_arr_row_ready(attn_arr_row_ready),
+    .arr_attn_row(arr_attn_row),
+    .attn_vec_row_valid(attn_vec_row_valid),
+    .vec_attn_row_ready(vec_attn_row_ready),
+    .attn_vec_row(attn_vec_row),
+    .attn_vec_values(attn_vec_values),
+    .attn_spad_req_valid(attn_spad_req_valid),
+    .attn_spad_req(attn_spad_req),
+    .spad_attn_req_ready(spad_attn_req_ready),
+    .advance(advance),
+    .start(start),
+    .start_score(start_score),
+    .load_pop(load_pop),
+    .load_head(load_head),
+    .load_complete(load_complete),
+    .score_flight_q(score_flight_q),
+    .score_out(score_out),
+    .pv_out(pv_out),
+    .info_push(info_push),
+    .info_used_q(info_used_q),
+    .info_tail_q(info_tail_q),
+    .tile_max_valid(tile_max_valid),
+    .tile_max_expected  (valid_q[TileMaxStage] && tag_q[TileMaxStage].score
+                         && tag_q[TileMaxStage].chunk == '0),
+    .sum_valid(sum_valid),
+    .sum_expected(valid_q[SumStage] && tag_q[SumStage].score && tag_q[SumStage].chunk == '0)
+);
