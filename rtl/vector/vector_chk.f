@@ -1,3 +1,4 @@
 rtl/vector/scn_vector_chk.sv
 rtl/vector/scn_vec_norm_chk.sv
 rtl/vector/scn_vec_dwconv_chk.sv
+rtl/vector/scn_vec_attn_chk.sv
