@@ -117,7 +117,6 @@ module scn_npu_top
   scn_fault_t                                         cmd_fault;
   logic                                               sched_fault_valid;
   scn_fault_t                                         sched_fault;
-  scn_fault_t                                         sched_fault_named;
   logic                                               dma_fault_valid;
   scn_fault_t                                         dma_fault;
   logic                                               spad_fault_valid;
@@ -165,6 +164,7 @@ module scn_npu_top
   logic           [       CtxW-1:0]                   sched_cmd_grant_ctx;
   logic           [     NumCtx-1:0]                   cmd_sched_wd_count;
   logic           [     NumCtx-1:0]                   cmd_sched_progress;
+  logic           [     NumCtx-1:0][    RingIdxW-1:0] cmd_sched_retire_idx;
 
   logic                                               cmd_stg_tile_valid;
   logic                                               cmd_stg_tile_ready;
@@ -314,6 +314,7 @@ module scn_npu_top
       .sched_cmd_grant_ctx     (sched_cmd_grant_ctx),
       .cmd_sched_wd_count      (cmd_sched_wd_count),
       .cmd_sched_progress      (cmd_sched_progress),
+      .cmd_sched_retire_idx    (cmd_sched_retire_idx),
       .cmd_stg_tile_valid      (cmd_stg_tile_valid),
       .cmd_stg_tile_ready      (cmd_stg_tile_ready),
       .cmd_stg_tile            (cmd_stg_tile),
@@ -349,6 +350,7 @@ module scn_npu_top
       .sched_cmd_grant_ctx    (sched_cmd_grant_ctx),
       .cmd_sched_wd_count     (cmd_sched_wd_count),
       .cmd_sched_progress     (cmd_sched_progress),
+      .cmd_sched_retire_idx   (cmd_sched_retire_idx),
       .stg_sched_slot_free    (stg_sched_slot_free),
       .stg_sched_pending_valid(stg_sched_pending_valid),
       .stg_sched_pending_ctx  (stg_sched_pending_ctx),
@@ -597,21 +599,13 @@ module scn_npu_top
   // --------------------------------------------------------------------------
   // Faults, context state and counters
   // --------------------------------------------------------------------------
-  // The scheduler has no descriptor index, so a watchdog fault is named by
-  // the oldest descriptor of its context that has not retired
-  always_comb begin
-    sched_fault_named = sched_fault;
-    sched_fault_named.desc_idx = scn_cmd_pkg::ring_index(
-        cmd_host_retire[sched_fault.ctx], host_all_ctx_cfg[sched_fault.ctx].ring_log2);
-  end
-
   scn_fault_ctr u_fault_ctr (
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .cmd_fault_valid            (cmd_fault_valid),
       .cmd_fault                  (cmd_fault),
       .sched_fault_valid          (sched_fault_valid),
-      .sched_fault                (sched_fault_named),
+      .sched_fault                (sched_fault),
       .dma_fault_valid            (dma_fault_valid),
       .dma_fault                  (dma_fault),
       .spad_fault_valid           (spad_fault_valid),

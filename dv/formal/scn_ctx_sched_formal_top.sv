@@ -121,6 +121,7 @@ module scn_ctx_sched_formal_top
       .sched_cmd_grant_ctx    (sched_cmd_grant_ctx),
       .cmd_sched_wd_count     (cmd_sched_wd_count),
       .cmd_sched_progress     (cmd_sched_progress),
+      .cmd_sched_retire_idx   ('0),
       .stg_sched_slot_free    (stg_sched_slot_free),
       .stg_sched_pending_valid(stg_sched_pending_valid),
       .stg_sched_pending_ctx  (stg_sched_pending_ctx),

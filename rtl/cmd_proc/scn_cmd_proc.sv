@@ -36,11 +36,12 @@ module scn_cmd_proc
     input  scn_dma_done_t               dma_cmd_done,
 
     // Scheduler
-    output logic [NumCtx-1:0] cmd_sched_tile_ready,
-    input  logic              sched_cmd_grant_valid,
-    input  logic [  CtxW-1:0] sched_cmd_grant_ctx,
-    output logic [NumCtx-1:0] cmd_sched_wd_count,
-    output logic [NumCtx-1:0] cmd_sched_progress,
+    output logic [NumCtx-1:0]               cmd_sched_tile_ready,
+    input  logic                            sched_cmd_grant_valid,
+    input  logic [  CtxW-1:0]               sched_cmd_grant_ctx,
+    output logic [NumCtx-1:0]               cmd_sched_wd_count,
+    output logic [NumCtx-1:0]               cmd_sched_progress,
+    output logic [NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
 
     // Stager and write-back
     output logic                     cmd_stg_tile_valid,
@@ -365,6 +366,13 @@ module scn_cmd_proc
     );
   end
 
+  // Oldest descriptor not yet retired, which names a fault not tied to one
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      cmd_sched_retire_idx[c] = ring_index(cmd_host_retire[c], host_all_ctx_cfg[c].ring_log2);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Faults
   // --------------------------------------------------------------------------
@@ -427,7 +435,7 @@ module scn_cmd_proc
             end else if (overrun[c]) begin
               pend_valid_q[c] <= 1'b1;
               pend_code_q[c]  <= MAL_OVERRUN;
-              pend_idx_q[c]   <= ring_index(cmd_host_retire[c], host_all_ctx_cfg[c].ring_log2);
+              pend_idx_q[c]   <= cmd_sched_retire_idx[c];
             end
           end else if (fault_grant[c]) begin
             pend_valid_q[c] <= 1'b0;

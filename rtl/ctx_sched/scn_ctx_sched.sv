@@ -18,11 +18,12 @@ module scn_ctx_sched
     input logic         [NumCtx-1:0] fault_all_clear,
 
     // Command processor
-    input  logic [NumCtx-1:0] cmd_sched_tile_ready,
-    output logic              sched_cmd_grant_valid,
-    output logic [  CtxW-1:0] sched_cmd_grant_ctx,
-    input  logic [NumCtx-1:0] cmd_sched_wd_count,
-    input  logic [NumCtx-1:0] cmd_sched_progress,
+    input  logic [NumCtx-1:0]               cmd_sched_tile_ready,
+    output logic                            sched_cmd_grant_valid,
+    output logic [  CtxW-1:0]               sched_cmd_grant_ctx,
+    input  logic [NumCtx-1:0]               cmd_sched_wd_count,
+    input  logic [NumCtx-1:0]               cmd_sched_progress,
+    input  logic [NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
 
     // Operand stager
     input  logic            stg_sched_slot_free,
@@ -368,17 +369,18 @@ module scn_ctx_sched
   // ----------------------------------------------------------------------------
 
   scn_ctx_sched_wdog u_wdog (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .host_all_ctx_cfg  (host_all_ctx_cfg),
-      .fault_all_stop    (fault_all_stop),
-      .fault_all_clear   (fault_all_clear),
-      .cmd_sched_wd_count(cmd_sched_wd_count),
-      .cmd_sched_progress(cmd_sched_progress),
-      .dma_sched_wait    (dma_sched_wait),
-      .ctx_turn_wait     (ctx_turn_wait),
-      .sched_fault_valid (sched_fault_valid),
-      .sched_fault       (sched_fault)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .host_all_ctx_cfg    (host_all_ctx_cfg),
+      .fault_all_stop      (fault_all_stop),
+      .fault_all_clear     (fault_all_clear),
+      .cmd_sched_wd_count  (cmd_sched_wd_count),
+      .cmd_sched_progress  (cmd_sched_progress),
+      .cmd_sched_retire_idx(cmd_sched_retire_idx),
+      .dma_sched_wait      (dma_sched_wait),
+      .ctx_turn_wait       (ctx_turn_wait),
+      .sched_fault_valid   (sched_fault_valid),
+      .sched_fault         (sched_fault)
   );
 
 endmodule

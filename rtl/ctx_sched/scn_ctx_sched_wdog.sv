@@ -6,17 +6,18 @@
 module scn_ctx_sched_wdog
   import scn_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  scn_ctx_cfg_t [NumCtx-1:0] host_all_ctx_cfg,
-    input  logic         [NumCtx-1:0] fault_all_stop,
-    input  logic         [NumCtx-1:0] fault_all_clear,
-    input  logic         [NumCtx-1:0] cmd_sched_wd_count,
-    input  logic         [NumCtx-1:0] cmd_sched_progress,
-    input  logic         [NumCtx-1:0] dma_sched_wait,
-    input  logic         [NumCtx-1:0] ctx_turn_wait,
-    output logic                      sched_fault_valid,
-    output scn_fault_t                sched_fault
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  scn_ctx_cfg_t [NumCtx-1:0]               host_all_ctx_cfg,
+    input  logic         [NumCtx-1:0]               fault_all_stop,
+    input  logic         [NumCtx-1:0]               fault_all_clear,
+    input  logic         [NumCtx-1:0]               cmd_sched_wd_count,
+    input  logic         [NumCtx-1:0]               cmd_sched_progress,
+    input  logic         [NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
+    input  logic         [NumCtx-1:0]               dma_sched_wait,
+    input  logic         [NumCtx-1:0]               ctx_turn_wait,
+    output logic                                    sched_fault_valid,
+    output scn_fault_t                              sched_fault
 );
 
   localparam int unsigned WdogW = 32;
@@ -67,7 +68,9 @@ module scn_ctx_sched_wdog
   // Fault report
   // ----------------------------------------------------------------------------
 
-  // Expiries of several contexts in one cycle wait here for the port
+  // Expiries of several contexts in one cycle wait here for the port. An
+  // expired context has stopped retiring, so its retire index at the report
+  // names the oldest descriptor not yet retired.
   logic [NumCtx-1:0] pending_q;
   logic [NumCtx-1:0] report_grant;
   logic [  CtxW-1:0] report_ctx;
@@ -98,10 +101,11 @@ module scn_ctx_sched_wdog
   scn_fault_t fault_d;
 
   always_comb begin
-    fault_d       = '0;
-    fault_d.ctx   = report_ctx;
-    fault_d.cause = FAULT_WATCHDOG;
-    fault_d.unit  = UNIT_SCHED;
+    fault_d          = '0;
+    fault_d.ctx      = report_ctx;
+    fault_d.cause    = FAULT_WATCHDOG;
+    fault_d.unit     = UNIT_SCHED;
+    fault_d.desc_idx = cmd_sched_retire_idx[report_ctx];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -906,6 +906,7 @@ module tb_cmd_proc;
   logic           [  NumCtx-1:0][RingPtrW-1:0] cmd_host_head;
   logic           [  NumCtx-1:0][RingPtrW-1:0] cmd_host_retire;
   logic           [  NumCtx-1:0]               cmd_host_done_irq;
+  logic           [  NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx;
   logic                                        cmd_dma_fetch_valid;
   logic                                        cmd_dma_fetch_ready;
   scn_fetch_req_t                              cmd_dma_fetch;
@@ -970,6 +971,7 @@ module tb_cmd_proc;
       .sched_cmd_grant_ctx     (sched_cmd_grant_ctx),
       .cmd_sched_wd_count      (cmd_sched_wd_count),
       .cmd_sched_progress      (cmd_sched_progress),
+      .cmd_sched_retire_idx    (cmd_sched_retire_idx),
       .cmd_stg_tile_valid      (cmd_stg_tile_valid),
       .cmd_stg_tile_ready      (cmd_stg_tile_ready),
       .cmd_stg_tile            (cmd_stg_tile),
@@ -2083,6 +2085,11 @@ module tb_cmd_proc;
         stat_retired++;
       end else if (cmd_host_done_irq[c]) begin
         fail($sformatf("retire: ctx %0d interrupt without a retire", c));
+      end
+      // The scheduler names a watchdog fault by the oldest descriptor not retired
+      if (int'(cmd_sched_retire_idx[c]) != seq_idx(c, retire_seq[c])) begin
+        fail($sformatf("retire: ctx %0d retire index %0d, expected %0d", c,
+                       cmd_sched_retire_idx[c], seq_idx(c, retire_seq[c])));
       end
       retire_seen[c] = cmd_host_retire[c];
     end

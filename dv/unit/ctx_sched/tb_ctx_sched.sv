@@ -39,6 +39,7 @@ module tb_ctx_sched;
   logic         [  CtxW-1:0] grant_ctx;
   logic         [NumCtx-1:0] wd_count;
   logic         [NumCtx-1:0] progress;
+  logic         [NumCtx-1:0][RingIdxW-1:0] retire_idx;
   logic         [NumCtx-1:0] dma_wait;
   logic                      slot_free;
   logic                      pending_valid;
@@ -67,6 +68,7 @@ module tb_ctx_sched;
       .sched_cmd_grant_ctx    (grant_ctx),
       .cmd_sched_wd_count     (wd_count),
       .cmd_sched_progress     (progress),
+      .cmd_sched_retire_idx   (retire_idx),
       .stg_sched_slot_free    (slot_free),
       .stg_sched_pending_valid(pending_valid),
       .stg_sched_pending_ctx  (pending_ctx),
@@ -314,6 +316,10 @@ module tb_ctx_sched;
       int c;
       c = int'(fault.ctx);
       if (fault.cause != FAULT_WATCHDOG || fault.unit != UNIT_SCHED) fail("fault fields");
+      if (fault.desc_idx != retire_idx[c] || fault.addr != '0) begin
+        fail($sformatf("ctx %0d watchdog syndrome index %0d address %0h, expected %0d and 0", c,
+                       fault.desc_idx, fault.addr, retire_idx[c]));
+      end
       faults[c]++;
       fault_cycle[c] = cycle;
     end
@@ -676,7 +682,10 @@ module tb_ctx_sched;
     clear = '0;
     dma_wait = '0;
     wd_count = '0;
-    for (int c = 0; c < NumCtx; c++) clear_req[c] = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      clear_req[c]  = 0;
+      retire_idx[c] = RingIdxW'($urandom());
+    end
     all_idle();
 
     // Fair sharing, 1:1:2:4, at the default quantum, below one tile and far
@@ -784,6 +793,8 @@ module tb_ctx_sched;
     repeat (5000) @(posedge clk);
     if (faults[6] != 1) fail("watchdog counted during a DMA wait");
     dma_wait_req[6] = 0;
+    // A new retire index, so the second syndrome must not repeat the first
+    retire_idx[6] = retire_idx[6] ^ RingIdxW'($urandom_range(4095, 1));
     repeat (1400) @(posedge clk);
     if (faults[6] != 1) fail("watchdog fired early after clear");
     repeat (120) @(posedge clk);
