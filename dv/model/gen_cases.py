@@ -394,6 +394,8 @@ def setup_context(script, npu, spec, build):
     script.write(page + reg.RING_BASE_LO, build.ring_base & 0xFFFFFFC0)
     script.write(page + reg.RING_BASE_HI, build.ring_base >> 32)
     script.write(page + reg.RING_SIZE, build.ring_log2)
+    if hasattr(build, "save_addr"):
+        script.write(page + reg.SAVE_BASE, build.save_addr)
     script.write(page + reg.IRQ_ENABLE, reg.IRQ_DONE | reg.IRQ_FAULT)
     script.write(block + reg.CTX_CTRL, reg.CTX_CTRL_ENABLE | spec.get("weight", 1) << 8)
 
@@ -418,6 +420,10 @@ def expand(name, spec):
         build = ContextBuild(ctx_spec, memory)
         builds[build.ctx] = build
         build.add_batches()
+        # A context that can lose the array in mid-block needs a save area
+        # inside its own partition, because a save outside it is a fault
+        if ctx_spec.get("save_area"):
+            build.save_addr = build.spad.take(scenario.SAVE_BYTES, scenario.SAVE_BYTES)
         entries = 1 << build.ring_log2
         if max(b - a for a, b in zip([0] + build.batch_ends, build.batch_ends)) > entries:
             raise ValueError(f"{name}: context {build.ctx} ring too small")
