@@ -182,6 +182,10 @@ def gemm_job(g_mod, build, job):
         last = index == repeat - 1
         gemm_event = build.new_event() if last and job.get("store", True) else None
         build.emit(desc.gemm(g, wait=event if index == 0 else None, signal=gemm_event))
+    # A load queued ahead of the store keeps the context's bursts open while
+    # the GEMM runs, since the store holds the DMA queue until the GEMM ends
+    if "overlap_load" in job:
+        load_job(build, {"row_bytes": job["overlap_load"], "spad_slot": "overlap"})
     if job.get("store", True):
         tiles_n = desc.ceil_div(g["n"], 32)
         build.store(g["out_addr"], tiles_n * lane_bytes, g["m"], g["out_pitch"] * 16, gemm_event,
