@@ -114,6 +114,10 @@ module tb_ctx_sched;
   int pend_need;
   int array_left;
   int last_owner;
+  bit run_check;
+  int run_ctx;
+  int run_length;
+  int run_longest[NumCtx];
 
   // Previous-cycle inputs of the DUT
   logic [NumCtx-1:0] prev_ready;
@@ -386,6 +390,11 @@ module tb_ctx_sched;
       ready_delay[c]   = $urandom_range(1, 3);
       next_progress[c] = 1;
       commits[c]++;
+      if (run_check) begin
+        run_length = (c == run_ctx) ? run_length + 1 : 1;
+        run_ctx = c;
+        if (run_length > run_longest[c]) run_longest[c] = run_length;
+      end
       if (stats_on && last_commit_cycle[c] >= 0) begin
         if (cycle - last_commit_cycle[c] > longest_gap[c])
           longest_gap[c] = cycle - last_commit_cycle[c];
@@ -673,6 +682,7 @@ module tb_ctx_sched;
     rule_check = 0;
     first_turn_open = 0;
     first_turn_checked = 0;
+    run_check = 0;
     worst_deviation = 0.0;
     ctx_cfg = '0;
     glb_cfg = '0;
@@ -812,6 +822,29 @@ module tb_ctx_sched;
     stop_req[1] = 0;
     repeat (20000) @(posedge clk);
     if (grants[1] == 0) fail("cleared context never granted");
+
+    // Quantum below one tile: a context charged past its quantum by one
+    // tile hands the array on at that tile's end, so with another context
+    // of its level backlogged it never runs two tiles in a row
+    all_idle();
+    glb_cfg.quantum = 16'd8;
+    configure_ctx(0, 1'b1, 1'b0, 15, Infinite, 128, 128);
+    configure_ctx(1, 1'b1, 1'b0, 4, Infinite, 8, 8);
+    do_reset();
+    clear_stats();
+    run_ctx = -1;
+    run_length = 0;
+    for (int c = 0; c < NumCtx; c++) run_longest[c] = 0;
+    run_check = 1;
+    repeat (20000) @(posedge clk);
+    run_check = 0;
+    $display("short quantum: %0d and %0d tiles, longest runs %0d and %0d", commits[0], commits[1],
+             run_longest[0], run_longest[1]);
+    if (commits[0] == 0 || commits[1] == 0) fail("short quantum: a context ran no tile");
+    if (run_longest[0] > 1) begin
+      fail($sformatf("short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
+                     run_longest[0]));
+    end
 
     $display("TEST ctx_sched PASS");
     $finish;
