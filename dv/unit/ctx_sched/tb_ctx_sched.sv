@@ -39,6 +39,7 @@ module tb_ctx_sched;
   logic         [  CtxW-1:0] grant_ctx;
   logic         [NumCtx-1:0] wd_count;
   logic         [NumCtx-1:0] progress;
+  logic         [NumCtx-1:0][RingIdxW-1:0] retire_idx;
   logic         [NumCtx-1:0] dma_wait;
   logic                      slot_free;
   logic                      pending_valid;
@@ -67,6 +68,7 @@ module tb_ctx_sched;
       .sched_cmd_grant_ctx    (grant_ctx),
       .cmd_sched_wd_count     (wd_count),
       .cmd_sched_progress     (progress),
+      .cmd_sched_retire_idx   (retire_idx),
       .stg_sched_slot_free    (slot_free),
       .stg_sched_pending_valid(pending_valid),
       .stg_sched_pending_ctx  (pending_ctx),
@@ -112,6 +114,10 @@ module tb_ctx_sched;
   int pend_need;
   int array_left;
   int last_owner;
+  bit run_check;
+  int run_ctx;
+  int run_length;
+  int run_longest[NumCtx];
 
   // Previous-cycle inputs of the DUT
   logic [NumCtx-1:0] prev_ready;
@@ -314,6 +320,10 @@ module tb_ctx_sched;
       int c;
       c = int'(fault.ctx);
       if (fault.cause != FAULT_WATCHDOG || fault.unit != UNIT_SCHED) fail("fault fields");
+      if (fault.desc_idx != retire_idx[c] || fault.addr != '0) begin
+        fail($sformatf("ctx %0d watchdog syndrome index %0d address %0h, expected %0d and 0", c,
+                       fault.desc_idx, fault.addr, retire_idx[c]));
+      end
       faults[c]++;
       fault_cycle[c] = cycle;
     end
@@ -380,6 +390,11 @@ module tb_ctx_sched;
       ready_delay[c]   = $urandom_range(1, 3);
       next_progress[c] = 1;
       commits[c]++;
+      if (run_check) begin
+        run_length = (c == run_ctx) ? run_length + 1 : 1;
+        run_ctx = c;
+        if (run_length > run_longest[c]) run_longest[c] = run_length;
+      end
       if (stats_on && last_commit_cycle[c] >= 0) begin
         if (cycle - last_commit_cycle[c] > longest_gap[c])
           longest_gap[c] = cycle - last_commit_cycle[c];
@@ -667,6 +682,7 @@ module tb_ctx_sched;
     rule_check = 0;
     first_turn_open = 0;
     first_turn_checked = 0;
+    run_check = 0;
     worst_deviation = 0.0;
     ctx_cfg = '0;
     glb_cfg = '0;
@@ -676,7 +692,10 @@ module tb_ctx_sched;
     clear = '0;
     dma_wait = '0;
     wd_count = '0;
-    for (int c = 0; c < NumCtx; c++) clear_req[c] = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      clear_req[c]  = 0;
+      retire_idx[c] = RingIdxW'($urandom());
+    end
     all_idle();
 
     // Fair sharing, 1:1:2:4, at the default quantum, below one tile and far
@@ -784,6 +803,8 @@ module tb_ctx_sched;
     repeat (5000) @(posedge clk);
     if (faults[6] != 1) fail("watchdog counted during a DMA wait");
     dma_wait_req[6] = 0;
+    // A new retire index, so the second syndrome must not repeat the first
+    retire_idx[6] = retire_idx[6] ^ RingIdxW'($urandom_range(4095, 1));
     repeat (1400) @(posedge clk);
     if (faults[6] != 1) fail("watchdog fired early after clear");
     repeat (120) @(posedge clk);
@@ -801,6 +822,29 @@ module tb_ctx_sched;
     stop_req[1] = 0;
     repeat (20000) @(posedge clk);
     if (grants[1] == 0) fail("cleared context never granted");
+
+    // Quantum below one tile: a context charged past its quantum by one
+    // tile hands the array on at that tile's end, so with another context
+    // of its level backlogged it never runs two tiles in a row
+    all_idle();
+    glb_cfg.quantum = 16'd8;
+    configure_ctx(0, 1'b1, 1'b0, 15, Infinite, 128, 128);
+    configure_ctx(1, 1'b1, 1'b0, 4, Infinite, 8, 8);
+    do_reset();
+    clear_stats();
+    run_ctx = -1;
+    run_length = 0;
+    for (int c = 0; c < NumCtx; c++) run_longest[c] = 0;
+    run_check = 1;
+    repeat (20000) @(posedge clk);
+    run_check = 0;
+    $display("short quantum: %0d and %0d tiles, longest runs %0d and %0d", commits[0], commits[1],
+             run_longest[0], run_longest[1]);
+    if (commits[0] == 0 || commits[1] == 0) fail("short quantum: a context ran no tile");
+    if (run_longest[0] > 1) begin
+      fail($sformatf("short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
+                     run_longest[0]));
+    end
 
     $display("TEST ctx_sched PASS");
     $finish;
