@@ -6,6 +6,7 @@
 #
 # scripts/flow.sh synth                 full scn_npu_top, cells and slack
 # scripts/flow.sh unit <top>            one unit to synthesis and timing
+# scripts/flow.sh macro <top>           LEF and Liberty abstract of a unit
 # scripts/flow.sh pnr [<top> ...]       units to routed, DRC and timing
 
 set -euo pipefail
@@ -32,6 +33,13 @@ PNR_UNITS=(
   scn_operand_stager scn_mac_array scn_vector scn_quantizer
 )
 
+# The top takes the PE as an abstract, so its 1,024 instances are neither
+# mapped nor loaded into the timer one by one.
+TOP_ABSTRACTS=${TOP_ABSTRACTS-scn_pe}
+
+# A reduced top sets the array size with these defines
+TOP_DEFINES=${TOP_DEFINES:-}
+
 orfs() {
   local top=$1
   shift
@@ -41,7 +49,19 @@ orfs() {
     WORK_HOME="$BUILD/$top" \
     SCN_TOP="$top" \
     SCN_PARAMS="${PARAMS[$top]:-}" \
+    SCN_ABSTRACT_HOME="$BUILD" \
     "$@"
+}
+
+# An abstract is cut from the netlist after pin placement. Its Liberty
+# models carry the setup, hold and clock-to-output arcs of each corner.
+abstract() {
+  local top=$1
+  local base=$BUILD/$top/results/asap7/$top/base
+  [ -f "$base/1_synth.odb" ] || orfs "$top" synth
+  orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop
+  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_2_place_iop
+  ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
 }
 
 # ----------------------------------------------------------------------------
@@ -49,7 +69,8 @@ orfs() {
 # ----------------------------------------------------------------------------
 synth_report() {
   local top=$1
-  orfs "$top" run RUN_SCRIPT="$ROOT/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
+  shift
+  orfs "$top" run RUN_SCRIPT="$ROOT/syn/timing.tcl" RUN_LOG_NAME_STEM=timing "$@" \
     >"$BUILD/$top/timing.log" 2>&1
   grep -E '^(scn_cells|scn_flops|scn_macros|worst slack|tns)' "$BUILD/$top/timing.log"
   grep -E 'Chip area for' "$BUILD/$top/reports/asap7/$top/base/synth_stat.txt" |
@@ -84,12 +105,19 @@ EOF
 # ----------------------------------------------------------------------------
 case "${1:-}" in
   synth)
-    orfs scn_npu_top synth >"$BUILD/scn_npu_top.synth.log" 2>&1
-    synth_report scn_npu_top
+    for top in $TOP_ABSTRACTS; do
+      abstract "$top" >"$BUILD/$top.macro.log" 2>&1
+    done
+    orfs scn_npu_top synth SCN_ABSTRACTS="$TOP_ABSTRACTS" SCN_DEFINES="$TOP_DEFINES" \
+      >"$BUILD/scn_npu_top.synth.log" 2>&1
+    synth_report scn_npu_top SCN_ABSTRACTS="$TOP_ABSTRACTS" SCN_DEFINES="$TOP_DEFINES"
     ;;
   unit)
     orfs "$2" synth >"$BUILD/$2.synth.log" 2>&1
     synth_report "$2"
+    ;;
+  macro)
+    abstract "$2" >"$BUILD/$2.macro.log" 2>&1
     ;;
   pnr)
     shift

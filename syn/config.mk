@@ -4,36 +4,53 @@
 # ============================================================================
 
 # SCN_TOP names the module to build and SCN_FLIST its file list. SCN_PARAMS
-# holds top-level parameter overrides for reduced layout builds.
-SCN_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-SCN_TOP    ?= scn_npu_top
-SCN_FLIST  ?= $(SCN_ROOT)/rtl/scn_npu.f
-SCN_PARAMS ?=
+# holds top-level parameter overrides for reduced layout builds, SCN_DEFINES
+# extra Verilog defines (the array size of a reduced top) and SCN_BLACKBOXES
+# modules that are synthesized on their own and left as black boxes.
+SCN_ROOT       := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SCN_TOP        ?= scn_npu_top
+SCN_FLIST      ?= $(SCN_ROOT)/rtl/scn_npu.f
+SCN_PARAMS     ?=
+SCN_DEFINES    ?=
+SCN_BLACKBOXES ?=
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(SCN_TOP)
 export DESIGN_NICKNAME     = $(SCN_TOP)
 export VERILOG_FILES       = $(shell $(SCN_ROOT)/scripts/flist.sh $(SCN_FLIST))
-export VERILOG_DEFINES     = -D SCN_ASAP7
+export VERILOG_DEFINES     = -D SCN_ASAP7 $(SCN_DEFINES)
 export VERILOG_TOP_PARAMS  = $(SCN_PARAMS)
 export SDC_FILE            = $(SCN_ROOT)/syn/constraint.sdc
 
 # -noabc drops only the generic ABC pass of the Yosys synth command. Cell
-# mapping still runs the speed script, one kept module at a time.
+# mapping still runs the speed script, one kept module at a time. The
+# hierarchical script runs the coarse passes twice and gives SYNTH_ARGS to
+# the second run only. -noshare keeps the SAT-based resource sharing out of
+# the second run, where it repeats the first, because it was the longest
+# pass of the top's first coarse run.
 export SYNTH_HDL_FRONTEND  = slang
 # Instance caching makes the frontend emit one module per parameter set
 # instead of one per instance, so the 1,024 PEs are mapped once
 export SYNTH_SLANG_ARGS    = --disable-instance-caching=false
-export SYNTH_ARGS          = -noabc
+export SYNTH_ARGS          = -noabc -noshare
 export SYNTH_HIERARCHICAL  = 1
+export SYNTH_BLACKBOXES    = $(SCN_BLACKBOXES)
 export ADDER_MAP_FILE      =
 
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
+# SCN_ABSTRACTS names units that enter the build as the LEF and Liberty
+# abstract that scripts/flow.sh macro made of them under SCN_ABSTRACT_HOME.
+# Each corner reads its own Liberty model of the abstract.
 SCN_MACROS                 = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256
-export ADDITIONAL_LEFS     = $(foreach m,$(SCN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS     = $(foreach m,$(SCN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+SCN_ABSTRACTS             ?=
+SCN_ABSTRACT_HOME         ?= $(SCN_ROOT)/build/syn
+SCN_ABSTRACT_DIRS          = $(foreach u,$(SCN_ABSTRACTS),$(SCN_ABSTRACT_HOME)/$(u)/results/asap7/$(u)/base/$(u))
+SCN_RAM_LIBS               = $(foreach m,$(SCN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LEFS     = $(foreach m,$(SCN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef) \
+                             $(foreach d,$(SCN_ABSTRACT_DIRS),$(d).lef)
+export ADDITIONAL_LIBS     = $(SCN_RAM_LIBS) $(foreach d,$(SCN_ABSTRACT_DIRS),$(d)_WC.lib)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
@@ -43,7 +60,8 @@ export GDS_ALLOW_EMPTY     = fake.*
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(SCN_RAM_LIBS) \
+                             $(foreach d,$(SCN_ABSTRACT_DIRS),$(d)_BC.lib)
 
 # ----------------------------------------------------------------------------
 # Floorplan

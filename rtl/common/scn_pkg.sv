@@ -86,8 +86,18 @@ package scn_pkg;
   // --------------------------------------------------------------------------
   // Compute array
   // --------------------------------------------------------------------------
+  // Reduced layout builds of the whole top set these defines from the flow
+  // configuration. Every other build keeps the 32 by 32 array.
+`ifdef SCN_ARRAY_ROWS
+  localparam int unsigned ArrayRows = `SCN_ARRAY_ROWS;
+`else
   localparam int unsigned ArrayRows = 32;
+`endif
+`ifdef SCN_ARRAY_COLS
+  localparam int unsigned ArrayCols = `SCN_ARRAY_COLS;
+`else
   localparam int unsigned ArrayCols = 32;
+`endif
   localparam int unsigned VecLanes = 32;
   localparam int unsigned TileKMax = 512;
   localparam int unsigned TileCyclesMax = 256;
