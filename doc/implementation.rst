@@ -21,15 +21,36 @@ and the 1,024 ``scn_pe`` instances would each have been mapped separately.
 ``scripts/flow.sh`` drives the flow. The commands are listed in the
 following table.
 
-============================== ================================================
-Command                        Result
-============================== ================================================
-``scripts/flow.sh synth``      Full ``scn_npu_top`` synthesized and timed
-``scripts/flow.sh unit <top>`` One unit synthesized and timed
-``scripts/flow.sh pnr``        Every unit placed, routed and timed at both
-                               corners (``finish`` target)
-``scripts/flow.sh pnr <top>``  The named units only
-============================== ================================================
+=============================== ================================================
+Command                         Result
+=============================== ================================================
+``scripts/flow.sh synth``       Full ``scn_npu_top`` synthesized and timed,
+                                with ``scn_pe`` taken as an abstract
+``scripts/flow.sh unit <top>``  One unit synthesized and timed
+``scripts/flow.sh macro <top>`` LEF view and WC and BC Liberty models of a
+                                unit
+``scripts/flow.sh pnr``         Every unit placed, routed and timed at both
+                                corners (``finish`` target)
+``scripts/flow.sh pnr <top>``   The named units only
+=============================== ================================================
+
+The whole design holds 1,024 ``scn_pe`` instances of about 22,000 cells each.
+The top build therefore takes the PE as a hard macro. ``scripts/flow.sh
+macro scn_pe`` synthesizes the PE, runs the floorplan and pin placement
+steps and cuts the result into a LEF view and one Liberty timing model per
+corner (the flow's ``generate_abstract`` step). The top build names the PE
+in ``SCN_ABSTRACTS``, so Yosys reads it as a black box and the timer loads
+1,024 macro instances instead of about 23 million cells. Paths inside the
+PE are timed by the PE's own build, and paths into and out of it by the
+Liberty model. ``TOP_ABSTRACTS`` in the environment of ``flow.sh`` names
+the units taken as abstracts (``scn_pe`` unless set).
+
+``SCN_DEFINES`` adds Verilog defines to a build, and ``TOP_DEFINES`` passes
+them to the top build. ``SCN_ARRAY_ROWS`` and ``SCN_ARRAY_COLS`` set
+``ArrayRows`` and ``ArrayCols`` of ``scn_pkg``, which stay at 32 when the
+defines are absent. A reduced array does not elaborate at present. The tile
+reader of the vector unit requires 32 array rows, and the vector unit and
+the quantizer require the lane count to equal ``ArrayCols``.
 
 Synthesis timing is reported by ``syn/timing.tcl`` on the synthesized
 netlist with ideal clocks. Resets are not yet buffered at that point, so
@@ -121,15 +142,51 @@ A full-size ``scripts/flow.sh unit
 scn_operand_stager`` run of the stager before im2col reached ABC on
 ``scn_stg_wave`` (112,965 gates) after 28 minutes and was stopped 42 minutes
 later with that call still running, at a machine load average of about 40.
-The flow gives every instance of a kept module its own ABC call, so the
-stager also makes one call per walker and per word buffer. ``flow.sh``
-therefore builds the stager at 8 rows by 8 columns (``Rows 8 Cols 8``). That
+``flow.sh`` builds the stager at 8 rows by 8 columns (``Rows 8 Cols 8``). That
 run of the stager with im2col reached ABC on ``scn_stg_wave`` after 67
 minutes, at a load average near 50, and was ended 30 minutes later with
 that call still running, so no cell count or slack exists for the stager
 yet. Runs of ``scn_stg_scale_gather``, ``scn_stg_conv_rows`` and
 ``scn_stg_walker`` alone were ended during canonicalization for the same
 reason.
+
+3.1 Measurements of this revision
+---------------------------------
+
+The runs of this revision shared the eight-core machine with simulation
+builds at a load average of 13 to 33, with all memory in use at times. A
+synthesis process then received 15 to 30% of one core. Only the quantizer
+ran Yosys on an idle machine (94% of a core). The runs are listed in the
+following table. CPU is the Yosys process alone.
+
+============================================ ========= ========= ======================
+Command                                      Yosys     Yosys     Outcome
+                                             wall      CPU
+                                             (min:s)   (min:s)
+============================================ ========= ========= ======================
+``scripts/flow.sh unit scn_quantizer``       4:25      4:09      finished, 16:39 in all
+``scripts/flow.sh unit scn_pe``              11:35     2:31      finished, 14:12 in all
+``scripts/flow.sh unit scn_operand_stager``  56:18     10:30     netlist written, then
+                                                                 stopped by the 60 min
+                                                                 limit in the database
+                                                                 step (1)
+``scripts/flow.sh unit scn_dma``             over 59   --        stopped by the 60 min
+                                                                 limit in ABC (2)
+``scripts/flow.sh unit scn_dma_rd``          16:57     7:09      finished, 20:12 in all
+``scripts/flow.sh unit scn_vector``          over 59   --        stopped by the 60 min
+                                                                 limit in ``SHARE`` (3)
+============================================ ========= ========= ======================
+
+(1) The database and timing steps were then run alone on the written
+netlist. (2) ABC had mapped ``scn_dma_rd`` (about 20 minutes of wall time),
+the walkers and ``scn_dma_wr`` and was on the write data FIFO when the
+limit ended the run. ``scn_dma_rd`` no longer stalls ABC. (3) The run spent
+at least its last 40 minutes in the SAT-based resource sharing of the first
+coarse run.
+
+The PE is one Yosys module at every size. With instance caching the
+frontend emits one module per parameter set, so each module of a unit is
+mapped by one ABC call however many instances it has.
 
 4. Unit results
 ===============
@@ -146,20 +203,44 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
                                                                reg slack
 ====================== ============ ======== ======= ========= ========= =======
 ``scn_pe``             full         22,449   2,029   700.6     700.6     met
-``scn_quantizer``      full         91,603   13,609  1,003.8   --        met (1)
+``scn_mac_array``      ROWS 4 (1)   28,557   6,043   818.5     818.5     met
+``scn_quantizer``      full         392,424  57,628  569.9     569.9     met
 ``scn_vector``         full         --       --      --        --        stopped
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
 ``scn_dma``            full         --       --      --        --        stopped
+``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
 ``scn_ctx_sched``      full         11,612   980     198.7     907.7     met
-``scn_operand_stager`` Rows/Cols 8  --       --      --        --        stopped
+``scn_operand_stager`` Rows/Cols 8  203,516  29,711  105.3     105.3     met
 ``scn_host_if``        full         33,944   4,404   861.9     1,218.2   met
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
 
-(1) Measured before the prescale stages of output format 5 were added. They
-hold 34 FP32 multipliers and delay every row and its description by 20
-stages. The quantizer was not synthesized again.
+(1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
+PE macros and the flops include them as sequential cells. The row was
+measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
+``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
+``scripts/flow.sh synth`` does for the top.
+
+The ``scn_quantizer`` figures include the prescale stages of output format
+5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
+and delay every row and its description by 20 stages. Its worst path runs
+from the write-back skid register through the pipeline advance to the
+enable of every lane stage (17 cells, most of them buffers of a fanout
+tree). The worst path of ``scn_operand_stager`` runs from the pending
+pointer of the stager through the wave sequencer to the pixel row register
+of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
+105.3 ps to spare and has not been timed at 32 by 32.
+
+``scn_dma`` and ``scn_vector`` were stopped by their 60-minute limits
+(section 3.1), so their cells and slack are not known. The read path
+``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
+then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
+17 min wall, 7 min CPU). Its worst path is combinational from the context
+stop input to the tag free output (16 cells), within the 950 ps that the
+unit budgets leave such a path. Its worst register-to-register path runs
+from the beat's tag register to the job word counters of
+``scn_dma_rd_emit`` (32 cells).
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
 ``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_cmd_proc`` figures
@@ -235,8 +316,10 @@ the unit command that measured it.
    * - ``scn_dma``
      - no netlist
      - --
-     - ABC on ``scn_dma_rd`` did not finish within the run's limit
-       (section 3). Its timing is unknown.
+     - ABC now maps ``scn_dma_rd`` in about 20 minutes on the loaded
+       machine, but the unit run was stopped by its 60-minute limit in ABC
+       on the write data FIFO (section 3.1). The unit's timing is unknown.
+       ``scn_dma_rd`` alone meets 2.5 ns (section 4).
    * - ``scn_vector``
      - no netlist
      - --
@@ -249,7 +332,9 @@ the unit command that measured it.
        the run had mapped 46 modules after 90 minutes on the loaded
        machine when it was stopped, so cells and slack are not known. The
        run predates the GELU stage, the tile reader and the SOFTMAX and
-       LAYERNORM pipelines.
+       LAYERNORM pipelines. The run of this revision was stopped by its
+       60-minute limit in the resource sharing pass, before ABC
+       (section 3.1).
 
 The worst paths of the units that met timing are listed in the following
 table for reference.
@@ -257,6 +342,16 @@ table for reference.
 ====================== ============================================== ========
 Unit                   Worst path                                     Slack
 ====================== ============================================== ========
+``scn_quantizer``      write-back ``skid_valid_q`` through the        569.9
+                       pipeline advance to ``exp_field_s26`` of the
+                       lanes
+``scn_operand_stager`` ``pend_ptr_q`` through ``scn_stg_wave`` to     105.3
+                       ``pix_row_q`` of ``scn_stg_scale_gather``
+``scn_dma_rd``         input ``stop`` to output ``free``              172.7
+``scn_dma_rd``         ``tag`` to ``job_words_q`` of                  953.2
+                       ``scn_dma_rd_emit``
+``scn_mac_array``      ``drain_pe_shift`` of ``scn_mac_drain`` to     818.5
+                       the shift input of a PE
 ``scn_pe``             ``small_b`` through a 26-bit chunk add with    700.6
                        carry in one to ``sum1_c`` in the block
                        accumulator's frame adder
@@ -300,25 +395,80 @@ unit was laid out.
 7. Whole design
 ===============
 
-``scn_npu_top`` was taken through synthesis once at full size with
-hierarchy kept and instance caching on, from a copy of the sources, with
-its address space and run time capped so that it could not starve other
-builds:
+7.1 Size
+--------
 
-``prlimit --as=12000000000 -- timeout 5700 scripts/flow.sh synth``
+The array holds 1,024 PEs. The PE figures and the totals that follow from
+them are listed in the following table. No whole-design figure was
+measured in this revision (section 7.2).
 
-The frontend step (``1_1_yosys_canonicalize``) elaborated the whole design
-in 13 min 50 s with a peak of 274 MB (295 MB for the whole process tree),
-on a machine at a load of 20 to 47. The synthesis step (``1_2_yosys``) then ran for 70 min
-with 5 min 26 s of CPU time and 162 MB of memory, and was stopped by hand
-inside the first coarse pass (``OPT_CLEAN`` of step 3.6.14), before any
-module had reached ABC, so that the run ended within its session. The full-design cells, flops,
-macros and slack are therefore not known, and no result of this run counts
-as a pass.
+============================== ============ =========== ==========================================
+Item                           Cells        Flops       Measured by
+============================== ============ =========== ==========================================
+``scn_pe``, one instance       22,449       2,029       ``scripts/flow.sh unit scn_pe``
+PEs of the array (1,024)       22,987,776   2,077,696   the row above times 1,024
+``scn_mac_array`` at 4 rows    28,557       6,043       ``synth`` with ``SCN_ABSTRACTS=scn_pe``
+with 128 PE macros                                      and ``SCN_PARAMS="ROWS 4"`` (section 4)
+``scn_npu_top``                not known    not known   ``scripts/flow.sh synth``, stopped
+============================== ============ =========== ==========================================
 
-The array cannot be reduced for a shorter run from the flow configuration
-alone. ``ArrayRows`` and ``ArrayCols`` are constants of ``scn_pkg`` rather
-than parameters of ``scn_npu_top``, so ``SCN_PARAMS`` has nothing to
-override. The full design holds 1,024 ``scn_pe`` instances of 22,449 cells
-each, about 23 million cells for the array alone. ``scn_mac_array`` was not synthesized as a whole, and the
-gate-level test of a synthesized netlist in Icarus was not run.
+At 22,449 cells per PE the array alone is about 23 million cells, over 300
+times the 60,000 cells that take about 18 GB to lay out on ASAP7. The flat
+design can therefore be neither timed nor laid out on this machine, and the
+top is synthesized and timed with the PE as an abstract (section 1). The
+PE cells cover 2,775 um2, so the 1,024 PEs hold 2.84 mm2 of cells. The
+abstract itself is 98 by 98 um, at the 30% utilization of unit builds.
+
+7.2 Synthesis run
+-----------------
+
+``scn_npu_top`` was synthesized at full size with the PE as a black box,
+hierarchy kept and instance caching on, by the steps of ``scripts/flow.sh
+synth`` run one at a time, with its address space and run time capped:
+
+``prlimit --as=9000000000 -- timeout 6500`` on the flow's Yosys steps with
+``SCN_BLACKBOXES=scn_pe``, followed by its database and timing steps with
+``SCN_ABSTRACTS=scn_pe``
+
+The frontend step elaborated the whole design in 1 min 58 s with a peak of
+362 MB. Yosys was run with time stamps on its log headers for this run
+only (``YOSYS_FLAGS="-v 3 -t"``). The times of its first coarse run are
+listed in the following table, as wall time on the loaded machine and CPU
+time sampled once a minute.
+
+========================================== ============ ============
+Passes                                     Wall time    CPU time
+========================================== ============ ============
+``proc`` to the end of the first ``opt``   31 min       about 5 min
+``fsm``, ``opt``, ``wreduce``, ``alumacc`` 4 min        about 4 min
+``share`` (SAT-based resource sharing)     45 min       about 16 min
+``opt`` and ``memory``                     3 min        --
+First coarse run in all                    83 min 25 s  27 min 7 s
+========================================== ============ ============
+
+The resource sharing pass is the longest pass of the design. The
+hierarchical script of the flow runs the coarse passes a second time and
+gives ``SYNTH_ARGS`` to that run only, so ``-noshare`` in ``SYNTH_ARGS``
+keeps the repeat out of the second run but cannot shorten the first. The vector unit
+run spent at least 40 minutes in the same pass, which points to the vector
+unit as the source of most of it. The memory of the Yosys process stayed
+under 401 MB throughout.
+
+The time stamps (Yosys ``-t``) also prefix the text that the flow's script
+captures from Yosys commands, and the area conversion that follows the
+first coarse run then stopped the run with ``module not found`` after
+83 min 25 s. The flag is therefore not part of the configuration. The
+second coarse run, the fine passes, ABC and the database and timing steps
+were not reached. The cells, flops, macros and slack of the top are not
+known, and no result of this run counts as a pass.
+
+A top with a reduced array was not built. The vector unit and quantizer
+refuse a lane count other than 32 and the tile reader of the vector unit
+refuses fewer than 32 array rows (section 1). A reduced array is not
+expected to shorten the run either, because the PE is already one black
+box and the time is spent in the other units.
+
+``scn_mac_array`` at four rows with the PE abstract went through synthesis,
+the database step and timing, which shows that the abstract links and is
+timed (section 4). The gate-level test of a synthesized netlist in Icarus
+was not run.

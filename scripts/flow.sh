@@ -58,7 +58,7 @@ orfs() {
 abstract() {
   local top=$1
   local base=$BUILD/$top/results/asap7/$top/base
-  [ -f "$base/1_synth.odb" ] || orfs "$top" synth
+  orfs "$top" synth
   orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop
   orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_2_place_iop
   ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
