@@ -172,6 +172,10 @@ Command                                      Yosys     Yosys     Outcome
                                                                  step (1)
 ``scripts/flow.sh unit scn_dma``             over 59   --        stopped by the 60 min
                                                                  limit in ABC (2)
+``scripts/flow.sh unit scn_dma``, again      21:23     13:32     netlist written, then
+                                                                 stopped by a 35 min
+                                                                 limit in the database
+                                                                 step (4)
 ``scripts/flow.sh unit scn_dma_rd``          16:57     7:09      finished, 20:12 in all
 ``scripts/flow.sh unit scn_vector``          over 59   --        stopped by the 60 min
                                                                  limit in ``SHARE`` (3)
@@ -182,7 +186,12 @@ netlist. (2) ABC had mapped ``scn_dma_rd`` (about 20 minutes of wall time),
 the walkers and ``scn_dma_wr`` and was on the write data FIFO when the
 limit ended the run. ``scn_dma_rd`` no longer stalls ABC. (3) The run spent
 at least its last 40 minutes in the SAT-based resource sharing of the first
-coarse run.
+coarse run. A second run, started under a 50-minute limit as the load fell,
+got through that pass and was ended in the same pass of the second coarse
+run, which it still ran because it predates ``-noshare``. (4) The repeated run started when the load had fallen to about
+13. Yosys reported 252,095 cells, 36,681 flops and eight
+``fakeram7_64x256`` macros for ``scn_dma``, but the run was ended before
+timing to close the session.
 
 The PE is one Yosys module at every size. With instance caching the
 frontend emits one module per parameter set, so each module of a unit is
@@ -207,7 +216,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_quantizer``      full         392,424  57,628  569.9     569.9     met
 ``scn_vector``         full         --       --      --        --        stopped
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
-``scn_dma``            full         --       --      --        --        stopped
+``scn_dma``            full         252,095  36,681  --        --        stopped
 ``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
 ``scn_ctx_sched``      full         11,612   980     198.7     907.7     met
@@ -232,8 +241,9 @@ pointer of the stager through the wave sequencer to the pixel row register
 of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
 105.3 ps to spare and has not been timed at 32 by 32.
 
-``scn_dma`` and ``scn_vector`` were stopped by their 60-minute limits
-(section 3.1), so their cells and slack are not known. The read path
+``scn_dma`` and ``scn_vector`` were stopped by their time limits (section
+3.1), so their slack is not known. The ``scn_dma`` cells and flops are the
+Yosys figures of its netlist. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
 17 min wall, 7 min CPU). Its worst path is combinational from the context
