@@ -154,6 +154,11 @@ run_model() {
 # The top is built once and shared by every case, so its C++ is optimized
 build_top() {
   local flags=("${VERILATOR_FLAGS[@]/OPT_FAST=-O0 OPT_SLOW=-O0/$TOP_OPT}")
+  # Verilator emits the code of each of the 1,024 PEs on its own, and the
+  # linker folds the identical copies into one, so the array's code fits in
+  # the cache. The data-flow graph pass would name its temporaries per
+  # instance and keep the copies apart.
+  flags+=(-fno-dfg -CFLAGS -ffunction-sections -LDFLAGS "-fuse-ld=gold -Wl,--icf=all")
   [ "$TOP_THREADS" -gt 1 ] && flags+=(--threads "$TOP_THREADS")
   mkdir -p "$OUT/top"
   rm -f "$OUT/top/sim"

@@ -1,3 +1,4 @@
+dv/tb/tb_top.vlt
 -f rtl/scn_npu.f
 -f rtl/common/common_chk.f
 -f rtl/host_if/host_if_chk.f
@@ -7,6 +8,9 @@
 -f rtl/spad/spad_chk.f
 -f rtl/operand_stager/operand_stager_chk.f
 -f rtl/mac_array/mac_array_chk.f
+// The PE checkers of rtl/mac_array/pe_chk.f run in the PE and array unit
+// tests only. Their messages name each instance, which would keep the code of
+// the 1,024 PEs apart.
 -f rtl/fault_ctr/fault_ctr_chk.f
 -f rtl/vector/vector_chk.f
 -f rtl/quantizer/quantizer_chk.f

@@ -1,3 +1,1 @@
-rtl/mac_array/scn_block_acc_chk.sv
-rtl/mac_array/scn_pe_chk.sv
 rtl/mac_array/scn_mac_drain_chk.sv

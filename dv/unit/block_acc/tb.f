@@ -2,4 +2,5 @@
 -f rtl/common/common_chk.f
 -f rtl/mac_array/mac_array.f
 -f rtl/mac_array/mac_array_chk.f
+-f rtl/mac_array/pe_chk.f
 dv/unit/block_acc/tb_block_acc.sv

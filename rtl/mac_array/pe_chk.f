@@ -1,0 +1,2 @@
+rtl/mac_array/scn_block_acc_chk.sv
+rtl/mac_array/scn_pe_chk.sv
