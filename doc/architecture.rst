@@ -145,6 +145,7 @@ Signal                          Dir   Type                         Meaning
 ``cmd_vec_job``                 out   ``scn_vec_cmd_t``            tile
 ``cmd_sched_wd_count[c]``       out   1                            the watchdog of ``c`` may count this cycle
 ``cmd_sched_progress[c]``       out   1                            pulse, work of ``c`` completed or committed
+``cmd_sched_retire_idx[c]``     out   ``RingIdxW``                 ring index of the oldest unretired descriptor
 =============================== ===== ============================ ==================================================
 
 Fetch responses have no ready. The command processor requests a burst only
