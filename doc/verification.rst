@@ -402,7 +402,7 @@ M033  host_if        ``&`` to ``|``           killed     host_if          no rea
 M034  cmd_proc       inverted ``if``          killed     cmd_proc         unexpected PARTITION fault
 M035  mac_array      inverted ``if``          killed     block_acc        restore flag of a block
 M036  mac_array      ``1'b0`` to ``1'b1``     killed     mac_array        rows never drained
-M037  vector         ``&&`` to ``||``         killed     vector           run alone, first failing check not read
+M037  vector         ``&&`` to ``||``         killed     vector           checker, tile read dropped before its grant
 M038  vector         ``-`` to ``+``           waived     vector           survived, equivalent by reasoning
 ===== ============== ======================== ========== ================ ==================================================
 
