@@ -71,12 +71,12 @@ The following table lists every finding.
      - Low-priority fetches across ring ends fill 14 read tags, or a slow softmax epilogue holds the chain, pushing the high-priority start past 1,000 cycles.
      - high
      - Low-priority fetches count against the low-priority cap, two read tags are reserved for high priority, a 32-row drain buffer follows the chain, and every epilogue takes at most eight cycles per row.
-     - Unit test ``dma`` scenario ``lpcap``. Top-level cases ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` with low-priority contexts fetching across their ring ends. Low-priority ATTN is not part of them, because the attention epilogues are not built.
+     - Unit test ``dma`` scenario ``lpcap``. Top-level cases ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` with low-priority contexts fetching across their ring ends. Low-priority ATTN is not part of them (known issues).
    * - DR-10
      - Restore bandwidth was missing from the scratchpad budget.
      - medium
      - Restore is prefetched at about two words per cycle on its own lanes, and restore waits are charged to the incoming context.
-     - Unit test ``operand_stager`` (restore over its own lanes). Top-level cases ``share_weighted_1124`` (fair-sharing target) and ``preempt_alternate_short_dr2``.
+     - Unit test ``operand_stager`` (restore over its own lanes). Top-level cases ``share_weighted_1124`` (fair-sharing target) and ``preempt_alternate_short_dr2``, both failing (known issues).
    * - DR-11
      - Eight panel jobs lose about 150 cycles at each job boundary and give 82% utilization, or 79.9% with a 4-cycle tile gap.
      - medium

@@ -15,40 +15,37 @@ its features and no known data corruption or hang.
 
    * - Item
      - Reason
-   * - Attention epilogues
-     - Not built. The command processor accepts ATTN and issues its S and PV
-       tiles, but the vector unit has no ``EPI_ATTN_S``, ``EPI_ATTN_PV`` or
-       ``EPI_ATTN_LAST`` step, and its checker stops the simulation at the
-       first attention block. The ``attn_*`` cases fail for this reason.
-   * - VECTOR DWCONV
-     - Not built in the vector unit. A DWCONV tile is never accepted, so its
-       job does not complete (case ``vec_dwconv``).
-   * - Failing top-level cases not yet diagnosed
-     - ``fault_watchdog_expiry`` (the watchdog fault comes when no other
-       context has a burst open, so the case's condition is not met),
-       ``preempt_alternate_short_dr2`` (four mid-block saves of context 0
-       where the case needs six) and ``reset_block_three_contexts`` (after a
-       block reset in mid-traffic, context 2 reports FAULT instead of DONE on
-       its second run). Each is listed in ``dv/known_failing.txt``.
-   * - Top-level simulation speed
-     - The full-size top simulates at about 200 cycles per second (``-O1``),
-       against the ten times the ``-O0`` build (about 1,000 cycles per
-       second) that was aimed at. Verilator 5.052 emits separate code for
-       each of the 1,024 PEs, about 10 MB of machine code run every cycle.
-       Building the PE as a library shared the code but its call overhead ate
-       the saving.
-   * - Fair-sharing and isolation targets
-     - Not measured at the top level. ``share_weighted_1124`` needs about
-       333,000 array cycles and ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64``
-       about 70,000 cycles with eight contexts active, which at the current
-       simulation speed pass the 900-second limit of one case. The scheduler
-       unit test measures 0.90 points of worst deviation for 1:1:2:4 weights
-       at QUANTUM 256, 64, 16 and 1 (``make test``, unit test ``ctx_sched``).
+   * - Scheduler turn with a quantum below one tile
+     - The scheduler grants the holder's next tile when its current tile
+       commits, before that tile is charged, so a context whose quantum is
+       below one tile's charge runs two tiles per turn. In
+       ``preempt_alternate_short_dr2`` context 0 is then saved twice where
+       the case needs six mid-block saves, and the short-quantum check at
+       the end of the ``ctx_sched`` unit test fails (a weight-15 context
+       with 128-cycle tiles at QUANTUM 8 runs two tiles in a row). A fix
+       needs the tile's array cycles from the command processor, so that a
+       granted but uncharged tile counts against the deficit. It has not
+       been made.
+   * - PE checkers in the top build
+     - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
+       ``mac_array`` unit tests but not in the top-level build, because
+       their per-instance messages would keep the 1,024 copies of the PE code
+       apart and slow the top about twelve times (verification document,
+       section 2.5).
    * - CI run time
-     - ``make check`` is estimated at about 70 minutes on 8 cores against
-       the half hour aimed at. The full-size top takes about 18 minutes to
-       build and each of the 61 top-level cases takes 3 to 6 minutes. The
-       whole run was not timed on this landing.
+     - CI_RUN_TIME
+   * - DWCONV buffers in flops
+     - The DWCONV item queue (8 × 1,024 bits) and its two sum banks (16 ×
+       1,024 bits) are flops, where the architecture puts every memory over
+       4,096 bits behind ``scn_sram_sp``. Rows past ``m_valid`` in the last
+       group of a ragged tile still take issue slots as padded items.
+   * - Attention row values in the quantizer test
+     - The write-back lane that stores an S row's maximum, sum and rescale
+       factor (``vec_quant_values``) is tied to zero in the quantizer unit
+       test, so only the top-level ATTN cases exercise it.
+   * - Low-priority ATTN under isolation
+     - No isolation case runs a low-priority ATTN job beside the
+       high-priority one.
    * - Scratchpad ready timing
      - The lane ready is formed combinationally through bank decode and
        arbitration and misses 2.5 ns by 0.47 ns at four banks
@@ -62,18 +59,25 @@ its features and no known data corruption or hang.
        bank. A bank serves one request per cycle, so no arbiter can keep the
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
-   * - Synthesis of the DMA engine, stager, vector unit and quantizer
-     - ``scripts/flow.sh unit`` runs of ``scn_dma``, ``scn_operand_stager``
-       and ``scn_vector`` were stopped in ABC on a heavily loaded machine,
-       so their timing is unknown. The quantizer, the scheduler and the
-       command processor were last synthesized before this landing's
-       changes to them. The host interface and the PE meet 2.5 ns.
+   * - Unit synthesis not completed
+     - ``scn_vector`` stops in the Yosys ``SHARE`` pass (stopped by 60 and
+       50 minute limits), so its cells and slack are unknown. ``scn_dma``
+       wrote its netlist (252,095 cells) but was stopped in the database
+       step, so its timing is unknown; its read path ``scn_dma_rd`` meets
+       2.5 ns with 172.7 ps. ``scn_operand_stager`` was timed only with an
+       8 × 8 array (105.3 ps of slack before placement). Commands and
+       figures are in the implementation document, section 4.
    * - Synthesis and layout of the whole design
-     - ``make synth`` of the full design was stopped in its first coarse pass
-       after 70 minutes. The array alone is about 23 million cells (1,024
-       PEs of 22,449 cells, ``scripts/flow.sh unit scn_pe``). ``make pnr``
-       has not completed detailed routing on any unit, and no synthesized
-       netlist has run a top-level test.
+     - ``make synth`` of the full design, with the PE as an abstract, spent
+       83 minutes in its first coarse pass on a loaded machine (45 of them
+       in ``SHARE``) and then stopped on a log-format error of a diagnostic
+       flag that is not in the configuration. The second coarse pass, ABC
+       and timing were not reached, so the top's cells, flops and slack are
+       unknown. The reduced-array fallback does not elaborate, because the
+       vector unit and the quantizer require 32 rows and lanes. The array
+       alone is about 23 million cells (1,024 PEs of 22,449 cells,
+       ``scripts/flow.sh unit scn_pe``), which this machine cannot lay out
+       flat. ``make pnr`` has not completed detailed routing on any unit.
    * - PE size
      - The PE grew from 6,872 to 22,449 cells when the FP8 and E4M3-scaled
        paths were added. Its wide stages are fully pipelined although a span

@@ -598,29 +598,35 @@ Target              Requirement                   Case                         M
 =================== ============================= ============================ ==========================================
 Utilization         at least 80% of the cycles    ``utilization_mxfp4_256``    87.4% (32,768 array cycles of 37,490)
                     from doorbell to interrupt
-Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      not measured, about 333,000 array cycles
-                    within 3 points of its share                               pass the 900-second limit of one case
+Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      missed, 3.14 points worst over 2 windows
+                    within 3 points of its share                               (weight 1 at 9.85%, weight 4 at 53.14%)
                     in every 100,000-cycle window
                     after the first
-Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``          not measured, the standalone and loaded
-                    doorbell                                                   runs pass the 900-second limit of one case
-Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``          not measured, as above
-Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.229 bytes per cycle over 17,186 cycles
+Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         430 cycles in both cases
+                    doorbell                      ``iso_hp_mxfp4_64``
+Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.6% (3,618 of 3,459 cycles) and
+                                                  ``iso_hp_mxfp4_64``          113.1% (2,174 of 1,923 cycles)
+Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.262 bytes per cycle over 17,151 cycles
                     the bounds of interface                                    at a configured 16.000, within the bounds
                     section 6.12
 Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         at most 14 reads and 4 writes open
                     open on the port
 =================== ============================= ============================ ==========================================
 
-The counter checks of ``counters_two_contexts`` passed (``make test``): the
-busy counters were 116.4% and 101.6% of the model's array cycles, and the
-byte counters equal to the port counts.
+All figures were measured by one ``make test`` run of the whole suite with
+``SEED`` 1 on the final design. The counter checks of
+``counters_two_contexts`` passed in the same run: the busy counters were
+105.1% and 101.5% of the model's array cycles, and the byte counters equal
+to the port counts.
 
-The full-size top simulates at about 200 cycles per second on an idle
-machine (``-O1``), so the fair-sharing and isolation cases pass the
-900-second limit of one case. The token-bucket and tag-cap figures were
-measured by ``make test`` on the design before this landing's last vector-unit
-and testbench changes, the utilization figure on the final design.
+The weight-1 contexts of ``share_weighted_1124`` get less than their share
+and the weight-4 context more. The scheduler grants the holder's next tile
+before its current tile is charged (known issues), which lets every turn
+run one tile past its quantum; that this causes the deviation is likely but
+was not shown. The isolation cases also print the most low-priority reads and
+writes open over the whole run (32 and 16), including the time before the
+high-priority context is enabled, when no cap applies. The cap itself is
+checked on every cycle while it applies.
 
 10. Coverage
 ============

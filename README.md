@@ -64,16 +64,18 @@ windows and interrupt line.
   MXFP4, and E2M1 with E4M3 scales per 16 and FP32 tensor scales, with exact
   block sums and one round to nearest even per 32 K-elements, NaN scales,
   subnormals and extended-range scale sums.
-- Vector unit with the INT8 column scale, bias, ReLU and GELU epilogue, and
-  VECTOR ELEMENTWISE, SOFTMAX and LAYERNORM jobs.
+- Vector unit with the INT8 column scale, bias, ReLU and GELU epilogue, the
+  attention epilogues (row maximum, exponent, row sum and online rescaling
+  of running sums and outputs, all resident in the scratchpad), and VECTOR
+  ELEMENTWISE, SOFTMAX, LAYERNORM and DWCONV jobs.
 - Quantizer writing FP32, INT8, MXFP8 (E4M3, E5M2), MXFP4 and E2M1 with
   E4M3 scales per 16.
 - Faults stop only their context. Work in flight carries a per-context
   epoch, and a context reset completes only when nothing of the context is in
   flight. Per-context busy, stall and byte counters.
 
-The attention epilogues and VECTOR DWCONV are not built, so ATTN and DWCONV
-jobs do not run yet. These and the other open items are listed in
+Open items, among them a scheduler weakness that misses the fair-sharing
+target by 0.14 points, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Repository
@@ -114,15 +116,15 @@ The following results were measured with the make target named in each row.
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
 | Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,490 cycles) | `make test`, case `utilization_mxfp4_256` |
-| Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.90 points, scheduler unit alone; not measured at the top level | `make test`, unit test `ctx_sched` |
-| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | not measured, the case passes the time limit of one case | `make test`, case `iso_hp_mxfp8_64` |
-| Fault containment, other contexts' outputs under a malformed descriptor, a window fault, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.229 over 17,186 cycles | `make test`, case `tbkt_rate_window` |
+| Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 3.14 points at the top level (missed); 0.90 points in the scheduler unit test | `make test`, case `share_weighted_1124` and unit test `ctx_sched` |
+| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 430 cycles, 104.6% (MXFP8) and 113.1% (MXFP4) | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64` |
+| Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
+| Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
 | Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 98.7% | `make coverage` |
 | Formal proofs (partition, DMA windows and read steering, scheduler bound) | pass | 4 of 4 | `make formal` |
-| Top-level simulation speed | about 1,000 cycles/s | about 200 cycles/s | `make test` |
+| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s | binary of `make test`, run alone |
 
 Every top-level case and the known failures are listed in
 [doc/test_plan.rst](doc/test_plan.rst) and
