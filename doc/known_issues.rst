@@ -20,12 +20,18 @@ its features and no known data corruption or hang.
        commits, before that tile is charged, so a context whose quantum is
        below one tile's charge runs two tiles per turn. In
        ``preempt_alternate_short_dr2`` context 0 is then saved twice where
-       the case needs six mid-block saves, and the short-quantum check at
-       the end of the ``ctx_sched`` unit test fails (a weight-15 context
-       with 128-cycle tiles at QUANTUM 8 runs two tiles in a row). A fix
+       the case needs six mid-block saves, and the unit test
+       ``ctx_sched_short`` fails (a weight-15 context with 128-cycle tiles
+       at QUANTUM 8 runs two tiles in a row). The same weakness is the
+       likely cause of the fair-sharing miss below, which was not shown. A fix
        needs the tile's array cycles from the command processor, so that a
        granted but uncharged tile counts against the deficit. It has not
        been made.
+   * - Fair-sharing target at the top level
+     - ``share_weighted_1124`` measures a worst deviation of 3.14 points
+       over its two windows against the 3 allowed (``make test``). The
+       weight-1 contexts get between 9.85% and 13.85% of the array where 12.5% is
+       their share, and the weight-4 context up to 53.14%.
    * - PE checkers in the top build
      - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
        ``mac_array`` unit tests but not in the top-level build, because

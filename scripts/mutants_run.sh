@@ -39,7 +39,9 @@ copy_tree() {
 run_base() {
   local test=$1 dir=$WORK/base/$1
   copy_tree "$dir"
-  if (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1); then
+  # A test listed as known failing exits 0, so its own result must be PASS
+  if (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1) &&
+    grep -qx PASS "$dir/build/unit/$test/result" "$dir/build/top/$test/result" 2>/dev/null; then
     echo "pass" >"$dir/status"
   else
     echo "fail" >"$dir/status"

@@ -3,7 +3,10 @@
 // Context scheduler test with command and stager stand-ins
 // ============================================================================
 
-module tb_ctx_sched;
+module tb_ctx_sched #(
+    parameter bit    SHORT_QUANTUM = 1'b0,
+    parameter string NAME          = "ctx_sched"
+);
   import scn_pkg::*;
 
   // ----------------------------------------------------------------------------
@@ -188,7 +191,7 @@ module tb_ctx_sched;
   int seed;
 
   task automatic fail(input string reason);
-    $display("TEST ctx_sched FAIL: %s (cycle %0d)", reason, cycle);
+    $display("TEST %s FAIL: %s (cycle %0d)", NAME, reason, cycle);
     $fatal(1);
   endtask
 
@@ -698,161 +701,165 @@ module tb_ctx_sched;
     end
     all_idle();
 
-    // Fair sharing, 1:1:2:4, at the default quantum, below one tile and far
-    // below it
-    fair_run(Quantum, 1100000, 1'b0);
-    fair_run(Quantum, 700000, 1'b1);
-    fair_run(64, 700000, 1'b1);
-    fair_run(16, 700000, 1'b0);
-    fair_run(1, 700000, 1'b1);
-    if (first_turn_checked != 5) fail("first turn not checked after every reset");
+    // The short-quantum check runs as a test of its own (ctx_sched_short),
+    // so that its known failure leaves this test and its mutants meaningful
+    if (!SHORT_QUANTUM) begin
+      // Fair sharing, 1:1:2:4, at the default quantum, below one tile and far
+      // below it
+      fair_run(Quantum, 1100000, 1'b0);
+      fair_run(Quantum, 700000, 1'b1);
+      fair_run(64, 700000, 1'b1);
+      fair_run(16, 700000, 1'b0);
+      fair_run(1, 700000, 1'b1);
+      if (first_turn_checked != 5) fail("first turn not checked after every reset");
 
-    // Reset in mid-traffic, work offered in the first cycle after it
-    glb_cfg.quantum = 16'(Quantum);
-    configure_ctx(0, 1'b1, 1'b0, 1, Infinite, 8, 256);
-    configure_ctx(1, 1'b1, 1'b0, 1, Infinite, 8, 256);
-    configure_ctx(2, 1'b1, 1'b0, 2, Infinite, 8, 256);
-    configure_ctx(3, 1'b1, 1'b0, 4, Infinite, 8, 256);
-    repeat (5000) @(posedge clk);
-    do_reset();
-    repeat (2) @(posedge clk);
-    for (int c = 0; c < 4; c++) commits[c] = 0;
-    repeat (6000) @(posedge clk);
-    for (int c = 0; c < 4; c++)
-    if (commits[c] == 0) fail($sformatf("no tile of ctx %0d after reset", c));
+      // Reset in mid-traffic, work offered in the first cycle after it
+      glb_cfg.quantum = 16'(Quantum);
+      configure_ctx(0, 1'b1, 1'b0, 1, Infinite, 8, 256);
+      configure_ctx(1, 1'b1, 1'b0, 1, Infinite, 8, 256);
+      configure_ctx(2, 1'b1, 1'b0, 2, Infinite, 8, 256);
+      configure_ctx(3, 1'b1, 1'b0, 4, Infinite, 8, 256);
+      repeat (5000) @(posedge clk);
+      do_reset();
+      repeat (2) @(posedge clk);
+      for (int c = 0; c < 4; c++) commits[c] = 0;
+      repeat (6000) @(posedge clk);
+      for (int c = 0; c < 4; c++)
+      if (commits[c] == 0) fail($sformatf("no tile of ctx %0d after reset", c));
 
-    // High-priority bypass and replacement
-    configure_ctx(4, 1'b1, 1'b1, 4, 0, 32, 128);
-    configure_ctx(5, 1'b1, 1'b1, 1, 0, 8, 64);
-    ctx_cfg[4].hp_budget = 32'd100000;
-    ctx_cfg[5].hp_budget = 32'd100000;
-    do_reset();
-    clear_stats();
-    for (int burst = 0; burst < 20; burst++) begin
-      repeat ($urandom_range(3000, 9000)) @(posedge clk);
-      tiles_left[4] = 4;
-      tiles_left[5] = 2;
-      while (tiles_left[4] != 0 || tiles_left[5] != 0) @(posedge clk);
-    end
-    $display("high priority: %0d tiles in 20 bursts, worst start %0d cycles, %0d cancels",
-             high_starts, high_start_worst, cancels);
-    if (high_starts != 20 * 6) fail("high-priority tiles not all started");
-    // One replacement at most per burst, none between tiles of a burst
-    if (cancels > 20) fail("low-priority tiles granted and replaced inside a burst");
-    configure_ctx(5, 1'b0, 1'b0, 1, 0, 8, 256);
-    if (high_start_worst > HighStartLimit) fail("high-priority start too slow");
-    if (cancels == 0) fail("no pending low-priority tile was replaced");
+      // High-priority bypass and replacement
+      configure_ctx(4, 1'b1, 1'b1, 4, 0, 32, 128);
+      configure_ctx(5, 1'b1, 1'b1, 1, 0, 8, 64);
+      ctx_cfg[4].hp_budget = 32'd100000;
+      ctx_cfg[5].hp_budget = 32'd100000;
+      do_reset();
+      clear_stats();
+      for (int burst = 0; burst < 20; burst++) begin
+        repeat ($urandom_range(3000, 9000)) @(posedge clk);
+        tiles_left[4] = 4;
+        tiles_left[5] = 2;
+        while (tiles_left[4] != 0 || tiles_left[5] != 0) @(posedge clk);
+      end
+      $display("high priority: %0d tiles in 20 bursts, worst start %0d cycles, %0d cancels",
+               high_starts, high_start_worst, cancels);
+      if (high_starts != 20 * 6) fail("high-priority tiles not all started");
+      // One replacement at most per burst, none between tiles of a burst
+      if (cancels > 20) fail("low-priority tiles granted and replaced inside a burst");
+      configure_ctx(5, 1'b0, 1'b0, 1, 0, 8, 256);
+      if (high_start_worst > HighStartLimit) fail("high-priority start too slow");
+      if (cancels == 0) fail("no pending low-priority tile was replaced");
 
-    // High-priority budget: 20,000 of every 100,000 cycles at the high level
-    configure_ctx(4, 1'b1, 1'b1, 8, Infinite, 8, 256);
-    ctx_cfg[4].hp_budget = 32'd20000;
-    do_reset();
-    clear_stats();
-    for (int w = 0; w < 4; w++) begin
-      for (int c = 0; c < NumCtx; c++) period_charge[c] = 0;
-      period_total = 0;
+      // High-priority budget: 20,000 of every 100,000 cycles at the high level
+      configure_ctx(4, 1'b1, 1'b1, 8, Infinite, 8, 256);
+      ctx_cfg[4].hp_budget = 32'd20000;
+      do_reset();
+      clear_stats();
+      for (int w = 0; w < 4; w++) begin
+        for (int c = 0; c < NumCtx; c++) period_charge[c] = 0;
+        period_total = 0;
+        repeat (100000) @(posedge clk);
+        // After its budget ctx 4 shares the rest 8:8 with the low level
+        if (period_charge[4] < 57000 || period_charge[4] > 63000) begin
+          fail($sformatf("hp budget window: ctx 4 charged %0d", period_charge[4]));
+        end
+        for (int c = 0; c < 4; c++) if (period_charge[c] == 0) fail("low-priority context starved");
+      end
+      $display("hp budget: ctx 4 charged %0d in the last window, longest low wait %0d %0d %0d %0d",
+               period_charge[4], longest_gap[0], longest_gap[1], longest_gap[2], longest_gap[3]);
+      for (int c = 0; c < 4; c++) begin
+        // Two budgets back to back, plus one round of the low level
+        if (longest_gap[c] > 2 * (20000 + TileMax + RestoreMax) + 8000)
+          fail("low wait past the bound");
+      end
+
+      // Watchdog: a starved weight-1 context never faults, a real stall does
+      all_idle();
+      for (int c = 0; c < 4; c++) configure_ctx(c, 1'b1, 1'b0, 15, Infinite, 200, 256);
+      configure_ctx(7, 1'b1, 1'b0, 1, Infinite, 200, 256);
+      ctx_cfg[7].wdog_limit = 32'd2000;
+      wd_mode[7] = WD_ALWAYS;
+      configure_ctx(6, 1'b1, 1'b0, 1, 0, 8, 256);
+      ctx_cfg[6].wdog_limit = 32'd1500;
+      do_reset();
+      clear_stats();
+      repeat (500) @(posedge clk);
+      begin
+        int start_cycle;
+        start_cycle = cycle;
+        wd_mode[6]  = WD_ALWAYS;
+        repeat (1600) @(posedge clk);
+        if (faults[6] != 1) fail("stalled context did not fault");
+        if (fault_cycle[6] - start_cycle < 1500 || fault_cycle[6] - start_cycle > 1506) begin
+          fail($sformatf("watchdog fired after %0d cycles", fault_cycle[6] - start_cycle));
+        end
+      end
+      stop_req[6] = 1;
       repeat (100000) @(posedge clk);
-      // After its budget ctx 4 shares the rest 8:8 with the low level
-      if (period_charge[4] < 57000 || period_charge[4] > 63000) begin
-        fail($sformatf("hp budget window: ctx 4 charged %0d", period_charge[4]));
+      if (faults[6] != 1) fail("watchdog fault repeated");
+      if (faults[7] != 0) fail("starved low-weight context faulted");
+      if (commits[7] == 0) fail("low-weight context never ran");
+      $display("watchdog: weight-1 context waited up to %0d cycles without a fault", longest_gap[7]);
+      if (longest_gap[7] < 2000) fail("watchdog case did not starve the context past its limit");
+
+      // Clear, then DMA wait pauses the count and progress restarts it
+      clear_req[6] = 1;
+      repeat (2) @(posedge clk);
+      stop_req[6] = 0;
+      dma_wait_req[6] = 1;
+      repeat (5000) @(posedge clk);
+      if (faults[6] != 1) fail("watchdog counted during a DMA wait");
+      dma_wait_req[6] = 0;
+      // A new retire index, so the second syndrome must not repeat the first
+      retire_idx[6] = retire_idx[6] ^ RingIdxW'($urandom_range(4095, 1));
+      repeat (1400) @(posedge clk);
+      if (faults[6] != 1) fail("watchdog fired early after clear");
+      repeat (120) @(posedge clk);
+      if (faults[6] != 2) fail("watchdog did not fire again after clear");
+      wd_mode[6]  = WD_OFF;
+
+      // Stop: no grant to a stopped context, clear restores it
+      stop_req[1] = 1;
+      repeat (10) @(posedge clk);
+      grants[1] = 0;
+      repeat (20000) @(posedge clk);
+      if (grants[1] != 0) fail("grant to a stopped context");
+      clear_req[1] = 1;
+      repeat (2) @(posedge clk);
+      stop_req[1] = 0;
+      repeat (20000) @(posedge clk);
+      if (grants[1] == 0) fail("cleared context never granted");
+    end else begin
+      // Quantum below one tile: a context charged past its quantum by one
+      // tile hands the array on at that tile's end, so with another context
+      // of its level backlogged it never runs two tiles in a row
+      all_idle();
+      glb_cfg.quantum = 16'd8;
+      configure_ctx(0, 1'b1, 1'b0, 15, Infinite, 128, 128);
+      configure_ctx(1, 1'b1, 1'b0, 4, Infinite, 8, 8);
+      do_reset();
+      clear_stats();
+      run_ctx = -1;
+      run_length = 0;
+      for (int c = 0; c < NumCtx; c++) run_longest[c] = 0;
+      run_check = 1;
+      repeat (20000) @(posedge clk);
+      run_check = 0;
+      $display("short quantum: %0d and %0d tiles, longest runs %0d and %0d", commits[0], commits[1],
+               run_longest[0], run_longest[1]);
+      if (commits[0] == 0 || commits[1] == 0) fail("short quantum: a context ran no tile");
+      if (run_longest[0] > 1) begin
+        fail($sformatf("short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
+                       run_longest[0]));
       end
-      for (int c = 0; c < 4; c++) if (period_charge[c] == 0) fail("low-priority context starved");
-    end
-    $display("hp budget: ctx 4 charged %0d in the last window, longest low wait %0d %0d %0d %0d",
-             period_charge[4], longest_gap[0], longest_gap[1], longest_gap[2], longest_gap[3]);
-    for (int c = 0; c < 4; c++) begin
-      // Two budgets back to back, plus one round of the low level
-      if (longest_gap[c] > 2 * (20000 + TileMax + RestoreMax) + 8000)
-        fail("low wait past the bound");
     end
 
-    // Watchdog: a starved weight-1 context never faults, a real stall does
-    all_idle();
-    for (int c = 0; c < 4; c++) configure_ctx(c, 1'b1, 1'b0, 15, Infinite, 200, 256);
-    configure_ctx(7, 1'b1, 1'b0, 1, Infinite, 200, 256);
-    ctx_cfg[7].wdog_limit = 32'd2000;
-    wd_mode[7] = WD_ALWAYS;
-    configure_ctx(6, 1'b1, 1'b0, 1, 0, 8, 256);
-    ctx_cfg[6].wdog_limit = 32'd1500;
-    do_reset();
-    clear_stats();
-    repeat (500) @(posedge clk);
-    begin
-      int start_cycle;
-      start_cycle = cycle;
-      wd_mode[6]  = WD_ALWAYS;
-      repeat (1600) @(posedge clk);
-      if (faults[6] != 1) fail("stalled context did not fault");
-      if (fault_cycle[6] - start_cycle < 1500 || fault_cycle[6] - start_cycle > 1506) begin
-        fail($sformatf("watchdog fired after %0d cycles", fault_cycle[6] - start_cycle));
-      end
-    end
-    stop_req[6] = 1;
-    repeat (100000) @(posedge clk);
-    if (faults[6] != 1) fail("watchdog fault repeated");
-    if (faults[7] != 0) fail("starved low-weight context faulted");
-    if (commits[7] == 0) fail("low-weight context never ran");
-    $display("watchdog: weight-1 context waited up to %0d cycles without a fault", longest_gap[7]);
-    if (longest_gap[7] < 2000) fail("watchdog case did not starve the context past its limit");
-
-    // Clear, then DMA wait pauses the count and progress restarts it
-    clear_req[6] = 1;
-    repeat (2) @(posedge clk);
-    stop_req[6] = 0;
-    dma_wait_req[6] = 1;
-    repeat (5000) @(posedge clk);
-    if (faults[6] != 1) fail("watchdog counted during a DMA wait");
-    dma_wait_req[6] = 0;
-    // A new retire index, so the second syndrome must not repeat the first
-    retire_idx[6] = retire_idx[6] ^ RingIdxW'($urandom_range(4095, 1));
-    repeat (1400) @(posedge clk);
-    if (faults[6] != 1) fail("watchdog fired early after clear");
-    repeat (120) @(posedge clk);
-    if (faults[6] != 2) fail("watchdog did not fire again after clear");
-    wd_mode[6]  = WD_OFF;
-
-    // Stop: no grant to a stopped context, clear restores it
-    stop_req[1] = 1;
-    repeat (10) @(posedge clk);
-    grants[1] = 0;
-    repeat (20000) @(posedge clk);
-    if (grants[1] != 0) fail("grant to a stopped context");
-    clear_req[1] = 1;
-    repeat (2) @(posedge clk);
-    stop_req[1] = 0;
-    repeat (20000) @(posedge clk);
-    if (grants[1] == 0) fail("cleared context never granted");
-
-    // Quantum below one tile: a context charged past its quantum by one
-    // tile hands the array on at that tile's end, so with another context
-    // of its level backlogged it never runs two tiles in a row
-    all_idle();
-    glb_cfg.quantum = 16'd8;
-    configure_ctx(0, 1'b1, 1'b0, 15, Infinite, 128, 128);
-    configure_ctx(1, 1'b1, 1'b0, 4, Infinite, 8, 8);
-    do_reset();
-    clear_stats();
-    run_ctx = -1;
-    run_length = 0;
-    for (int c = 0; c < NumCtx; c++) run_longest[c] = 0;
-    run_check = 1;
-    repeat (20000) @(posedge clk);
-    run_check = 0;
-    $display("short quantum: %0d and %0d tiles, longest runs %0d and %0d", commits[0], commits[1],
-             run_longest[0], run_longest[1]);
-    if (commits[0] == 0 || commits[1] == 0) fail("short quantum: a context ran no tile");
-    if (run_longest[0] > 1) begin
-      fail($sformatf("short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
-                     run_longest[0]));
-    end
-
-    $display("TEST ctx_sched PASS");
+    $display("TEST %s PASS", NAME);
     $finish;
   end
 
   initial begin
     #(2 * 6000000);
-    $display("TEST ctx_sched FAIL: watchdog expired");
+    $display("TEST %s FAIL: watchdog expired", NAME);
     $fatal(1);
   end
 
