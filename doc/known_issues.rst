@@ -39,7 +39,10 @@ its features and no known data corruption or hang.
        apart and slow the top about twelve times (verification document,
        section 2.5).
    * - CI run time
-     - CI_RUN_TIME
+     - One ``.ci/run`` on a clean clone took 50 minutes against the half
+       hour aimed at (verification document, section 7). The top build
+       takes 12 minutes, because the C++ of the array is still compiled once
+       per PE, and ``share_weighted_1124`` alone takes 10.5 minutes.
    * - DWCONV buffers in flops
      - The DWCONV item queue (8 × 1,024 bits) and its two sum banks (16 ×
        1,024 bits) are flops, where the architecture puts every memory over
@@ -71,8 +74,10 @@ its features and no known data corruption or hang.
        wrote its netlist (252,095 cells) but was stopped in the database
        step, so its timing is unknown; its read path ``scn_dma_rd`` meets
        2.5 ns with 172.7 ps. ``scn_operand_stager`` was timed only with an
-       8 × 8 array (105.3 ps of slack before placement). Commands and
-       figures are in the implementation document, section 4.
+       8 × 8 array (105.3 ps of slack before placement). ``scn_ctx_sched``
+       and ``scn_cmd_proc`` were last synthesized before the watchdog's
+       descriptor index moved into the scheduler. Commands and figures are
+       in the implementation document, section 4.
    * - Synthesis and layout of the whole design
      - ``make synth`` of the full design, with the PE as an abstract, spent
        83 minutes in its first coarse pass on a loaded machine (45 of them

@@ -362,7 +362,14 @@ before their run.
 M016 and M018 left when ``scn_vec_add`` took the shared FP32 adder, and
 M037 and M038 were drawn over the vector unit in their place. M037 and M038
 were run alone (``scripts/mutants_run.sh M037 M038``), the other rows in the
-run of the table before them.
+run of ``.ci/run`` described in section 7.
+
+A baseline now passes only when its test's own result is ``PASS``. Before,
+the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
+known failing, so the rows of ``ctx_sched`` counted as killed while that test
+failed on the unchanged tree. Its failing check now runs as the test
+``ctx_sched_short``, and M010 to M012 were run again against the passing
+``ctx_sched`` (``scripts/mutants_run.sh M010 M011 M012``) and are killed.
 
 M038 moves the sequence number of an attention S row from ``seq_q - 1`` to
 ``seq_q + 1``. The number only indexes the 32-entry side table of S rows,
@@ -435,18 +442,32 @@ all of it is the Verilator C++ build of each copy, up to 5 minutes for
 creates a virtual environment in ``build/venv`` from the system Python and
 installs numpy, ml-dtypes, onnxruntime and onnx with pip, because the pyenv
 shim on the path depends on the caller's ``HOME``. The environment is placed
-first on the path, and ``make check`` then runs. The closing line of the run
-is the summed ``N passed, N failed`` line of ``make check``.
+first on the path. When ``ld.gold`` is missing, ``binutils-gold`` is
+installed with apt-get, because the top build links with it (section 2.5).
+``make check`` then runs. The closing line of the run is the summed
+``N passed, N failed`` line of ``make check``.
 
-The stages of this landing were run one by one on a shared machine, not as
-one ``make check``: lint, the unit tests, the model tests and the formal
-proofs on a clone a few commits before the final one; the top-level cases on
-the final RTL, with the CONV and preemption cases that the last testbench
-changes affect run again on a rebuild; elaboration, the new and moved
-mutants and coverage on the final RTL. The wall time of a whole run on an
-idle 8-core machine is estimated at about 70 minutes from these stages
-(top build about 18 minutes, top-level cases about 25, mutants and coverage
-about 25), not measured.
+One run of ``.ci/run`` on a clean clone of this tree, four commits before
+the final one (the mutant waiver, the split of the scheduler's short-quantum
+check into its own test and document updates came after), took
+2,999 seconds (50 minutes) on the 8-core machine, with no other builds for
+most of it. The following table gives the time of each stage. The
+elaboration and formal stages run in the background beside lint and were
+done within four minutes.
+
+========================== ============ ==========================================
+Stage                      Wall time    Content
+========================== ============ ==========================================
+Python environment, lint   5 min        pip install, Verible, Verilator, slang
+Tests                      24.5 min     top build 12 min beside 19 unit and
+                                        4 model tests, then 73 top-level cases,
+                                        ``share_weighted_1124`` alone 10.5 min
+Mutants                    12.5 min     30 rows and their 11 baseline tests
+Coverage                   8 min        unit tests with ``--coverage-line``
+========================== ============ ==========================================
+
+That run ended with 133 passed and 1 failed, the surviving mutant M038,
+which is now waived (section 6.3). The half hour aimed at is not met.
 
 8. Formal proofs
 ================
