@@ -35,13 +35,21 @@ copy_tree() {
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$1"
 }
 
+# test_result <tree> <test>: the result line of a test run in that tree. The
+# exit code of run_tests.sh is not used, because it is 0 for a test listed as
+# known failing.
+test_result() {
+  local result
+  result=$(cat "$1/build/unit/$2/result" "$1/build/top/$2/result" 2>/dev/null || true)
+  echo "${result:-NOBUILD no result}"
+}
+
 # The baseline of each test runs in its own unchanged copy, beside the mutants
 run_base() {
   local test=$1 dir=$WORK/base/$1
   copy_tree "$dir"
-  # A test listed as known failing exits 0, so its own result must be PASS
-  if (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1) &&
-    grep -qx PASS "$dir/build/unit/$test/result" "$dir/build/top/$test/result" 2>/dev/null; then
+  (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1)
+  if [ "$(test_result "$dir" "$test")" = "PASS" ]; then
     echo "pass" >"$dir/status"
   else
     echo "fail" >"$dir/status"
@@ -81,9 +89,7 @@ run_one() {
       { print }
     ' "$file" >"$dir/$file"
     (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1)
-    result=$(cat "$dir/build/unit/$test/result" "$dir/build/top/$test/result" 2>/dev/null ||
-      true)
-    result=${result:-NOBUILD no result}
+    result=$(test_result "$dir" "$test")
     case "$result" in
       PASS) status="survived" ;;
       NOBUILD*) status="nobuild" ;;
