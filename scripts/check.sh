@@ -10,40 +10,58 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 mkdir -p build
 
-stage_command() {
-  case "$1" in
-    lint) echo scripts/lint.sh ;;
-    test) echo scripts/run_tests.sh ;;
-    elab) echo scripts/elab.sh ;;
-    formal) echo scripts/formal.sh ;;
-    mutants) echo scripts/mutants_run.sh ;;
-    coverage) echo scripts/coverage.sh ;;
-  esac
+JOBS=${JOBS:-$(nproc)}
+
+# run_stage <stage> <command ...>: runs one stage into build/<stage>.log and
+# records its exit code and wall time
+run_stage() {
+  local stage=$1 start=$SECONDS
+  shift
+  "$@" >"build/$stage.log" 2>&1
+  echo $? >"build/$stage.status"
+  echo $((SECONDS - start)) >"build/$stage.seconds"
+  echo "---- $stage done in $((SECONDS - start)) s"
 }
 
-# Elaboration and the proofs are single-threaded, so they run beside the
-# tests. Their output is shown when they are collected.
-for stage in elab formal; do
-  ( $(stage_command "$stage") >"build/$stage.log" 2>&1; echo $? >"build/$stage.status" ) &
+# ----------------------------------------------------------------------------
+# Stages
+# ----------------------------------------------------------------------------
+
+# The top build and the top-level cases are the longest path of the run, so
+# every other stage runs beside them at a lower priority. The unit tests are
+# built with line coverage, so that the coverage stage can take over their
+# counts and the mutant stage their baselines.
+rm -f build/*.status build/*.seconds build/unit/stamp
+
+for stage in lint elab formal; do
+  run_stage "$stage" nice -n 10 "scripts/$stage.sh" &
 done
 
-for stage in lint test; do
-  echo "==== $stage"
-  $(stage_command "$stage") 2>&1 | tee "build/$stage.log"
-  echo "${PIPESTATUS[0]}" >"build/$stage.status"
-done
+run_stage test env COVERAGE=unit scripts/run_tests.sh &
+test_stage=$!
+
+# Both later stages start once the test stage has written its unit results.
+# Half the cores go to the mutants, because the top build compiles on all
+# of them at the same time and each cc1plus of it takes 1 to 3 GB.
+(
+  while [ ! -f build/unit/stamp ] && kill -0 "$test_stage" 2>/dev/null; do
+    sleep 5
+  done
+  run_stage coverage nice -n 10 scripts/coverage.sh &
+  run_stage mutants env COVERAGE=unit JOBS=$(((JOBS + 1) / 2)) nice -n 10 scripts/mutants_run.sh
+  wait
+) &
+
 wait
 
-for stage in elab formal; do
-  echo "==== $stage"
-  cat "build/$stage.log"
+for stage in lint test elab formal mutants coverage; do
+  echo "==== $stage ($(cat "build/$stage.seconds" 2>/dev/null || echo '?') s)"
+  cat "build/$stage.log" 2>/dev/null
 done
 
-for stage in mutants coverage; do
-  echo "==== $stage"
-  $(stage_command "$stage") 2>&1 | tee "build/$stage.log"
-  echo "${PIPESTATUS[0]}" >"build/$stage.status"
-done
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
 
 # A stage that ends without a count line, or exits non-zero with no failure
 # counted, adds one failure
@@ -51,7 +69,7 @@ total_passed=0
 total_failed=0
 for stage in lint test elab formal mutants coverage; do
   status=$(cat "build/$stage.status" 2>/dev/null || echo 1)
-  counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "build/$stage.log" | tail -1)
+  counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "build/$stage.log" 2>/dev/null | tail -1)
   if [ -z "$counts" ]; then
     passed=0
     failed=1

@@ -8,6 +8,8 @@
 # Runs every unit test, and the top-level cases in COVERAGE_CASES if any, on
 # builds with --coverage-line, merges the counts with verilator_coverage and reports
 # the lines and branches of rtl/ that are not excluded in EXCLUSIONS.
+# The unit runs of a test stage started with COVERAGE=unit are taken over
+# when every one of them carries the stamp of this tree and seed.
 # Environment: SEED, JOBS, TEST_TIMEOUT, COVERAGE_CASES.
 
 set -uo pipefail
@@ -41,12 +43,29 @@ done
 rm -rf "$OUT"
 mkdir -p "$OUT"
 mapfile -t units < <(for dir in dv/unit/*/; do basename "$dir"; done)
-# shellcheck disable=SC2086
-OUT=$OUT COVERAGE=1 TOP_TESTS="" scripts/run_tests.sh "${units[@]}" $COVERAGE_CASES \
-  >"$OUT/tests.log" 2>&1
-grep -E '^(PASS|FAIL|KNOWN-FAIL) ' "$OUT/tests.log"
 
-mapfile -t data < <(find "$OUT/unit" "$OUT/top" -name 'coverage*.dat' 2>/dev/null | sort)
+stamp=$(COVERAGE=unit scripts/run_tests.sh --stamp)
+runs=build
+for unit in "${units[@]}"; do
+  [ "$(cat "build/unit/$unit/stamp" 2>/dev/null)" = "$stamp" ] || runs=$OUT
+done
+[ -n "$COVERAGE_CASES" ] && runs=$OUT
+
+if [ "$runs" = build ]; then
+  echo "unit runs of the test stage taken over from build/unit"
+  for unit in "${units[@]}"; do
+    echo "unit $unit: $(cat "build/unit/$unit/result")"
+  done
+else
+  # shellcheck disable=SC2086
+  OUT=$OUT COVERAGE=1 TOP_TESTS="" scripts/run_tests.sh "${units[@]}" $COVERAGE_CASES \
+    >"$OUT/tests.log" 2>&1
+  grep -E '^(PASS|FAIL|KNOWN-FAIL) ' "$OUT/tests.log"
+fi
+
+dirs=("$runs/unit")
+[ "$runs" = "$OUT" ] && dirs+=("$OUT/top")
+mapfile -t data < <(find "${dirs[@]}" -name 'coverage*.dat' 2>/dev/null | sort)
 [ ${#data[@]} -gt 0 ] || fail "no coverage data, see $OUT/tests.log"
 verilator_coverage --write "$OUT/merged.dat" "${data[@]}" >"$OUT/merge.log" 2>&1 ||
   fail "verilator_coverage merge failed, see $OUT/merge.log"

@@ -11,6 +11,8 @@
 # of the file matches it whole, and a row whose old text is gone is "removed".
 # A survivor with dv/mutants/eqy/<id>.eqy that eqy proves is "equivalent".
 # Survivors may be waived in dv/mutants/waivers.tsv (id, reason), two at most.
+# A baseline is taken from build/unit/<test>/ when that result carries the
+# stamp of this tree, seed and build options, and is run otherwise.
 
 set -uo pipefail
 
@@ -23,6 +25,9 @@ EQY_DIR=dv/mutants/eqy
 WORK=build/mutants
 JOBS=${JOBS:-$(nproc)}
 MAX_WAIVED=2
+
+# Every copy compiles through the cache of this tree (scripts/run_tests.sh)
+export CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache}
 
 # ----------------------------------------------------------------------------
 # One job
@@ -44,12 +49,21 @@ test_result() {
   echo "${result:-NOBUILD no result}"
 }
 
-# The baseline of each test runs in its own unchanged copy, beside the mutants
+# A baseline without a result of the test stage runs in its own unchanged
+# copy, beside the mutants
 run_base() {
-  local test=$1 dir=$WORK/base/$1
-  copy_tree "$dir"
-  (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1)
-  if [ "$(test_result "$dir" "$test")" = "PASS" ]; then
+  local test=$1 dir=$WORK/base/$1 tree
+  if [ -n "$RUN_STAMP" ] && [ "$(cat "build/unit/$test/stamp" 2>/dev/null)" = "$RUN_STAMP" ]; then
+    tree=.
+    mkdir -p "$dir"
+    echo "result of build/unit/$test taken over" >"$dir/run.log"
+  else
+    tree=$dir
+    copy_tree "$dir"
+    (cd "$dir" && scripts/run_tests.sh "$test" >run.log 2>&1)
+  fi
+  echo "$tree" >"$dir/tree"
+  if [ "$(test_result "$tree" "$test")" = "PASS" ]; then
     echo "pass" >"$dir/status"
   else
     echo "fail" >"$dir/status"
@@ -147,6 +161,8 @@ mapfile -t tests < <(for id in "${ids[@]}"; do
 done | sort -u)
 rm -rf "$WORK/base"
 for id in "${ids[@]}"; do rm -f "$WORK/$id/status"; done
+export RUN_STAMP
+RUN_STAMP=$(scripts/run_tests.sh --stamp)
 {
   for test in "${tests[@]}"; do echo "--base $test"; done
   for id in "${ids[@]}"; do echo "--one $id"; done
@@ -160,6 +176,10 @@ failed=0
 for test in "${tests[@]}"; do
   if [ "$(cat "$WORK/base/$test/status" 2>/dev/null)" != "pass" ]; then
     echo "baseline of $test failed, see $WORK/base/$test/run.log"
+  elif [ "$(cat "$WORK/base/$test/tree")" = "." ]; then
+    echo "baseline of $test passed in build/unit/$test"
+  else
+    echo "baseline of $test passed in its own copy"
   fi
 done
 

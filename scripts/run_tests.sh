@@ -8,7 +8,10 @@
 # With no names, every dv/unit/*/ test, every reference-model test
 # dv/model/tests/test_<name>.py and every case in TOP_TESTS is run.
 # Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, TOP_TB_F, TOP_MODULE,
-# TOP_OPT, TOP_THREADS, and OUT and COVERAGE for scripts/coverage.sh.
+# TOP_OPT, TOP_THREADS, OUT, and COVERAGE (1 for every build, unit for the
+# unit tests only).
+# scripts/run_tests.sh --stamp prints the stamp that a unit result of this
+# tree, seed and build options carries in build/unit/<test>/stamp.
 
 set -uo pipefail
 
@@ -27,6 +30,15 @@ TOP_OPT=${TOP_OPT:-OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1}
 TOP_THREADS=${TOP_THREADS:-1}
 TOP_JOBS=$((JOBS / TOP_THREADS > 0 ? JOBS / TOP_THREADS : 1))
 KNOWN_FAILING=dv/known_failing.txt
+CASE_SECONDS=dv/tests/case_seconds.txt
+
+# Unit builds go through ccache when it is installed. The mutant copies set
+# CCACHE_DIR to the cache of the tree they were copied from, so that only
+# the mutated files are compiled again.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache}
+fi
 
 # Verilator draws a fresh seed from the system for +verilator+seed+0, so a
 # run would not repeat
@@ -41,7 +53,21 @@ fi
 # optimization, so it is compiled without
 VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   --x-initial unique --x-assign unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0")
-[ -n "$COVERAGE" ] && VERILATOR_FLAGS+=(--coverage-line)
+UNIT_FLAGS=("${VERILATOR_FLAGS[@]}")
+[ -n "$COVERAGE" ] && UNIT_FLAGS+=(--coverage-line)
+[ "$COVERAGE" = 1 ] && VERILATOR_FLAGS+=(--coverage-line)
+TOP_COVERAGE=""
+[ "$COVERAGE" = 1 ] && TOP_COVERAGE=1
+
+# run_stamp: a hash of the sources, the seed and the unit build options.
+# Python byte code is left out, because the model writes it during a run.
+run_stamp() {
+  {
+    find rtl dv scripts -type f -not -name '*.pyc' -print0 | sort -z | xargs -0 sha1sum
+    echo "SEED=$SEED TEST_TIMEOUT=$TEST_TIMEOUT ${UNIT_FLAGS[*]}"
+    verilator --version
+  } | sha1sum | cut -d' ' -f1
+}
 
 # ----------------------------------------------------------------------------
 # One test
@@ -79,12 +105,18 @@ classify() {
 run_unit() {
   local name=$1 dir=$OUT/unit/$1 rc
   mkdir -p "$dir"
-  rm -f "$dir/result" "$dir/run.log"
+  rm -f "$dir/result" "$dir/run.log" "$dir/stamp" "$dir"/coverage_*.dat
+  run_unit_body "$name" "$dir"
+  echo "${RUN_STAMP:-$(run_stamp)}" >"$dir/stamp"
+}
+
+run_unit_body() {
+  local name=$1 dir=$2 rc
   if [ ! -f "dv/unit/$name/tb.f" ]; then
     echo "FAIL no dv/unit/$name/tb.f" >"$dir/result"
     return
   fi
-  if ! verilator "${VERILATOR_FLAGS[@]}" -j 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+  if ! verilator "${UNIT_FLAGS[@]}" -j 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     --Mdir "$dir/obj" -o ../sim >"$dir/build.log" 2>&1; then
     echo "NOBUILD see $dir/build.log" >"$dir/result"
     return
@@ -126,7 +158,7 @@ run_unit() {
 run_top_case() {
   local name=$1 dir=$OUT/top/$1 rc start
   mkdir -p "$dir"
-  rm -f "$dir/result" "$dir/run.log"
+  rm -f "$dir/result" "$dir/run.log" "$dir/coverage.dat"
   if [ ! -x "$OUT/top/sim" ]; then
     echo "NOBUILD see $OUT/top/build.log" >"$dir/result"
     return
@@ -135,7 +167,7 @@ run_top_case() {
   start=$SECONDS
   timeout "$TEST_TIMEOUT" "$OUT/top/sim" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
     "+seed=$SEED" "+case=$name" "+case_dir=$OUT/top/cases/$name" \
-    ${COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} </dev/null >>"$dir/run.log" 2>&1
+    ${TOP_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} </dev/null >>"$dir/run.log" 2>&1
   rc=$?
   echo $((SECONDS - start)) >"$OUT/top/seconds/$name"
   classify "$dir" "$name" "$rc"
@@ -162,10 +194,15 @@ build_top() {
   [ "$TOP_THREADS" -gt 1 ] && flags+=(--threads "$TOP_THREADS")
   mkdir -p "$OUT/top"
   rm -f "$OUT/top/sim"
-  verilator "${flags[@]}" -j "$JOBS" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
+  # No compiler cache here, because a fresh top build would only fill it
+  OBJCACHE="" verilator "${flags[@]}" -j "$JOBS" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
     --Mdir "$OUT/top/obj" -o ../sim >"$OUT/top/build.log" 2>&1
 }
 
+if [ "${1:-}" = "--stamp" ]; then
+  run_stamp
+  exit 0
+fi
 if [ "${1:-}" = "--unit" ]; then
   run_unit "$2"
   exit 0
@@ -216,29 +253,42 @@ fi
 # Run in parallel
 # ----------------------------------------------------------------------------
 
+export RUN_STAMP
+RUN_STAMP=$(run_stamp)
+rm -f "$OUT/unit/stamp"
+
 # The top builds beside the unit tests, because its Verilator pass runs on
-# one thread for minutes
+# one thread for minutes. The top build and its cases are the longest path,
+# so the unit and model tests run at a lower priority.
+niceness=0
 if [ ${#cases[@]} -gt 0 ]; then
   # A case whose files are missing fails when the testbench opens them
   mkdir -p "$OUT/top"
   python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1
   build_top &
   top_build=$!
+  niceness=10
 fi
 if [ ${#units[@]} -gt 0 ]; then
-  printf '%s\n' "${units[@]}" | xargs -P "$JOBS" -I{} "$0" --unit {}
+  printf '%s\n' "${units[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --unit {}
 fi
+# Tells scripts/check.sh that the unit results are in
+mkdir -p "$OUT/unit"
+echo "$RUN_STAMP" >"$OUT/unit/stamp"
 if [ ${#models[@]} -gt 0 ]; then
-  printf '%s\n' "${models[@]}" | xargs -P "$JOBS" -I{} "$0" --model {}
+  printf '%s\n' "${models[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --model {}
 fi
 if [ ${#cases[@]} -gt 0 ]; then
   wait "$top_build"
   # Long cases start first. A case's length is its wall time in the last run,
-  # and cases not run before go ahead of those, largest input first.
+  # else its length in CASE_SECONDS, and cases known to neither go ahead of
+  # the others, largest input first.
   mkdir -p "$OUT/top/seconds"
   for name in "${cases[@]}"; do
-    if [ -f "$OUT/top/seconds/$name" ]; then
-      echo "$(cat "$OUT/top/seconds/$name") $name"
+    seconds=$(cat "$OUT/top/seconds/$name" 2>/dev/null ||
+      awk -v n="$name" '$1 == n { print $2; exit }' "$CASE_SECONDS" 2>/dev/null)
+    if [[ $seconds =~ ^[0-9]+$ ]]; then
+      echo "$seconds $name"
     else
       size=$(du -sk "$OUT/top/cases/$name" 2>/dev/null | cut -f1)
       echo "$((1000000000 + ${size:-0})) $name"
