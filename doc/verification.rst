@@ -6,10 +6,10 @@ Scioto-NPU Verification Flow
 ===========
 
 Every check of the design is started from the Makefile in the repository
-root. The test command is ``make check``, which runs six stages and
-continues past a failing stage so that one run reports all of them. The CI
-entry ``.ci/run`` sets up Python for the reference model and then runs the
-same command.
+root. The test command is ``make check``, which runs six stages side by
+side and continues past a failing stage so that one run reports all of
+them. The CI entry ``.ci/run`` sets up Python for the reference model and
+then runs the same command.
 
 The stages are listed in the following table.
 
@@ -27,10 +27,10 @@ Target       Script                       Checks
 ============ ============================ =============================================
 
 Each stage prints one closing line ``N passed, N failed`` and exits non-zero
-when anything failed. ``make check`` ends with the same line summed over the
-stages. A stage that cannot run, or that exits with an error without printing
-its counts, adds one failure. Build products go to ``build/``, which is never
-committed.
+when anything failed. ``make check`` prints the log of every stage with its
+wall time and ends with the same line summed over the stages. A stage that
+cannot run, or that exits with an error without printing its counts, adds
+one failure. Build products go to ``build/``, which is never committed.
 
 2. Unit tests
 =============
@@ -90,6 +90,15 @@ job per core. ``make test TESTS="<test> ..."`` runs a subset. Each test is
 built in ``build/unit/<test>/`` with Verilator ``--binary --timing --assert``
 and runs with a fixed seed (``SEED``, default 1). Warnings do not stop a
 testbench build, but the shipped RTL is held to ``-Wall`` by ``make lint``.
+When ccache is installed, the unit builds compile through it, with the
+cache in ``build/ccache``. ``COVERAGE=unit`` builds the unit tests with
+``--coverage-line`` and leaves the top build as it is.
+
+Each unit result carries a stamp in ``build/unit/<test>/stamp``, a hash of
+every file under ``rtl/``, ``dv/`` and ``scripts/``, the seed, the time-out
+and the unit build options. The mutant and coverage stages take a result
+over only when its stamp equals that of their own tree and options
+(``scripts/run_tests.sh --stamp``).
 
 Every run starts from its own random initial state. The stimulus seed
 ``+seed=<n>`` is ``SEED`` unless the ``runs.txt`` line gives its own, and the
@@ -131,9 +140,12 @@ pass runs on one thread for several minutes. Its C++ is compiled with
 ``--threads TOP_THREADS`` when that is above 1 (default 1). Cases then run
 ``JOBS / TOP_THREADS`` at a time, so threads and cases together never exceed
 ``JOBS``. Long cases start first. The length of a case is its wall time in
-the previous run (``build/top/seconds/<case>``), and a case without one goes
-ahead of all others, largest generated input first, which is the order of a
-fresh clone.
+the previous run (``build/top/seconds/<case>``), or else its time in
+``dv/tests/case_seconds.txt``, which holds the times of one whole run so
+that a fresh clone also starts ``share_weighted_1124`` first. A case known
+to neither goes ahead of all others, largest generated input first. The top
+build and the cases after it are the longest path of a run, so the unit and
+model tests run beside the top build at ``nice`` 10.
 
 2.5 Simulation speed
 --------------------
@@ -323,9 +335,15 @@ with eqy, and at most two survivors may be waived, each with a reason in
 6.2 Running
 -----------
 
-``make mutants`` runs ``scripts/mutants_run.sh``. Every test named in the
-table runs on its own unchanged copy of the tree, in the same job pool as
-the mutants, and a row whose baseline test fails is counted as failed. The
+``make mutants`` runs ``scripts/mutants_run.sh``. The baseline of every
+test named in the table is its result in ``build/unit/<test>/`` when that
+result carries the stamp of the same tree, seed and build options (section
+2.3), as it does after the test stage of ``make check``. Otherwise the test
+runs on its own unchanged copy of the tree, in the same job pool as the
+mutants. The report says where each baseline came from, and a row whose
+baseline test fails is counted as failed. The copies compile through the
+compiler cache of the tree, so a mutant compiles again only the files that
+its fault changes. The
 RTL keeps changing under the table, so a row is applied to the line that
 holds its old text. That is the line named in the row when it still holds
 the text, and otherwise the one line of the file that matches the text as a
@@ -661,6 +679,12 @@ records) and branches (``BRDA`` records) of files under ``rtl/`` and prints
 both percentages, then ``PASS`` or ``FAIL`` for each against the required
 90%, and the closing line ``N passed, N failed``. Points that were never
 hit are listed in ``build/coverage/missed.txt``.
+
+Within ``make check`` the test stage builds the unit tests with
+``--coverage-line`` (``COVERAGE=unit``), and the coverage stage takes over
+their counts when every unit result carries the stamp of the same tree and
+seed. Otherwise, as when it runs alone, the stage builds and runs the unit
+tests itself in ``build/coverage/``.
 
 By default the stage runs the unit tests only. Top-level cases named in
 ``COVERAGE_CASES`` (for example ``make coverage

@@ -262,11 +262,12 @@ rm -f "$OUT/unit/stamp"
 # so the unit and model tests run at a lower priority.
 niceness=0
 if [ ${#cases[@]} -gt 0 ]; then
-  # A case whose files are missing fails when the testbench opens them
   mkdir -p "$OUT/top"
-  python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1
   build_top &
   top_build=$!
+  # A case whose files are missing fails when the testbench opens them
+  python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1 &
+  case_gen=$!
   niceness=10
 fi
 if [ ${#units[@]} -gt 0 ]; then
@@ -279,7 +280,7 @@ if [ ${#models[@]} -gt 0 ]; then
   printf '%s\n' "${models[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --model {}
 fi
 if [ ${#cases[@]} -gt 0 ]; then
-  wait "$top_build"
+  wait "$top_build" "$case_gen"
   # Long cases start first. A case's length is its wall time in the last run,
   # else its length in CASE_SECONDS, and cases known to neither go ahead of
   # the others, largest input first.
