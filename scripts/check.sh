@@ -31,7 +31,7 @@ run_stage() {
 # every other stage runs beside them at a lower priority. The unit tests are
 # built with line coverage, so that the coverage stage can take over their
 # counts and the mutant stage their baselines.
-rm -f build/*.status build/*.seconds build/unit/stamp
+rm -f build/*.status build/*.seconds build/unit/stamp build/top/sim
 
 for stage in lint elab formal; do
   run_stage "$stage" nice -n 10 "scripts/$stage.sh" &
@@ -40,16 +40,24 @@ done
 run_stage test env COVERAGE=unit scripts/run_tests.sh &
 test_stage=$!
 
-# Both later stages start once the test stage has written its unit results.
-# Half the cores go to the mutants, because the top build compiles on all
-# of them at the same time and each cc1plus of it takes 1 to 3 GB.
-(
-  while [ ! -f build/unit/stamp ] && kill -0 "$test_stage" 2>/dev/null; do
+# after_test <file>: waits until the test stage has written the file or ended
+after_test() {
+  while [ ! -e "$1" ] && kill -0 "$test_stage" 2>/dev/null; do
     sleep 5
   done
-  run_stage coverage nice -n 10 scripts/coverage.sh &
+}
+
+(
+  after_test build/unit/stamp
+  run_stage coverage nice -n 10 scripts/coverage.sh
+) &
+
+# The mutants wait for the top binary as well, because the top build takes
+# about 15 GB while it compiles. Half the cores go to them, beside the cases.
+(
+  after_test build/unit/stamp
+  after_test build/top/sim
   run_stage mutants env COVERAGE=unit JOBS=$(((JOBS + 1) / 2)) nice -n 10 scripts/mutants_run.sh
-  wait
 ) &
 
 wait

@@ -103,10 +103,12 @@ make check
 It runs `make lint` (Verible format, Verilator `-Wall` and slang on the
 shipped build), `make test` (unit tests, reference-model tests and top-level
 cases), `make elab` (Yosys latch, loop and driver checks), `make formal`
-(SymbiYosys proofs), `make mutants` and `make coverage`, and prints
-`N passed, N failed`. A test listed in `dv/known_failing.txt` is reported as
-known failing and does not fail the check. The reference model needs numpy,
-ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into `build/venv`.
+(SymbiYosys proofs), `make mutants` and `make coverage` side by side, and
+prints `N passed, N failed`. A test listed in `dv/known_failing.txt` is
+reported as known failing and does not fail the check. The reference model
+needs numpy, ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into
+`build/venv`. The unit and mutant builds compile through ccache, which
+`.ci/run` installs with apt-get when it is missing.
 `make synth` and `make pnr` run the OpenROAD flow outside CI.
 
 ## Measured results
