@@ -185,7 +185,7 @@ run_model() {
 
 # The top is built once and shared by every case, so its C++ is optimized
 build_top() {
-  local flags=("${VERILATOR_FLAGS[@]/OPT_FAST=-O0 OPT_SLOW=-O0/$TOP_OPT}")
+  local flags=("${VERILATOR_FLAGS[@]}") make_flags
   # Verilator emits the code of each of the 1,024 PEs on its own, and the
   # linker folds the identical copies into one, so the array's code fits in
   # the cache. The data-flow graph pass would name its temporaries per
@@ -194,9 +194,26 @@ build_top() {
   [ "$TOP_THREADS" -gt 1 ] && flags+=(--threads "$TOP_THREADS")
   mkdir -p "$OUT/top"
   rm -f "$OUT/top/sim"
+
+  # Verilator and make run one after the other instead of as --binary, so
+  # that the 2.5 GB of the Verilator pass are freed before the C++ compiles.
+  # The C++ goes into as many files as make has jobs, as with --binary.
+  local convert=() skip=0 flag
+  for flag in "${flags[@]/--binary/--main}"; do
+    if [ "$flag" = -MAKEFLAGS ]; then
+      skip=1
+    elif [ "$skip" -eq 1 ]; then
+      skip=0
+    else
+      convert+=("$flag")
+    fi
+  done
+  read -r -a make_flags <<<"$TOP_OPT"
+  verilator "${convert[@]}" --exe --output-groups "$JOBS" -f "$TOP_TB_F" \
+    --top-module "$TOP_MODULE" --Mdir "$OUT/top/obj" -o ../sim >"$OUT/top/build.log" 2>&1 || return 1
   # No compiler cache here, because a fresh top build would only fill it
-  OBJCACHE="" verilator "${flags[@]}" -j "$JOBS" -f "$TOP_TB_F" --top-module "$TOP_MODULE" \
-    --Mdir "$OUT/top/obj" -o ../sim >"$OUT/top/build.log" 2>&1
+  make -C "$OUT/top/obj" -f "V$TOP_MODULE.mk" -j "$JOBS" OBJCACHE= "${make_flags[@]}" \
+    >>"$OUT/top/build.log" 2>&1
 }
 
 if [ "${1:-}" = "--stamp" ]; then
