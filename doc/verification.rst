@@ -145,7 +145,7 @@ the previous run (``build/top/seconds/<case>``), or else its time in
 that a fresh clone also starts ``share_weighted_1124`` first. A case known
 to neither goes ahead of all others, largest generated input first. The top
 build and the cases after it are the longest path of a run, so the unit and
-model tests run beside the top build at ``nice`` 10.
+model tests run beside the top build at ``nice`` 19.
 
 2.5 Simulation speed
 --------------------

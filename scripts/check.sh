@@ -34,7 +34,7 @@ run_stage() {
 rm -f build/*.status build/*.seconds build/unit/stamp build/top/sim
 
 for stage in lint elab formal; do
-  run_stage "$stage" nice -n 10 "scripts/$stage.sh" &
+  run_stage "$stage" nice -n 19 "scripts/$stage.sh" &
 done
 
 run_stage test env COVERAGE=unit scripts/run_tests.sh &
@@ -49,7 +49,7 @@ after_test() {
 
 (
   after_test build/unit/stamp
-  run_stage coverage nice -n 10 scripts/coverage.sh
+  run_stage coverage nice -n 19 scripts/coverage.sh
 ) &
 
 # The mutants wait for the top binary as well, because the top build takes
@@ -57,7 +57,7 @@ after_test() {
 (
   after_test build/unit/stamp
   after_test build/top/sim
-  run_stage mutants env COVERAGE=unit JOBS=$(((JOBS + 1) / 2)) nice -n 10 scripts/mutants_run.sh
+  run_stage mutants env COVERAGE=unit JOBS=$(((JOBS + 1) / 2)) nice -n 19 scripts/mutants_run.sh
 ) &
 
 wait

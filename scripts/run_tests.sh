@@ -285,7 +285,7 @@ if [ ${#cases[@]} -gt 0 ]; then
   # A case whose files are missing fails when the testbench opens them
   python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1 &
   case_gen=$!
-  niceness=10
+  niceness=19
 fi
 if [ ${#units[@]} -gt 0 ]; then
   printf '%s\n' "${units[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --unit {}
