@@ -287,15 +287,19 @@ if [ ${#cases[@]} -gt 0 ]; then
   case_gen=$!
   niceness=19
 fi
-if [ ${#units[@]} -gt 0 ]; then
-  printf '%s\n' "${units[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --unit {}
-fi
-# Tells scripts/check.sh that the unit results are in
-mkdir -p "$OUT/unit"
-echo "$RUN_STAMP" >"$OUT/unit/stamp"
-if [ ${#models[@]} -gt 0 ]; then
-  printf '%s\n' "${models[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --model {}
-fi
+# The cases start when the top is built, even while unit tests still run
+(
+  if [ ${#units[@]} -gt 0 ]; then
+    printf '%s\n' "${units[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --unit {}
+  fi
+  # Tells scripts/check.sh that the unit results are in
+  mkdir -p "$OUT/unit"
+  echo "$RUN_STAMP" >"$OUT/unit/stamp"
+  if [ ${#models[@]} -gt 0 ]; then
+    printf '%s\n' "${models[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --model {}
+  fi
+) &
+unit_pool=$!
 if [ ${#cases[@]} -gt 0 ]; then
   wait "$top_build" "$case_gen"
   # Long cases start first. A case's length is its wall time in the last run,
@@ -313,6 +317,7 @@ if [ ${#cases[@]} -gt 0 ]; then
     fi
   done | sort -rn | cut -d' ' -f2 | xargs -P "$TOP_JOBS" -I{} "$0" --top {}
 fi
+wait "$unit_pool"
 
 # ----------------------------------------------------------------------------
 # Summary
