@@ -52,8 +52,9 @@ after_test() {
   run_stage coverage nice -n 19 scripts/coverage.sh
 ) &
 
-# The mutants wait for the top binary as well, because the top build takes
-# about 15 GB while it compiles. Half the cores go to them, beside the cases.
+# The mutants wait for the top binary as well, because each of the eight
+# compiles of the top build takes about 1 GB. Half the cores go to them,
+# beside the cases.
 (
   after_test build/unit/stamp
   after_test build/top/sim
