@@ -144,8 +144,10 @@ the previous run (``build/top/seconds/<case>``), or else its time in
 ``dv/tests/case_seconds.txt``, which holds the times of one whole run so
 that a fresh clone also starts ``share_weighted_1124`` first. A case known
 to neither goes ahead of all others, largest generated input first. The top
-build and the cases after it are the longest path of a run, so the unit and
-model tests run beside the top build at ``nice`` 19.
+build and the cases after it are the longest path of a run, so the unit
+builds beside them run at ``nice`` 19 (``BUILD_NICE``). Simulations keep
+normal priority, because their time-out is wall-clock, and the cases start
+as soon as the top is built, even while unit tests still run.
 
 2.5 Simulation speed
 --------------------

@@ -28,9 +28,11 @@ run_stage() {
 # ----------------------------------------------------------------------------
 
 # The top build and the top-level cases are the longest path of the run, so
-# every other stage runs beside them at a lower priority. The unit tests are
-# built with line coverage, so that the coverage stage can take over their
-# counts and the mutant stage their baselines.
+# every other stage runs beside them at a lower priority. Unit simulations
+# are the exception, because their time-out is wall-clock, so only the unit
+# builds yield (BUILD_NICE). The unit tests are built with line coverage, so
+# that the coverage stage can take over their counts and the mutant stage
+# their baselines.
 rm -f build/*.status build/*.seconds build/unit/stamp build/top/sim
 
 for stage in lint elab formal; do
@@ -49,7 +51,7 @@ after_test() {
 
 (
   after_test build/unit/stamp
-  run_stage coverage nice -n 19 scripts/coverage.sh
+  run_stage coverage env BUILD_NICE=19 scripts/coverage.sh
 ) &
 
 # The mutants wait for the top binary as well, because each of the eight
@@ -58,7 +60,7 @@ after_test() {
 (
   after_test build/unit/stamp
   after_test build/top/sim
-  run_stage mutants env COVERAGE=unit JOBS=$(((JOBS + 1) / 2)) nice -n 19 scripts/mutants_run.sh
+  run_stage mutants env COVERAGE=unit BUILD_NICE=19 JOBS=$(((JOBS + 1) / 2)) scripts/mutants_run.sh
 ) &
 
 wait

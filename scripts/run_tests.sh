@@ -8,8 +8,8 @@
 # With no names, every dv/unit/*/ test, every reference-model test
 # dv/model/tests/test_<name>.py and every case in TOP_TESTS is run.
 # Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, TOP_TB_F, TOP_MODULE,
-# TOP_OPT, TOP_THREADS, OUT, and COVERAGE (1 for every build, unit for the
-# unit tests only).
+# TOP_OPT, TOP_THREADS, OUT, COVERAGE (1 for every build, unit for the
+# unit tests only) and BUILD_NICE (niceness of the unit builds).
 # scripts/run_tests.sh --stamp prints the stamp that a unit result of this
 # tree, seed and build options carries in build/unit/<test>/stamp.
 
@@ -29,6 +29,7 @@ TOP_MODULE=${TOP_MODULE:-tb_top}
 TOP_OPT=${TOP_OPT:-OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1}
 TOP_THREADS=${TOP_THREADS:-1}
 TOP_JOBS=$((JOBS / TOP_THREADS > 0 ? JOBS / TOP_THREADS : 1))
+BUILD_NICE=${BUILD_NICE:-0}
 KNOWN_FAILING=dv/known_failing.txt
 CASE_SECONDS=dv/tests/case_seconds.txt
 
@@ -116,7 +117,7 @@ run_unit_body() {
     echo "FAIL no dv/unit/$name/tb.f" >"$dir/result"
     return
   fi
-  if ! verilator "${UNIT_FLAGS[@]}" -j 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+  if ! nice -n "$BUILD_NICE" verilator "${UNIT_FLAGS[@]}" -j 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     --Mdir "$dir/obj" -o ../sim >"$dir/build.log" 2>&1; then
     echo "NOBUILD see $dir/build.log" >"$dir/result"
     return
@@ -276,8 +277,8 @@ rm -f "$OUT/unit/stamp"
 
 # The top builds beside the unit tests, because its Verilator pass runs on
 # one thread for minutes. The top build and its cases are the longest path,
-# so the unit and model tests run at a lower priority.
-niceness=0
+# so the unit builds yield to them. Simulations keep their priority, because
+# their time-out is wall-clock.
 if [ ${#cases[@]} -gt 0 ]; then
   mkdir -p "$OUT/top"
   build_top &
@@ -285,18 +286,18 @@ if [ ${#cases[@]} -gt 0 ]; then
   # A case whose files are missing fails when the testbench opens them
   python3 dv/model/gen_cases.py --out "$OUT/top/cases" "${cases[@]}" >"$OUT/top/gen.log" 2>&1 &
   case_gen=$!
-  niceness=19
+  export BUILD_NICE=19
 fi
 # The cases start when the top is built, even while unit tests still run
 (
   if [ ${#units[@]} -gt 0 ]; then
-    printf '%s\n' "${units[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --unit {}
+    printf '%s\n' "${units[@]}" | xargs -P "$JOBS" -I{} "$0" --unit {}
   fi
   # Tells scripts/check.sh that the unit results are in
   mkdir -p "$OUT/unit"
   echo "$RUN_STAMP" >"$OUT/unit/stamp"
   if [ ${#models[@]} -gt 0 ]; then
-    printf '%s\n' "${models[@]}" | nice -n "$niceness" xargs -P "$JOBS" -I{} "$0" --model {}
+    printf '%s\n' "${models[@]}" | xargs -P "$JOBS" -I{} "$0" --model {}
   fi
 ) &
 unit_pool=$!
