@@ -380,9 +380,9 @@ the block accumulator's adder were rewritten, because their lines are gone.
 M031 to M036 were drawn over the same units in their place and committed
 before their run.
 M016 and M018 left when ``scn_vec_add`` took the shared FP32 adder, and
-M037 and M038 were drawn over the vector unit in their place. M037 and M038
-were run alone (``scripts/mutants_run.sh M037 M038``), the other rows in the
-run of ``.ci/run`` described in section 7.
+M037 and M038 were drawn over the vector unit in their place. Every row
+was run again in the run of ``.ci/run`` described in section 7, with the
+results below.
 
 A baseline now passes only when its test's own result is ``PASS``. Before,
 the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
@@ -450,10 +450,14 @@ survived while every run started from the same initial state. Each run now
 starts from the initial state of its own seed, and the ``dma`` test kills
 it.
 
-The whole run of 30 mutants and 11 baselines took 20 minutes of wall-clock
+Run alone, before the compiler cache and the baselines of the test stage
+were used, the 30 mutants and 11 baselines took 20 minutes of wall-clock
 time on 8 cores shared with other builds (51 minutes of CPU time). Nearly
-all of it is the Verilator C++ build of each copy, up to 5 minutes for
-``host_if``. Simulation took under two minutes in total.
+all of it was the Verilator C++ build of each copy, up to 5 minutes for
+``host_if``, and simulation took under two minutes in total. With the
+cache a ``quantizer`` mutant builds in 16 s instead of 59 s. In the run of
+section 7 the stage took 11 minutes beside the top-level cases, four rows
+at a time.
 
 7. Continuous integration
 =========================
@@ -463,31 +467,68 @@ creates a virtual environment in ``build/venv`` from the system Python and
 installs numpy, ml-dtypes, onnxruntime and onnx with pip, because the pyenv
 shim on the path depends on the caller's ``HOME``. The environment is placed
 first on the path. When ``ld.gold`` is missing, ``binutils-gold`` is
-installed with apt-get, because the top build links with it (section 2.5).
+installed with apt-get, because the top build links with it (section 2.5),
+and ccache is installed the same way for the unit and mutant builds.
 ``make check`` then runs. The closing line of the run is the summed
 ``N passed, N failed`` line of ``make check``.
 
-One run of ``.ci/run`` on a clean clone of this tree, four commits before
-the final one (the mutant waiver, the split of the scheduler's short-quantum
-check into its own test and document updates came after), took
-2,999 seconds (50 minutes) on the 8-core machine, with no other builds for
-most of it. The following table gives the time of each stage. The
-elaboration and formal stages run in the background beside lint and were
-done within four minutes.
+``make check`` starts every stage at once, and the stages wait for each
+other only as in the following table. The top build and the top-level
+cases after it are the longest path, so they keep normal priority, while
+lint, elaboration, formal and every unit build run at ``nice`` 19.
 
-========================== ============ ==========================================
-Stage                      Wall time    Content
-========================== ============ ==========================================
-Python environment, lint   5 min        pip install, Verible, Verilator, slang
-Tests                      24.5 min     top build 12 min beside 19 unit and
-                                        4 model tests, then 73 top-level cases,
-                                        ``share_weighted_1124`` alone 10.5 min
-Mutants                    12.5 min     30 rows and their 11 baseline tests
-Coverage                   8 min        unit tests with ``--coverage-line``
-========================== ============ ==========================================
+============ ======================================= =========================================
+Stage        Starts                                  Jobs
+============ ======================================= =========================================
+lint         at once                                 one
+elab         at once                                 one
+formal       at once                                 one proof at a time
+test         at once                                 top build on ``JOBS`` cores, unit tests
+                                                     ``JOBS`` at a time beside it, then
+                                                     ``JOBS`` cases at a time
+coverage     when the unit results of the test stage takes over their counts
+             are in
+mutants      when the unit results are in and the    ``JOBS / 2`` at a time, beside the cases
+             top is built
+============ ======================================= =========================================
 
-That run ended with 133 passed and 1 failed, the surviving mutant M038,
-which is now waived (section 6.3). The half hour aimed at is not met.
+The test stage builds the unit tests with ``--coverage-line``, so that
+every unit test is built once per run. The mutant builds compile through
+the cache that the unit builds filled, and only the files that a mutant
+changes are compiled again.
+
+One run of ``.ci/run`` on a clean clone of this tree took 2,020 seconds
+(33.7 minutes). The machine was shared with other builds during the whole
+run: the load average was 21 on average and up to 30, other processes used
+about 2.8 of the 8 cores on average and up to 5.7, and another full-size top
+build compiled at the same time as this one. The following table gives the
+wall time of each stage.
+
+========== ============ ======================================================
+Stage      Wall time    Content
+========== ============ ======================================================
+Setup      0.5 min      pip install
+Test       28.5 min     top build 15.2 min (Verilator pass 317 s), 20 unit
+                        and 4 model tests beside it, 73 top-level cases,
+                        ``share_weighted_1124`` alone 13.1 min
+Lint       23 min       Verible, Verilator and slang
+Elab       21 min       both builds
+Formal     21 min       four proofs
+Coverage   4 s          unit counts of the test stage
+Mutants    11 min       30 rows from minute 22, baselines taken from the
+                        test stage
+========== ============ ======================================================
+
+That run ended with 135 passed and 0 failed, with the three tests of
+``dv/known_failing.txt`` reported as known failing and M038 waived. The
+unit builds at ``nice`` 19 ended seven minutes after the top build, so the
+mutants started late and ended 4.7 minutes after the test stage. The test
+stage itself is the longest path, the top build followed by
+``share_weighted_1124``, which starts first among the cases. In the earlier
+run of ``.ci/run`` on a quieter machine these two took 12 and 10.5 minutes,
+so an idle machine should finish in about 23 minutes, but that was not
+measured with the present scripts. The half hour aimed at was not met on
+the shared machine.
 
 8. Formal proofs
 ================
