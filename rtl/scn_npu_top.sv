@@ -165,6 +165,9 @@ module scn_npu_top
   logic           [     NumCtx-1:0]                   cmd_sched_wd_count;
   logic           [     NumCtx-1:0]                   cmd_sched_progress;
   logic           [     NumCtx-1:0][    RingIdxW-1:0] cmd_sched_retire_idx;
+  logic                                               cmd_sched_tile_valid;
+  logic           [       CtxW-1:0]                   cmd_sched_tile_ctx;
+  logic           [TileCyclesW-1:0]                   cmd_sched_tile_cycles;
 
   logic                                               cmd_stg_tile_valid;
   logic                                               cmd_stg_tile_ready;
@@ -316,6 +319,9 @@ module scn_npu_top
       .cmd_sched_wd_count      (cmd_sched_wd_count),
       .cmd_sched_progress      (cmd_sched_progress),
       .cmd_sched_retire_idx    (cmd_sched_retire_idx),
+      .cmd_sched_tile_valid    (cmd_sched_tile_valid),
+      .cmd_sched_tile_ctx      (cmd_sched_tile_ctx),
+      .cmd_sched_tile_cycles   (cmd_sched_tile_cycles),
       .cmd_stg_tile_valid      (cmd_stg_tile_valid),
       .cmd_stg_tile_ready      (cmd_stg_tile_ready),
       .cmd_stg_tile            (cmd_stg_tile),
@@ -352,6 +358,9 @@ module scn_npu_top
       .cmd_sched_wd_count     (cmd_sched_wd_count),
       .cmd_sched_progress     (cmd_sched_progress),
       .cmd_sched_retire_idx   (cmd_sched_retire_idx),
+      .cmd_sched_tile_valid   (cmd_sched_tile_valid),
+      .cmd_sched_tile_ctx     (cmd_sched_tile_ctx),
+      .cmd_sched_tile_cycles  (cmd_sched_tile_cycles),
       .stg_sched_slot_free    (stg_sched_slot_free),
       .stg_sched_pending_valid(stg_sched_pending_valid),
       .stg_sched_pending_ctx  (stg_sched_pending_ctx),

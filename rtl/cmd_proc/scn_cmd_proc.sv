@@ -36,12 +36,15 @@ module scn_cmd_proc
     input  scn_dma_done_t               dma_cmd_done,
 
     // Scheduler
-    output logic [NumCtx-1:0]               cmd_sched_tile_ready,
-    input  logic                            sched_cmd_grant_valid,
-    input  logic [  CtxW-1:0]               sched_cmd_grant_ctx,
-    output logic [NumCtx-1:0]               cmd_sched_wd_count,
-    output logic [NumCtx-1:0]               cmd_sched_progress,
-    output logic [NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
+    output logic [     NumCtx-1:0]               cmd_sched_tile_ready,
+    input  logic                                 sched_cmd_grant_valid,
+    input  logic [       CtxW-1:0]               sched_cmd_grant_ctx,
+    output logic [     NumCtx-1:0]               cmd_sched_wd_count,
+    output logic [     NumCtx-1:0]               cmd_sched_progress,
+    output logic [     NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
+    output logic                                 cmd_sched_tile_valid,
+    output logic [       CtxW-1:0]               cmd_sched_tile_ctx,
+    output logic [TileCyclesW-1:0]               cmd_sched_tile_cycles,
 
     // Stager and write-back
     output logic                     cmd_stg_tile_valid,
@@ -284,6 +287,41 @@ module scn_cmd_proc
       .cmd_vec_job_ready (cmd_vec_job_ready),
       .cmd_vec_job       (cmd_vec_job)
   );
+
+  // --------------------------------------------------------------------------
+  // Tile cost for the scheduler
+  // --------------------------------------------------------------------------
+
+  // Array cycles of a tile taken by the stager: 8 per 32-element span of
+  // E2M1 and 32 per span of the other formats
+  localparam int unsigned TileSpanW = TileKW - 4;
+
+  logic                   tile_sent;
+  logic [  TileSpanW-1:0] tile_spans;
+  logic [TileCyclesW-1:0] tile_cycles;
+
+  assign tile_sent = cmd_stg_tile_valid && cmd_stg_tile_ready;
+  assign tile_spans = TileSpanW'((11'(cmd_stg_tile.k_len) + 11'd31) >> 5);
+  assign tile_cycles = (cmd_stg_tile.a_fmt == ELEM_E2M1) ? TileCyclesW'({tile_spans, 3'd0})
+                                                         : TileCyclesW'({tile_spans, 5'd0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_sched_tile_valid <= 1'b0;
+    end else begin
+      cmd_sched_tile_valid <= tile_sent;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_sched_tile_ctx    <= '0;
+      cmd_sched_tile_cycles <= '0;
+    end else if (tile_sent) begin
+      cmd_sched_tile_ctx    <= cmd_stg_tile.ctx;
+      cmd_sched_tile_cycles <= tile_cycles;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Per-context events into one-hot strobes

@@ -101,6 +101,7 @@ package scn_pkg;
   localparam int unsigned VecLanes = 32;
   localparam int unsigned TileKMax = 512;
   localparam int unsigned TileCyclesMax = 256;
+  localparam int unsigned TileCyclesW = $clog2(TileCyclesMax + 1);
   localparam int unsigned TileKW = 10;
   localparam int unsigned DimW = 16;
   localparam int unsigned Pitch16W = 16;

@@ -18,12 +18,15 @@ module scn_ctx_sched
     input logic         [NumCtx-1:0] fault_all_clear,
 
     // Command processor
-    input  logic [NumCtx-1:0]               cmd_sched_tile_ready,
-    output logic                            sched_cmd_grant_valid,
-    output logic [  CtxW-1:0]               sched_cmd_grant_ctx,
-    input  logic [NumCtx-1:0]               cmd_sched_wd_count,
-    input  logic [NumCtx-1:0]               cmd_sched_progress,
-    input  logic [NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
+    input  logic [     NumCtx-1:0]               cmd_sched_tile_ready,
+    output logic                                 sched_cmd_grant_valid,
+    output logic [       CtxW-1:0]               sched_cmd_grant_ctx,
+    input  logic [     NumCtx-1:0]               cmd_sched_wd_count,
+    input  logic [     NumCtx-1:0]               cmd_sched_progress,
+    input  logic [     NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
+    input  logic                                 cmd_sched_tile_valid,
+    input  logic [       CtxW-1:0]               cmd_sched_tile_ctx,
+    input  logic [TileCyclesW-1:0]               cmd_sched_tile_cycles,
 
     // Operand stager
     input  logic            stg_sched_slot_free,
@@ -50,6 +53,7 @@ module scn_ctx_sched
   localparam int unsigned QuantumW = WeightW + 16;
   localparam int unsigned DeficitW = QuantumW + 4;
   localparam int unsigned HoldW = $clog2(EMPTY_HOLD + 1);
+  localparam int unsigned ReserveW = TileCyclesW + 1;
 
   // ----------------------------------------------------------------------------
   // Context status
@@ -179,12 +183,69 @@ module scn_ctx_sched
   );
 
   // ----------------------------------------------------------------------------
+  // Reserved tile cycles
+  // ----------------------------------------------------------------------------
+
+  // A tile's array cycles are reserved when the stager takes it and paid off
+  // one per cycle in which the array is assigned to the context. Cycles past
+  // the reservation (restore waits, bubbles) are not charged, so each tile
+  // costs exactly its array cycles. A context holds at most one uncommitted
+  // tile and one streaming tile, so the reservation stays below two tiles.
+  logic [NumCtx-1:0][   ReserveW-1:0] reserve_q;
+  logic [NumCtx-1:0][TileCyclesW-1:0] sent_cycles_q;
+  logic [NumCtx-1:0]                  ctx_pay;
+  logic [NumCtx-1:0]                  ctx_sent;
+  logic [NumCtx-1:0]                  ctx_dropped;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
+    logic [ReserveW-1:0] after_pay;
+    logic [ReserveW-1:0] reserve_d;
+
+    assign ctx_sent[c] = cmd_sched_tile_valid && (cmd_sched_tile_ctx == CtxW'(c));
+    assign ctx_dropped[c] = stg_all_cancel_valid && (stg_all_cancel_ctx == CtxW'(c));
+    assign ctx_pay[c] = ctx_charge[c] && (reserve_q[c] != '0);
+    assign after_pay = reserve_q[c] - ReserveW'(ctx_pay[c]);
+
+    // The dropped tile is the newest, so its unpaid part is what is left of
+    // its own cycles
+    always_comb begin
+      if (ctx_sent[c]) begin
+        reserve_d = after_pay + ReserveW'(cmd_sched_tile_cycles);
+      end else if (ctx_dropped[c]) begin
+        reserve_d = (after_pay > ReserveW'(sent_cycles_q[c])) ?
+            after_pay - ReserveW'(sent_cycles_q[c]) : '0;
+      end else begin
+        reserve_d = after_pay;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserve_q[c] <= '0;
+      end else if (fault_all_clear[c]) begin
+        reserve_q[c] <= '0;
+      end else begin
+        reserve_q[c] <= reserve_d;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_cycles_q[c] <= '0;
+      end else if (ctx_sent[c]) begin
+        sent_cycles_q[c] <= cmd_sched_tile_cycles;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Deficits
   // ----------------------------------------------------------------------------
 
   // The quantum is weight x QUANTUM array cycles, where a weight or QUANTUM
   // of 0 counts as 1. It is registered so the deficit stage holds only its
-  // own adder, and no turn starts before the first quantum is loaded.
+  // own adder, and no turn starts before the first quantum is loaded. Turns
+  // and grants use the credit, which is the deficit less the reserved cycles.
   logic [NumCtx-1:0][QuantumW-1:0] quantum_q;
   logic [NumCtx-1:0][DeficitW-1:0] deficit_q;
   logic [      15:0]               quantum_unit;
@@ -205,6 +266,8 @@ module scn_ctx_sched
     logic [ WeightW-1:0] weight;
     logic [DeficitW-1:0] addend;
     logic [DeficitW-1:0] base;
+    logic [DeficitW-1:0] credit;
+    logic [DeficitW-1:0] owed;
     logic [DeficitW-1:0] debt;
     logic [DeficitW-1:0] skip_credit;
     logic [   SkipW-1:0] shift;
@@ -222,8 +285,11 @@ module scn_ctx_sched
       end
     end
 
-    // Round skip: 2^k quanta still leave the deficit at or below zero
-    assign debt = deficit_q[c][DeficitW-1] ? (~deficit_q[c] + DeficitW'(1)) : '0;
+    assign credit = deficit_q[c] - DeficitW'(reserve_q[c]);
+    assign owed   = DeficitW'(reserve_q[c]) - deficit_q[c];
+
+    // Round skip: 2^k quanta still leave the credit at or below zero
+    assign debt   = credit[DeficitW-1] ? owed : '0;
 
     for (genvar k = 0; k <= SkipShiftMax; k++) begin : g_safe
       assign ctx_skip_safe[c][k] = (SkipSumW'(quantum_q[c]) << k) <= SkipSumW'(debt);
@@ -238,7 +304,7 @@ module scn_ctx_sched
 
     always_comb begin
       case ({
-        start, skip, ctx_charge[c]
+        start, skip, ctx_pay[c]
       })
         3'b100:  addend = DeficitW'(quantum_q[c]);
         3'b101:  addend = DeficitW'(quantum_q[c]) - DeficitW'(1);
@@ -249,7 +315,8 @@ module scn_ctx_sched
       endcase
     end
 
-    assign base = forfeit ? '0 : deficit_q[c];
+    // A forfeit drops the credit but keeps the reserved cycles owed
+    assign base = forfeit ? DeficitW'(reserve_q[c]) : deficit_q[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -261,7 +328,7 @@ module scn_ctx_sched
       end
     end
 
-    assign ctx_deficit_pos[c] = !deficit_q[c][DeficitW-1] && (deficit_q[c] != '0);
+    assign ctx_deficit_pos[c] = !credit[DeficitW-1] && (credit != '0);
   end
 
   // ----------------------------------------------------------------------------

@@ -6,31 +6,38 @@
 module scn_ctx_sched_chk
   import scn_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic       [NumCtx-1:0] fault_all_stop,
-    input logic       [NumCtx-1:0] fault_all_clear,
-    input logic                    stg_sched_slot_free,
-    input logic                    stg_sched_pending_valid,
-    input logic                    stg_all_commit_valid,
-    input logic                    stg_all_cancel_valid,
-    input logic                    sched_cmd_grant_valid,
-    input logic                    sched_stg_cancel,
-    input logic                    sched_fault_valid,
-    input scn_fault_t              sched_fault,
-    input logic       [NumCtx-1:0] sched_fault_busy_inc,
-    input logic       [NumCtx-1:0] sched_fault_stall_inc,
-    input logic                    grant_fire,
-    input logic       [  CtxW-1:0] select_ctx,
-    input logic       [NumCtx-1:0] ctx_ready,
-    input logic       [NumCtx-1:0] ctx_in_high,
-    input logic                    outstanding_q,
-    input logic                    quantum_valid_q,
-    input logic       [NumCtx-1:0] high_turn_start,
-    input logic       [NumCtx-1:0] low_turn_start,
-    input logic       [NumCtx-1:0] high_skip_ctx,
-    input logic       [NumCtx-1:0] low_skip_ctx,
-    input logic       [NumCtx-1:0] ctx_deficit_pos
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic       [     NumCtx-1:0]                fault_all_stop,
+    input logic       [     NumCtx-1:0]                fault_all_clear,
+    input logic                                        stg_sched_slot_free,
+    input logic                                        stg_sched_pending_valid,
+    input logic       [       CtxW-1:0]                stg_sched_pending_ctx,
+    input logic                                        stg_all_commit_valid,
+    input logic                                        stg_all_cancel_valid,
+    input logic       [       CtxW-1:0]                stg_all_cancel_ctx,
+    input logic                                        cmd_sched_tile_valid,
+    input logic       [       CtxW-1:0]                cmd_sched_tile_ctx,
+    input logic       [TileCyclesW-1:0]                cmd_sched_tile_cycles,
+    input logic                                        sched_cmd_grant_valid,
+    input logic                                        sched_stg_cancel,
+    input logic                                        sched_fault_valid,
+    input scn_fault_t                                  sched_fault,
+    input logic       [     NumCtx-1:0]                sched_fault_busy_inc,
+    input logic       [     NumCtx-1:0]                sched_fault_stall_inc,
+    input logic                                        grant_fire,
+    input logic       [       CtxW-1:0]                select_ctx,
+    input logic       [     NumCtx-1:0]                ctx_ready,
+    input logic       [     NumCtx-1:0]                ctx_in_high,
+    input logic                                        outstanding_q,
+    input logic       [       CtxW-1:0]                grant_ctx_q,
+    input logic       [     NumCtx-1:0][TileCyclesW:0] reserve_q,
+    input logic                                        quantum_valid_q,
+    input logic       [     NumCtx-1:0]                high_turn_start,
+    input logic       [     NumCtx-1:0]                low_turn_start,
+    input logic       [     NumCtx-1:0]                high_skip_ctx,
+    input logic       [     NumCtx-1:0]                low_skip_ctx,
+    input logic       [     NumCtx-1:0]                ctx_deficit_pos
 );
 
   // ----------------------------------------------------------------------------
@@ -100,17 +107,55 @@ module scn_ctx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) (high_skip_ctx & low_skip_ctx) == '0)
   else $error("%m: context skipped in both levels");
 
-  // A skip adds only rounds in which the context stays without credit
+  // A skip adds only rounds in which the context stays without credit. A
+  // dropped tile in the same cycle returns its cycles on top.
   for (genvar c = 0; c < NumCtx; c++) begin : g_skip
+    logic dropped;
+
+    assign dropped = stg_all_cancel_valid && (stg_all_cancel_ctx == CtxW'(c));
+
     a_skip_no_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (high_skip_ctx[c] || low_skip_ctx[c]) && !fault_all_clear[c] |=> !ctx_deficit_pos[c])
+        (high_skip_ctx[c] || low_skip_ctx[c]) && !fault_all_clear[c] && !dropped
+        |=> !ctx_deficit_pos[c])
     else $error("%m: round skip gave a context credit");
 
     a_skip_without_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
         high_skip_ctx[c] || low_skip_ctx[c] |-> !ctx_deficit_pos[c])
     else $error("%m: round skip while a context had credit");
+  end
+
+  // ----------------------------------------------------------------------------
+  // Tile cost
+  // ----------------------------------------------------------------------------
+
+  // The cost of a granted tile arrives with the tile in the stager slot, so
+  // the next grant decision already sees it
+  a_cost_with_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding_q && stg_sched_pending_valid && (stg_sched_pending_ctx == grant_ctx_q)
+      |-> cmd_sched_tile_valid && (cmd_sched_tile_ctx == grant_ctx_q))
+  else $error("%m: granted tile reached the stager without its cost");
+
+  a_cost_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sched_tile_valid |-> (cmd_sched_tile_cycles != '0) &&
+      (cmd_sched_tile_cycles <= TileCyclesW'(TileCyclesMax)))
+  else $error("%m: tile cost of zero or past one tile");
+
+  // The reservation holds at most the streaming tile and the pending one
+  for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
+    a_reserve_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reserve_q[c] <= (TileCyclesW + 1)'(2 * TileCyclesMax))
+    else $error("%m: reserved cycles past two tiles");
+
+    a_cost_one_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_sched_tile_valid && (cmd_sched_tile_ctx == CtxW'(c)) |->
+        reserve_q[c] <= (TileCyclesW + 1)'(TileCyclesMax))
+    else $error("%m: tile cost while the previous tile is still reserved in full");
   end
 
   // ----------------------------------------------------------------------------
@@ -183,8 +228,13 @@ bind scn_ctx_sched scn_ctx_sched_chk u_scn_ctx_sched_chk (
     .fault_all_clear        (fault_all_clear),
     .stg_sched_slot_free    (stg_sched_slot_free),
     .stg_sched_pending_valid(stg_sched_pending_valid),
+    .stg_sched_pending_ctx  (stg_sched_pending_ctx),
     .stg_all_commit_valid   (stg_all_commit_valid),
     .stg_all_cancel_valid   (stg_all_cancel_valid),
+    .stg_all_cancel_ctx     (stg_all_cancel_ctx),
+    .cmd_sched_tile_valid   (cmd_sched_tile_valid),
+    .cmd_sched_tile_ctx     (cmd_sched_tile_ctx),
+    .cmd_sched_tile_cycles  (cmd_sched_tile_cycles),
     .sched_cmd_grant_valid  (sched_cmd_grant_valid),
     .sched_stg_cancel       (sched_stg_cancel),
     .sched_fault_valid      (sched_fault_valid),
@@ -196,6 +246,8 @@ bind scn_ctx_sched scn_ctx_sched_chk u_scn_ctx_sched_chk (
     .ctx_ready              (ctx_ready),
     .ctx_in_high            (ctx_in_high),
     .outstanding_q          (outstanding_q),
+    .grant_ctx_q            (grant_ctx_q),
+    .reserve_q              (reserve_q),
     .quantum_valid_q        (quantum_valid_q),
     .high_turn_start        (high_turn_start),
     .low_turn_start         (low_turn_start),

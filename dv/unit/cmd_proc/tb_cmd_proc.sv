@@ -926,6 +926,9 @@ module tb_cmd_proc;
   logic                                        cmd_stg_tile_valid;
   logic                                        cmd_stg_tile_ready;
   scn_tile_cmd_t                               cmd_stg_tile;
+  logic                                        cmd_sched_tile_valid;
+  logic           [    CtxW-1:0]               cmd_sched_tile_ctx;
+  logic           [ TileCyclesW-1:0]           cmd_sched_tile_cycles;
   logic                                        stg_all_commit_valid;
   logic           [    CtxW-1:0]               stg_all_commit_ctx;
   logic                                        stg_all_cancel_valid;
@@ -972,6 +975,9 @@ module tb_cmd_proc;
       .cmd_sched_wd_count      (cmd_sched_wd_count),
       .cmd_sched_progress      (cmd_sched_progress),
       .cmd_sched_retire_idx    (cmd_sched_retire_idx),
+      .cmd_sched_tile_valid    (cmd_sched_tile_valid),
+      .cmd_sched_tile_ctx      (cmd_sched_tile_ctx),
+      .cmd_sched_tile_cycles   (cmd_sched_tile_cycles),
       .cmd_stg_tile_valid      (cmd_stg_tile_valid),
       .cmd_stg_tile_ready      (cmd_stg_tile_ready),
       .cmd_stg_tile            (cmd_stg_tile),
@@ -1002,6 +1008,40 @@ module tb_cmd_proc;
     $display("TEST %s FAIL: %s", TestName, reason);
     $fatal(1);
   endtask
+
+  // --------------------------------------------------------------------------
+  // Tile cost to the scheduler
+  // --------------------------------------------------------------------------
+
+  // One cycle after the stager takes a tile, its array cycles: K padded to
+  // 32-element spans, four E2M1 elements or one other element per cycle
+  bit          cost_due;
+  int unsigned cost_due_ctx;
+  int unsigned cost_due_cycles;
+  int unsigned cost_checked;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      cost_due = 0;
+    end else begin
+      if (cmd_sched_tile_valid !== cost_due) begin
+        fail($sformatf("tile cost pulse %b where the stager %s a tile one cycle before",
+                       cmd_sched_tile_valid, cost_due ? "took" : "took no"));
+      end
+      if (cost_due && (int'(cmd_sched_tile_ctx) != cost_due_ctx ||
+                       int'(cmd_sched_tile_cycles) != cost_due_cycles)) begin
+        fail($sformatf("tile cost ctx %0d cycles %0d, expected ctx %0d cycles %0d",
+                       cmd_sched_tile_ctx, cmd_sched_tile_cycles, cost_due_ctx, cost_due_cycles));
+      end
+      if (cost_due) cost_checked++;
+      cost_due = cmd_stg_tile_valid && cmd_stg_tile_ready;
+      if (cost_due) begin
+        cost_due_ctx = int'(cmd_stg_tile.ctx);
+        cost_due_cycles = (int'(cmd_stg_tile.k_len) + 31) / 32 *
+            ((cmd_stg_tile.a_fmt == ELEM_E2M1) ? 8 : 32);
+      end
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -3339,6 +3379,7 @@ module tb_cmd_proc;
       if (cmd_sched_wd_count[c]) fail($sformatf("ctx %0d watchdog counts while idle", c));
     end
     if (stat_cancels == 0 || stat_clears < 20) fail("coverage: too few cancels or clears");
+    if (cost_checked < stat_tiles) fail("tile costs checked for fewer tiles than committed");
     $display("tiles %0d vector %0d dma %0d faults %0d cancels %0d retired %0d clears %0d",
              stat_tiles, stat_vec, stat_dma, stat_faults, stat_cancels, stat_retired, stat_clears);
     $display("TEST %s PASS", TestName);

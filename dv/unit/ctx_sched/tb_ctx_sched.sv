@@ -43,6 +43,9 @@ module tb_ctx_sched #(
   logic         [NumCtx-1:0] wd_count;
   logic         [NumCtx-1:0] progress;
   logic         [NumCtx-1:0][RingIdxW-1:0] retire_idx;
+  logic                      cost_valid;
+  logic         [  CtxW-1:0] cost_ctx;
+  logic    [TileCyclesW-1:0] cost_cycles;
   logic         [NumCtx-1:0] dma_wait;
   logic                      slot_free;
   logic                      pending_valid;
@@ -72,6 +75,9 @@ module tb_ctx_sched #(
       .cmd_sched_wd_count     (wd_count),
       .cmd_sched_progress     (progress),
       .cmd_sched_retire_idx   (retire_idx),
+      .cmd_sched_tile_valid   (cost_valid),
+      .cmd_sched_tile_ctx     (cost_ctx),
+      .cmd_sched_tile_cycles  (cost_cycles),
       .stg_sched_slot_free    (slot_free),
       .stg_sched_pending_valid(pending_valid),
       .stg_sched_pending_ctx  (pending_ctx),
@@ -116,6 +122,7 @@ module tb_ctx_sched #(
   int pend_age;
   int pend_need;
   int array_left;
+  int stream_len;
   int last_owner;
   bit run_check;
   int run_ctx;
@@ -176,11 +183,16 @@ module tb_ctx_sched #(
   longint rule_charge[NumCtx];
   longint rule_worst;
 
-  // First turn after reset
+  // First turn after reset, in array cycles of the tiles taken by the stager
   bit first_turn_open;
   int first_turn_ctx;
-  longint first_turn_charge;
+  longint first_turn_cost;
+  int first_turn_last;
   int first_turn_checked;
+
+  // Turns of the short-quantum case, counted in tiles of the other context
+  int short_run_other;
+  int short_run_other_longest;
 
   int cycle;
   int since_reset;
@@ -206,6 +218,7 @@ module tb_ctx_sched #(
   logic [NumCtx-1:0] next_ready;
   logic [NumCtx-1:0] next_progress;
   logic next_pending_valid;
+  logic next_cost_valid;
   logic [CtxW-1:0] next_pending_ctx;
   logic next_owner_valid;
   logic [CtxW-1:0] next_owner_ctx;
@@ -217,6 +230,7 @@ module tb_ctx_sched #(
   task automatic reset_standins();
     deliver_pending = 0;
     array_left = 0;
+    stream_len = 0;
     last_owner = -1;
     pend_age = 0;
     since_reset = 0;
@@ -249,6 +263,7 @@ module tb_ctx_sched #(
     tile_ready <= '0;
     progress <= '0;
     pending_valid <= 1'b0;
+    cost_valid <= 1'b0;
     slot_free <= 1'b0;
     owner_valid <= 1'b0;
     commit_valid <= 1'b0;
@@ -345,13 +360,17 @@ module tb_ctx_sched #(
     next_pending_ctx = pending_ctx;
     next_owner_ctx = owner_ctx;
 
-    // Charges of this cycle
-    if (owner_valid) begin
-      hp_used[owner_ctx]++;
-      if (first_turn_open && int'(owner_ctx) == first_turn_ctx) first_turn_charge++;
+    // Array cycles of this cycle. The budget counts every cycle in which the
+    // array is assigned, restore waits included, and the shares count the
+    // cycles in which a tile streams.
+    if (owner_valid) hp_used[owner_ctx]++;
+    if (owner_valid && array_left <= stream_len) begin
       if (rule_check) rule_charge[owner_ctx]++;
       if (fair_check) begin
-        for (int a = 0; a < 2; a++) window_charge[a][owner_ctx]++;
+        for (int a = 0; a < 2; a++) begin
+          window_charge[a][owner_ctx]++;
+          window_total[a]++;
+        end
       end
       if (stats_on) begin
         period_charge[owner_ctx]++;
@@ -361,7 +380,6 @@ module tb_ctx_sched #(
     if (rule_check) check_rule();
     if (fair_check) begin
       for (int a = 0; a < 2; a++) begin
-        window_total[a]++;
         if ((since_reset + a * FairWindow / 2) % FairWindow == 0) close_window(a);
       end
     end
@@ -383,6 +401,7 @@ module tb_ctx_sched #(
       c = int'(pending_ctx);
       restore = (c != last_owner) ? $urandom_range(0, RestoreMax) : 0;
       next_array_left = pend_len + restore;
+      stream_len = pend_len;
       next_owner_ctx = CtxW'(c);
       last_owner = c;
       next_pending_valid = 0;
@@ -397,6 +416,12 @@ module tb_ctx_sched #(
         run_length = (c == run_ctx) ? run_length + 1 : 1;
         run_ctx = c;
         if (run_length > run_longest[c]) run_longest[c] = run_length;
+        if (c != 0) begin
+          short_run_other++;
+          if (short_run_other > short_run_other_longest) short_run_other_longest = short_run_other;
+        end else begin
+          short_run_other = 0;
+        end
       end
       if (stats_on && last_commit_cycle[c] >= 0) begin
         if (cycle - last_commit_cycle[c] > longest_gap[c])
@@ -422,7 +447,9 @@ module tb_ctx_sched #(
     next_owner_valid = next_array_left > 0;
     array_left = next_array_left;
 
-    // Tile delivery into the pending slot
+    // Tile delivery into the pending slot, with its cost from the command
+    // processor in the same cycle
+    next_cost_valid = 0;
     if (deliver_pending && deliver_at <= cycle + 1) begin
       if (next_pending_valid) fail("tile delivered into a full slot");
       next_pending_valid = 1;
@@ -431,6 +458,11 @@ module tb_ctx_sched #(
       pend_age = 0;
       pend_need = $urandom_range(1, 6);
       deliver_pending = 0;
+      next_cost_valid = 1;
+      if (first_turn_open && deliver_ctx == first_turn_ctx) begin
+        first_turn_cost += pend_len;
+        first_turn_last = pend_len;
+      end
     end
 
     // Command processor readiness and watchdog inputs
@@ -454,6 +486,11 @@ module tb_ctx_sched #(
     progress <= next_progress;
     pending_valid <= next_pending_valid;
     pending_ctx <= next_pending_ctx;
+    cost_valid <= next_cost_valid;
+    if (next_cost_valid) begin
+      cost_ctx <= next_pending_ctx;
+      cost_cycles <= TileCyclesW'(pend_len);
+    end
     slot_free <= !next_pending_valid;
     owner_valid <= next_owner_valid;
     owner_ctx <= next_owner_ctx;
@@ -557,9 +594,12 @@ module tb_ctx_sched #(
     end
   endtask
 
-  // The first turn after reset goes to context 0 and lasts for at least its
-  // full quantum unless it runs out of work
+  // The first turn after reset goes to the lowest ready context of its level
+  // and takes tiles until their array cycles reach its quantum, unless it
+  // runs out of work. Between low-priority contexts it takes no tile after
+  // that.
   task automatic check_first_turn(input int c);
+    longint quantum;
     if (!first_turn_open) return;
     if (first_turn_ctx < 0) begin
       first_turn_ctx = c;
@@ -568,10 +608,15 @@ module tb_ctx_sched #(
           fail($sformatf("first turn went to ctx %0d ahead of ready ctx %0d", c, o));
       end
     end else if (c != first_turn_ctx) begin
-      if (first_turn_charge < longint'(weight_of(first_turn_ctx)) * longint'(glb_cfg.quantum) &&
-          tiles_left[first_turn_ctx] != 0) begin
+      quantum = longint'(weight_of(first_turn_ctx)) * longint'(glb_cfg.quantum);
+      if (first_turn_cost < quantum && tiles_left[first_turn_ctx] != 0) begin
         fail($sformatf("first turn of ctx %0d ended after %0d of %0d cycles", first_turn_ctx,
-                       first_turn_charge, weight_of(first_turn_ctx) * int'(glb_cfg.quantum)));
+                       first_turn_cost, quantum));
+      end
+      if (!ctx_cfg[first_turn_ctx].high_prio && !ctx_cfg[c].high_prio &&
+          first_turn_cost - longint'(first_turn_last) >= quantum) begin
+        fail($sformatf("first turn of ctx %0d took a tile after %0d of %0d cycles", first_turn_ctx,
+                       first_turn_cost - longint'(first_turn_last), quantum));
       end
       first_turn_open = 0;
       first_turn_checked++;
@@ -598,7 +643,8 @@ module tb_ctx_sched #(
     while (rst_n) @(posedge clk);
     first_turn_open = 1;
     first_turn_ctx = -1;
-    first_turn_charge = 0;
+    first_turn_cost = 0;
+    first_turn_last = 0;
     while (!rst_n) @(posedge clk);
   endtask
 
@@ -841,6 +887,8 @@ module tb_ctx_sched #(
       run_ctx = -1;
       run_length = 0;
       for (int c = 0; c < NumCtx; c++) run_longest[c] = 0;
+      short_run_other = 0;
+      short_run_other_longest = 0;
       run_check = 1;
       repeat (20000) @(posedge clk);
       run_check = 0;
@@ -851,6 +899,21 @@ module tb_ctx_sched #(
         fail($sformatf("short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
                        run_longest[0]));
       end
+      // Each round adds 120 cycles to ctx 0 against its 128-cycle tile, so
+      // it passes one round in 16 and never two in a row. Ctx 1 takes four
+      // 8-cycle tiles per turn, so it runs at most eight tiles in a row.
+      if (short_run_other_longest > 8) begin
+        fail($sformatf("short quantum: ctx 0 passed whole rounds, ctx 1 ran %0d tiles in a row",
+                       short_run_other_longest));
+      end
+      // Service per weight unit within two tiles of ctx 0 over the run
+      if ((commits[0] * 128) * 4 < (commits[1] * 8) * 15 - 2 * 15 * 128 ||
+          (commits[0] * 128) * 4 > (commits[1] * 8) * 15 + 2 * 15 * 128) begin
+        fail($sformatf("short quantum: ctx 0 ran %0d cycles against %0d of ctx 1 at weights 15:4",
+                       commits[0] * 128, commits[1] * 8));
+      end
+      // The first turns after this reset are checked too
+      if (first_turn_checked != 1) fail("short quantum: first turn not checked");
     end
 
     $display("TEST %s PASS", NAME);
