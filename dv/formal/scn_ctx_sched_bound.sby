@@ -5,7 +5,7 @@
 
 [options]
 mode bmc
-depth 40
+depth 52
 
 [engines]
 smtbmc yices

@@ -13,7 +13,7 @@ module scn_ctx_sched_formal_top
     parameter int unsigned QUANTUM     = 3,
     parameter int unsigned WEIGHT_MAX  = 2,
     parameter int unsigned ACTIVE_CTX  = 2,
-    parameter int unsigned WAIT_BOUND  = 30,
+    parameter int unsigned WAIT_BOUND  = 36,
     parameter int unsigned WaitW       = 10
 ) (
     input logic              clk,
@@ -108,6 +108,9 @@ module scn_ctx_sched_formal_top
   scn_fault_t              sched_fault;
   logic       [NumCtx-1:0] sched_fault_busy_inc;
   logic       [NumCtx-1:0] sched_fault_stall_inc;
+  logic                    cost_valid_q;
+  logic       [  CtxW-1:0] cost_ctx_q;
+  logic [TileCyclesW-1:0]  cost_cycles_q;
 
   scn_ctx_sched u_dut (
       .clk                    (clk),
@@ -122,6 +125,9 @@ module scn_ctx_sched_formal_top
       .cmd_sched_wd_count     (cmd_sched_wd_count),
       .cmd_sched_progress     (cmd_sched_progress),
       .cmd_sched_retire_idx   ('0),
+      .cmd_sched_tile_valid   (cost_valid_q),
+      .cmd_sched_tile_ctx     (cost_ctx_q),
+      .cmd_sched_tile_cycles  (cost_cycles_q),
       .stg_sched_slot_free    (stg_sched_slot_free),
       .stg_sched_pending_valid(stg_sched_pending_valid),
       .stg_sched_pending_ctx  (stg_sched_pending_ctx),
@@ -171,11 +177,12 @@ module scn_ctx_sched_formal_top
   // Stager model
   // ----------------------------------------------------------------------------
 
-  // The pending tile commits within COMMIT_MAX cycles of the stream going
-  // idle, streams for 1 to TILE_MAX cycles, and the slot reads free within
-  // FREE_MAX cycles of emptying
+  // A delivered tile has 1 to TILE_MAX array cycles, and its cost reaches
+  // the scheduler with it. It commits within COMMIT_MAX cycles of the stream
+  // going idle, and the slot reads free within FREE_MAX cycles of emptying.
   logic               pending_q;
   logic [   CtxW-1:0] pending_ctx_q;
+  logic [LengthW-1:0] pending_len_q;
   logic [   AgeW-1:0] commit_age_q;
   logic               stream_q;
   logic [   CtxW-1:0] stream_ctx_q;
@@ -190,23 +197,40 @@ module scn_ctx_sched_formal_top
   assign stream_ending = stream_q && (stream_left_q == LengthW'(1));
   assign commit = pending_q && (!stream_q || stream_ending) &&
       (choice_commit || (commit_age_q >= AgeW'(COMMIT_MAX - 1)));
+  // The choice is compared at its own width, so a long choice is cut to
+  // TILE_MAX rather than wrapped
   assign length = (choice_length == '0) ? LengthW'(1) :
-      ((LengthW'(choice_length) > LengthW'(TILE_MAX)) ? LengthW'(TILE_MAX) :
-                                                         LengthW'(choice_length));
+      ((32'(choice_length) > TILE_MAX) ? LengthW'(TILE_MAX) : LengthW'(choice_length));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q     <= 1'b0;
       pending_ctx_q <= '0;
+      pending_len_q <= '0;
       commit_age_q  <= '0;
     end else if (commit) begin
       pending_q <= 1'b0;
     end else if (deliver) begin
       pending_q     <= 1'b1;
       pending_ctx_q <= cmd_ctx_q;
+      pending_len_q <= length;
       commit_age_q  <= '0;
     end else if (pending_q && (!stream_q || stream_ending)) begin
       commit_age_q <= commit_age_q + AgeW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_valid_q  <= 1'b0;
+      cost_ctx_q    <= '0;
+      cost_cycles_q <= '0;
+    end else begin
+      cost_valid_q <= deliver;
+      if (deliver) begin
+        cost_ctx_q    <= cmd_ctx_q;
+        cost_cycles_q <= TileCyclesW'(length);
+      end
     end
   end
 
@@ -223,7 +247,7 @@ module scn_ctx_sched_formal_top
         commit_ctx_q  <= pending_ctx_q;
         stream_q      <= 1'b1;
         stream_ctx_q  <= pending_ctx_q;
-        stream_left_q <= length;
+        stream_left_q <= pending_len_q;
       end else if (stream_ending) begin
         stream_q <= 1'b0;
       end else if (stream_q) begin
