@@ -123,6 +123,30 @@ module scn_ctx_sched
   );
 
   // ----------------------------------------------------------------------------
+  // Level inputs
+  // ----------------------------------------------------------------------------
+
+  // The levels see backlog, membership and clear one cycle late. Unit inputs
+  // then start no path through the round skip into the deficits, which would
+  // not fit 2.5 ns behind the input delay. The grant itself still uses the
+  // current readiness and level.
+  logic [NumCtx-1:0] backlog_q;
+  logic [NumCtx-1:0] in_high_q;
+  logic [NumCtx-1:0] clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_q <= '0;
+      in_high_q <= '0;
+      clear_q   <= '0;
+    end else begin
+      backlog_q <= ctx_backlog;
+      in_high_q <= ctx_in_high;
+      clear_q   <= fault_all_clear;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Turns per level
   // ----------------------------------------------------------------------------
 
@@ -150,11 +174,11 @@ module scn_ctx_sched
       .clk            (clk),
       .rst_n          (rst_n),
       .turn_enable    (quantum_valid_q),
-      .level_member   (ctx_in_high),
-      .ctx_backlog    (ctx_backlog),
+      .level_member   (in_high_q),
+      .ctx_backlog    (backlog_q),
       .ctx_deficit_pos(ctx_deficit_pos),
       .ctx_skip_safe  (ctx_skip_safe),
-      .ctx_clear      (fault_all_clear),
+      .ctx_clear      (clear_q),
       .turn_valid     (high_turn_valid),
       .turn_ctx       (high_turn_ctx),
       .turn_start     (high_turn_start),
@@ -169,11 +193,11 @@ module scn_ctx_sched
       .clk            (clk),
       .rst_n          (rst_n),
       .turn_enable    (quantum_valid_q),
-      .level_member   (~ctx_in_high),
-      .ctx_backlog    (ctx_backlog),
+      .level_member   (~in_high_q),
+      .ctx_backlog    (backlog_q),
       .ctx_deficit_pos(ctx_deficit_pos),
       .ctx_skip_safe  (ctx_skip_safe),
-      .ctx_clear      (fault_all_clear),
+      .ctx_clear      (clear_q),
       .turn_valid     (low_turn_valid),
       .turn_ctx       (low_turn_ctx),
       .turn_start     (low_turn_start),
