@@ -146,6 +146,9 @@ Signal                          Dir   Type                         Meaning
 ``cmd_sched_wd_count[c]``       out   1                            the watchdog of ``c`` may count this cycle
 ``cmd_sched_progress[c]``       out   1                            pulse, work of ``c`` completed or committed
 ``cmd_sched_retire_idx[c]``     out   ``RingIdxW``                 ring index of the oldest unretired descriptor
+``cmd_sched_tile_valid``        out   1                            pulse, the stager took a tile one cycle before
+``cmd_sched_tile_ctx``          out   ``CtxW``                     its context
+``cmd_sched_tile_cycles``       out   ``TileCyclesW``              its array cycles (8 or 32 per 32-element span)
 =============================== ===== ============================ ==================================================
 
 Fetch responses have no ready. The command processor requests a burst only
@@ -214,7 +217,7 @@ Signal                          Dir   Type                         Meaning
 ``stg_sched_pending_valid``     in    1                            an uncommitted tile is pending
 ``stg_sched_pending_ctx``       in    ``CtxW``                     its context
 ``stg_sched_owner_valid``       in    1                            the array is assigned this cycle
-``stg_sched_owner_ctx``         in    ``CtxW``                     the context charged for this cycle
+``stg_sched_owner_ctx``         in    ``CtxW``                     the context it is assigned to
 ``sched_stg_cancel``            out   1                            pulse, drop the pending tile if uncommitted
 ``dma_sched_wait[c]``           in    1                            DMA work of ``c`` waits for a grant
 ``sched_fault_busy_inc[c]``     out   1                            count one busy cycle
@@ -331,9 +334,23 @@ its tile (array) or the handshake of its VECTOR tile. The first PV tile of
 a key tile is held, with ``cmd_sched_tile_ready`` low, until
 ``quant_cmd_blk_done`` reports the ``EPI_ATTN_S`` block of the same job.
 
-The scheduler keeps a deficit per context and level, a budget counter per
-high-priority context and a watchdog counter per context. A context counts
-as still having work for four cycles after a commit or cancel, because the
+The scheduler keeps a deficit per context, a reservation per context, a
+budget counter per high-priority context and a watchdog counter per context.
+The tile cost pulse arrives in the same cycle as the tile shows in the
+stager's pending slot, which is before the slot can free for the next grant.
+It adds the tile's array cycles to the reservation. Every cycle in which the
+array is assigned to the context and the reservation is not zero takes one
+cycle off both, so each tile is charged its own cycles once, and assigned
+cycles past them (restore waits, bubbles) are not charged. A cancel removes
+what is left of the dropped tile's cycles, which is the newest part of the
+reservation. The credit that turns and grants use is the deficit less the
+reservation, one subtract per context ahead of the compare that feeds the
+arbiter. The reservation holds at most the streaming tile and the pending
+one, 512 cycles, in ten bits. The two levels take backlog, level membership
+and clear from registers, one cycle late, so that no unit input starts a path
+through the round skip into the deficits. The grant and the high-priority
+replacement still use the current readiness and level. A context counts as
+still having work for four cycles after a commit or cancel, because the
 command processor raises its tile-ready again only after its job state has
 advanced.
 

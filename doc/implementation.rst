@@ -219,7 +219,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_dma``            full         252,095  36,681  --        --        stopped
 ``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
-``scn_ctx_sched``      full         11,612   980     198.7     907.7     met
+``scn_ctx_sched``      full         26,016   1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows/Cols 8  203,516  29,711  105.3     105.3     met
 ``scn_host_if``        full         33,944   4,404   861.9     1,218.2   met
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
@@ -255,13 +255,15 @@ from the beat's tag register to the job word counters of
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
 ``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_cmd_proc`` figures
 were measured before the CONV, ATTN and VECTOR checks and tiles were added,
-and the unit has not been synthesized since. The ``scn_ctx_sched`` row was
-measured before the round skip of the scheduler was added. ``scripts/flow.sh
-unit scn_ctx_sched`` on the current RTL was stopped by its 30-minute limit
-in ABC on a loaded machine, so the current figures are not known. Hold slack
-before clock tree synthesis lies between -5 and -52 ps on every unit. These
-are flop-to-flop paths without logic under an ideal clock, which the hold
-repair after clock tree synthesis is expected to fix.
+and the unit has not been synthesized since. The ``scn_ctx_sched`` row is
+the run of ``scripts/flow.sh unit scn_ctx_sched`` on the scheduler that
+charges each tile its array cycles (11 minutes on a loaded machine). The run
+before it, with the levels fed straight from the unit inputs, missed by
+505.1 ps on paths from ``host_all_glb_cfg`` through the budget and the round
+skip to ``deficit_q``, which is why the levels now take their inputs from
+registers. Hold slack before clock tree synthesis lies between -5 and -52 ps
+on every unit. These are flop-to-flop paths without logic under an ideal
+clock, which the hold repair after clock tree synthesis is expected to fix.
 
 4.1 Processing element
 ----------------------
@@ -365,8 +367,8 @@ Unit                   Worst path                                     Slack
 ``scn_pe``             ``small_b`` through a 26-bit chunk add with    700.6
                        carry in one to ``sum1_c`` in the block
                        accumulator's frame adder
-``scn_ctx_sched``      input ``host_all_glb_cfg`` to ``deficit_q``    198.7
-``scn_ctx_sched``      ``budget_left_q`` to ``deficit_q``             907.7
+``scn_ctx_sched``      ``deficit_q`` through the credit subtract and  182.3
+                       the round skip to ``deficit_q`` (51 cells)
 ``scn_host_if``        input ``fault_host_state`` to the doorbell     861.9
                        tail register
 ``scn_host_if``        write address slot of ``scn_host_if_axi`` to   1,218.2

@@ -982,16 +982,30 @@ FAULTED.
 
 The array is granted one tile at a time. A ready high-priority context wins
 over low-priority ones. Within a priority level, contexts share array cycles
-by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. A
-context is charged every cycle during which the array is assigned to it, and
-its busy counter counts the same cycles. A high-priority context that has
-been charged ``HP_BUDGET`` cycles in the current window of ``HP_WINDOW``
-cycles competes at the low level until the next window starts, so a
-backlogged low-priority context always receives array cycles. A context's
-partial accumulators are saved to its 4 KiB save area at ``SAVE_BASE`` when
-another context takes the array in the middle of an output block, and
-restored when it resumes. The save area must not overlap any tensor of the
-context's jobs.
+by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. Each
+tile is charged its array cycles (section 6.8) exactly once, when it enters
+the stager, and a tile that is dropped before it starts is credited back. The
+credit of a context is the quanta it has received less the cycles charged. The
+context that holds the turn is granted another tile only while its credit is
+above zero, so the tiles of one turn exceed the credit at its start by less
+than one tile. A context whose tile costs more than its quantum therefore
+takes one tile per turn and passes a turn only when its debt has reached a
+whole quantum. Cycles in which a tile waits in the stager to start (for its
+restore, the shadow chain or its operands) and stream bubbles are not charged,
+so the shares follow the cycles in which tiles stream. A context that runs out
+of work loses its remaining credit and keeps its debt. After ``rst_n`` the
+first turn of each level goes to its lowest-numbered backlogged context with a
+full quantum, also when the work is offered in the first cycle after reset.
+
+The array is assigned to a context while its tile streams or, with no tile
+streaming, while its tile waits in the stager to start. A high-priority
+context that has been assigned the array for ``HP_BUDGET`` cycles in the
+current window of ``HP_WINDOW`` cycles competes at the low level until the
+next window starts, so a backlogged low-priority context always receives array
+cycles. A context's partial accumulators are saved to its 4 KiB save area at
+``SAVE_BASE`` when another context takes the array in the middle of an output
+block, and restored when it resumes. The save area must not overlap any tensor
+of the context's jobs.
 
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
@@ -1000,10 +1014,11 @@ outstanding work is an event wait counts only when nothing else of it is in
 flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
 fault.
 
-The counters of section 5.3 count as follows. ``BUSY`` counts the cycles
-charged to the context, so it is at least the array cycles (section 6.8) of
-the tiles that the context has started, and the busy counts of all contexts
-together grow by at most one per cycle. ``STALL`` counts the cycles in which
+The counters of section 5.3 count as follows. ``BUSY`` counts the cycles in
+which the array is assigned to the context, restore waits and bubbles
+included, so it is at least the array cycles (section 6.8) of the tiles that
+the context has started, and the busy counts of all contexts together grow by
+at most one per cycle. ``STALL`` counts the cycles in which
 the context has a tile ready to issue and another context holds the array.
 ``RD_BYTES`` counts, for every read beat that the context accepts, the bytes
 of the beat that its descriptor fetch or DMA_LOAD uses, and ``WR_BYTES``

@@ -367,9 +367,10 @@ run of ``.ci/run`` described in section 7.
 A baseline now passes only when its test's own result is ``PASS``. Before,
 the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
 known failing, so the rows of ``ctx_sched`` counted as killed while that test
-failed on the unchanged tree. Its failing check now runs as the test
-``ctx_sched_short``, and M010 to M012 were run again against the passing
-``ctx_sched`` (``scripts/mutants_run.sh M010 M011 M012``) and are killed.
+failed on the unchanged tree. Its short-quantum check runs as the test
+``ctx_sched_short``. After the scheduler began to charge each tile its own
+cycles, M010 to M012 were run again (``scripts/mutants_run.sh M010 M011
+M012``, found at their moved lines) and are killed.
 
 M038 moves the sequence number of an attention S row from ``seq_q - 1`` to
 ``seq_q + 1``. The number only indexes the 32-entry side table of S rows,
@@ -388,7 +389,7 @@ M007  spad           inverted ``if``          killed     spad             read d
 M008  spad           inverted ``if``          killed     spad             scrub against a saturated bank, time bound
 M009  spad           ``&&`` to ``||``         killed     spad             checker, no grant in the first cycle after reset
 M010  ctx_sched      ``&`` to ``|``           killed     ctx_sched        stall pulses
-M011  ctx_sched      inverted ``if``          killed     ctx_sched        weighted share per window
+M011  ctx_sched      inverted ``if``          killed     ctx_sched        checker, grant bound
 M012  ctx_sched      ``&`` to ``|``           killed     ctx_sched        priority level order
 M013  cmd_proc       ``<`` to ``<=``          equivalent cmd_proc         eqy proof ``M013.eqy``
 M014  cmd_proc       inverted ``if``          killed     cmd_proc         context did not drain
@@ -538,20 +539,20 @@ Proof                   Properties and assumptions
                         context. The engine allocates only free tags with 1 to 16 beats, and the
                         memory returns exactly the allocated beats of each ID in any order, with
                         RLAST on the last beat and R held while RREADY is low.
-``scn_ctx_sched_bound`` A context that keeps ``cmd_sched_tile_ready`` high is granted within 30
+``scn_ctx_sched_bound`` A context that keeps ``cmd_sched_tile_ready`` high is granted within 36
                         cycles. The stager model takes a granted tile into its slot one cycle
-                        after the grant, commits it when the stream is idle, streams it for one
-                        cycle and reads free one cycle after the slot empties. The owner (charged
+                        after the grant, with its cost of one cycle on the tile cost port in the
+                        same cycle, commits it when the stream is idle, streams it for one cycle
+                        and reads free one cycle after the slot empties. The owner (assigned
                         context) is the streaming or pending context. Every enabled context is
                         backlogged, both are low priority, and there are no faults or cancels.
 ======================= =============================================================================
 
-The bound of 30 cycles covers one turn of the other context (at most three
-tiles at one tile per five cycles, plus the turn change), the first turn of
-the waiting context lost after reset (section 8.4) and the grant latency.
-Waits of 21 cycles are reached, because the same proof with a bound of 20
-fails at step 23. The depth of 40 cycles checks only waits that begin in the
-first 10 cycles after reset.
+The bound of 36 cycles covers one turn of the other context (at most six
+one-cycle tiles at weight 2 and ``QUANTUM`` 3, at up to five cycles per tile),
+the turn change and the grant latency. Waits of 33 cycles are reached,
+because the same proof with a bound of 32 fails at step 35. The depth of 52
+cycles checks only waits that begin in the first 16 cycles after reset.
 
 Bursts are issued only with ``window_ok`` set (``burst_ready`` in
 ``scn_dma``), but that wiring, the fetch window check, AW and B are proved
@@ -589,16 +590,62 @@ checkers added, the ``spad``, ``dma`` and ``ctx_sched`` unit tests pass.
 8.4 Findings
 ------------
 
-The scheduler registers the quantum (``quantum_q``), which is zero in the
-first cycle after reset. A context whose turn starts in that cycle gains no
-credit and passes its turn, so it waits one more round after reset.
+Each tile is now charged its own array cycles once (interface
+specification, section 6.11). Before, the deficit was charged one cycle for
+every cycle in which the array was assigned to the context, and the
+holder's next tile was granted at the commit of its current tile, before
+any of that tile had been charged. A context with a quantum below one tile
+then ran two tiles per turn and passed the round after, and every turn of a
+context that had been switched out paid its restore wait and the start of
+its first tile out of its own quantum. The reservation of section 3.1 of the
+microarchitecture document removes both. The following runs show the
+difference.
 
-A context is charged for pending and streaming cycles, so a tile can cost
-more than one quantum when ``QUANTUM`` is small. The context then skips
-whole rounds until its deficit is positive again. With ``QUANTUM`` 2 and
-tiles of two cycles, waits above 50 cycles were found with two contexts.
-The default ``QUANTUM`` of 256 equals the longest tile, which keeps the
-overshoot within one quantum apart from restore waits.
+* ``ctx_sched_short`` (a weight-15 context with 128-cycle tiles beside a
+  weight-4 context with 8-cycle tiles, ``QUANTUM`` 8) now runs one long tile
+  per turn. The long-tile context passes one round in sixteen and never two
+  in a row, so the other context runs at most eight tiles in a row, and the
+  service per weight unit of the two stays within two long tiles. The same
+  testbench against the scheduler before the change stops at its first
+  check (the first turn took a tile after 128 of 120 cycles), and with that
+  check and the two-tiles-in-a-row check reported instead of failing, it
+  fails on the other context running twelve tiles in a row.
+* Turns start only once the registered quantum is loaded, one cycle after
+  reset, so a context whose work is offered in the first cycle after reset
+  takes the first turn with a full quantum. Both scheduler tests check the
+  first turn after every reset (it goes to the lowest ready context of its
+  level, its tiles reach its quantum, and between low-priority contexts it
+  takes no tile past it). Removing that gate alone is not caught, because
+  the round skip then adds the zero quantum of the first cycle as an empty
+  round and the turn starts one cycle later with the loaded quantum.
+* The bound of ``scn_ctx_sched_bound`` rose from 30 to 36 cycles, because a
+  one-cycle tile now costs one cycle of credit where it also paid its wait
+  in the stager, so a turn takes more tiles. The proof harness also cut the
+  chosen tile length to one bit before it was compared with ``TILE_MAX``,
+  so a choice of 2 gave a tile of length 0 that streamed for two cycles.
+  The length is now compared at the width of the choice.
+
+The unit tests measure shares and the round-robin rule on the cycles in
+which tiles stream, as the top-level cases do, and the budget on the cycles
+in which the array is assigned. Busy counters count assigned cycles as
+before.
+
+``share_weighted_1124`` now meets the fair-sharing target (section 9). In
+the same run ``preempt_alternate_short_dr2`` still fails with two saves of
+context 0 where it needs six. The commit cycles of both contexts, taken with
+``WAIT_TILE`` lines added to a copy of its host script, show why. Context 1
+commits 15 of its 24 tiles (cycles 1,931 to 3,705) before context 0 commits
+its first (cycle 3,818), because context 0 first loads its 64×2048 operands.
+At ``QUANTUM`` 8 context 1 takes four 8-cycle tiles per turn, so its nine
+remaining tiles give context 0 at most three switches in mid-block, and six
+saves cannot be reached with the stimulus as it stands. Each 8-cycle tile of
+context 1 starts a new output block and waits about 105 cycles in the
+stager's pending slot for the shadow chain, which the rule of section 6.11
+of the interface specification does not charge. A turn of context 1 therefore
+holds the array for about 450 cycles while it is charged 32, and at the
+default ``QUANTUM`` a context of 8-cycle single-tile blocks would hold the
+array for about 14,000 cycles per turn of weight 4. The share of busy cycles
+stays exact, but the wait of the other contexts grows with it.
 
 An unbounded proof of the grant bound with ``abc pdr`` did not converge
 within five minutes, so the proof above is bounded.
@@ -619,14 +666,14 @@ Target              Requirement                   Case                         M
 =================== ============================= ============================ ==========================================
 Utilization         at least 80% of the cycles    ``utilization_mxfp4_256``    87.4% (32,768 array cycles of 37,490)
                     from doorbell to interrupt
-Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      missed, 3.14 points worst over 2 windows
-                    within 3 points of its share                               (weight 1 at 9.85%, weight 4 at 53.14%)
-                    in every 100,000-cycle window
+Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      0.08 points worst over 2 windows (weight 1
+                    within 3 points of its share                               at 12.47% to 12.52%, weight 2 at 24.93% to
+                    in every 100,000-cycle window                              25.02%, weight 4 at 49.99% to 50.08%) (1)
                     after the first
-Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         430 cycles in both cases
+Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         422 cycles in both cases (1)
                     doorbell                      ``iso_hp_mxfp4_64``
-Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.6% (3,618 of 3,459 cycles) and
-                                                  ``iso_hp_mxfp4_64``          113.1% (2,174 of 1,923 cycles)
+Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.3% (3,607 of 3,459 cycles) and
+                                                  ``iso_hp_mxfp4_64``          107.7% (2,072 of 1,923 cycles) (1)
 Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.262 bytes per cycle over 17,151 cycles
                     the bounds of interface                                    at a configured 16.000, within the bounds
                     section 6.12
@@ -634,17 +681,22 @@ Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         a
                     open on the port
 =================== ============================= ============================ ==========================================
 
-All figures were measured by one ``make test`` run of the whole suite with
-``SEED`` 1 on the final design. The counter checks of
-``counters_two_contexts`` passed in the same run: the busy counters were
-105.1% and 101.5% of the model's array cycles, and the byte counters equal
-to the port counts.
+The rows marked (1) were measured after the scheduler began to charge each
+tile its array cycles, by ``scripts/run_tests.sh`` (the script behind ``make
+test``) on the scheduler, isolation, preemption, watchdog, counter, token
+bucket and utilization cases with ``SEED`` 1, in which the utilization, token
+bucket and tag figures came out as in the table. That run predates the
+registered level inputs of the scheduler (microarchitecture document,
+section 3.1), which only the unit tests, the proof and the mutants have run
+against. The other rows were measured by one ``make test`` run of the whole
+suite with ``SEED`` 1 before. The counter checks of ``counters_two_contexts``
+passed in the later run: the busy counters were 100.8% and 101.4% of the
+model's array cycles, and the byte counters equal to the port counts.
 
-The weight-1 contexts of ``share_weighted_1124`` get less than their share
-and the weight-4 context more. The scheduler grants the holder's next tile
-before its current tile is charged (known issues), which lets every turn
-run one tile past its quantum; that this causes the deviation is likely but
-was not shown. The isolation cases also print the most low-priority reads and
+The weight-1 contexts of ``share_weighted_1124`` had got 9.85% to 13.85% and
+the weight-4 context up to 53.14% (3.14 points) while the scheduler charged
+every assigned cycle and granted the holder's next tile before its current
+tile was charged (section 8.4). The isolation cases also print the most low-priority reads and
 writes open over the whole run (32 and 16), including the time before the
 high-priority context is enabled, when no cap applies. The cap itself is
 checked on every cycle while it applies.
