@@ -420,9 +420,9 @@ def expand(name, spec):
         build = ContextBuild(ctx_spec, memory)
         builds[build.ctx] = build
         build.add_batches()
-        # A context that can lose the array in mid-block needs a save area
-        # inside its own partition, because a save outside it is a fault
-        if ctx_spec.get("save_area"):
+        # Every context gets a save area inside its own partition unless the
+        # case says otherwise, because a save outside it is a fault
+        if ctx_spec.get("save_area", True):
             build.save_addr = build.spad.take(scenario.SAVE_BYTES, scenario.SAVE_BYTES)
         entries = 1 << build.ring_log2
         if max(b - a for a, b in zip([0] + build.batch_ends, build.batch_ends)) > entries:
@@ -501,6 +501,7 @@ def expand(name, spec):
         if npu.contexts[ctx].state != reg.STATE_FAULTED:
             script.add("TILES_DONE", ctx)
     script.add("END")
+    scenario.check_save_areas(name, builds)
     script.tiles = scenario.tile_lines(builds)
 
     # Output regions of a faulted context are not compared

@@ -103,6 +103,39 @@ def tile_lines(builds):
     return lines
 
 
+def descriptor_ranges(d):
+    """Scratchpad ranges (first, last) that a descriptor may touch."""
+    if d["opcode"] in (desc.OP_DMA_LOAD, desc.OP_DMA_STORE):
+        return [desc.dma_range(d)]
+    ranges = {desc.OP_GEMM: desc.gemm_ranges, desc.OP_CONV: desc.conv_ranges,
+              desc.OP_ATTN: desc.attn_ranges, desc.OP_VECTOR: desc.vector_ranges}
+    return ranges[d["opcode"]](d) if d["opcode"] in ranges else []
+
+
+def check_save_areas(name, builds):
+    """Where another context can take the array, a context with a tile that
+    does not end its output block is saved into its save area. Without one
+    the save is a partition fault, so the case would test the wrong thing."""
+    if len(builds) < 2:
+        return
+    for ctx, build in sorted(builds.items()):
+        if all(final_k for _, _, final_k, _ in context_tiles(build)):
+            continue
+        save = getattr(build, "save_addr", None)
+        if save is None:
+            raise ValueError(f"{name}: context {ctx} can be saved in mid-block but has no save area")
+        last = save + SAVE_BYTES - 1
+        if not desc.range_in_partition(save, last, build.granules):
+            raise ValueError(f"{name}: save area of context {ctx} leaves its partition")
+        for words in build.ring:
+            d = desc.decode(words)
+            if desc.check(d, build.granules):
+                continue
+            for first, end in descriptor_ranges(d):
+                if first <= last and end >= save:
+                    raise ValueError(f"{name}: save area of context {ctx} overlaps {first:#x} to {end:#x}")
+
+
 # ----------------------------------------------------------------------------
 # Model with watchdog faults
 # ----------------------------------------------------------------------------
@@ -550,6 +583,7 @@ class Scenario:
         for item in spec["script"]:
             self.step(item)
         s.add("END")
+        check_save_areas(self.name, self.builds)
         s.tiles = tile_lines(self.builds)
         return init_memory, s, self.expected(init_memory), self.irq_lines()
 
