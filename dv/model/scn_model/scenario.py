@@ -79,6 +79,7 @@ def attn_tiles(d):
 
 
 ARRAY_TILES = {desc.OP_GEMM: gemm_tiles, desc.OP_CONV: conv_tiles, desc.OP_ATTN: attn_tiles}
+JOB_OPCODES = {"gemm": desc.OP_GEMM, "conv": desc.OP_CONV, "attn": desc.OP_ATTN}
 
 
 def context_tiles(build):
@@ -244,7 +245,7 @@ def gemm_job(g_mod, build, job):
     else:
         g["out_addr"] = build.spad.take(rows_padded * g["out_pitch"] * 16)
         if "out" in job:
-            operands[job["out"]] = {"out_addr": g["out_addr"]}
+            operands[job["out"]] = {"out_addr": g["out_addr"], "g": dict(g)}
     repeat = job.get("repeat", 1)
     for index in range(repeat):
         last = index == repeat - 1
@@ -287,6 +288,19 @@ def load_job(build, job):
                         desc.ceil16(row_bytes), 0, wait=wait, irq=job.get("irq", False)))
 
 
+def store_job(build, job):
+    """A fenced DMA_STORE of a named GEMM output, so it follows every earlier
+    descriptor of the batch without holding the DMA queue while they run."""
+    g = build.operands[job["out"]]["g"]
+    lane_bytes, _ = desc.out_lane_bytes(g["out_fmt"])
+    row_bytes = desc.ceil_div(g["n"], 32) * lane_bytes
+    size = row_bytes * g["m"]
+    mem = build.out.take(size)
+    build.outputs.append((mem, size))
+    build.emit(desc.dma(desc.OP_DMA_STORE, mem, g["out_addr"], row_bytes, g["m"], 1, row_bytes, 0,
+                        g["out_pitch"] * 16, 0, fence=True, irq=job.get("irq", False)))
+
+
 def stuck_job(build, job):
     """A DMA_STORE that waits on an event that nothing signals."""
     build.has_stuck = True
@@ -305,6 +319,8 @@ def add_job(g_mod, build, job):
         load_job(build, job)
     elif kind == "stuck":
         stuck_job(build, job)
+    elif kind == "store":
+        store_job(build, job)
     else:
         build.add_job(job)
     if getattr(build, "has_stuck", False) and build.event > NEVER_EVENT:
@@ -327,7 +343,7 @@ class Scenario:
         self.free = []
         self.ring_start = {}
         self.batch_start = {}
-        self.gemm_positions = {}
+        self.job_positions = {}
 
     # ------------------------------------------------------------------------
     # Contexts
@@ -352,8 +368,10 @@ class Scenario:
                     add_job(self.g, build, job)
                 build.batch_ends.append(len(build.ring))
                 build.batch_outputs = getattr(build, "batch_outputs", []) + [len(build.outputs)]
-            self.gemm_positions[ctx] = [position for position, words in enumerate(build.ring)
-                                        if desc.decode(words)["opcode"] == desc.OP_GEMM]
+            self.job_positions[ctx] = {}
+            for position, words in enumerate(build.ring):
+                opcode = desc.decode(words)["opcode"]
+                self.job_positions[ctx].setdefault(opcode, []).append(position)
             self.ring_start[ctx] = 0
             build.batches_run = 0
 
@@ -468,9 +486,10 @@ class Scenario:
         context.irq_status = 0
         self.rises[ctx] += 1
 
-    def tile_index(self, ctx, gemm, tile):
-        """Index in the context's tile list of tile `tile` of its GEMM number `gemm`."""
-        position = self.gemm_positions[ctx][gemm]
+    def tile_index(self, ctx, job, tile, opcode=desc.OP_GEMM):
+        """Index in the context's tile list of tile `tile` of its job number
+        `job` among the jobs with this opcode."""
+        position = self.job_positions[ctx][opcode][job]
         tiles = context_tiles(self.builds[ctx])
         indices = [i for i, item in enumerate(tiles) if item[0] == position]
         return indices[tile]
@@ -489,9 +508,10 @@ class Scenario:
         elif op == "mark":
             s.add("MARK", args[0])
         elif op == "wait_tile":
-            ctx, gemm, tile, delta = args[:4]
+            ctx, job, tile, delta = args[:4]
             opts = args[4] if len(args) > 4 else {}
-            s.add("WAIT_TILE", ctx, self.tile_index(ctx, gemm, tile), delta,
+            opcode = JOB_OPCODES[opts.get("job", "gemm")]
+            s.add("WAIT_TILE", ctx, self.tile_index(ctx, job, tile, opcode), delta,
                   opts.get("timeout", 200_000), opts.get("lead", -1))
         elif op == "lead":
             s.add("LEAD", args[0], args[1])
