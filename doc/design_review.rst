@@ -71,7 +71,7 @@ The following table lists every finding.
      - Low-priority fetches across ring ends fill 14 read tags, or a slow softmax epilogue holds the chain, pushing the high-priority start past 1,000 cycles.
      - high
      - Low-priority fetches count against the low-priority cap, two read tags are reserved for high priority, a 32-row drain buffer follows the chain, and every epilogue takes at most eight cycles per row.
-     - Unit test ``dma`` scenario ``lpcap``. Top-level cases ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` with low-priority contexts fetching across their ring ends. Low-priority ATTN is not part of them (known issues).
+     - Unit test ``dma`` scenario ``lpcap``. Top-level cases ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` with low-priority contexts fetching across their ring ends, and ``iso_hp_mxfp8_64_lp_attn``, in which three of the seven low-priority contexts run ATTN and the high-priority job is rung at their S tiles.
    * - DR-10
      - Restore bandwidth was missing from the scratchpad budget.
      - medium

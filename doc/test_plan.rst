@@ -132,6 +132,15 @@ into bursts at 1 KiB boundaries, and the cases place every such fault at the
 first burst of a 1 KiB-aligned row so that the syndrome does not depend on the
 cut.
 
+Every context gets a 4 KiB save area at a 4 KiB boundary inside its own
+partition unless its spec sets ``save_area`` false. In a case of two or
+more contexts, a context whose tile list holds a tile that does not end its
+output block can be saved in mid-block, so the generator refuses the case
+when that context has no save area, when the area leaves the partition or
+when it overlaps a scratchpad range of any of the context's descriptors. A
+save outside the partition would be a partition fault, and one over a
+tensor would overwrite the context's own data.
+
 2.2 Host script
 ---------------
 
@@ -220,11 +229,11 @@ and commit cycles of each switch.
 
 The cases of this round are listed in the following table. Each context sets
 up its granules, stream ID, one read and write window over its own 16 MiB of
-memory, its ring and its interrupt enables, waits for ACTIVE and rings its
-doorbell. Each GEMM job is DMA_LOAD of A, of B and of both scale tensors, each
-waiting on the previous load's event, then the GEMM waiting on the last load,
-then DMA_STORE of C (and of C's scales) waiting on the GEMM with the interrupt
-bit.
+memory, its ring, a 4 KiB save area inside its own partition and its interrupt
+enables, waits for ACTIVE and rings its doorbell. Each GEMM job is DMA_LOAD of
+A, of B and of both scale tensors, each waiting on the previous load's event,
+then the GEMM waiting on the last load, then DMA_STORE of C (and of C's
+scales) waiting on the GEMM with the interrupt bit.
 
 ========================== ============================================== ========== ===========================
 Case                       Shows                                          Finding    Cover points
@@ -303,6 +312,12 @@ Case                             Shows                                          
                                  completion within 125% of standalone
 ``iso_hp_mxfp4_64``              The same with MXFP4 operands, a measurement    DR-5,      as above
                                  of the mechanism until MXFP8 inputs are built  DR-9
+``iso_hp_mxfp8_64_lp_attn``      The same job rung three times while contexts   DR-5,      as above, ATTN
+                                 1, 3 and 5 run ATTN (D of 32, 64 and 256) and  DR-9       epilogues ahead of the
+                                 the other four GEMMs with loads and copies                high-priority blocks
+``preempt_attn_split_s``         A high-priority GEMM rung while the first K    --         save and restore of an
+                                 range of an S tile with D=288 runs, so the                S block
+                                 ATTN context is saved in mid-block
 ``tbkt_rate_window``             16 bytes per cycle with a 4 KiB bucket beside  --         ``METRIC tbkt``
                                  an unlimited context, per 2,048-cycle window
 ``tbkt_lp_tag_caps``             Six low-priority streams at 200 cycles of      DR-5,      ``METRIC lp_tags``
@@ -313,12 +328,19 @@ Case                             Shows                                          
                                  counts and the model's tile cycles                        context reset
 ================================ ============================================== ========== ===========================
 
-The isolation cases measure the standalone latency first, in the same run
-with the other contexts idle, from the doorbell of the GEMM and store to the
-rise of the interrupt. The loaded run is rung once the last low-priority
-context has started its GEMMs. Faulting contexts ring their doorbell 150
-cycles after the others, so that their fault meets bursts of at least two
-other streams, which ``INFLIGHT_AT_IRQ`` checks.
+The isolation cases measure the standalone latency first, in the same run with
+the other contexts idle, from the doorbell of the GEMM and store to the rise
+of the interrupt. The loaded run is rung once the last low-priority context
+has started its GEMMs. In ``iso_hp_mxfp8_64_lp_attn`` each of the three loaded
+runs is rung at the commit of an S tile of one ATTN context, so that the
+high-priority job arrives while that S block drains into the softmax epilogue.
+Each run is checked against the start and completion limits on its own, and
+``START_AFTER`` checks that every ATTN context committed tiles after the
+doorbell it straddles. The low-priority GEMM contexts of this case store their
+outputs behind a fenced DMA_STORE, so that their saved and restored blocks are
+compared with the model. Faulting contexts ring their doorbell 150 cycles
+after the others, so that their fault meets bursts of at least two other
+streams, which ``INFLIGHT_AT_IRQ`` checks.
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first
@@ -597,7 +619,29 @@ error responses and the exact 200-cycle latency were all seen.
 4. Not yet covered
 ==================
 
-No isolation case runs ATTN in the low-priority contexts yet (DR-9), and the
-isolation and fair-sharing cases do not finish within the 900-second limit
-of one case at the current simulation speed, so DR-5, DR-9 and DR-10 have no
-completed top-level run.
+The isolation and fair-sharing cases complete within the 900-second limit
+of one case and run in ``make test``. The whole suite last ran in the CI
+run recorded in the verification document (section 7), where
+``share_weighted_1124`` took 10.5 minutes. For this section one ``make
+test`` run with ``SEED`` 1 and ``TESTS`` naming ``iso_hp_mxfp8_64``,
+``iso_hp_mxfp8_64_lp_attn``, ``preempt_attn_split_s`` and the 51 cases
+whose host script gained a save area (section 2.1) ended with 53 passed
+and 1 failed, the failure being ``preempt_attn_split_s``. The
+``iso_hp_mxfp8_64_lp_attn`` case simulates 84,000 cycles. The other
+cases, ``share_weighted_1124`` and ``iso_hp_mxfp4_64`` among them, were
+not run again.
+
+The following gaps remain.
+
+* The loaded runs of ``iso_hp_mxfp8_64_lp_attn`` are rung at the commit of
+  one ATTN context's S tile, but the blocks of the other ATTN contexts fall
+  where the scheduler puts them. The case therefore does not force the
+  worst case of DR-9, in which two softmax blocks wait in the epilogue and
+  the drain buffer when the high-priority tile arrives.
+* The ATTN contexts of the isolation case have S tiles of one K range, so
+  they are never saved in mid-block there. An S block saved in mid-block is
+  covered only by ``preempt_attn_split_s``, which fails (known issues).
+* The low-priority GEMMs of ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` do
+  not store their outputs, so their saved and restored blocks are compared
+  with the model only in ``iso_hp_mxfp8_64_lp_attn`` and the preemption
+  cases.

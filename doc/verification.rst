@@ -623,10 +623,13 @@ Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      m
                     within 3 points of its share                               (weight 1 at 9.85%, weight 4 at 53.14%)
                     in every 100,000-cycle window
                     after the first
-Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         430 cycles in both cases
-                    doorbell                      ``iso_hp_mxfp4_64``
+Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         430 cycles in both cases, and 368, 279
+                    doorbell                      ``iso_hp_mxfp4_64``,         and 360 cycles in the three loaded runs
+                                                  ``iso_hp_mxfp8_64_lp_attn``  of ``iso_hp_mxfp8_64_lp_attn``
 Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.6% (3,618 of 3,459 cycles) and
-                                                  ``iso_hp_mxfp4_64``          113.1% (2,174 of 1,923 cycles)
+                                                  ``iso_hp_mxfp4_64``,         113.1% (2,174 of 1,923 cycles), and
+                                                  ``iso_hp_mxfp8_64_lp_attn``  102.7%, 100.1% and 102.5% (3,553, 3,464
+                                                                               and 3,545 of 3,459 cycles)
 Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.262 bytes per cycle over 17,151 cycles
                     the bounds of interface                                    at a configured 16.000, within the bounds
                     section 6.12
@@ -635,10 +638,19 @@ Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         a
 =================== ============================= ============================ ==========================================
 
 All figures were measured by one ``make test`` run of the whole suite with
-``SEED`` 1 on the final design. The counter checks of
-``counters_two_contexts`` passed in the same run: the busy counters were
-105.1% and 101.5% of the model's array cycles, and the byte counters equal
-to the port counts.
+``SEED`` 1 on the final design, except those of ``iso_hp_mxfp8_64_lp_attn``.
+The counter checks of ``counters_two_contexts`` passed in the same run: the
+busy counters were 105.1% and 101.5% of the model's array cycles, and the
+byte counters equal to the port counts.
+
+The figures of ``iso_hp_mxfp8_64_lp_attn`` were measured by a later
+``make test`` run with ``SEED`` 1 on the same RTL, whose ``TESTS`` named
+that case, ``iso_hp_mxfp8_64`` and the cases whose host script gained a
+save area (test plan, section 2.1). That run gave the figures above for
+``iso_hp_mxfp8_64`` again. In ``iso_hp_mxfp8_64_lp_attn`` three
+low-priority contexts run ATTN, and the high-priority job is rung at the
+commit of an S tile of contexts 5, 3 and 1 in turn (test plan, section
+2.3).
 
 The weight-1 contexts of ``share_weighted_1124`` get less than their share
 and the weight-4 context more. The scheduler grants the holder's next tile
