@@ -52,9 +52,13 @@ its features and no known data corruption or hang.
      - The write-back lane that stores an S row's maximum, sum and rescale
        factor (``vec_quant_values``) is tied to zero in the quantizer unit
        test, so only the top-level ATTN cases exercise it.
-   * - Low-priority ATTN under isolation
-     - No isolation case runs a low-priority ATTN job beside the
-       high-priority one.
+   * - ATTN saved in mid-block
+     - An S tile of more than one K range (FP8 with D above 256) that is
+       preempted between its K ranges resumes with a wrong S block, so the
+       whole ATTN output differs from the model. In
+       ``preempt_attn_split_s`` 9,226 of 9,504 output bytes differ, while
+       the same job alone passes and an ATTN of one K range is saved and
+       restored correctly (``make test``).
    * - Scratchpad ready timing
      - The lane ready is formed combinationally through bank decode and
        arbitration and misses 2.5 ns by 0.47 ns at four banks
