@@ -637,15 +637,17 @@ context 0 where it needs six. The commit cycles of both contexts, taken with
 commits 15 of its 24 tiles (cycles 1,931 to 3,705) before context 0 commits
 its first (cycle 3,818), because context 0 first loads its 64×2048 operands.
 At ``QUANTUM`` 8 context 1 takes four 8-cycle tiles per turn, so its nine
-remaining tiles give context 0 at most three switches in mid-block, and six
-saves cannot be reached with the stimulus as it stands. Each 8-cycle tile of
-context 1 starts a new output block and waits about 105 cycles in the
-stager's pending slot for the shadow chain, which the rule of section 6.11
-of the interface specification does not charge. A turn of context 1 therefore
-holds the array for about 450 cycles while it is charged 32, and at the
-default ``QUANTUM`` a context of 8-cycle single-tile blocks would hold the
-array for about 14,000 cycles per turn of weight 4. The share of busy cycles
-stays exact, but the wait of the other contexts grows with it.
+remaining tiles give context 0 about three switches, and the two that fell in
+mid-block are the two saves. Each 8-cycle tile of context 1 starts a new
+output block, and its tiles commit about 113 cycles apart also while it runs
+alone (cycles 2,012 to 3,705), so each waits about 105 cycles in the stager
+before it starts, which the rule of section 6.11 of the interface
+specification does not charge. A turn of context 1 therefore held the array
+for about 450 cycles while it was charged 32. By the same measure, which was
+not run, a context of 8-cycle single-tile blocks would hold the array for
+about 14,000 cycles per turn of weight 4 at the default ``QUANTUM``. The
+share of busy cycles stays exact, but the wait of the other contexts grows
+with it.
 
 An unbounded proof of the grant bound with ``abc pdr`` did not converge
 within five minutes, so the proof above is bounded.
