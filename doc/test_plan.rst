@@ -619,7 +619,7 @@ error responses and the exact 200-cycle latency were all seen.
 4. Not yet covered
 ==================
 
-The isolation and fair-sharing cases complete within the 900-second limit
+The isolation and fair-sharing cases complete within the 1,800-second limit
 of one case and run in ``make test``. The whole suite last ran in the CI
 run recorded in the verification document (section 7), where
 ``share_weighted_1124`` took 10.5 minutes. For this section one ``make
