@@ -482,14 +482,56 @@ kernel position at least nine items after it was written, which covers the
 five add stages. The first position adds -0.0, which returns every product
 unchanged. A group starts only when the rows of the group two before it have
 left its bank. Groups wholly past ``m_valid`` are not read, and their rows
-leave as zero.
+leave as zero. Rows past ``m_valid`` in a group that is read are issued as
+padded items. Skipping them would save at most one cycle per kernel position,
+because the sum of a row must be written before the same row is read for the
+next position, which takes eight cycles from one item to the next of that row.
 
 With every lane granted, a DWCONV tile issues one item per cycle, so a group
 of eight output pixels takes ``9 × KH × KW`` cycles, 1.125 read slots per
 kernel position and output row. The following table gives the stages of a
 pixel from the head of the item queue.
 
-==================== ====== =====================================
+==================== ====== ============================================
+Step                 Stages Content
+==================== ====== ============================================
+Queue read           1      words of the item from the lane banks
+Pixel register       1      converted pixel and the position's weights
+``scn_vec_fmul``     7      product
+``scn_vec_fadd``     5      sum with the bank row, or with -0.0
+Bank write           1      row sum, marked final at the last position
+==================== ====== ============================================
+
+The words of the item queue and the sums of both banks are held in
+``scn_sram_sp`` instances, listed in the following table. Each read lane
+keeps its words in two banks of four words, which it fills in turn, and the
+head reads them in the same turn. A landing that meets a read of its bank
+waits one cycle in a held word of the lane, and the next landing and the next
+read then both go to the other bank, so the held word always finds its bank
+free. The sums are split by row parity into two RAMs, each holding four rows
+of both banks. The addend of a pixel is read one cycle before its add, and
+the addend reads and the sum writes both step through the rows in order, so a
+sum that meets a read of its RAM is held one cycle under the same rule.
+Rows leave in tile order through two output slots, one per row parity. A final
+sum whose row is the next to leave goes straight into its free slot, and a row
+that finds its slot taken is read back from the RAM in a cycle that neither the
+addend read nor a sum write uses.
+
+================== ========= ====== ======= ====================================
+Instance           Words     Width  Count   Content
+================== ========= ====== ======= ====================================
+``u_words``        4         128    16      item words, two banks per read lane
+``u_sums``         8         1,024  2       row sums, even and odd rows
+================== ========= ====== ======= ====================================
+
+The held words, the held sum and the two output slots remain flops, 4,096
+bits in all, in place of the 24,576 bits of the queue words and sum banks.
+Each ``u_sums`` instance holds 8,192 bits and maps to four
+``fakeram7_64x256`` macros on ASAP7. Each ``u_words`` instance holds 512
+bits, below the 4,096-bit threshold of the wrapper, so on ASAP7 the item
+queue stays in flops inside the wrappers, with a 128-bit read register per
+instance.
+
 SOFTMAX and LAYERNORM rows pass through ``scn_vec_norm`` between the tile
 reader and the epilogue input. It splits a row into eight chunks of four lanes
 and sends one chunk per cycle into a fixed-latency pipeline, so a row is taken

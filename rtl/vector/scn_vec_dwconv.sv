@@ -23,7 +23,8 @@ module scn_vec_dwconv
     input  logic          [RD_LANES-1:0]                   spad_dw_req_ready,
     input  logic          [RD_LANES-1:0][SpadWordBits-1:0] spad_dw_rdata,
 
-    // Pixel words out for the job reader's MX conversion, and the result back
+    // Words of the item popped a cycle earlier for the job reader's MX
+    // conversion, and the converted pixel back
     output logic [RD_LANES-1:0][SpadWordBits-1:0] dw_job_pixel_words,
     output logic [         7:0]                   dw_job_pixel_scale,
     input  logic [   LANES-1:0][       Fp32W-1:0] job_dw_pixel,
@@ -74,8 +75,8 @@ module scn_vec_dwconv
       .read_mac_head_valid(head_valid),
       .mac_read_head_pop  (head_pop),
       .read_mac_head      (head),
-      .read_mac_head_words(dw_job_pixel_words),
-      .read_mac_head_scale(dw_job_pixel_scale)
+      .read_mac_pop_words (dw_job_pixel_words),
+      .read_mac_pop_scale (dw_job_pixel_scale)
   );
 
   scn_vec_dwconv_mac #(
@@ -89,7 +90,7 @@ module scn_vec_dwconv
       .read_mac_head_valid(head_valid),
       .mac_read_head_pop  (head_pop),
       .read_mac_head      (head),
-      .read_mac_head_words(dw_job_pixel_words),
+      .read_mac_pop_words (dw_job_pixel_words),
       .job_mac_pixel      (job_dw_pixel),
       .job_mac_out_row    (job_dw_out_row),
       .mac_job_row_valid  (dw_job_row_valid),

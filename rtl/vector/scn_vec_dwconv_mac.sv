@@ -17,13 +17,13 @@ module scn_vec_dwconv_mac
     input logic       job_mac_start,
     input logic [5:0] job_mac_m_valid,
 
-    // Oldest item, its words and its pixel converted to FP32
+    // Oldest item, then the words of the popped item and its pixel in FP32
     input  logic                                          read_mac_head_valid,
     output logic                                          mac_read_head_pop,
     /* verilator lint_off UNUSEDSIGNAL */
     input  scn_dw_item_t                                  read_mac_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [RD_LANES-1:0][SpadWordBits-1:0] read_mac_head_words,
+    input  logic         [RD_LANES-1:0][SpadWordBits-1:0] read_mac_pop_words,
     input  logic         [   LANES-1:0][       Fp32W-1:0] job_mac_pixel,
 
     // Output rows in tile order
@@ -40,8 +40,13 @@ module scn_vec_dwconv_mac
   localparam int unsigned MulStages = 7;
   localparam int unsigned AddStages = 5;
   localparam int unsigned AddStage = 1 + MulStages;
+  localparam int unsigned ReadStage = AddStage - 1;
   localparam int unsigned SumStage = AddStage + AddStages;
   localparam int unsigned WordLanes = SpadWordBits / Fp32W;
+  localparam int unsigned RowBits = LANES * Fp32W;
+  localparam int unsigned SumParts = 2;
+  localparam int unsigned PartWords = DwBanks * DwGroupRows / SumParts;
+  localparam int unsigned PartAddrW = $clog2(PartWords);
   localparam logic [Fp32W-1:0] FpMinusZero = 32'h8000_0000;
 
   if (LANES * Fp32W != RD_LANES * SpadWordBits) begin : g_lane_check
@@ -54,6 +59,12 @@ module scn_vec_dwconv_mac
     logic                   bank;
     logic [DwGroupRowW-1:0] row;
   } meta_t;
+
+  // Sum RAM word of a row: the group bank and the row without its parity
+  function automatic logic [PartAddrW-1:0] part_addr(input logic bank,
+                                                     input logic [DwGroupRowW-2:0] row_pair);
+    return {bank, row_pair};
+  endfunction
 
   // ----------------------------------------------------------------------------
   // Item pop
@@ -72,22 +83,48 @@ module scn_vec_dwconv_mac
   assign pixel_pop = mac_read_head_pop && !read_mac_head.weight;
   assign weight_pop = mac_read_head_pop && read_mac_head.weight;
 
+  // The words of a popped item arrive from the queue banks a cycle later
+  logic  pixel_pop_q;
+  logic  weight_pop_q;
+  logic  padded_pop_q;
+  meta_t meta_pop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_pop_q  <= 1'b0;
+      weight_pop_q <= 1'b0;
+    end else begin
+      pixel_pop_q  <= pixel_pop;
+      weight_pop_q <= weight_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pixel_pop) begin
+      padded_pop_q         <= read_mac_head.padded;
+      meta_pop_q.first_tap <= read_mac_head.first_tap;
+      meta_pop_q.last_tap  <= read_mac_head.last_tap;
+      meta_pop_q.bank      <= read_mac_head.bank;
+      meta_pop_q.row       <= read_mac_head.row;
+    end
+  end
+
   logic [LANES-1:0][Fp32W-1:0] weight_q;
   logic [LANES-1:0][Fp32W-1:0] pixel_s1;
   logic [LANES-1:0][Fp32W-1:0] weight_s1;
 
   always_ff @(posedge clk) begin
-    if (weight_pop) begin
+    if (weight_pop_q) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        weight_q[lane] <= read_mac_head_words[lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
+        weight_q[lane] <= read_mac_pop_words[lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
       end
     end
   end
 
   // A padded position enters as +0.0, so an infinite weight still gives NaN
   always_ff @(posedge clk) begin
-    if (pixel_pop) begin
-      pixel_s1  <= read_mac_head.padded ? '0 : job_mac_pixel;
+    if (pixel_pop_q) begin
+      pixel_s1  <= padded_pop_q ? '0 : job_mac_pixel;
       weight_s1 <= weight_q;
     end
   end
@@ -98,25 +135,106 @@ module scn_vec_dwconv_mac
 
   logic  [SumStage:1] valid_q;
   meta_t [SumStage:1] meta_q;
-  meta_t              meta_s0;
-
-  assign meta_s0.first_tap = read_mac_head.first_tap;
-  assign meta_s0.last_tap  = read_mac_head.last_tap;
-  assign meta_s0.bank      = read_mac_head.bank;
-  assign meta_s0.row       = read_mac_head.row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[SumStage-1:1], pixel_pop};
+      valid_q <= {valid_q[SumStage-1:1], pixel_pop_q};
     end
   end
 
   always_ff @(posedge clk) begin
-    meta_q[1] <= meta_s0;
+    meta_q[1] <= meta_pop_q;
     for (int stage = 2; stage <= SumStage; stage++) begin
       meta_q[stage] <= meta_q[stage-1];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Sum RAMs
+  // ----------------------------------------------------------------------------
+
+  // Rows of both group banks sit in two single-port RAMs, even rows in part
+  // 0 and odd rows in part 1. Addend reads and sum writes each step through
+  // the rows in order, so they alternate parts. A sum that meets the addend
+  // read of its part waits one cycle in the held row, where the next read
+  // and the next sum go to the other part. Output reads take a part that
+  // neither uses.
+  logic                                  addend_read;
+  logic                                  sum_write;
+  logic                                  sum_blocked;
+  logic                                  held_valid_q;
+  logic                                  held_bank_q;
+  logic [DwGroupRowW-1:0]                held_row_q;
+  logic [    RowBits-1:0]                held_sum_q;
+  logic [   SumParts-1:0][  RowBits-1:0] part_rdata;
+  logic [   SumParts-1:0]                part_read;
+  logic [   SumParts-1:0]                part_held;
+  logic [   SumParts-1:0]                part_sum;
+  logic [   SumParts-1:0]                part_free;
+  logic [   SumParts-1:0]                part_out;
+  logic [   SumParts-1:0][PartAddrW-1:0] part_address;
+  logic [      LANES-1:0][    Fp32W-1:0] product_s8;
+  logic [      LANES-1:0][    Fp32W-1:0] addend_s8;
+  logic [      LANES-1:0][    Fp32W-1:0] sum_s13;
+  logic [    RowBits-1:0]                addend_row;
+  logic [  PartAddrW-1:0]                read_addr;
+  logic [  PartAddrW-1:0]                held_addr;
+  logic [  PartAddrW-1:0]                sum_addr;
+
+  // Output read state, defined with the output rows below
+  logic                                  out_fetch;
+  logic                                  out_fetch_part;
+  logic [  PartAddrW-1:0]                out_fetch_addr;
+
+  assign addend_read = valid_q[ReadStage] && !meta_q[ReadStage].first_tap;
+  assign sum_write = valid_q[SumStage];
+  assign sum_blocked = sum_write
+                    && (addend_read && meta_q[ReadStage].row[0] == meta_q[SumStage].row[0]
+                        || held_valid_q && held_row_q[0] == meta_q[SumStage].row[0]);
+
+  assign read_addr = part_addr(meta_q[ReadStage].bank, meta_q[ReadStage].row[DwGroupRowW-1:1]);
+  assign held_addr = part_addr(held_bank_q, held_row_q[DwGroupRowW-1:1]);
+  assign sum_addr = part_addr(meta_q[SumStage].bank, meta_q[SumStage].row[DwGroupRowW-1:1]);
+
+  for (genvar part = 0; part < SumParts; part++) begin : g_part
+    assign part_read[part] = addend_read && meta_q[ReadStage].row[0] == 1'(part);
+    assign part_held[part] = held_valid_q && held_row_q[0] == 1'(part);
+    assign part_sum[part] = sum_write && !sum_blocked && meta_q[SumStage].row[0] == 1'(part);
+    assign part_free[part] = !part_read[part] && !part_held[part] && !part_sum[part];
+    assign part_out[part] = out_fetch && out_fetch_part == 1'(part);
+    assign part_address[part] = part_read[part] ? read_addr
+                              : part_held[part] ? held_addr
+                              : part_sum[part] ? sum_addr : out_fetch_addr;
+
+    scn_sram_sp #(
+        .WORDS(PartWords),
+        .WIDTH(RowBits)
+    ) u_sums (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .ce   (part_read[part] || part_held[part] || part_sum[part] || part_out[part]),
+        .we   (part_held[part] || part_sum[part]),
+        .addr (part_address[part]),
+        .wdata(part_held[part] ? held_sum_q : sum_s13),
+        .rdata(part_rdata[part])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= sum_blocked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_blocked) begin
+      held_bank_q <= meta_q[SumStage].bank;
+      held_row_q  <= meta_q[SumStage].row;
+      held_sum_q  <= sum_s13;
     end
   end
 
@@ -124,19 +242,15 @@ module scn_vec_dwconv_mac
   // Lanes
   // ----------------------------------------------------------------------------
 
-  // Sums of the rows of two groups, one bank each. A sum is read for the
-  // next kernel position at least nine items after it was written, which
-  // covers the five add stages.
-  logic [DwBanks-1:0][DwGroupRows-1:0][LANES-1:0][Fp32W-1:0] acc_q;
-  logic [DwBanks-1:0][DwGroupRows-1:0]                       final_q;
-  logic [  LANES-1:0][      Fp32W-1:0]                       product_s8;
-  logic [  LANES-1:0][      Fp32W-1:0]                       addend_s8;
-  logic [  LANES-1:0][      Fp32W-1:0]                       sum_s13;
+  // A sum is read for the next kernel position at least nine items after it
+  // was written, which covers the five add stages, the held row and the
+  // read cycle
+  assign addend_row = part_rdata[meta_q[AddStage].row[0]];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // The first kernel position adds -0.0, which leaves every product as it is
     assign addend_s8[lane] = meta_q[AddStage].first_tap ? FpMinusZero
-                           : acc_q[meta_q[AddStage].bank][meta_q[AddStage].row][lane];
+                           : addend_row[Fp32W*lane+:Fp32W];
 
     scn_vec_fmul u_fmul (
         .clk           (clk),
@@ -155,22 +269,31 @@ module scn_vec_dwconv_mac
     );
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[SumStage]) begin
-      acc_q[meta_q[SumStage].bank][meta_q[SumStage].row] <= sum_s13;
-    end
-  end
-
   // ----------------------------------------------------------------------------
   // Output rows
   // ----------------------------------------------------------------------------
 
-  // Rows of groups past m_valid were never summed and leave as zero
-  logic [   DwGroupW-1:0] last_group_q;
-  logic [   DwGroupW-1:0] out_group;
-  logic [DwGroupRowW-1:0] out_index;
-  logic                   out_live;
-  logic                   out_bank;
+  // Rows leave in tile order through one slot per part. A final sum whose
+  // row is the next to leave and whose slot is free goes straight into the
+  // slot, so a group that is taken at once never reads its RAM rows back.
+  // Otherwise the row is read from its RAM when the part is free. Rows of
+  // groups past m_valid were never summed and leave as zero.
+  logic [   DwGroupW-1:0]                  last_group_q;
+  logic [    DwBanks-1:0][DwGroupRows-1:0] final_q;
+  logic [            5:0]                  fetch_row_q;
+  logic [   DwGroupW-1:0]                  fetch_group;
+  logic [DwGroupRowW-1:0]                  fetch_index;
+  logic                                    fetch_live;
+  logic                                    fetch_slot_free;
+  logic                                    fetch_q;
+  logic                                    fetch_part_q;
+  logic                                    capture;
+  logic [   SumParts-1:0]                  slot_valid_q;
+  logic [   SumParts-1:0][    RowBits-1:0] slot_row_q;
+  logic [   DwGroupW-1:0]                  out_group;
+  logic [DwGroupRowW-1:0]                  out_index;
+  logic                                    out_live;
+  logic                                    out_bank;
 
   always_ff @(posedge clk) begin
     if (job_mac_start) begin
@@ -178,23 +301,71 @@ module scn_vec_dwconv_mac
     end
   end
 
-  assign out_group         = job_mac_out_row[DwGroupRowW+:DwGroupW];
-  assign out_index         = job_mac_out_row[DwGroupRowW-1:0];
-  assign out_bank          = out_group[0];
-  assign out_live          = out_group <= last_group_q;
-  assign mac_job_row_valid = !out_live || final_q[out_bank][out_index];
-  assign mac_job_row_data  = out_live ? acc_q[out_bank][out_index] : '0;
+  assign fetch_group = fetch_row_q[DwGroupRowW+:DwGroupW];
+  assign fetch_index = fetch_row_q[DwGroupRowW-1:0];
+  assign fetch_live = !fetch_row_q[5] && fetch_group <= last_group_q;
+  assign fetch_slot_free = !slot_valid_q[fetch_index[0]]
+                        && !(fetch_q && fetch_part_q == fetch_index[0]);
+  assign capture = fetch_live && fetch_slot_free && sum_write && meta_q[SumStage].last_tap
+                && meta_q[SumStage].bank == fetch_group[0] && meta_q[SumStage].row == fetch_index;
+  assign out_fetch_part = fetch_index[0];
+  assign out_fetch_addr = part_addr(fetch_group[0], fetch_index[DwGroupRowW-1:1]);
+  assign out_fetch = fetch_live && fetch_slot_free && final_q[fetch_group[0]][fetch_index]
+                  && part_free[out_fetch_part];
+
+  assign out_group = job_mac_out_row[DwGroupRowW+:DwGroupW];
+  assign out_index = job_mac_out_row[DwGroupRowW-1:0];
+  assign out_bank = out_group[0];
+  assign out_live = out_group <= last_group_q;
+  assign mac_job_row_valid = !out_live || slot_valid_q[out_index[0]];
+  assign mac_job_row_data = out_live ? slot_row_q[out_index[0]] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_row_q  <= '0;
+      fetch_q      <= 1'b0;
+      slot_valid_q <= '0;
+    end else begin
+      if (job_mac_start) begin
+        fetch_row_q <= '0;
+      end else if (out_fetch || capture) begin
+        fetch_row_q <= fetch_row_q + 6'd1;
+      end
+      fetch_q <= out_fetch;
+      if (fetch_q) begin
+        slot_valid_q[fetch_part_q] <= 1'b1;
+      end
+      if (capture) begin
+        slot_valid_q[fetch_index[0]] <= 1'b1;
+      end
+      if (job_mac_row_take && out_live) begin
+        slot_valid_q[out_index[0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_fetch) begin
+      fetch_part_q <= out_fetch_part;
+    end
+    if (fetch_q) begin
+      slot_row_q[fetch_part_q] <= part_rdata[fetch_part_q];
+    end
+    if (capture) begin
+      slot_row_q[fetch_index[0]] <= sum_s13;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       final_q     <= '0;
       bank_busy_q <= '0;
     end else begin
-      if (valid_q[SumStage] && meta_q[SumStage].last_tap) begin
+      if (sum_write && meta_q[SumStage].last_tap && !capture) begin
         final_q[meta_q[SumStage].bank][meta_q[SumStage].row] <= 1'b1;
       end
-      if (job_mac_row_take && out_live) begin
-        final_q[out_bank][out_index] <= 1'b0;
+      if (out_fetch) begin
+        final_q[fetch_group[0]][fetch_index] <= 1'b0;
       end
       if (pixel_pop && group_start) begin
         bank_busy_q[read_mac_head.bank] <= 1'b1;
@@ -205,6 +376,7 @@ module scn_vec_dwconv_mac
     end
   end
 
-  assign mac_job_busy = valid_q != '0 || bank_busy_q != '0;
+  assign mac_job_busy = pixel_pop_q || weight_pop_q || valid_q != '0 || held_valid_q
+                     || bank_busy_q != '0;
 
 endmodule

@@ -23,23 +23,26 @@ module scn_vec_dwconv_read
     output logic         read_seq_item_ready,
     input  scn_dw_item_t seq_read_item,
 
+    // Oldest item, and the words and scale of the item popped a cycle earlier
+    output logic                                          read_mac_head_valid,
+    input  logic                                          mac_read_head_pop,
+    output scn_dw_item_t                                  read_mac_head,
+    output logic         [RD_LANES-1:0][SpadWordBits-1:0] read_mac_pop_words,
+    output logic         [         7:0]                   read_mac_pop_scale,
+
     // Scratchpad read lanes
     output logic          [RD_LANES-1:0]                   read_spad_req_valid,
     output scn_spad_req_t [RD_LANES-1:0]                   read_spad_req,
     input  logic          [RD_LANES-1:0]                   spad_read_req_ready,
-    input  logic          [RD_LANES-1:0][SpadWordBits-1:0] spad_read_rdata,
-
-    // Oldest item with its data
-    output logic                                          read_mac_head_valid,
-    input  logic                                          mac_read_head_pop,
-    output scn_dw_item_t                                  read_mac_head,
-    output logic         [RD_LANES-1:0][SpadWordBits-1:0] read_mac_head_words,
-    output logic         [         7:0]                   read_mac_head_scale
+    input  logic          [RD_LANES-1:0][SpadWordBits-1:0] spad_read_rdata
 );
 
   localparam int unsigned Entries = 8;
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned PtrW = EntryW + 1;
+  localparam int unsigned LaneBanks = 2;
+  localparam int unsigned BankWords = Entries / LaneBanks;
+  localparam int unsigned BankAddrW = $clog2(BankWords);
   localparam int unsigned ScaleLane = RD_LANES - 1;
   localparam logic [3:0] InFp32 = 4'd0;
   localparam logic [3:0] InMxfp8E4 = 4'd2;
@@ -47,8 +50,15 @@ module scn_vec_dwconv_read
 
   typedef struct packed {
     logic              valid;
+    logic              word;
     logic [EntryW-1:0] entry;
   } return_t;
+
+  // Word slot of one lane: the bank, then the row in the bank
+  typedef struct packed {
+    logic [BankAddrW-1:0] row;
+    logic                 bank;
+  } slot_t;
 
   // ----------------------------------------------------------------------------
   // Queue pointers
@@ -60,10 +70,13 @@ module scn_vec_dwconv_read
   logic         [RD_LANES-1:0][    PtrW-1:0] issue_ptr_q;
   scn_dw_item_t [ Entries-1:0]               item_q;
   logic         [ Entries-1:0][RD_LANES-1:0] need_q;
+  logic         [ Entries-1:0][RD_LANES-1:0] store_q;
   logic         [ Entries-1:0][RD_LANES-1:0] got_q;
   logic                                      push;
   logic                                      full;
+  logic                                      mx_in;
   logic         [RD_LANES-1:0]               item_need;
+  logic         [RD_LANES-1:0]               item_store;
   logic         [  EntryW-1:0]               head_entry;
   logic                                      lanes_past_head;
 
@@ -71,8 +84,10 @@ module scn_vec_dwconv_read
   assign read_seq_item_ready = !full;
   assign push                = seq_read_item_valid && !full;
   assign head_entry          = head_ptr_q[EntryW-1:0];
+  assign mx_in               = in_fmt_q != InFp32;
 
-  // Lanes that one item reads
+  // Lanes that one item reads, and those whose whole word it keeps. An MX
+  // pixel keeps only its scale byte from the scale lane.
   always_comb begin
     item_need = '0;
     if (seq_read_item.weight) begin
@@ -83,9 +98,13 @@ module scn_vec_dwconv_read
         InMxfp8E4, InMxfp8E5: item_need = RD_LANES'(3);
         default:              item_need = RD_LANES'(1);
       endcase
-      if (in_fmt_q != InFp32) begin
+      if (mx_in) begin
         item_need[ScaleLane] = 1'b1;
       end
+    end
+    item_store = item_need;
+    if (!seq_read_item.weight && mx_in) begin
+      item_store[ScaleLane] = 1'b0;
     end
   end
 
@@ -106,8 +125,9 @@ module scn_vec_dwconv_read
       in_fmt_q <= job_read_in_fmt;
     end
     if (push) begin
-      item_q[write_ptr_q[EntryW-1:0]] <= seq_read_item;
-      need_q[write_ptr_q[EntryW-1:0]] <= item_need;
+      item_q[write_ptr_q[EntryW-1:0]]  <= seq_read_item;
+      need_q[write_ptr_q[EntryW-1:0]]  <= item_need;
+      store_q[write_ptr_q[EntryW-1:0]] <= item_store;
     end
   end
 
@@ -141,7 +161,7 @@ module scn_vec_dwconv_read
       read_spad_req[lane].write = 1'b0;
       read_spad_req[lane].wdata = '0;
       read_spad_req[lane].word_addr = item_q[lane_entry[lane]].word_addr + SpadWordAddrW'(lane);
-      if (lane == ScaleLane && !item_q[lane_entry[lane]].weight && in_fmt_q != InFp32) begin
+      if (lane == ScaleLane && !store_q[lane_entry[lane]][lane]) begin
         read_spad_req[lane].word_addr = item_q[lane_entry[lane]].scale_addr[SpadAddrW-1:4];
       end
     end
@@ -184,10 +204,9 @@ module scn_vec_dwconv_read
   // Returns
   // ----------------------------------------------------------------------------
 
-  return_t [RD_LANES-1:0][SpadRdLatency-1:0]                   return_q;
-  logic    [ Entries-1:0][     RD_LANES-1:0][SpadWordBits-1:0] word_q;
-  logic    [ Entries-1:0][              7:0]                   scale_q;
-  return_t [RD_LANES-1:0]                                      landing;
+  return_t [RD_LANES-1:0][SpadRdLatency-1:0] return_q;
+  logic    [ Entries-1:0][              7:0] scale_q;
+  return_t [RD_LANES-1:0]                    landing;
 
   always_comb begin
     for (int lane = 0; lane < RD_LANES; lane++) begin
@@ -202,6 +221,7 @@ module scn_vec_dwconv_read
     end else begin
       for (int lane = 0; lane < RD_LANES; lane++) begin
         return_q[lane][0].valid <= lane_grant[lane];
+        return_q[lane][0].word  <= store_q[lane_entry[lane]][lane];
         return_q[lane][0].entry <= lane_entry[lane];
         for (int stage = 1; stage < SpadRdLatency; stage++) begin
           return_q[lane][stage] <= return_q[lane][stage-1];
@@ -218,22 +238,115 @@ module scn_vec_dwconv_read
     end
   end
 
-  // Read data arrives exactly SpadRdLatency cycles after the grant. An MX
-  // pixel keeps only its own scale byte of the scale word.
+  // Read data arrives exactly SpadRdLatency cycles after the grant
   always_ff @(posedge clk) begin
+    if (landing[ScaleLane].valid && !landing[ScaleLane].word) begin
+      scale_q[landing[ScaleLane].entry] <=
+          spad_read_rdata[ScaleLane][8*item_q[landing[ScaleLane].entry].scale_addr[3:0]+:8];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Word banks
+  // ----------------------------------------------------------------------------
+
+  // Each lane keeps its words in two single-port banks, which take the
+  // lane's landings and the head's reads in turn. A landing that meets a
+  // read of its bank waits one cycle in the lane's held word. The next
+  // landing and the next read both go to the other bank, so the held word
+  // always finds its bank free in the following cycle.
+  logic  [RD_LANES-1:0]                   lane_land;
+  logic  [RD_LANES-1:0]                   lane_read;
+  slot_t [RD_LANES-1:0]                   land_slot_q;
+  slot_t [RD_LANES-1:0]                   read_slot_q;
+  logic  [RD_LANES-1:0]                   held_valid_q;
+  slot_t [RD_LANES-1:0]                   held_slot_q;
+  logic  [RD_LANES-1:0][SpadWordBits-1:0] held_word_q;
+  logic  [RD_LANES-1:0]                   pop_bank_q;
+  logic  [RD_LANES-1:0]                   land_blocked;
+
+  always_comb begin
     for (int lane = 0; lane < RD_LANES; lane++) begin
-      if (landing[lane].valid) begin
-        if (lane == ScaleLane && !item_q[landing[lane].entry].weight && in_fmt_q != InFp32) begin
-          scale_q[landing[lane].entry] <= spad_read_rdata[lane][8*item_q[landing[lane].entry].scale_addr[3:0]+:8];
-        end else begin
-          word_q[landing[lane].entry][lane] <= spad_read_rdata[lane];
+      lane_land[lane] = landing[lane].valid && landing[lane].word;
+      lane_read[lane] = mac_read_head_pop && store_q[head_entry][lane];
+      land_blocked[lane] = lane_read[lane] && read_slot_q[lane].bank == land_slot_q[lane].bank
+                        || held_valid_q[lane] && held_slot_q[lane].bank == land_slot_q[lane].bank;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_slot_q  <= '0;
+      read_slot_q  <= '0;
+      held_valid_q <= '0;
+    end else if (job_read_start) begin
+      land_slot_q  <= '0;
+      read_slot_q  <= '0;
+      held_valid_q <= '0;
+    end else begin
+      for (int lane = 0; lane < RD_LANES; lane++) begin
+        if (lane_land[lane]) begin
+          land_slot_q[lane] <= land_slot_q[lane] + slot_t'(1);
         end
+        if (lane_read[lane]) begin
+          read_slot_q[lane] <= read_slot_q[lane] + slot_t'(1);
+        end
+        held_valid_q[lane] <= lane_land[lane] && land_blocked[lane];
       end
     end
   end
 
-  assign read_mac_head       = item_q[head_entry];
-  assign read_mac_head_words = word_q[head_entry];
-  assign read_mac_head_scale = scale_q[head_entry];
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      if (lane_land[lane] && land_blocked[lane]) begin
+        held_slot_q[lane] <= land_slot_q[lane];
+        held_word_q[lane] <= spad_read_rdata[lane];
+      end
+      if (lane_read[lane]) begin
+        pop_bank_q[lane] <= read_slot_q[lane].bank;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < RD_LANES; lane++) begin : g_lane_bank
+    logic [LaneBanks-1:0][SpadWordBits-1:0] bank_rdata;
+
+    for (genvar bank = 0; bank < LaneBanks; bank++) begin : g_bank
+      logic                 read_here;
+      logic                 held_here;
+      logic                 land_here;
+      logic [BankAddrW-1:0] addr;
+
+      assign read_here = lane_read[lane] && read_slot_q[lane].bank == 1'(bank);
+      assign held_here = held_valid_q[lane] && held_slot_q[lane].bank == 1'(bank);
+      assign land_here = lane_land[lane] && !land_blocked[lane]
+                      && land_slot_q[lane].bank == 1'(bank);
+      assign addr = read_here ? read_slot_q[lane].row
+                  : held_here ? held_slot_q[lane].row : land_slot_q[lane].row;
+
+      scn_sram_sp #(
+          .WORDS(BankWords),
+          .WIDTH(SpadWordBits)
+      ) u_words (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .ce   (read_here || held_here || land_here),
+          .we   (!read_here),
+          .addr (addr),
+          .wdata(held_here ? held_word_q[lane] : spad_read_rdata[lane]),
+          .rdata(bank_rdata[bank])
+      );
+    end
+
+    assign read_mac_pop_words[lane] = bank_rdata[pop_bank_q[lane]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (mac_read_head_pop) begin
+      read_mac_pop_scale <= scale_q[head_entry];
+    end
+  end
+
+  assign read_mac_head = item_q[head_entry];
 
 endmodule
