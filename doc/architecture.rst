@@ -449,7 +449,10 @@ Rows of a block with GELU then pass four GELU lanes in eight chunks of four
 lanes, so each such row takes eight cycles. Other rows pass this stage in one
 cycle, but only while no GELU row is in flight, so rows leave in order. The
 descriptions of the GELU rows in flight are kept once per block in a
-four-entry buffer.
+four-entry ``scn_vec_desc_table``, which the SOFTMAX and LAYERNORM path and
+the attention epilogue use as well. Its entries are written at the tail when
+the first row of a block enters, read and freed at the head when the last row
+leaves, and marked used so that a context with a block in flight reads busy.
 
 ELEMENTWISE tiles of VECTOR jobs are read by a tile reader inside the vector
 unit. Each read lane fetches its word of every row (eight words for FP32, two

@@ -37,7 +37,6 @@ module scn_vec_attn
   localparam int unsigned ChunkW = 3;
   localparam int unsigned WordLanes = SpadWordBits / Fp32W;
   localparam int unsigned InfoDepth = 4;
-  localparam int unsigned InfoPtrW = $clog2(InfoDepth);
   localparam int unsigned SideDepth = 32;
   localparam int unsigned SeqW = $clog2(SideDepth);
   localparam int unsigned FlightW = 6;
@@ -129,28 +128,26 @@ module scn_vec_attn
   // A row is sent in eight chunks straight from its entry. A PV row enters
   // only while no S row is in flight, because its shorter path would let it
   // overtake one. A block start needs a free description entry.
-  logic                 serial_valid_q;
-  logic                 serial_entry_q;
-  logic [   ChunkW-1:0] serial_chunk_q;
-  logic                 serial_last;
-  logic                 start_entry;
-  logic                 start_score;
-  logic                 start_ok;
-  logic                 start;
-  logic [  FlightW-1:0] score_flight_q;
-  logic                 score_done;
-  logic                 in_block_q;
-  logic                 info_room;
-  logic                 info_push;
-  logic                 info_pop;
-  logic [InfoDepth-1:0] info_used_q;
-  logic [ InfoPtrW-1:0] info_head_q;
-  logic [ InfoPtrW-1:0] info_tail_q;
-  logic [     SeqW-1:0] seq_q;
+  logic                        serial_valid_q;
+  logic                        serial_entry_q;
+  logic          [ ChunkW-1:0] serial_chunk_q;
+  logic                        serial_last;
+  logic                        start_entry;
+  logic                        start_score;
+  logic                        start_ok;
+  logic                        start;
+  logic          [FlightW-1:0] score_flight_q;
+  logic                        score_done;
+  logic                        in_block_q;
+  logic                        info_room;
+  logic                        info_push;
+  logic                        info_pop;
+  scn_blk_info_t               info_head;
+  logic          [ NumCtx-1:0] info_busy;
+  logic          [   SeqW-1:0] seq_q;
 
   assign serial_last = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
   assign load_pop = advance && serial_last;
-  assign info_room = !info_used_q[info_tail_q];
 
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
@@ -496,30 +493,18 @@ module scn_vec_attn
   // Block descriptions of rows in flight
   // ----------------------------------------------------------------------------
 
-  scn_blk_info_t [InfoDepth-1:0] info_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      info_head_q <= '0;
-      info_tail_q <= '0;
-      info_used_q <= '0;
-    end else begin
-      if (info_push) begin
-        info_tail_q              <= info_tail_q + InfoPtrW'(1);
-        info_used_q[info_tail_q] <= 1'b1;
-      end
-      if (info_pop) begin
-        info_head_q              <= info_head_q + InfoPtrW'(1);
-        info_used_q[info_head_q] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (info_push) begin
-      info_q[info_tail_q] <= load_row[start_entry].info;
-    end
-  end
+  scn_vec_desc_table #(
+      .DEPTH(InfoDepth)
+  ) u_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (info_push),
+      .push_info(load_row[start_entry].info),
+      .room     (info_room),
+      .pop      (info_pop),
+      .head_info(info_head),
+      .ctx_busy (info_busy)
+  );
 
   // ----------------------------------------------------------------------------
   // Collector and output
@@ -584,7 +569,7 @@ module scn_vec_attn
 
   always_ff @(posedge clk) begin
     if (advance && row_done) begin
-      out_row_q.info     <= info_q[info_head_q];
+      out_row_q.info     <= info_head;
       out_row_q.row      <= out_tag.row;
       out_row_q.last_row <= out_tag.last_row;
       out_row_q.data     <= collect_row;
@@ -601,14 +586,9 @@ module scn_vec_attn
   // ----------------------------------------------------------------------------
 
   always_comb begin
-    attn_vec_busy = load_busy;
+    attn_vec_busy = load_busy | info_busy;
     if (out_valid_q) begin
       attn_vec_busy[out_row_q.info.ctx] = 1'b1;
-    end
-    for (int entry = 0; entry < InfoDepth; entry++) begin
-      if (info_used_q[entry]) begin
-        attn_vec_busy[info_q[entry].ctx] = 1'b1;
-      end
     end
   end
 

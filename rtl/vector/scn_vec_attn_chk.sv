@@ -27,9 +27,6 @@ module scn_vec_attn_chk
     input logic          [             5:0] score_flight_q,
     input logic                             score_out,
     input logic                             pv_out,
-    input logic                             info_push,
-    input logic          [             3:0] info_used_q,
-    input logic          [             1:0] info_tail_q,
     input logic                             tile_max_valid,
     input logic                             tile_max_expected,
     input logic                             sum_valid,
@@ -105,10 +102,6 @@ module scn_vec_attn_chk
   assert property (@(posedge clk) disable iff (!rst_n) score_flight_q <= 6'd18)
   else $error("%m: %0d S rows in flight", score_flight_q);
 
-  a_info_room :
-  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> !info_used_q[info_tail_q])
-  else $error("%m: block description pushed into a used entry");
-
   // ----------------------------------------------------------------------------
   // Stage alignment
   // ----------------------------------------------------------------------------
@@ -146,9 +139,6 @@ bind scn_vec_attn scn_vec_attn_chk u_scn_vec_attn_chk (
     .score_flight_q(score_flight_q),
     .score_out(score_out),
     .pv_out(pv_out),
-    .info_push(info_push),
-    .info_used_q(info_used_q),
-    .info_tail_q(info_tail_q),
     .tile_max_valid(tile_max_valid),
     .tile_max_expected  (valid_q[TileMaxStage] && tag_q[TileMaxStage].score
                          && tag_q[TileMaxStage].chunk == '0),

@@ -29,7 +29,6 @@ module scn_vec_func
   localparam int unsigned ChunkW = $clog2(Chunks);
   localparam int unsigned GeluLatency = 179;
   localparam int unsigned InfoDepth = 4;
-  localparam int unsigned InfoPtrW = $clog2(InfoDepth);
 
   if (Chunks * FuncLanes != LANES || Chunks != 8) begin : g_lane_check
     $error("scn_vec_func: a row must take eight chunks of four lanes");
@@ -47,28 +46,27 @@ module scn_vec_func
 
   // GELU rows go through the lanes in eight chunks. Other rows pass in one
   // cycle, but only while no GELU row is in flight, so rows leave in order.
-  logic                         advance;
-  logic                         out_valid_q;
-  logic                         in_gelu;
-  logic                         in_take;
-  logic                         serial_valid_q;
-  scn_acc_row_t                 serial_row_q;
-  logic         [   ChunkW-1:0] serial_chunk_q;
-  logic                         serial_last;
-  logic         [GeluLatency:1] chunk_valid_q;
-  logic                         lanes_empty;
-  logic                         in_block_q;
-  logic                         info_push;
-  logic                         info_pop;
-  logic         [InfoDepth-1:0] info_used_q;
-  logic                         info_room;
-  logic         [ InfoPtrW-1:0] info_tail_q;
+  logic                          advance;
+  logic                          out_valid_q;
+  logic                          in_gelu;
+  logic                          in_take;
+  logic                          serial_valid_q;
+  scn_acc_row_t                  serial_row_q;
+  logic          [   ChunkW-1:0] serial_chunk_q;
+  logic                          serial_last;
+  logic          [GeluLatency:1] chunk_valid_q;
+  logic                          lanes_empty;
+  logic                          in_block_q;
+  logic                          info_push;
+  logic                          info_pop;
+  logic                          info_room;
+  scn_blk_info_t                 info_head;
+  logic          [   NumCtx-1:0] info_busy;
 
   assign advance     = !out_valid_q || vec_quant_row_ready;
   assign in_gelu     = vec_func_row.info.gelu;
   assign serial_last = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
   assign lanes_empty = !serial_valid_q && chunk_valid_q == '0;
-  assign info_room   = !info_used_q[info_tail_q];
 
   always_comb begin
     if (in_gelu) begin
@@ -122,31 +120,18 @@ module scn_vec_func
 
   // Every block sends 32 rows in a row, so at most three blocks are between
   // the serializer and the output, and one entry per block is enough
-  scn_blk_info_t [InfoDepth-1:0] info_q;
-  logic          [ InfoPtrW-1:0] info_head_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      info_head_q <= '0;
-      info_tail_q <= '0;
-      info_used_q <= '0;
-    end else begin
-      if (info_push) begin
-        info_tail_q              <= info_tail_q + InfoPtrW'(1);
-        info_used_q[info_tail_q] <= 1'b1;
-      end
-      if (info_pop) begin
-        info_head_q              <= info_head_q + InfoPtrW'(1);
-        info_used_q[info_head_q] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (info_push) begin
-      info_q[info_tail_q] <= vec_func_row.info;
-    end
-  end
+  scn_vec_desc_table #(
+      .DEPTH(InfoDepth)
+  ) u_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (info_push),
+      .push_info(vec_func_row.info),
+      .room     (info_room),
+      .pop      (info_pop),
+      .head_info(info_head),
+      .ctx_busy (info_busy)
+  );
 
   // ----------------------------------------------------------------------------
   // GELU lanes
@@ -230,7 +215,7 @@ module scn_vec_func
 
   always_ff @(posedge clk) begin
     if (advance && row_done) begin
-      out_row_q.info     <= info_q[info_head_q];
+      out_row_q.info     <= info_head;
       out_row_q.row      <= tag_out.row;
       out_row_q.last_row <= tag_out.last_row;
       out_row_q.data     <= collect_row;
@@ -247,17 +232,12 @@ module scn_vec_func
   // ----------------------------------------------------------------------------
 
   always_comb begin
-    func_vec_busy = '0;
+    func_vec_busy = info_busy;
     if (out_valid_q) begin
       func_vec_busy[out_row_q.info.ctx] = 1'b1;
     end
     if (serial_valid_q) begin
       func_vec_busy[serial_row_q.info.ctx] = 1'b1;
-    end
-    for (int entry = 0; entry < InfoDepth; entry++) begin
-      if (info_used_q[entry]) begin
-        func_vec_busy[info_q[entry].ctx] = 1'b1;
-      end
     end
   end
 

@@ -30,7 +30,6 @@ module scn_vec_norm
   localparam int unsigned ChunkLanes = 4;
   localparam int unsigned Chunks = LANES / ChunkLanes;
   localparam int unsigned InfoDepth = 4;
-  localparam int unsigned InfoPtrW = $clog2(InfoDepth);
   localparam int unsigned FlightW = 6;
   localparam int unsigned ChunkW = 3;
 
@@ -45,36 +44,34 @@ module scn_vec_norm
   // Rows of one operation follow each other at one per eight cycles. A row
   // of the other operation, or one that passes through, waits until the
   // rows in flight have left, so rows leave in order.
-  logic                            advance;
-  logic                            out_valid_q;
-  logic                            in_norm;
-  logic                            in_softmax_op;
-  logic                            in_take;
-  logic                            serial_valid_q;
-  logic                            serial_last;
-  logic [   ChunkW-1:0]            serial_chunk_q;
-  logic [    LANES-1:0][Fp32W-1:0] serial_data_q;
-  logic [          4:0]            serial_row_q;
-  logic                            serial_last_row_q;
-  logic                            serial_softmax_q;
-  logic [          5:0]            serial_count_q;
-  logic [    Fp32W-1:0]            serial_eps_q;
-  logic [  FlightW-1:0]            flight_q;
-  logic                            flight_softmax_q;
-  logic                            in_block_q;
-  logic                            info_push;
-  logic                            info_pop;
-  logic                            info_room;
-  logic [InfoDepth-1:0]            info_used_q;
-  logic [ InfoPtrW-1:0]            info_head_q;
-  logic [ InfoPtrW-1:0]            info_tail_q;
-  logic                            row_done;
+  logic                                   advance;
+  logic                                   out_valid_q;
+  logic                                   in_norm;
+  logic                                   in_softmax_op;
+  logic                                   in_take;
+  logic                                   serial_valid_q;
+  logic                                   serial_last;
+  logic          [ ChunkW-1:0]            serial_chunk_q;
+  logic          [  LANES-1:0][Fp32W-1:0] serial_data_q;
+  logic          [        4:0]            serial_row_q;
+  logic                                   serial_last_row_q;
+  logic                                   serial_softmax_q;
+  logic          [        5:0]            serial_count_q;
+  logic          [  Fp32W-1:0]            serial_eps_q;
+  logic          [FlightW-1:0]            flight_q;
+  logic                                   flight_softmax_q;
+  logic                                   in_block_q;
+  logic                                   info_push;
+  logic                                   info_pop;
+  logic                                   info_room;
+  scn_blk_info_t                          info_head;
+  logic          [ NumCtx-1:0]            info_busy;
+  logic                                   row_done;
 
   assign advance       = !out_valid_q || vec_norm_row_ready;
   assign in_norm       = job_norm_op == VOP_SOFTMAX || job_norm_op == VOP_LAYERNORM;
   assign in_softmax_op = job_norm_op == VOP_SOFTMAX;
   assign serial_last   = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
-  assign info_room     = !info_used_q[info_tail_q];
 
   always_comb begin
     if (in_norm) begin
@@ -191,30 +188,18 @@ module scn_vec_norm
 
   // At most 26 rows are in flight, so at most three blocks, and one entry
   // per block is enough
-  scn_blk_info_t [InfoDepth-1:0] info_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      info_head_q <= '0;
-      info_tail_q <= '0;
-      info_used_q <= '0;
-    end else begin
-      if (info_push) begin
-        info_tail_q              <= info_tail_q + InfoPtrW'(1);
-        info_used_q[info_tail_q] <= 1'b1;
-      end
-      if (info_pop) begin
-        info_head_q              <= info_head_q + InfoPtrW'(1);
-        info_used_q[info_head_q] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (info_push) begin
-      info_q[info_tail_q] <= job_norm_row.info;
-    end
-  end
+  scn_vec_desc_table #(
+      .DEPTH(InfoDepth)
+  ) u_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (info_push),
+      .push_info(job_norm_row.info),
+      .room     (info_room),
+      .pop      (info_pop),
+      .head_info(info_head),
+      .ctx_busy (info_busy)
+  );
 
   // ----------------------------------------------------------------------------
   // Collector and output
@@ -258,7 +243,7 @@ module scn_vec_norm
 
   always_ff @(posedge clk) begin
     if (advance && row_done) begin
-      out_row_q.info     <= info_q[info_head_q];
+      out_row_q.info     <= info_head;
       out_row_q.row      <= out_tag.row;
       out_row_q.last_row <= out_tag.last_row;
       out_row_q.data     <= collect_row;
@@ -275,14 +260,9 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
 
   always_comb begin
-    norm_vec_busy = '0;
+    norm_vec_busy = info_busy;
     if (out_valid_q) begin
       norm_vec_busy[out_row_q.info.ctx] = 1'b1;
-    end
-    for (int entry = 0; entry < InfoDepth; entry++) begin
-      if (info_used_q[entry]) begin
-        norm_vec_busy[info_q[entry].ctx] = 1'b1;
-      end
     end
   end
 

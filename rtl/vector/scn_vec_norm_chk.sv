@@ -17,11 +17,7 @@ module scn_vec_norm_chk
     input logic               advance,
     input logic               row_done,
     input logic         [5:0] flight_q,
-    input logic               info_push,
-    input logic               info_pop,
-    input logic         [3:0] info_used_q,
-    input logic         [1:0] info_head_q,
-    input logic         [1:0] info_tail_q,
+    input logic               info_head_used,
     input logic               softmax_out_valid,
     input logic               norm_out_valid,
     input logic               softmax_max_valid,
@@ -68,16 +64,8 @@ module scn_vec_norm_chk
   assert property (@(posedge clk) disable iff (!rst_n) flight_q <= 6'd27)
   else $error("%m: %0d rows in flight", flight_q);
 
-  a_info_push :
-  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> !info_used_q[info_tail_q])
-  else $error("%m: block description written over");
-
-  a_info_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) info_pop |-> info_used_q[info_head_q])
-  else $error("%m: block description read while empty");
-
   a_info_for_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_done |-> info_used_q[info_head_q])
+  assert property (@(posedge clk) disable iff (!rst_n) row_done |-> info_head_used)
   else $error("%m: row left without its block description");
 
   // ----------------------------------------------------------------------------
@@ -116,11 +104,7 @@ bind scn_vec_norm scn_vec_norm_chk u_scn_vec_norm_chk (
     .advance             (advance),
     .row_done            (row_done),
     .flight_q            (flight_q),
-    .info_push           (info_push),
-    .info_pop            (info_pop),
-    .info_used_q         (info_used_q),
-    .info_head_q         (info_head_q),
-    .info_tail_q         (info_tail_q),
+    .info_head_used      (u_desc.used_q[u_desc.head_q]),
     .softmax_out_valid   (softmax_tag_out.valid),
     .norm_out_valid      (norm_tag_out.valid),
     .softmax_max_valid   (u_softmax.max_valid),

@@ -9,6 +9,7 @@ rtl/vector/scn_vec_rsqrt.sv
 rtl/vector/scn_vec_gelu.sv
 rtl/vector/scn_vec_fmax.sv
 rtl/vector/scn_vec_reduce.sv
+rtl/vector/scn_vec_desc_table.sv
 rtl/vector/scn_vec_softmax.sv
 rtl/vector/scn_vec_layernorm.sv
 rtl/vector/scn_vec_norm.sv
