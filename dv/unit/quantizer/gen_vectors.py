@@ -9,8 +9,10 @@
     E <ctx> <epoch>                            current epoch of a context
     R <stream> <ctx> <epoch> <hp> <job> <last_block> <out_fmt> <m_valid>
       <n_valid> <out_addr> <out_pitch16> <out_scale_addr>
-      <out_scale_pitch16> <row> <last_row> <32 lane words>
-                                               one input row
+      <out_scale_pitch16> <row> <last_row> <attn_op> <scratch_addr>
+      <row values word> <32 lane words>
+                                               one input row, with the word
+                                               driven on vec_quant_values
     W <word_addr> <data>                       expected 16-byte write
     D <ctx> <job>                              expected block completion
     S <ctx>                                    expected save acknowledge
@@ -39,6 +41,15 @@ TESTED_FORMATS = (nm.OUT_FP32, nm.OUT_INT8) + SCALED_FORMATS
 ELEMENT_BYTES_X2 = {nm.OUT_FP32: 8, nm.OUT_INT8: 2, nm.OUT_MXFP8_E4M3: 2,
                     nm.OUT_MXFP8_E5M2: 2, nm.OUT_MXFP4: 1, nm.OUT_E2M1_E4M3: 1}
 ABORT_BASE = 0xC0000
+
+# Attention S rows: epilogue op code, and the scratch area layout of the
+# ATTN descriptor (P rows of 32 bytes, P scales, row values words)
+EPI_GEMM = 0
+EPI_ATTN_S = 1
+SCRATCH_P_SCALES = 0x400
+SCRATCH_VALUES = 0x600
+SCRATCH_BYTES = 0x800
+F32_NEG_INF = 0xFF800000
 
 
 # ----------------------------------------------------------------------------
@@ -218,7 +229,7 @@ def epilogue_block(rng, writer, region, ctx, epoch, stale, job, out_fmt, checked
         writer.line(f"R 0 {ctx:x} {epoch:x} {rng.randrange(2):x} {job:x} {last_block:x} {out_fmt:x} "
                     f"{m_valid:x} {n_valid:x} {out_addr:x} {pitch16:x} {out_scale_addr:x} "
                     f"{scale_pitch16:x} {row:x} {int(row == ROWS - 1):x} "
-                    + " ".join(f"{v:x}" for v in values))
+                    f"{other_attn_fields(rng)} " + " ".join(f"{v:x}" for v in values))
     if checked and not stale and out_fmt in SCALED_FORMATS:
         run = bytes(scales)
         writer.word(out_scale_addr // 16, run[:16])
@@ -242,13 +253,85 @@ def save_block(rng, writer, region, ctx, epoch, stale, checked):
             for word in range(8):
                 writer.word(region // 16 + row * 8 + word, data[16 * word:16 * word + 16])
         writer.line(f"R 1 {ctx:x} {epoch:x} {rng.randrange(2):x} 0 0 0 20 20 {region:x} 0 0 0 "
-                    f"{row:x} {int(row == ROWS - 1):x} " + " ".join(f"{v:x}" for v in values))
+                    f"{row:x} {int(row == ROWS - 1):x} {other_attn_fields(rng)} "
+                    + " ".join(f"{v:x}" for v in values))
     if checked and not stale:
         writer.line(f"S {ctx:x}")
     return region + ROWS * 128
 
 
-def phase(rng, writer, region, blocks, abort, ready_percent, formats):
+def other_attn_fields(rng):
+    """Op, scratch address and a row values word of a row that is not an
+    attention S row. The word is random, so a write of it would be caught."""
+    return f"{EPI_GEMM:x} {rng.randrange(1 << 16) << 4:x} {rng.getrandbits(128):x}"
+
+
+def attention_scores(rng, rows):
+    """Raw S tile, mostly moderate scores with some far apart or special."""
+    scores = np.zeros((rows, LANES), dtype=np.uint32)
+    for row in range(rows):
+        spread = rng.choice((3, 3, 6, 12))
+        base = rng.randrange(118, 136)
+        for lane in range(LANES):
+            scores[row, lane] = f32_bits(rng.randrange(2), base - rng.randrange(spread),
+                                         rng.randrange(1 << 23))
+        if rng.randrange(8) == 0:
+            scores[row, rng.randrange(LANES)] = rng.choice((0x7F800000, F32_NEG_INF, 0x7FC00000))
+    return scores
+
+
+def attention_block(rng, writer, region, ctx, epoch, stale, job, checked):
+    """One S block of an ATTN job. Its rows carry P = exp(S - m_new) and the
+    row values word (running maximum, running sum and rescale factor) from
+    the reference model's online softmax step. The write-back stores P in
+    MXFP8 E4M3 at the head of the scratch area, its scales at 0x400 and the
+    row values word of each row below m_valid at 0x600 + 16 * row."""
+    m_valid = rng.choice((32, 32, rng.randrange(1, 33)))
+    keys = rng.choice((32, rng.randrange(1, 33)))
+    scratch = region
+    first_key = rng.randrange(3) == 0
+    if first_key:
+        m_old = np.full(ROWS, F32_NEG_INF, dtype=np.uint32)
+        s_old = np.zeros(ROWS, dtype=np.uint32)
+    else:
+        m_old = np.array([f32_bits(rng.randrange(2), rng.randrange(120, 134), rng.randrange(1 << 23))
+                          for _ in range(ROWS)], dtype=np.uint32)
+        s_old = np.array([f32_bits(0, rng.randrange(127, 133), rng.randrange(1 << 23))
+                          for _ in range(ROWS)], dtype=np.uint32)
+    score_scale = nm.f32_to_bits(np.float32(rng.choice((0.125, 0.0883883, 1.0, 0.25))))
+    m_new, s_new, p, rescale = nm.softmax_online_step(m_old, s_old, attention_scores(rng, ROWS),
+                                                      keys, score_scale)
+    scales = []
+    last_block = rng.randrange(2)
+    for row in range(ROWS):
+        values = [int(bits) for bits in p[row]]
+        masked = [value if lane < keys else 0 for lane, value in enumerate(values)]
+        codes, row_scales = nm.quantize_row(masked, nm.OUT_MXFP8_E4M3)
+        check_with_ml_dtypes(masked, nm.OUT_MXFP8_E4M3, codes, row_scales)
+        data = nm.pack_elements(codes, nm.OUT_MXFP8_E4M3)
+        scales.append(row_scales[0] if row < m_valid else 0)
+        word = int(m_new[row]) | int(s_new[row]) << 32 | int(rescale[row]) << 64
+        if checked and not stale and row < m_valid:
+            writer.word(scratch // 16 + 2 * row, data[:16])
+            writer.word(scratch // 16 + 2 * row + 1, data[16:])
+            writer.word((scratch + SCRATCH_VALUES) // 16 + row, word.to_bytes(16, "little"))
+        if row >= m_valid:
+            # Rows past m_valid write nothing, whatever their word holds
+            word = rng.getrandbits(128)
+        writer.line(f"R 0 {ctx:x} {epoch:x} {rng.randrange(2):x} {job:x} {last_block:x} "
+                    f"{nm.OUT_MXFP8_E4M3:x} {m_valid:x} {keys:x} {scratch:x} 2 "
+                    f"{scratch + SCRATCH_P_SCALES:x} {rng.randrange(1, 4):x} {row:x} "
+                    f"{int(row == ROWS - 1):x} {EPI_ATTN_S:x} {scratch:x} {word:x} "
+                    + " ".join(f"{v:x}" for v in values))
+    if checked and not stale:
+        run = bytes(scales)
+        writer.word((scratch + SCRATCH_P_SCALES) // 16, run[:16])
+        writer.word((scratch + SCRATCH_P_SCALES) // 16 + 1, run[16:])
+        writer.line(f"D {ctx:x} {job:x}")
+    return scratch + SCRATCH_BYTES + 16 * rng.randrange(4)
+
+
+def phase(rng, writer, region, blocks, abort, ready_percent, formats, attn_share=4):
     epochs = [rng.randrange(16) for _ in range(8)]
     abort_cycles = rng.randrange(40, 400) if abort else 0
     writer.line(f"P {int(abort)} {ready_percent:x} {abort_cycles:x}")
@@ -261,8 +344,11 @@ def phase(rng, writer, region, blocks, abort, ready_percent, formats):
         stale = rng.randrange(6) == 0
         epoch = (epochs[ctx] + 1) % 16 if stale else epochs[ctx]
         job = (job + 1) % (1 << 12)
-        if rng.randrange(3) == 0:
+        pick = rng.randrange(12)
+        if pick < 4:
             region = save_block(rng, writer, region, ctx, epoch, stale, not abort)
+        elif pick < 4 + attn_share:
+            region = attention_block(rng, writer, region, ctx, epoch, stale, job, not abort)
         else:
             region = epilogue_block(rng, writer, region, ctx, epoch, stale, job,
                                     rng.choice(formats), not abort)
@@ -283,9 +369,11 @@ def main():
     with open(args.out, "w") as handle:
         writer = Writer(handle)
         region = 0
-        # Every format alone at full lane rate, then mixed with stalls
+        # Every format alone at full lane rate, then attention S blocks beside
+        # save rows, then all mixed with stalls
         for out_fmt in TESTED_FORMATS:
-            region = phase(rng, writer, region, 3, False, 100, (out_fmt,))
+            region = phase(rng, writer, region, 3, False, 100, (out_fmt,), attn_share=0)
+        region = phase(rng, writer, region, 4, False, 100, (), attn_share=8)
         region = phase(rng, writer, region, 12, False, 60, TESTED_FORMATS)
         region = phase(rng, writer, region, 10, False, 25, TESTED_FORMATS)
         phase(rng, writer, ABORT_BASE, 6, True, 70, TESTED_FORMATS)

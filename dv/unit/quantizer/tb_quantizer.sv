@@ -21,6 +21,7 @@ module tb_quantizer;
   logic                                      vec_quant_row_valid;
   logic                                      vec_quant_row_ready;
   scn_acc_row_t                              vec_quant_row;
+  logic          [SpadWordBits-1:0]          vec_quant_values;
   logic                                      arr_quant_save_valid;
   logic                                      arr_quant_save_ready;
   scn_acc_row_t                              arr_quant_save;
@@ -40,7 +41,7 @@ module tb_quantizer;
       .vec_quant_row_valid     (vec_quant_row_valid),
       .vec_quant_row_ready     (vec_quant_row_ready),
       .vec_quant_row           (vec_quant_row),
-      .vec_quant_values   ('0),
+      .vec_quant_values        (vec_quant_values),
       .arr_quant_save_valid    (arr_quant_save_valid),
       .arr_quant_save_ready    (arr_quant_save_ready),
       .arr_quant_save          (arr_quant_save),
@@ -69,10 +70,12 @@ module tb_quantizer;
   // ----------------------------------------------------------------------------
 
   scn_acc_row_t                     rows_q          [2]                         [$];
+  logic         [ SpadWordBits-1:0] values_q        [$];
   logic         [ SpadWordBits-1:0] expect_mem      [logic [SpadWordAddrW-1:0]];
   int unsigned                      write_count     [logic [SpadWordAddrW-1:0]];
   logic         [  CtxW+JobIdW-1:0] done_q          [$];
   logic         [         CtxW-1:0] ack_q           [$];
+  bit                               values_expected [logic [SpadWordAddrW-1:0]];
   logic         [SpadWordAddrW-1:0] abort_lo;
   logic         [SpadWordAddrW-1:0] abort_hi;
   int unsigned                      ready_percent;
@@ -80,6 +83,7 @@ module tb_quantizer;
   bit                               in_reset_window;
   int unsigned                      total_writes;
   int unsigned                      total_dones;
+  int unsigned                      value_writes;
 
   // ----------------------------------------------------------------------------
   // Scratchpad lanes and monitors
@@ -119,6 +123,7 @@ module tb_quantizer;
               fail($sformatf("word %h written twice", addr));
             end
             write_count[addr] = 1;
+            if (values_expected.exists(addr)) value_writes++;
             if (wb_spad_req[lane].wdata !== expect_mem[addr]) begin
               fail($sformatf(
                    "word %h got %h expected %h", addr, wb_spad_req[lane].wdata, expect_mem[addr]));
@@ -188,14 +193,20 @@ module tb_quantizer;
       if (stream == 0) begin
         vec_quant_row_valid = 1'b1;
         vec_quant_row       = rows_q[stream][0];
+        vec_quant_values    = values_q[0];
       end else begin
         arr_quant_save_valid = 1'b1;
         arr_quant_save       = rows_q[stream][0];
       end
       do @(negedge clk); while (!row_fire[stream]);
       void'(rows_q[stream].pop_front());
-      if (stream == 0) vec_quant_row_valid = 1'b0;
-      else arr_quant_save_valid = 1'b0;
+      if (stream == 0) begin
+        void'(values_q.pop_front());
+        vec_quant_row_valid = 1'b0;
+        vec_quant_values    = {$urandom, $urandom, $urandom, $urandom};
+      end else begin
+        arr_quant_save_valid = 1'b0;
+      end
     end
   endtask
 
@@ -208,7 +219,7 @@ module tb_quantizer;
     int                              file;
     string                           kind;
     int                              fields;
-    int unsigned                     value        [47];
+    int unsigned                     value        [49];
     int unsigned                     abort_cycles;
     int unsigned                     seed;
     int unsigned                     phases;
@@ -216,8 +227,10 @@ module tb_quantizer;
     int unsigned                     cycles;
     scn_acc_row_t                    row;
     logic         [SpadWordBits-1:0] data;
+    logic         [SpadWordBits-1:0] row_values;
 
     vec_quant_row_valid  = 1'b0;
+    vec_quant_values     = '0;
     arr_quant_save_valid = 1'b0;
     vec_quant_row        = '0;
     arr_quant_save       = '0;
@@ -232,6 +245,7 @@ module tb_quantizer;
     rows_total           = 0;
     total_writes         = 0;
     total_dones          = 0;
+    value_writes         = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", path)) fail("no +vectors file given");
     file = $fopen(path, "r");
@@ -252,13 +266,18 @@ module tb_quantizer;
           abort_cycles  = value[2];
           expect_mem.delete();
           write_count.delete();
+          values_expected.delete();
         end
         "E": begin
           void'($fscanf(file, "%h %h", value[0], value[1]));
           fault_all_epoch[value[0]] = EpochW'(value[1]);
         end
         "R": begin
-          for (int index = 0; index < 15 + Lanes; index++) begin
+          for (int index = 0; index < 17; index++) begin
+            void'($fscanf(file, "%h", value[index]));
+          end
+          void'($fscanf(file, "%h", row_values));
+          for (int index = 17; index < 17 + Lanes; index++) begin
             void'($fscanf(file, "%h", value[index]));
           end
           row                        = '0;
@@ -277,8 +296,14 @@ module tb_quantizer;
           row.info.out_scale_pitch16 = Pitch16W'(value[12]);
           row.row                    = 5'(value[13]);
           row.last_row               = value[14][0];
-          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[15+lane];
+          row.info.attn.op           = scn_epi_op_e'(value[15]);
+          row.info.attn.scratch_addr = SpadAddrW'(value[16]);
+          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[17+lane];
           rows_q[value[0]].push_back(row);
+          if (value[0] == 0) values_q.push_back(row_values);
+          if (row.info.attn.op == EPI_ATTN_S) begin
+            values_expected[SpadWordAddrW'((value[16] + 32'h600) >> 4) + SpadWordAddrW'(value[13])] = 1;
+          end
           rows_total++;
         end
         "W": begin
@@ -317,6 +342,7 @@ module tb_quantizer;
             arr_quant_save_valid = 1'b0;
             rows_q[0].delete();
             rows_q[1].delete();
+            values_q.delete();
             repeat (3) @(posedge clk);
             if (quant_fault_busy != '0) fail("busy held through reset");
             @(negedge clk);
@@ -353,9 +379,11 @@ module tb_quantizer;
         default: fail($sformatf("bad line kind %s", kind));
       endcase
     end
-    if (phases < 8 || total_writes == 0 || total_dones == 0) fail("too little traffic ran");
-    $display("quantizer: %0d phases, %0d rows, %0d writes, %0d completions", phases, rows_total,
-             total_writes, total_dones);
+    if (phases < 8 || total_writes == 0 || total_dones == 0 || value_writes == 0) begin
+      fail("too little traffic ran");
+    end
+    $display("quantizer: %0d phases, %0d rows, %0d writes (%0d row values), %0d completions", phases,
+             rows_total, total_writes, value_writes, total_dones);
     $display("TEST quantizer PASS");
     $finish;
   end
