@@ -378,6 +378,11 @@ moves each row to another entry and changes no output. It is waived in
 ``dv/mutants/waivers.tsv`` as equivalent by this reasoning, which was not
 proved with eqy.
 
+M037 and M038 were run alone again after the DWCONV buffers moved into RAM
+wrappers and the vector paths took one block description table
+(``scripts/mutants_run.sh M037 M038``). M038's line moved from 207 to 204
+with its text unchanged, and both results are those in the table.
+
 ===== ============== ======================== ========== ================ ==================================================
 Id    Unit           Operator                 Result     Test             First failing check
 ===== ============== ======================== ========== ================ ==================================================
