@@ -15,23 +15,17 @@ its features and no known data corruption or hang.
 
    * - Item
      - Reason
-   * - Scheduler turn with a quantum below one tile
-     - The scheduler grants the holder's next tile when its current tile
-       commits, before that tile is charged, so a context whose quantum is
-       below one tile's charge runs two tiles per turn. In
-       ``preempt_alternate_short_dr2`` context 0 is then saved twice where
-       the case needs six mid-block saves, and the unit test
-       ``ctx_sched_short`` fails (a weight-15 context with 128-cycle tiles
-       at QUANTUM 8 runs two tiles in a row). The same weakness is the
-       likely cause of the fair-sharing miss below, which was not shown. A fix
-       needs the tile's array cycles from the command processor, so that a
-       granted but uncharged tile counts against the deficit. It has not
-       been made.
-   * - Fair-sharing target at the top level
-     - ``share_weighted_1124`` measures a worst deviation of 3.14 points
-       over its two windows against the 3 allowed (``make test``). The
-       weight-1 contexts get between 9.85% and 13.85% of the array where 12.5% is
-       their share, and the weight-4 context up to 53.14%.
+   * - Scheduler waits not charged
+     - The deficit of a context is charged the array cycles of each of its
+       tiles and nothing else, so waits for a restore or for a tile's
+       operands cost the holder no credit. The design review's fix of DR-10
+       charged restore waits to the incoming context, and that rule made
+       ``share_weighted_1124`` miss (3.14 points against 3) because the
+       target counts array busy cycles. A context whose short tiles wait in
+       the stager keeps its turn well past its quantum in wall time. In a
+       run of ``preempt_alternate_short_dr2`` a context held the array for
+       about 450 cycles on a charge of 32. The share of busy cycles stays
+       exact, but the array idles during such a turn.
    * - PE checkers in the top build
      - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
        ``mac_array`` unit tests but not in the top-level build, because
@@ -43,15 +37,14 @@ its features and no known data corruption or hang.
        hour aimed at (verification document, section 7). The top build
        takes 12 minutes, because the C++ of the array is still compiled once
        per PE, and ``share_weighted_1124`` alone takes 10.5 minutes.
-   * - DWCONV buffers in flops
-     - The DWCONV item queue (8 × 1,024 bits) and its two sum banks (16 ×
-       1,024 bits) are flops, where the architecture puts every memory over
-       4,096 bits behind ``scn_sram_sp``. Rows past ``m_valid`` in the last
-       group of a ragged tile still take issue slots as padded items.
-   * - Attention row values in the quantizer test
-     - The write-back lane that stores an S row's maximum, sum and rescale
-       factor (``vec_quant_values``) is tied to zero in the quantizer unit
-       test, so only the top-level ATTN cases exercise it.
+   * - DWCONV item queue in flops on ASAP7
+     - The item queue words sit in 16 ``scn_sram_sp`` instances of 4 × 128
+       bits, which the wrapper keeps in flops because each is under its
+       4,096-bit threshold (about 10,000 flops). The row sums sit in two
+       instances of 8 × 1,024 bits that use one eighth of their macros'
+       depth. Rows past ``m_valid`` in the last group of a ragged tile still
+       take issue slots as padded items, which costs at most one cycle per
+       kernel position.
    * - ATTN saved in mid-block
      - An S tile of more than one K range (FP8 with D above 256) that is
        preempted between its K ranges resumes with a wrong S block, so the
