@@ -202,6 +202,25 @@ Command                                         Action
 ``STALL_AT_LEAST ctx other``                    Stall at least half the array cycles that the
                                                 other context ran between this context's first
                                                 and last commit
+``WM name addr data strb [resp]``               Register write with the given strobes and no host
+                                                delay, with the mark taken at its write response
+``IRQ_BY ctx mark cycles``                      Fails unless ``irq[ctx]`` rises between the mark
+                                                and the given cycles after it, ``METRIC irq_by``
+``MARK_WITHIN later mark cycles``               Fails when the later mark is not within the cycles
+                                                after the mark (the case did not reach its state)
+``BUCKET user mark rate|depth value``           Bucket setting of the stream from the write
+                                                response at the mark, ``-`` for the setting
+                                                written before the stream starts
+``BUCKET_BOUND user``                           Every burst of the stream against the largest
+                                                bucket content its settings allow
+                                                (``METRIC bucket_bound``)
+``BUCKET_FLOOR user mark stop window``          Bytes per window from the eighth cycle after the
+                                                mark to the last burst before ``stop``, at least
+                                                the floor of section 6.12 of the interface
+                                                specification
+``SHARE_FROM mark offset window n tol ctx``     Shares of array cycles in n windows from the mark
+``weight ...``                                  plus the offset, every context backlogged
+                                                throughout, ``METRIC share_from``
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -311,7 +330,56 @@ Case                             Shows                                          
                                  enabled
 ``counters_two_contexts``        Counters of two contexts against the port      --         both pages, kept over a
                                  counts and the model's tile cycles                        context reset
+``wdog_limit_change``            ``WDOG_LIMIT`` of a stuck context lowered from --         ``METRIC irq_by``, limit
+                                 1,000,000 to 1,000 after about 3,000 counted              raised before expiry
+                                 cycles faults within 16 cycles of the write
+                                 response, and one raised from 3,000 to 9,000
+                                 before expiry does not fault before 9,000
+``tbkt_rate_cut_raise``          After a gap that fills the bucket,             --         ``METRIC bucket_bound``,
+                                 ``TB_RATE`` cut from 16 to 4 bytes per cycle              ``bucket_floor``
+                                 and ``TB_DEPTH`` from 16 KiB to 2 KiB in
+                                 mid-load, then ``TB_RATE`` raised to 24 bytes
+                                 per cycle
+``tbkt_depth_gap``               ``TB_DEPTH`` cut from 16 KiB to 2 KiB in       --         ``METRIC bucket_bound``,
+                                 mid-load, then a gap of twelve GEMMs that                 refill past the new depth
+                                 would refill the old depth before the next
+                                 load
+``tbkt_rate_change``             The cut of ``tbkt_rate_cut_raise`` without the --         ``METRIC bucket_bound``,
+                                 gap, then an idle gap, a second doorbell and              ``bucket_floor``, fetch
+                                 the raise, so the fetch of the second batch               after a refill
+                                 meets a full bucket
+``share_weight_change``          Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
+                                 rewritten to 3:1, the 100,000-cycle window
+                                 from the eighth cycle after the last write
+                                 response within 3 points of the new shares
 ================================ ============================================== ========== ===========================
+
+The settings cases check the rule of interface specification section 8.1
+that every decision from the eighth cycle after a write response uses the new
+value. The testbench takes the cycle of the write's B handshake as its mark.
+A memory burst counts as decided in the cycle of its address handshake, which
+is when the specification subtracts its length from the bucket. The
+specification gives no latency from a watchdog decision to the interrupt
+line, so ``wdog_limit_change`` allows 8 cycles for that path, on top of the 8
+cycles of the rule. Sharing is checked in one window of the required
+100,000 cycles with the required 3 points, and a 20,000-cycle window before
+the change is held to 10 points of the old weights to show that the change
+was a real one. Tiles of one 128-cycle K range per output block keep both
+quanta above one tile and avoid saves.
+
+The bucket check keeps, cycle by cycle from the stream's first burst, the
+largest content that the bucket can hold: it starts at the largest depth set
+so far, gains the rate up to the depth in every cycle, and loses the length of
+every burst at its address, descriptor fetches included. During the eight
+settling cycles of a write the larger of the old and the new value is taken. A
+burst issued while this bound is negative fails the case. The bound is only as
+sharp as its least value before a burst, which the case prints. It is near
+zero once the bucket has been full, so ``tbkt_rate_cut_raise`` and
+``tbkt_depth_gap`` let a gap of GEMMs fill the bucket before the writes. The
+floor check takes windows from the eighth cycle after a write to the last
+burst before a mark and requires at least ``T × TB_RATE / 256 − TB_DEPTH −
+1,024`` bytes in each, as interface specification section 6.12 gives for a
+stream that waits for tokens only.
 
 The isolation cases measure the standalone latency first, in the same run
 with the other contexts idle, from the doorbell of the GEMM and store to the

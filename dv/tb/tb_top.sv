@@ -331,6 +331,13 @@ module tb_top;
       .cycle(cycle)
   );
 
+  // Cycle of the latest host write response, for marks taken at a write
+  longint unsigned write_response_cycle;
+  initial write_response_cycle = 0;
+  always @(posedge clk) begin
+    if (s_axil_bvalid && s_axil_bready) write_response_cycle = cycle;
+  end
+
   // Stream IDs seen on the memory port, printed for the case log
   bit [MemUserW-1:0] user_seen[$];
   always @(posedge clk) begin
@@ -723,6 +730,203 @@ module tb_top;
     if (checked < 2) fail($sformatf("stream %h gave only %0d full windows", user, checked));
   endtask
 
+  // Bucket settings of a watched stream, each taking effect at a write response
+  typedef struct {
+    longint unsigned response;
+    bit              is_depth;
+    longint unsigned value;
+  } bucket_step_t;
+
+  localparam longint unsigned SettleCycles = 8;
+
+  bucket_step_t bucket_steps[int unsigned][$];
+
+  // Value of a bucket setting that the spec allows for a decision in a cycle:
+  // the settled value, or during the settling cycles of a write either value.
+  // A rate of zero is unlimited, so it counts as the largest rate.
+  function automatic longint unsigned bucket_setting(input int unsigned user, input bit is_depth,
+                                                     input longint unsigned at, input bit largest);
+    longint unsigned result;
+    bit found;
+    found  = 1'b0;
+    result = 0;
+    foreach (bucket_steps[user][i]) begin
+      if (bucket_steps[user][i].is_depth == is_depth &&
+          bucket_steps[user][i].response + SettleCycles <= at) begin
+        result = bucket_steps[user][i].value;
+        found  = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("stream %h has no bucket %s", user, is_depth ? "depth" : "rate"));
+    if (!is_depth && result == 0) result = '1;
+    foreach (bucket_steps[user][i]) begin
+      longint unsigned value;
+      if (bucket_steps[user][i].is_depth != is_depth || bucket_steps[user][i].response > at ||
+          bucket_steps[user][i].response + SettleCycles <= at) begin
+        continue;
+      end
+      value = bucket_steps[user][i].value;
+      if (!is_depth && value == 0) value = '1;
+      if (largest ? value > result : value < result) result = value;
+    end
+    return result;
+  endfunction
+
+  // Upper bound of the bucket content, tracked cycle by cycle from the first
+  // burst of the stream with the most lenient setting the spec allows. A
+  // burst issued while the bound is negative breaks the bucket rule.
+  task automatic check_bucket_bound(input int unsigned user);
+    longint signed bound;
+    longint signed smallest;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned bytes;
+    int unsigned index;
+    int unsigned bursts;
+    if (!u_stream_mon.issues.exists(user) || u_stream_mon.issues[user].size() < 2) begin
+      fail($sformatf("stream %h issued no bursts while watched", user));
+    end
+    first = u_stream_mon.issues[user][0].cycle;
+    last  = u_stream_mon.issues[user][$].cycle;
+    // The bucket starts full, so it holds at most the largest depth set so far
+    bound = 0;
+    foreach (bucket_steps[user][i]) begin
+      if (bucket_steps[user][i].is_depth && bucket_steps[user][i].response <= first &&
+          longint'(bucket_steps[user][i].value) > bound) begin
+        bound = longint'(bucket_steps[user][i].value);
+      end
+    end
+    bound    = bound * 256;
+    smallest = bound;
+    index    = 0;
+    bursts   = 0;
+    bytes    = 0;
+    for (longint unsigned at = first; at <= last; at++) begin
+      longint unsigned rate;
+      longint signed depth;
+      rate  = bucket_setting(user, 1'b0, at, 1'b1);
+      depth = longint'(bucket_setting(user, 1'b1, at, 1'b1)) * 256;
+      if (rate == '1) bound = depth > bound ? depth : bound;
+      else if (bound < depth) bound = bound + longint'(rate) < depth ? bound + longint'(rate) : depth;
+      while (index < u_stream_mon.issues[user].size() && u_stream_mon.issues[user][index].cycle == at) begin
+        if (bound < smallest) smallest = bound;
+        if (bound < 0) begin
+          fail($sformatf("stream %h issued %0d bytes at cycle %0d while its bucket held at most %0.1f bytes",
+                         user, u_stream_mon.issues[user][index].bytes, at, real'(bound) / 256.0));
+        end
+        bound -= longint'(u_stream_mon.issues[user][index].bytes) * 256;
+        bytes += u_stream_mon.issues[user][index].bytes;
+        bursts++;
+        index++;
+      end
+    end
+    $display("METRIC bucket_bound stream %h %0d bursts, %0d bytes from cycle %0d to %0d, least bound before a burst %0.1f bytes",
+             user, bursts, bytes, first, last, real'(smallest) / 256.0);
+  endtask
+
+  // Bytes per window from the settling of a write to the last burst before a
+  // mark, against the least the spec allows a stream that waits for tokens only
+  task automatic check_bucket_floor(input int unsigned user, input longint unsigned from,
+                                    input longint unsigned stop_mark, input longint unsigned window);
+    longint unsigned last;
+    int unsigned checked;
+    last = 0;
+    foreach (u_stream_mon.issues[user][i]) begin
+      if (u_stream_mon.issues[user][i].cycle < stop_mark) last = u_stream_mon.issues[user][i].cycle;
+    end
+    checked = 0;
+    for (longint unsigned low = from + SettleCycles; low + window <= last; low += window) begin
+      longint unsigned bytes;
+      longint unsigned rate;
+      longint unsigned depth;
+      longint unsigned depth_most;
+      real least;
+      real most;
+      rate  = bucket_setting(user, 1'b0, low, 1'b0);
+      depth = bucket_setting(user, 1'b1, low, 1'b1);
+      // A bucket keeps content above a lowered depth, so the ceiling takes
+      // the largest depth set so far
+      depth_most = depth;
+      foreach (bucket_steps[user][i]) begin
+        if (bucket_steps[user][i].is_depth && bucket_steps[user][i].response <= low &&
+            bucket_steps[user][i].value > depth_most) begin
+          depth_most = bucket_steps[user][i].value;
+        end
+      end
+      if (rate != bucket_setting(user, 1'b0, low + window - 1, 1'b0)) begin
+        fail($sformatf("stream %h rate changes inside the window from %0d", user, low));
+      end
+      bytes   = u_stream_mon.issued_between(user, low, low + window);
+      least   = real'(rate) / 256.0 * real'(window) - real'(depth) - 1024.0;
+      most    = real'(rate) / 256.0 * real'(window) + real'(depth_most) + 1024.0;
+      $display("BUCKET window from %0d: %0d bytes, rate %0.3f, allowed %0.0f to %0.0f", low, bytes,
+               real'(rate) / 256.0, least, most);
+      if (real'(bytes) < least || real'(bytes) > most) begin
+        fail($sformatf("stream %h moved %0d bytes in %0d cycles from %0d, allowed %0.0f to %0.0f",
+                       user, bytes, window, low, least, most));
+      end
+      checked++;
+    end
+    $display("METRIC bucket_floor stream %h %0d windows of %0d cycles from cycle %0d", user,
+             checked, window, from + SettleCycles);
+    if (checked < 2) fail($sformatf("stream %h gave only %0d full windows after %0d", user,
+                                     checked, from));
+  endtask
+
+  // Shares of array cycles in consecutive windows from a mark plus an offset
+  task automatic check_share_from(input longint unsigned start, input longint unsigned window,
+                                  input int unsigned windows, input real tolerance,
+                                  input int unsigned ctxs[$], input int unsigned weights[$]);
+    int unsigned weight_sum;
+    real worst;
+    weight_sum = 0;
+    foreach (ctxs[i]) begin
+      int unsigned last;
+      longint unsigned first;
+      longint unsigned end_of_backlog;
+      first = tb_tile_pkg::first_commit[ctxs[i]];
+      if (tb_tile_pkg::commits[ctxs[i]] == 0 || first > start) begin
+        fail($sformatf("context %0d had not started by cycle %0d", ctxs[i], start));
+      end
+      last = tb_tile_pkg::tiles[ctxs[i]].size() - 1;
+      end_of_backlog = tb_tile_pkg::tile_commit_cycle(ctxs[i], last);
+      if (end_of_backlog == 0) fail($sformatf("context %0d did not run all its tiles", ctxs[i]));
+      if (end_of_backlog < start + windows * window) begin
+        fail($sformatf("context %0d ran out of tiles at %0d, before the windows end at %0d",
+                       ctxs[i], end_of_backlog, start + windows * window));
+      end
+      weight_sum += weights[i];
+    end
+    worst = 0.0;
+    for (int unsigned index = 0; index < windows; index++) begin
+      longint unsigned low;
+      longint unsigned total;
+      longint unsigned part[$];
+      low   = start + index * window;
+      total = 0;
+      foreach (ctxs[i]) begin
+        part.push_back(tb_tile_pkg::cycles_in(ctxs[i], low, low + window));
+        total += part[i];
+      end
+      foreach (ctxs[i]) begin
+        real share;
+        real target;
+        share  = total == 0 ? 0.0 : 100.0 * real'(part[i]) / real'(total);
+        target = 100.0 * real'(weights[i]) / real'(weight_sum);
+        $display("METRIC share_from %0d window %0d context %0d weight %0d %0.2f%% (target %0.2f%%)",
+                 start, index, ctxs[i], weights[i], share, target);
+        if (share - target > worst) worst = share - target;
+        if (target - share > worst) worst = target - share;
+      end
+      $display("SHARE window from %0d: %0d array cycles of %0d", low, total, window);
+    end
+    $display("METRIC share_from %0d worst deviation %0.2f points over %0d windows (allowed %0.2f)",
+             start, worst, windows, tolerance);
+    if (worst > tolerance) begin
+      fail($sformatf("share from %0d off by %0.2f points, allowed %0.2f", start, worst, tolerance));
+    end
+  endtask
+
   // Counters of a context from its own page and the manager page
   task automatic check_counters(input int unsigned ctx, input int unsigned user,
                                 output longint unsigned busy, output longint unsigned stall);
@@ -786,6 +990,22 @@ module tb_top;
       end
     end
     return fields;
+  endfunction
+
+  function automatic void split_fields(input string text, output string fields[$]);
+    string field;
+    fields.delete();
+    field = "";
+    for (int index = 0; index <= text.len(); index++) begin
+      byte character;
+      character = index < text.len() ? text.getc(index) : " ";
+      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
+        if (field.len() > 0) fields.push_back(field);
+        field = "";
+      end else begin
+        field = $sformatf("%s%c", field, character);
+      end
+    end
   endfunction
 
   task automatic run_script();
@@ -1090,7 +1310,7 @@ module tb_top;
           @(posedge clk);
           $display("IRQ %0d rose %0d cycles after %s", first,
                    u_irq_mon.last_rise[first] - marks[response], response);
-          if (u_irq_mon.last_rise[first] - marks[response] < second) begin
+          if (u_irq_mon.last_rise[first] < marks[response] + second) begin
             fail($sformatf("irq %0d rose %0d cycles after %s, before %0d", first,
                            u_irq_mon.last_rise[first] - marks[response], response, second));
           end
@@ -1212,6 +1432,96 @@ module tb_top;
             fail($sformatf("context %0d stall %0d below half of the %0d cycles it waited", first,
                            counter_stall[first], waited));
           end
+        end
+        "WM": begin
+          string name;
+          if (count_fields(text) == 6) begin
+            count = $sscanf(text, "%s %s %h %h %h %s", word, name, first, second, third, response);
+          end else begin
+            count = $sscanf(text, "%s %s %h %h %h", word, name, first, second, third);
+          end
+          if (count < 5 || !parse_resp(response, expected_resp)) fail("bad WM line");
+          u_host.write(HostAddrW'(first), 32'(second), 4'(third), 1'b1, data[1:0]);
+          if (data[1:0] !== expected_resp) begin
+            fail($sformatf("line %0d: write %h got %s, expected %s", line_number, first,
+                           resp_name(data[1:0]), resp_name(expected_resp)));
+          end
+          marks[name] = write_response_cycle;
+          $display("MARK %s at cycle %0d, the response of the write of %h to %h", name,
+                   write_response_cycle, second, first);
+        end
+        "IRQ_BY": begin
+          longint unsigned limit;
+          count = $sscanf(text, "%s %d %s %d", word, first, response, second);
+          if (count != 4 || !marks.exists(response)) fail("bad IRQ_BY line");
+          limit = marks[response] + second;
+          while (irq[first] !== 1'b1 && cycle <= limit + 1) @(posedge clk);
+          // The monitor records a rise at the edge after the line goes high
+          @(posedge clk);
+          if (irq[first] !== 1'b1 || u_irq_mon.last_rise[first] < marks[response] ||
+              u_irq_mon.last_rise[first] > limit) begin
+            fail($sformatf("line %0d: irq %0d did not rise from %s (cycle %0d) to %0d cycles after it",
+                           line_number, first, response, marks[response], second));
+          end
+          $display("METRIC irq_by irq %0d rose %0d cycles after %s (limit %0d)", first,
+                   u_irq_mon.last_rise[first] - marks[response], response, second);
+        end
+        "MARK_WITHIN": begin
+          string later;
+          count = $sscanf(text, "%s %s %s %d", word, later, response, first);
+          if (count != 4 || !marks.exists(later) || !marks.exists(response)) begin
+            fail("bad MARK_WITHIN line");
+          end
+          $display("MARK %s is %0d cycles after %s (at most %0d)", later,
+                   longint'(marks[later]) - longint'(marks[response]), response, first);
+          if (marks[later] < marks[response] || marks[later] - marks[response] > first) begin
+            fail($sformatf("line %0d: %s came %0d cycles after %s, the case needs at most %0d",
+                           line_number, later, longint'(marks[later]) - longint'(marks[response]),
+                           response, first));
+          end
+        end
+        "BUCKET": begin
+          string field;
+          bucket_step_t step;
+          count = $sscanf(text, "%s %h %s %s %d", word, first, response, field, second);
+          if (count != 5 || !(field inside {"rate", "depth"})) fail("bad BUCKET line");
+          // A setting written before the stream starts has no mark
+          if (response == "-") step.response = 0;
+          else if (marks.exists(response)) step.response = marks[response];
+          else fail($sformatf("line %0d: no mark %s", line_number, response));
+          step.is_depth = field == "depth";
+          step.value    = second;
+          bucket_steps[int'(first)].push_back(step);
+        end
+        "BUCKET_BOUND": begin
+          count = $sscanf(text, "%s %h", word, first);
+          if (count != 2) fail("bad BUCKET_BOUND line");
+          check_bucket_bound(int'(first));
+        end
+        "BUCKET_FLOOR": begin
+          string stop_mark;
+          count = $sscanf(text, "%s %h %s %s %d", word, first, response, stop_mark, second);
+          if (count != 5 || !marks.exists(response) || !marks.exists(stop_mark)) begin
+            fail("bad BUCKET_FLOOR line");
+          end
+          check_bucket_floor(int'(first), marks[response], marks[stop_mark], second);
+        end
+        "SHARE_FROM": begin
+          string fields[$];
+          int unsigned ctx_list[$];
+          int unsigned weight_list[$];
+          // Any number of context and weight pairs, so the fields are split
+          // here rather than by one $sscanf format
+          split_fields(text, fields);
+          if (fields.size() < 8 || fields.size() % 2 == 1 || !marks.exists(fields[1])) begin
+            fail("bad SHARE_FROM line");
+          end
+          for (int i = 6; i < fields.size(); i += 2) begin
+            ctx_list.push_back(fields[i].atoi());
+            weight_list.push_back(fields[i+1].atoi());
+          end
+          check_share_from(longint'(marks[fields[1]]) + fields[2].atoi(), fields[3].atoi(),
+                           fields[4].atoi(), real'(fields[5].atoi()), ctx_list, weight_list);
         end
         "END":   ended = 1'b1;
         default: fail($sformatf("line %0d: unknown command %s", line_number, command));

@@ -212,15 +212,20 @@ def gemm_job(g_mod, build, job):
         g["out_addr"] = build.spad.take(rows_padded * g["out_pitch"] * 16)
         if "out" in job:
             operands[job["out"]] = {"out_addr": g["out_addr"]}
+    if "signal" in job and job.get("store", True):
+        raise ValueError("a GEMM with a named signal must not also signal its store")
     repeat = job.get("repeat", 1)
     for index in range(repeat):
         last = index == repeat - 1
-        gemm_event = build.new_event() if last and job.get("store", True) else None
+        gemm_event = build.new_event() if last and (job.get("store", True) or "signal" in job) else None
         build.emit(desc.gemm(g, wait=event if index == 0 else None, signal=gemm_event))
     # A load queued ahead of the store keeps the context's bursts open while
     # the GEMM runs, since the store holds the DMA queue until the GEMM ends
     if "overlap_load" in job:
         load_job(build, {"row_bytes": job["overlap_load"], "spad_slot": "overlap"})
+    # A named signal lets a later load of the DMA queue wait for the GEMMs
+    if "signal" in job:
+        build.__dict__.setdefault("named_events", {})[job["signal"]] = gemm_event
     if job.get("store", True):
         tiles_n = desc.ceil_div(g["n"], 32)
         build.store(g["out_addr"], tiles_n * lane_bytes, g["m"], g["out_pitch"] * 16, gemm_event,
@@ -250,6 +255,8 @@ def load_job(build, job):
     else:
         spad = slots[slot]
     wait = NEVER_EVENT if job.get("wait_never") else None
+    if "wait_for" in job:
+        wait = build.named_events[job["wait_for"]]
     build.emit(desc.dma(desc.OP_DMA_LOAD, src, spad, row_bytes, rows, 1, row_bytes, 0,
                         desc.ceil16(row_bytes), 0, wait=wait, irq=job.get("irq", False)))
 
@@ -514,6 +521,39 @@ class Scenario:
         elif op == "read":
             s.read(int(str(args[0]), 0), int(str(args[1]), 0),
                    int(str(args[2]), 0) if len(args) > 2 else 0xFFFFFFFF)
+        elif op == "write_mark":
+            # Register write whose response cycle is kept as a mark; a context
+            # register is named by context and register name
+            name, ctx, register, value = args[:4]
+            strobes = args[4] if len(args) > 4 else 0xF
+            s.add("WM", name, f"{reg.ctx_block(ctx) + getattr(reg, register.upper()):04x}",
+                  f"{int(str(value), 0) & 0xFFFFFFFF:08x}", f"{strobes:x}")
+            if register.upper() == "WDOG_LIMIT":
+                self.npu.contexts[ctx].wdog_limit = int(str(value), 0)
+        elif op == "weight_mark":
+            # WEIGHT alone, written through the strobe of its byte
+            name, ctx, weight = args
+            s.add("WM", name, f"{reg.ctx_block(ctx) + reg.CTX_CTRL:04x}",
+                  f"{weight << reg.CTX_CTRL_WEIGHT_SHIFT:08x}", "2")
+        elif op == "irq_by":
+            s.add("IRQ_BY", args[0], args[1], args[2])
+        elif op == "mark_within":
+            s.add("MARK_WITHIN", args[0], args[1], args[2])
+        elif op == "drain":
+            s.add("DRAIN", user(args[0]), args[1] if len(args) > 1 else 20_000)
+        elif op == "bucket":
+            # Bucket setting of a context's stream from a write's mark on, "-"
+            # for the value set before the stream starts
+            ctx, mark, field, value = args
+            s.add("BUCKET", user(ctx), mark, field, int(str(value), 0))
+        elif op == "bucket_bound":
+            s.add("BUCKET_BOUND", user(args[0]))
+        elif op == "bucket_floor":
+            s.add("BUCKET_FLOOR", user(args[0]), args[1], args[2], args[3])
+        elif op == "share_from":
+            mark, offset, window, windows, tolerance, pairs = args
+            s.add("SHARE_FROM", mark, offset, window, windows, tolerance,
+                  *[v for pair in pairs for v in pair])
         elif op == "raw":
             s.add(*str(args[0]).split())
         else:
