@@ -344,8 +344,8 @@ module scn_dma
         .clear       (fault_all_clear[c]),
         .rate        (host_all_ctx_cfg[c].tb_rate),
         .depth       (host_all_ctx_cfg[c].tb_depth),
-        .charge_valid(burst_issue[c]),
-        .charge_beats(head[c].beats),
+        .charge_valid(burst_issue[c] | fetch_issue[c]),
+        .charge_beats(fetch_issue[c] ? fetch_beats[c] : head[c].beats),
         .ok          (token_ok[c])
     );
   end
@@ -374,7 +374,8 @@ module scn_dma
   always_comb begin
     for (int c = 0; c < int'(NumCtx); c++) begin
       fetch_ready[c] = fetch_pending[c] & fetch_window_ok[c] & ~fault_all_stop[c] & ~halted[c];
-      fetch_eligible[c] = fetch_ready[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high);
+      fetch_eligible[c] = fetch_ready[c] & token_ok[c] & ar_free &
+                          (ctx_low[c] ? rd_ok_low : rd_ok_high);
       burst_ready[c] = head_valid[c] & head[c].window_ok & ~fault_all_stop[c] & ~halted[c];
       burst_eligible[c] = burst_ready[c] & token_ok[c] &
                           (head[c].store ?

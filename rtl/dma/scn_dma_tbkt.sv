@@ -62,11 +62,13 @@ module scn_dma_tbkt
   // --------------------------------------------------------------------------
   // Bucket
   // --------------------------------------------------------------------------
+  // The bucket is held full while the context is unlimited and refilled by a
+  // context reset, so a rate written later starts from a full bucket
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bucket_q <= '0;
-    end else if (clear) begin
-      bucket_q <= '0;
+    end else if (clear | unlimited) begin
+      bucket_q <= depth_fixed;
     end else if (bucket_q > depth_less_rate_q) begin
       bucket_q <= full_q;
     end else begin
