@@ -298,7 +298,10 @@ so does a flush wavefront (``valid`` low) that the stager sends when a block's
 final K tile has entered and no next tile is committed. ``stg_arr_blk`` is
 presented with the boundary wavefront and describes the block that the
 boundary ends, with ``save`` set when its last tile did not carry the final K
-range.
+range. A save description names the context's save area, 32 rows of 32 lanes
+and output format FP32, whatever the job's own output format, so the
+write-back stores the raw accumulator bits. An ATTN S block would otherwise be
+packed as E4M3 P values and could not be restored.
 
 3. Pipelines and storage
 ========================

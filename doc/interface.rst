@@ -991,7 +991,10 @@ backlogged low-priority context always receives array cycles. A context's
 partial accumulators are saved to its 4 KiB save area at ``SAVE_BASE`` when
 another context takes the array in the middle of an output block, and
 restored when it resumes. The save area must not overlap any tensor of the
-context's jobs.
+context's jobs. It holds the 32 rows of the block, row ``r`` at ``128 × r``,
+as the raw FP32 accumulator bits (INT32 on the INT8 path) of all 32 lanes.
+The layout is the same for every job kind and output format, the S block of
+an ATTN included.
 
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag

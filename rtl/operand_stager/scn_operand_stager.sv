@@ -200,9 +200,12 @@ module scn_operand_stager
     out_blk       = acc_blk_q;
     out_blk.ctx   = acc_ctx_q;
     out_blk.epoch = acc_epoch_q;
+    // A save is raw accumulator bits. Describe it as FP32 so the write-back
+    // never packs it in the job's output format (an ATTN S block is E4M3).
     if (!acc_last_q) begin
       out_blk.save        = 1'b1;
       out_blk.last_block  = 1'b0;
+      out_blk.out_fmt     = OUT_FP32;
       out_blk.out_addr    = host_all_ctx_cfg[acc_ctx_q].save_base;
       out_blk.out_pitch16 = Pitch16W'(SaveRowPitch16);
       out_blk.m_valid     = 6'(Rows);

@@ -304,6 +304,7 @@ module tb_operand_stager;
     t.cmd.blk.ctx = CtxW'(ctx);
     t.cmd.blk.epoch = t.cmd.epoch;
     t.cmd.blk.save = 1'b0;
+    t.cmd.blk.out_fmt = scn_out_fmt_e'($urandom_range(5));
     t.cmd.blk.m_valid = ($urandom_range(2) == 0) ? 6'($urandom_range(32, 1)) : 6'd32;
     t.cmd.blk.n_valid = ($urandom_range(2) == 0) ? 6'($urandom_range(32, 1)) : 6'd32;
     row_bytes = (t.cmd.a_fmt == ELEM_E2M1) ? (int'(t.cmd.k_len) + 1) / 2 : int'(t.cmd.k_len);
@@ -856,6 +857,7 @@ module tb_operand_stager;
         if (!model_acc_last) begin
           e.save = 1'b1;
           e.last_block = 1'b0;
+          e.out_fmt = OUT_FP32;
           e.out_addr = save_base[model_acc_tile.cmd.ctx];
           e.out_pitch16 = Pitch16W'(Cols * 4 / 16);
           e.m_valid = 6'(Rows);
