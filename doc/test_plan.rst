@@ -318,6 +318,9 @@ Case                             Shows                                          
 ``preempt_attn_split_s``         A high-priority GEMM rung while the first K    --         save and restore of an
                                  range of an S tile with D=288 runs, so the                S block
                                  ATTN context is saved in mid-block
+``preempt_gemm_int8_out``        A high-priority GEMM rung inside the only      --         save and restore of a
+                                 output block of an MXFP8 GEMM with INT8                   block whose output
+                                 output                                                    format is not FP32
 ``tbkt_rate_window``             16 bytes per cycle with a 4 KiB bucket beside  --         ``METRIC tbkt``
                                  an unlimited context, per 2,048-cycle window
 ``tbkt_lp_tag_caps``             Six low-priority streams at 200 cycles of      DR-5,      ``METRIC lp_tags``
@@ -640,7 +643,7 @@ The following gaps remain.
   the drain buffer when the high-priority tile arrives.
 * The ATTN contexts of the isolation case have S tiles of one K range, so
   they are never saved in mid-block there. An S block saved in mid-block is
-  covered only by ``preempt_attn_split_s``, which fails (known issues).
+  covered only by ``preempt_attn_split_s``.
 * The low-priority GEMMs of ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` do
   not store their outputs, so their saved and restored blocks are compared
   with the model only in ``iso_hp_mxfp8_64_lp_attn`` and the preemption
