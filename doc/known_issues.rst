@@ -45,13 +45,6 @@ its features and no known data corruption or hang.
        depth. Rows past ``m_valid`` in the last group of a ragged tile still
        take issue slots as padded items, which costs at most one cycle per
        kernel position.
-   * - ATTN saved in mid-block
-     - An S tile of more than one K range (FP8 with D above 256) that is
-       preempted between its K ranges resumes with a wrong S block, so the
-       whole ATTN output differs from the model. In
-       ``preempt_attn_split_s`` 9,226 of 9,504 output bytes differ, while
-       the same job alone passes and an ATTN of one K range is saved and
-       restored correctly (``make test``).
    * - Scratchpad ready timing
      - The lane ready is formed combinationally through bank decode and
        arbitration and misses 2.5 ns by 0.47 ns at four banks
