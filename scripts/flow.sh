@@ -28,6 +28,12 @@ declare -A PARAMS=(
   [scn_operand_stager]="Rows 8 Cols 8"
 )
 
+# Make variables of single units. The vector unit skips resource sharing
+# (syn/config.mk, SCN_SHARE).
+declare -A UNIT_VARS=(
+  [scn_vector]="SCN_SHARE=0"
+)
+
 PNR_UNITS=(
   scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_proc scn_dma scn_spad
   scn_operand_stager scn_mac_array scn_vector scn_quantizer
@@ -50,6 +56,7 @@ orfs() {
     SCN_TOP="$top" \
     SCN_PARAMS="${PARAMS[$top]:-}" \
     SCN_ABSTRACT_HOME="$BUILD" \
+    ${UNIT_VARS[$top]:-} \
     "$@"
 }
 

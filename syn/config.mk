@@ -34,6 +34,19 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_SLANG_ARGS    = --disable-instance-caching=false
 export SYNTH_ARGS          = -noabc -noshare
 export SYNTH_HIERARCHICAL  = 1
+
+# SCN_SHARE = 0 keeps resource sharing out of the first coarse run as well.
+# That run takes no SYNTH_ARGS, so the unit is built by the flat script with
+# every module marked keep_hierarchy, which leaves the same hierarchy and runs
+# the coarse passes once with -noshare. The vector unit needs it. Its tile
+# reader converts 32 MX lanes in one module, and sharing proves pairs of their
+# 96 shifters non-exclusive by SAT, about 0.55 s a pair on an idle machine.
+# The lanes always convert together, so no pair can ever be merged.
+SCN_SHARE         ?= 1
+ifeq ($(SCN_SHARE),0)
+export SYNTH_HIERARCHICAL     = 0
+export SYNTH_CANONICALIZE_TCL = $(SCN_ROOT)/syn/keep_hierarchy.tcl
+endif
 export SYNTH_BLACKBOXES    = $(SCN_BLACKBOXES)
 export ADDER_MAP_FILE      =
 
