@@ -115,7 +115,9 @@ only the generic ABC pass inside the Yosys ``synth`` command, never the
 mapping to the liberty cells, and ``ABC_AREA`` selects a script that also
 computes choices. The flow has no setting that drops the choice step, so the
 cure is in the RTL. ``SYNTH_HIERARCHICAL = 1`` is kept because it gives ABC
-one module at a time, which bounds the run time of the full design.
+one module at a time, which bounds the run time of the full design. The
+vector unit is built by the flat script with its hierarchy kept instead
+(section 3.2).
 
 In ``scn_host_if`` every register's next value was the write data merged
 with the word read back through the read multiplexer shared by all context
@@ -179,6 +181,12 @@ Command                                      Yosys     Yosys     Outcome
 ``scripts/flow.sh unit scn_dma_rd``          16:57     7:09      finished, 20:12 in all
 ``scripts/flow.sh unit scn_vector``          over 59   --        stopped by the 60 min
                                                                  limit in ``SHARE`` (3)
+``scripts/flow.sh unit scn_vector``,         over 16   --        stopped at 16:46 in
+``SCN_SHARE = 0``                                                ABC, low memory (5)
+The same, again                              over 25   --        stopped at 25:07 in
+                                                                 ABC, low memory (5)
+The same, a third time                       over 19   --        stopped at 19:46 in
+                                                                 ABC, low memory (5)
 ============================================ ========= ========= ======================
 
 (1) The database and timing steps were then run alone on the written
@@ -191,11 +199,74 @@ got through that pass and was ended in the same pass of the second coarse
 run, which it still ran because it predates ``-noshare``. (4) The repeated run started when the load had fallen to about
 13. Yosys reported 252,095 cells, 36,681 flops and eight
 ``fakeram7_64x256`` macros for ``scn_dma``, but the run was ended before
-timing to close the session.
+timing to close the session. (5) These runs skip resource sharing
+(section 3.2). They ran under ``nice -n 10`` with ``NUM_CORES=2``, and each
+was stopped when the available memory of the machine fell below 3 GiB, the
+limit set for synthesis beside the simulator builds that filled it. The
+first run got through the coarse passes in about 4.5 minutes at a load near
+9 and reached ABC after about 10 minutes. When stopped, ABC had
+mapped 37, 54 and 38 of the unit's 55 modules. No figure of these runs is a
+result.
 
 The PE is one Yosys module at every size. With instance caching the
 frontend emits one module per parameter set, so each module of a unit is
 mapped by one ABC call however many instances it has.
+
+3.2 Resource sharing in the vector unit
+---------------------------------------
+
+The resource sharing pass (``share``) looks for operators whose results are
+never used in the same cycle and proves each pair exclusive with a SAT
+solver before it merges them. In ``scn_vector`` every candidate lies in the
+tile reader ``scn_vec_job``. Its MX conversion is a function called once per
+lane inside one ``always_comb`` block, so the 32 lanes form one module with
+97 shifters (three per lane, from the fraction alignment and the two
+subnormal shifts, and one in the row check). Each shifter is paired with the same
+shifter of the 31 other lanes, and every pair costs one SAT call over the
+lane's exponent adders and compares. The lanes always convert together, so
+no pair can be merged, and the pass only spends time.
+
+The pass was measured by hand on the canonical netlist. Yosys read the unit
+with slang and the flow's options, ran the coarse passes of the flow's
+``synth`` up to ``alumacc`` and wrote the result, and ``share`` was then run
+on that netlist alone. The runs are listed in the following table. The
+machine was otherwise idle at a load near 1.
+
+=============================================== ============ ==================================
+Run                                             Wall time    Result
+=============================================== ============ ==================================
+``proc`` to ``alumacc`` on ``scn_vector``       4 min 15 s   netlist before ``share``
+``share`` on every module                       stopped at   15 of the 97 shifters of
+                                                3 min 30 s   ``scn_vec_job`` analysed, 348 SAT
+                                                             calls of about 0.55 s each, all
+                                                             refused
+``share`` on every module but ``scn_vec_job``   3 s          two never-activated multipliers
+                                                             of ``scn_vec_dwconv_seq`` removed,
+                                                             nothing merged
+=============================================== ============ ==================================
+
+The 97 shifters give about 1,500 pairs, or about 14 minutes on an idle
+machine at the measured rate. This figure is an estimate. On the loaded
+machine, where a synthesis process received 15 to 30% of one core, it
+becomes the 40 to 60 minutes seen in section 3.1.
+
+The unit is therefore built with ``SCN_SHARE = 0`` (``syn/config.mk``),
+which ``scripts/flow.sh`` sets for ``scn_vector`` alone. The first coarse
+run of the flow's hierarchical script takes no ``SYNTH_ARGS``, so ``-noshare``
+cannot reach it. With ``SCN_SHARE = 0`` the flow runs its flat script
+instead, and the canonicalization step marks every module
+``keep_hierarchy`` (``syn/keep_hierarchy.tcl``). The hierarchy is the same
+as that of the hierarchical script, ABC still maps one module at a time,
+and the coarse passes run once, with ``-noshare``. The clock and the
+constraints are unchanged.
+
+The designer's fix is to make the conversion a module of its own, one
+instance per lane. Sharing then looks at one small module with three
+shifters, and ABC maps the conversion once instead of 32 times. A copy of
+the RTL with the function moved unchanged into a module
+``scn_vec_mx_convert`` passed the ``vector`` and ``vector_dwconv`` unit
+tests (``scripts/run_tests.sh vector vector_dwconv``). It was not
+synthesized.
 
 4. Unit results
 ===============
@@ -241,8 +312,9 @@ pointer of the stager through the wave sequencer to the pixel row register
 of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
 105.3 ps to spare and has not been timed at 32 by 32.
 
-``scn_dma`` and ``scn_vector`` were stopped by their time limits (section
-3.1), so their slack is not known. The ``scn_dma`` cells and flops are the
+``scn_dma`` and ``scn_vector`` were stopped (section 3.1), so their slack
+is not known. ``scn_dma`` was not run again after the vector unit runs of
+section 3.2. The ``scn_dma`` cells and flops are the
 Yosys figures of its netlist. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
@@ -344,7 +416,8 @@ the unit command that measured it.
        run predates the GELU stage, the tile reader and the SOFTMAX and
        LAYERNORM pipelines. The run of this revision was stopped by its
        60-minute limit in the resource sharing pass, before ABC
-       (section 3.1).
+       (section 3.1). The unit now skips that pass (section 3.2), and its
+       later runs reached ABC and were stopped for lack of memory.
 
 The worst paths of the units that met timing are listed in the following
 table for reference.
