@@ -187,6 +187,10 @@ The same, again                              over 25   --        stopped at 25:0
                                                                  ABC, low memory (5)
 The same, a third time                       over 19   --        stopped at 19:46 in
                                                                  ABC, low memory (5)
+The same, a fourth time                      25:52     26:25     netlist written, then
+                                                                 stopped at 30:27 in
+                                                                 the timing step, low
+                                                                 memory (5)
 ============================================ ========= ========= ======================
 
 (1) The database and timing steps were then run alone on the written
@@ -206,7 +210,16 @@ limit set for synthesis beside the simulator builds that filled it. The
 first run got through the coarse passes in about 4.5 minutes at a load near
 9 and reached ABC after about 10 minutes. When stopped, ABC had
 mapped 37, 54 and 38 of the unit's 55 modules. No figure of these runs is a
-result.
+result. The fourth run wrote its netlist after 25:52 of Yosys (peak 1.6 GB)
+and its database in 2:38 (peak 6.8 GB). Yosys reported 2,987,971 cells and
+413,055 flops for ``scn_vector``, with 37% of its 411,296 um2 of cells in
+flops. Which modules hold the flops was not broken down. The timing step had loaded the design and counted
+the cells when the available memory fell below 3 GiB, with its own process
+at 6.6 GB. The timing step was then run again alone on the written database
+under an 8-minute limit. It reported a worst setup slack of -1,181.0 ps, a
+worst hold slack of -19.2 ps and a setup TNS of -80,266,064 ps, and was
+stopped by that limit before the path reports, so the failing paths of the
+vector unit are not yet known.
 
 The PE is one Yosys module at every size. With instance caching the
 frontend emits one module per parameter set, so each module of a unit is
@@ -416,8 +429,9 @@ the unit command that measured it.
        run predates the GELU stage, the tile reader and the SOFTMAX and
        LAYERNORM pipelines. The run of this revision was stopped by its
        60-minute limit in the resource sharing pass, before ABC
-       (section 3.1). The unit now skips that pass (section 3.2), and its
-       later runs reached ABC and were stopped for lack of memory.
+       (section 3.1). The unit now skips that pass (section 3.2). Its
+       netlist then fails 2.5 ns with a worst setup slack of -1,181.0 ps
+       (footnote 5 of section 3.1), and the path report was not reached.
 
 The worst paths of the units that met timing are listed in the following
 table for reference.
