@@ -58,16 +58,23 @@ its features and no known data corruption or hang.
        bank. A bank serves one request per cycle, so no arbiter can keep the
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
+   * - Vector unit timing and size
+     - ``scripts/flow.sh unit scn_vector``, which now skips resource
+       sharing (implementation document, section 3.2), gives 2,987,971
+       cells and 413,055 flops and misses 2.5 ns with a worst setup slack
+       of −1,181.0 ps (hold −19.2 ps). Its failing paths were not reported,
+       because the timing step was stopped after the slack summary. Where
+       the flops sit was not broken down.
    * - Unit synthesis not completed
-     - ``scn_vector`` stops in the Yosys ``SHARE`` pass (stopped by 60 and
-       50 minute limits), so its cells and slack are unknown. ``scn_dma``
-       wrote its netlist (252,095 cells) but was stopped in the database
-       step, so its timing is unknown; its read path ``scn_dma_rd`` meets
-       2.5 ns with 172.7 ps. ``scn_operand_stager`` was timed only with an
-       8 × 8 array (105.3 ps of slack before placement). ``scn_ctx_sched``
-       and ``scn_cmd_proc`` were last synthesized before the watchdog's
-       descriptor index moved into the scheduler. Commands and figures are
-       in the implementation document, section 4.
+     - ``scn_dma`` wrote its netlist (252,095 cells) but was stopped in the
+       database step, so its timing is unknown; its read path
+       ``scn_dma_rd`` meets 2.5 ns with 172.7 ps. ``scn_operand_stager``
+       was timed only with an 8 × 8 array (105.3 ps of slack before
+       placement). ``scn_cmd_proc`` was last synthesized before the
+       watchdog's descriptor index moved into the scheduler and the tile
+       cost port was added. ``scn_ctx_sched`` meets 2.5 ns with 182.3 ps
+       after the per-tile charge. Commands and figures are in the
+       implementation document, section 4.
    * - Synthesis and layout of the whole design
      - ``make synth`` of the full design, with the PE as an abstract, spent
        83 minutes in its first coarse pass on a loaded machine (45 of them
