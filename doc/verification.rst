@@ -738,13 +738,13 @@ Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      0
                     within 3 points of its share                               at 12.47% to 12.52%, weight 2 at 24.93% to
                     in every 100,000-cycle window                              25.02%, weight 4 at 49.99% to 50.08%) (1)
                     after the first
-Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         422 cycles in both cases (1), and 368,
-                    doorbell                      ``iso_hp_mxfp4_64``,         279 and 360 cycles in the three loaded
-                                                  ``iso_hp_mxfp8_64_lp_attn``  runs of ``iso_hp_mxfp8_64_lp_attn`` (2)
-Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.3% (3,607 of 3,459 cycles) and
-                                                  ``iso_hp_mxfp4_64``,         107.7% (2,072 of 1,923 cycles) (1), and
-                                                  ``iso_hp_mxfp8_64_lp_attn``  102.7%, 100.1% and 102.5% (3,553, 3,464
-                                                                               and 3,545 of 3,459 cycles) (2)
+Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         422 cycles in both cases, and 427, 502
+                    doorbell                      ``iso_hp_mxfp4_64``,         and 355 cycles in the three loaded runs
+                                                  ``iso_hp_mxfp8_64_lp_attn``  of ``iso_hp_mxfp8_64_lp_attn`` (1)
+Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.2% (3,607 of 3,460 cycles) and
+                                                  ``iso_hp_mxfp4_64``,         107.7% (2,072 of 1,924 cycles), and
+                                                  ``iso_hp_mxfp8_64_lp_attn``  104.4%, 106.6% and 104.8% (3,612, 3,687
+                                                                               and 3,626 of 3,460 cycles) (1)
 Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.262 bytes per cycle over 17,151 cycles
                     the bounds of interface                                    at a configured 16.000, within the bounds
                     section 6.12
@@ -752,24 +752,20 @@ Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         a
                     open on the port
 =================== ============================= ============================ ==========================================
 
-The rows marked (1) were measured after the scheduler began to charge each
-tile its array cycles, by ``scripts/run_tests.sh`` (the script behind ``make
-test``) on the scheduler, isolation, preemption, watchdog, counter, token
-bucket and utilization cases with ``SEED`` 1, in which the utilization, token
-bucket and tag figures came out as in the table. That run predates the
-registered level inputs of the scheduler (microarchitecture document,
-section 3.1), which only the unit tests, the proof and the mutants have run
-against. The counter checks of ``counters_two_contexts`` passed in that run:
-the busy counters were 100.8% and 101.4% of the model's array cycles, and the
-byte counters equal to the port counts. The other rows were measured by one
-``make test`` run of the whole suite with ``SEED`` 1 before.
-
-The figures marked (2) were measured before the per-tile charge, by a
-``make test`` run with ``SEED`` 1 whose ``TESTS`` named that case,
-``iso_hp_mxfp8_64`` and the cases whose host script gained a save area (test
-plan, section 2.1). In ``iso_hp_mxfp8_64_lp_attn`` three low-priority
-contexts run ATTN, and the high-priority job is rung at the commit of an S
-tile of contexts 5, 3 and 1 in turn (test plan, section 2.3).
+The rows marked (1) were measured by ``scripts/run_tests.sh`` (the script
+behind ``make test``) with ``SEED`` 1 on the design with the per-tile charge
+and the registered level inputs of the scheduler, the DWCONV RAMs and the
+shared block-description table, on the scheduler, isolation, preemption,
+watchdog, counter, token-bucket tag, utilization, attention and vector cases.
+All passed except ``preempt_alternate_short_dr2`` (5 saves of the 6
+required), whose short-tile context then got 48 tiles instead of 24 and
+passed on the same build with 9 saves. The utilization and tag figures came out as in the
+table. The busy counters of ``counters_two_contexts`` were 100.8% and 101.4%
+of the model's array cycles, and the byte counters equal to the port counts.
+That build predates the FP32 save description, the token charge of
+descriptor fetches and the settings cases, which the CI run of section 7
+covers. The other rows were measured by one ``make test`` run of the whole
+suite with ``SEED`` 1 before.
 
 The weight-1 contexts of ``share_weighted_1124`` had got 9.85% to 13.85% and
 the weight-4 context up to 53.14% (3.14 points) while the scheduler charged
