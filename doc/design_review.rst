@@ -76,7 +76,7 @@ The following table lists every finding.
      - Restore bandwidth was missing from the scratchpad budget.
      - medium
      - Restore is prefetched at about two words per cycle on its own lanes. A restore wait counts in the busy cycles of the incoming context but not against its deficit, which is charged the array cycles of each tile.
-     - Unit test ``operand_stager`` (restore over its own lanes). Top-level cases ``share_weighted_1124`` (fair-sharing target, passing) and ``preempt_alternate_short_dr2`` (failing, known issues).
+     - Unit test ``operand_stager`` (restore over its own lanes). Top-level cases ``share_weighted_1124`` (fair-sharing target) and ``preempt_alternate_short_dr2``.
    * - DR-11
      - Eight panel jobs lose about 150 cycles at each job boundary and give 82% utilization, or 79.9% with a 4-cycle tile gap.
      - medium
