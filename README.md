@@ -117,7 +117,7 @@ The following results were measured with the make target named in each row.
 |---|---|---|---|
 | Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,490 cycles) | `make test`, case `utilization_mxfp4_256` |
 | Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level; 0.41 points in the scheduler unit test | `scripts/run_tests.sh` (behind `make test`), case `share_weighted_1124` and unit test `ctx_sched` |
-| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 104.3% (MXFP8) and 107.7% (MXFP4) | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64` |
+| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 104.2% (MXFP8) and 107.7% (MXFP4); with low-priority ATTN at most 502 cycles and 106.6% | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
