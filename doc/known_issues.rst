@@ -32,11 +32,6 @@ its features and no known data corruption or hang.
        their per-instance messages would keep the 1,024 copies of the PE code
        apart and slow the top about twelve times (verification document,
        section 2.5).
-   * - CI run time
-     - One ``.ci/run`` on a clean clone took 50 minutes against the half
-       hour aimed at (verification document, section 7). The top build
-       takes 12 minutes, because the C++ of the array is still compiled once
-       per PE, and ``share_weighted_1124`` alone takes 10.5 minutes.
    * - DWCONV item queue in flops on ASAP7
      - The item queue words sit in 16 ``scn_sram_sp`` instances of 4 × 128
        bits, which the wrapper keeps in flops because each is under its
