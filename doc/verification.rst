@@ -513,7 +513,7 @@ gives the wall time of each stage.
 Stage      Wall time    Content
 ========== ============ ======================================================
 Setup      0.3 min      pip install
-Test       26.5 min     top build 13.5 min (Verilator pass 317 s), 21 unit
+Test       26.5 min     top build 13.5 min (Verilator pass 317 s), 20 unit
                         and 4 model tests beside it, 81 top-level cases,
                         ``share_weighted_1124`` alone 12.9 min
 Lint       17.7 min     Verible, Verilator and slang
