@@ -503,33 +503,27 @@ every unit test is built once per run. The mutant builds compile through
 the cache that the unit builds filled, and only the files that a mutant
 changes are compiled again.
 
-One run of ``.ci/run`` on a clean clone of this tree took 1,608 seconds
-(26.8 minutes) and ended with 145 passed and 0 failed. During its first six
-minutes the last top-level cases of another top build still ran beside it on
-the same machine, and the machine was otherwise idle. The following table
+One run of ``.ci/run`` on a clean clone of this tree, on an otherwise idle
+machine, took 1,524 seconds (25.4 minutes) and ended with 146 passed and 0
+failed, with no test known failing and M038 waived. The following table
 gives the wall time of each stage.
 
 ========== ============ ======================================================
 Stage      Wall time    Content
 ========== ============ ======================================================
-Setup      0.3 min      pip install
-Test       26.5 min     top build 13.5 min (Verilator pass 317 s), 20 unit
+Setup      0.2 min      pip install
+Test       24.7 min     top build 12.9 min (Verilator pass 302 s), 20 unit
                         and 4 model tests beside it, 81 top-level cases,
-                        ``share_weighted_1124`` alone 12.9 min
-Lint       17.7 min     Verible, Verilator and slang
-Elab       11.7 min     both builds
-Formal     13.3 min     four proofs
+                        ``share_weighted_1124`` alone 11.8 min
+Lint       12.6 min     Verible, Verilator and slang
+Elab       10.8 min     both builds
+Formal     12.5 min     four proofs
 Coverage   3 s          unit counts of the test stage
-Mutants    12.2 min     30 rows, baselines taken from the test stage
+Mutants    12.3 min     30 rows, baselines taken from the test stage
 ========== ============ ======================================================
 
 The test stage is the longest path: the top build followed by
-``share_weighted_1124``, which starts first among the cases. The one test
-that failed in that run, ``preempt_alternate_short_dr2`` (5 saves of the 6
-required), was listed as known failing then. Its short-tile context was
-given 48 tiles instead of 24 afterwards, and it passed on a separate build
-(section 9). The tree of that run differs from this one in that case, in
-the flow configuration of the vector unit and in documents.
+``share_weighted_1124``, which starts first among the cases.
 
 8. Formal proofs
 ================
