@@ -632,6 +632,35 @@ module tb_top;
     $display("WRITE %h accepted at cycle %0d after %0d refusals", addr, cycle, refused);
   endtask
 
+  // Shares of array cycles in one window, printed under a label, and the
+  // largest deviation from the weighted shares in points
+  function automatic real window_deviation(input string label, input longint unsigned low,
+                                           input longint unsigned window,
+                                           input int unsigned ctxs[$],
+                                           input int unsigned weights[$],
+                                           input int unsigned weight_sum,
+                                           output longint unsigned total);
+    longint unsigned part[$];
+    real worst;
+    worst = 0.0;
+    total = 0;
+    foreach (ctxs[i]) begin
+      part.push_back(tb_tile_pkg::cycles_in(ctxs[i], low, low + window));
+      total += part[i];
+    end
+    foreach (ctxs[i]) begin
+      real share;
+      real target;
+      share  = total == 0 ? 0.0 : 100.0 * real'(part[i]) / real'(total);
+      target = 100.0 * real'(weights[i]) / real'(weight_sum);
+      $display("METRIC %s context %0d weight %0d %0.2f%% (target %0.2f%%)", label, ctxs[i],
+               weights[i], share, target);
+      if (share - target > worst) worst = share - target;
+      if (target - share > worst) worst = target - share;
+    end
+    return worst;
+  endfunction
+
   task automatic check_share(input string mark, input longint unsigned window,
                              input int unsigned min_windows, input real tolerance,
                              input int unsigned ctxs[$], input int unsigned weights[$]);
@@ -661,27 +690,12 @@ module tb_top;
     worst   = 0.0;
     for (int unsigned index = 1; start + (index + 1) * window <= stop; index++) begin
       longint unsigned low;
-      longint unsigned high;
       longint unsigned total;
-      longint unsigned part[$];
-      low   = start + index * window;
-      high  = low + window;
-      total = 0;
-      part.delete();
-      foreach (ctxs[i]) begin
-        part.push_back(tb_tile_pkg::cycles_in(ctxs[i], low, high));
-        total += part[i];
-      end
-      foreach (ctxs[i]) begin
-        real share;
-        real target;
-        share  = total == 0 ? 0.0 : 100.0 * real'(part[i]) / real'(total);
-        target = 100.0 * real'(weights[i]) / real'(weight_sum);
-        $display("METRIC share window %0d context %0d weight %0d %0.2f%% (target %0.2f%%)", index,
-                 ctxs[i], weights[i], share, target);
-        if (share - target > worst) worst = share - target;
-        if (target - share > worst) worst = target - share;
-      end
+      real deviation;
+      low = start + index * window;
+      deviation = window_deviation($sformatf("share window %0d", index), low, window, ctxs,
+                                   weights, weight_sum, total);
+      if (deviation > worst) worst = deviation;
       $display("SHARE window %0d from %0d: %0d array cycles of %0d", index, low, total, window);
       checked++;
     end
@@ -901,23 +915,11 @@ module tb_top;
     for (int unsigned index = 0; index < windows; index++) begin
       longint unsigned low;
       longint unsigned total;
-      longint unsigned part[$];
-      low   = start + index * window;
-      total = 0;
-      foreach (ctxs[i]) begin
-        part.push_back(tb_tile_pkg::cycles_in(ctxs[i], low, low + window));
-        total += part[i];
-      end
-      foreach (ctxs[i]) begin
-        real share;
-        real target;
-        share  = total == 0 ? 0.0 : 100.0 * real'(part[i]) / real'(total);
-        target = 100.0 * real'(weights[i]) / real'(weight_sum);
-        $display("METRIC share_from %0d window %0d context %0d weight %0d %0.2f%% (target %0.2f%%)",
-                 start, index, ctxs[i], weights[i], share, target);
-        if (share - target > worst) worst = share - target;
-        if (target - share > worst) worst = target - share;
-      end
+      real deviation;
+      low = start + index * window;
+      deviation = window_deviation($sformatf("share_from %0d window %0d", start, index), low,
+                                   window, ctxs, weights, weight_sum, total);
+      if (deviation > worst) worst = deviation;
       $display("SHARE window from %0d: %0d array cycles of %0d", low, total, window);
     end
     $display("METRIC share_from %0d worst deviation %0.2f points over %0d windows (allowed %0.2f)",
