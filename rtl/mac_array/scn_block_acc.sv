@@ -5,6 +5,7 @@
 
 module scn_block_acc
   import scn_pkg::*;
+  import scn_mac_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,16 @@ module scn_block_acc
 
     // Active accumulator of the PE
     input logic [31:0] pe_bacc_acc,
+
+    // Closed span and boundary to the shared span path
+    output logic      bacc_path_span_valid,
+    output scn_span_t bacc_path_span,
+    output logic      bacc_path_tag_valid,
+
+    // Accumulator update and exchange from the shared span path
+    input logic        path_bacc_acc_valid,
+    input logic [31:0] path_bacc_acc,
+    input logic        path_bacc_exchange,
 
     // Accumulator update
     output logic        bacc_pe_acc_valid,
@@ -36,15 +47,13 @@ module scn_block_acc
   localparam int unsigned BeatW = 32;
   localparam int unsigned CountW = 6;
   localparam int unsigned E2m1Pairs = 4;
-  localparam int unsigned SumW = 100;
   localparam int unsigned TermW = 32;
-  localparam int unsigned ExpW = 12;
   localparam int unsigned TokW = 14;
-  localparam int unsigned DigitW = 18;
+  localparam int unsigned ScaledW = TokW + 4;
   localparam int unsigned Digits = 4;
   localparam int unsigned DigitBits = 13;
   localparam int unsigned Fp8Delay = 4;
-  localparam int unsigned TagDelay = 5;
+  localparam int unsigned TagDelay = 6;
 
   // Beats per span, or per half span in the E4M3-scaled mode
   localparam logic [CountW-1:0] E2m1SpanBeats = 6'd8;
@@ -73,14 +82,7 @@ module scn_block_acc
     KIND_FP8  = 2'd3
   } kind_e;
 
-  typedef struct packed {
-    logic restore;
-    logic int_mode;
-  } tag_t;
-
-  localparam int unsigned TagW = $bits(tag_t);
-
-  typedef logic signed [ExpW-1:0] exp_t;
+  typedef logic signed [SpanExpW-1:0] exp_t;
 
   typedef struct packed {
     logic           sign;
@@ -363,8 +365,8 @@ module scn_block_acc
   // Span exponent and flags
   // ----------------------------------------------------------------------------
 
-  // Loaded when a span closes and read when its last term is added, five
-  // cycles later. Spans close at least eight cycles apart.
+  // Loaded when a span closes and read by the shared path six cycles later.
+  // Spans close at least eight cycles apart.
   logic half_nan_p2;
   exp_t e8m0_lsb_p2;
   exp_t half_lsb_p2;
@@ -413,39 +415,43 @@ module scn_block_acc
   // E2M1 span and half-span tokens
   // ----------------------------------------------------------------------------
 
-  // A half-span sum is multiplied by the A scale times the combined B scale
-  // as four 13-bit digits of the B significand, one digit product per cycle.
-  // An E8M0-scaled span is one token with the single digit one.
-  logic                                 tok_close_p2;
-  logic signed [  TokW-1:0]             tok_value_q;
-  logic        [Digits-1:0][DigitW-1:0] tok_digit_q;
-  logic        [       4:0]             tok_shift_q;
-  logic                                 tok_first_q;
-  logic                                 tok_last_q;
-  logic        [       1:0]             part_q;
-  logic                                 part_active_q;
+  // A half-span sum times the signed A significand is multiplied by the
+  // combined B significand as four 13-bit digits, one digit per cycle. An
+  // E8M0-scaled span is one token with the single digit one.
+  logic                               tok_close_p2;
+  logic signed [                 4:0] a_factor_p2;
+  logic signed [         ScaledW-1:0] tok_scaled_q;
+  logic        [Digits*DigitBits-1:0] tok_sig_q;
+  logic                               tok_unit_q;
+  logic        [                 4:0] tok_shift_q;
+  logic                               tok_first_q;
+  logic                               tok_last_q;
+  logic        [                 1:0] part_q;
+  logic                               part_active_q;
 
   assign tok_close_p2 = unit_close_p2 && (beat_kind_p2 != KIND_FP8);
+  assign a_factor_p2 = (scale_a_q[7] ^ scale_b_sign_q) ? -$signed(
+      {1'b0, e4m3_sig(scale_a_q[6:0])}
+  ) : $signed(
+      {1'b0, e4m3_sig(scale_a_q[6:0])}
+  );
 
   always_ff @(posedge clk) begin
     if (tok_close_p2) begin
-      tok_value_q <= span_sum_p2[TokW-1:0];
       if (beat_kind_p2 == KIND_HALF) begin
-        for (int digit = 0; digit < Digits; digit++) begin
-          logic [DigitW-1:0] magnitude;
-          magnitude = DigitW'(e4m3_sig(scale_a_q[6:0])) *
-              DigitW'(scale_b_sig_q[digit*DigitBits+:DigitBits]);
-          tok_digit_q[digit] <= (scale_a_q[7] ^ scale_b_sign_q) ? -magnitude : magnitude;
-        end
-        tok_shift_q <= 5'(e4m3_exp(scale_a_q[6:3])) + 5'(e4m3_exp(scale_b_q[6:3])) - 5'd2;
-        tok_first_q <= !half_second_p2;
-        tok_last_q  <= half_second_p2;
+        tok_scaled_q <= ScaledW'($signed(span_sum_p2[TokW-1:0])) * ScaledW'(a_factor_p2);
+        tok_sig_q    <= scale_b_sig_q;
+        tok_unit_q   <= 1'b0;
+        tok_shift_q  <= 5'(e4m3_exp(scale_a_q[6:3])) + 5'(e4m3_exp(scale_b_q[6:3])) - 5'd2;
+        tok_first_q  <= !half_second_p2;
+        tok_last_q   <= half_second_p2;
       end else begin
-        tok_digit_q    <= '0;
-        tok_digit_q[0] <= DigitW'(1);
-        tok_shift_q    <= '0;
-        tok_first_q    <= 1'b1;
-        tok_last_q     <= 1'b1;
+        tok_scaled_q <= ScaledW'($signed(span_sum_p2[TokW-1:0]));
+        tok_sig_q    <= '0;
+        tok_unit_q   <= 1'b1;
+        tok_shift_q  <= '0;
+        tok_first_q  <= 1'b1;
+        tok_last_q   <= 1'b1;
       end
     end
   end
@@ -501,11 +507,20 @@ module scn_block_acc
   // Term register
   // ----------------------------------------------------------------------------
 
-  logic                    term_valid_q;
-  logic                    term_first_q;
-  logic                    term_last_q;
-  logic signed [TermW-1:0] term_value_q;
-  logic        [      6:0] term_shift_q;
+  logic                      term_valid_q;
+  logic                      term_first_q;
+  logic                      term_last_q;
+  logic signed [  TermW-1:0] term_value_q;
+  logic        [        6:0] term_shift_q;
+  logic        [DigitBits:0] digit;
+
+  always_comb begin
+    if (tok_unit_q) begin
+      digit = (part_q == 2'd0) ? (DigitBits + 1)'(1) : '0;
+    end else begin
+      digit = {1'b0, tok_sig_q[part_q*DigitBits+:DigitBits]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,7 +532,7 @@ module scn_block_acc
 
   always_ff @(posedge clk) begin
     if (part_active_q) begin
-      term_value_q <= TermW'(tok_value_q) * TermW'($signed(tok_digit_q[part_q]));
+      term_value_q <= TermW'(tok_scaled_q) * TermW'($signed(digit));
       term_shift_q <= 7'(tok_shift_q) + 7'(part_q) * 7'(DigitBits);
       term_first_q <= tok_first_q && (part_q == 2'd0);
       term_last_q  <= tok_last_q && (part_q == 2'd3);
@@ -530,13 +545,54 @@ module scn_block_acc
   end
 
   // ----------------------------------------------------------------------------
-  // Boundary tag
+  // Exact span sum
   // ----------------------------------------------------------------------------
 
-  // The tag enters the span pipeline one cycle after the last span that the
-  // boundary can follow, and six cycles ahead of the first span behind it.
+  // The sum is complete in the cycle after its last term, and the shared path
+  // takes it then, before the next span's first term overwrites it.
+  logic [SpanChunks-1:0][SpanChunkW-1:0] sum_chunk_q;
+  logic [SpanChunks-2:0]                 sum_carry_q;
+  logic                                  span_ready_q;
+
+  scn_block_acc_sum #(
+      .TERM_W(TermW)
+  ) u_sum (
+      .clk                (clk),
+      .bacc_sum_term_valid(term_valid_q),
+      .bacc_sum_term_first(term_first_q),
+      .bacc_sum_term      (term_value_q),
+      .bacc_sum_term_shift(term_shift_q),
+      .sum_bacc_chunk_q   (sum_chunk_q),
+      .sum_bacc_carry_q   (sum_carry_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_ready_q <= 1'b0;
+    end else begin
+      span_ready_q <= term_valid_q && term_last_q;
+    end
+  end
+
+  assign bacc_path_span_valid   = span_ready_q;
+  assign bacc_path_span.chunk   = sum_chunk_q;
+  assign bacc_path_span.carry   = sum_carry_q;
+  assign bacc_path_span.lsb_exp = info_lsb_exp_q;
+  assign bacc_path_span.nan     = info_nan_q;
+  assign bacc_path_span.pos_inf = info_pos_inf_q;
+  assign bacc_path_span.neg_inf = info_neg_inf_q;
+
+  // ----------------------------------------------------------------------------
+  // Boundary
+  // ----------------------------------------------------------------------------
+
+  // The boundary enters the shared path one cycle after the last span that
+  // it can follow, and six cycles ahead of the first span behind it. The
+  // ending block's restore flag, mode and INT8 sum wait here for the
+  // exchange, and a second boundary never comes before it.
   logic [TagDelay-1:0] tag_valid_q;
-  tag_t                tag_q       [TagDelay];
+  logic                restore_hold_q;
+  logic                int_mode_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,102 +604,21 @@ module scn_block_acc
 
   always_ff @(posedge clk) begin
     if (beat_boundary_p2) begin
-      tag_q[0].restore  <= beat_restore_p2;
-      tag_q[0].int_mode <= int_mode_q;
-    end
-    for (int stage = 1; stage < TagDelay; stage++) begin
-      if (tag_valid_q[stage-1]) begin
-        tag_q[stage] <= tag_q[stage-1];
-      end
+      restore_hold_q  <= beat_restore_p2;
+      int_mode_hold_q <= int_mode_q;
     end
   end
 
-  // ----------------------------------------------------------------------------
-  // Span sum and normalization
-  // ----------------------------------------------------------------------------
-
-  logic                   norm_valid;
-  logic                   norm_sign;
-  logic                   norm_zero;
-  logic        [SumW-1:0] norm_sig;
-  logic signed [ExpW-1:0] norm_exp;
-  logic                   norm_nan;
-  logic                   norm_inf;
-  logic                   norm_inf_sign;
-  logic                   norm_tag_valid;
-  logic        [TagW-1:0] norm_tag;
-
-  scn_block_acc_norm #(
-      .SUM_W (SumW),
-      .TERM_W(TermW),
-      .TAG_W (TagW),
-      .EXP_W (ExpW)
-  ) u_norm (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .bacc_norm_term_valid(term_valid_q),
-      .bacc_norm_term_first(term_first_q),
-      .bacc_norm_term_last (term_last_q),
-      .bacc_norm_term      (term_value_q),
-      .bacc_norm_term_shift(term_shift_q),
-      .bacc_norm_lsb_exp   (info_lsb_exp_q),
-      .bacc_norm_nan       (info_nan_q),
-      .bacc_norm_pos_inf   (info_pos_inf_q),
-      .bacc_norm_neg_inf   (info_neg_inf_q),
-      .bacc_norm_tag_valid (tag_valid_q[TagDelay-1]),
-      .bacc_norm_tag       (tag_q[TagDelay-1]),
-      .norm_add_valid      (norm_valid),
-      .norm_add_sign       (norm_sign),
-      .norm_add_zero       (norm_zero),
-      .norm_add_sig        (norm_sig),
-      .norm_add_exp        (norm_exp),
-      .norm_add_nan        (norm_nan),
-      .norm_add_inf        (norm_inf),
-      .norm_add_inf_sign   (norm_inf_sign),
-      .norm_add_tag_valid  (norm_tag_valid),
-      .norm_add_tag        (norm_tag)
-  );
+  assign bacc_path_tag_valid = tag_valid_q[TagDelay-1];
 
   // ----------------------------------------------------------------------------
-  // Scale and add
+  // Update and exchange
   // ----------------------------------------------------------------------------
 
-  logic            tag_valid_r;
-  logic [TagW-1:0] tag_bits_r;
-  tag_t            tag_r;
-
-  scn_block_acc_add #(
-      .SIG_W(SumW),
-      .TAG_W(TagW),
-      .EXP_W(ExpW)
-  ) u_add (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .norm_add_valid_a    (norm_valid),
-      .norm_add_sign_a     (norm_sign),
-      .norm_add_zero_a     (norm_zero),
-      .norm_add_sig_a      (norm_sig),
-      .norm_add_exp_a      (norm_exp),
-      .norm_add_nan_a      (norm_nan),
-      .norm_add_inf_a      (norm_inf),
-      .norm_add_inf_sign_a (norm_inf_sign),
-      .norm_add_tag_valid_a(norm_tag_valid),
-      .norm_add_tag_a      (norm_tag),
-      .pe_add_acc          (pe_bacc_acc),
-      .add_pe_acc_valid_r  (bacc_pe_acc_valid),
-      .add_pe_acc_r        (bacc_pe_acc),
-      .add_pe_tag_valid_r  (tag_valid_r),
-      .add_pe_tag_r        (tag_bits_r)
-  );
-
-  assign tag_r = tag_t'(tag_bits_r);
-
-  // ----------------------------------------------------------------------------
-  // Exchange
-  // ----------------------------------------------------------------------------
-
-  assign bacc_pe_exchange = tag_valid_r;
-  assign bacc_pe_restore  = tag_r.restore;
-  assign bacc_pe_final    = tag_r.int_mode ? (pe_bacc_acc + int_hold_q) : pe_bacc_acc;
+  assign bacc_pe_acc_valid   = path_bacc_acc_valid;
+  assign bacc_pe_acc         = path_bacc_acc;
+  assign bacc_pe_exchange    = path_bacc_exchange;
+  assign bacc_pe_restore     = restore_hold_q;
+  assign bacc_pe_final       = int_mode_hold_q ? (pe_bacc_acc + int_hold_q) : pe_bacc_acc;
 
 endmodule

@@ -6,6 +6,7 @@
 module scn_block_acc_add #(
     parameter  int unsigned SIG_W  = 100,
     parameter  int unsigned TAG_W  = 2,
+    parameter  int unsigned ID_W   = 3,
     parameter  int unsigned EXP_W  = 12,
     localparam int unsigned FrameW = SIG_W + 4
 ) (
@@ -14,6 +15,7 @@ module scn_block_acc_add #(
 
     // Normalized span value, read with the accumulator in stage A
     input logic                    norm_add_valid_a,
+    input logic        [ ID_W-1:0] norm_add_id_a,
     input logic                    norm_add_sign_a,
     input logic                    norm_add_zero_a,
     input logic        [SIG_W-1:0] norm_add_sig_a,
@@ -24,11 +26,12 @@ module scn_block_acc_add #(
     input logic                    norm_add_tag_valid_a,
     input logic        [TAG_W-1:0] norm_add_tag_a,
 
-    // Active accumulator of the PE
+    // Active accumulator of the PE named by norm_add_id_a
     input logic [31:0] pe_add_acc,
 
     // Result and tag, five cycles after stage A
     output logic             add_pe_acc_valid_r,
+    output logic [ ID_W-1:0] add_pe_id_r,
     output logic [     31:0] add_pe_acc_r,
     output logic             add_pe_tag_valid_r,
     output logic [TAG_W-1:0] add_pe_tag_r
@@ -110,6 +113,7 @@ module scn_block_acc_add #(
   logic [      5:1] span_valid_q;
   logic [      5:1] tag_valid_q;
   logic [TAG_W-1:0] tag_q        [1:5];
+  logic [ ID_W-1:0] id_q         [1:5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,9 +129,15 @@ module scn_block_acc_add #(
     if (norm_add_tag_valid_a) begin
       tag_q[1] <= norm_add_tag_a;
     end
+    if (norm_add_valid_a) begin
+      id_q[1] <= norm_add_id_a;
+    end
     for (int stage = 2; stage <= 5; stage++) begin
       if (tag_valid_q[stage-1]) begin
         tag_q[stage] <= tag_q[stage-1];
+      end
+      if (span_valid_q[stage-1]) begin
+        id_q[stage] <= id_q[stage-1];
       end
     end
   end
@@ -329,6 +339,7 @@ module scn_block_acc_add #(
   end
 
   assign add_pe_acc_valid_r = span_valid_q[5];
+  assign add_pe_id_r        = id_q[5];
   assign add_pe_acc_r       = result_r;
   assign add_pe_tag_valid_r = tag_valid_q[5];
   assign add_pe_tag_r       = tag_q[5];

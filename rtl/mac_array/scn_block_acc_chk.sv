@@ -22,11 +22,10 @@ module scn_block_acc_chk
     input logic              half_second_q,
     input logic              part_active_q,
     input logic        [3:0] fp8_valid_q,
-    input logic        [4:0] tag_delay_valid_q,
-    input logic        [4:0] norm_valid_q,
-    input logic        [4:0] norm_tag_valid_q,
-    input logic        [5:1] add_valid_q,
-    input logic        [5:1] add_tag_valid_q,
+    input logic        [5:0] tag_delay_valid_q,
+    input logic              term_valid_q,
+    input logic              term_first_q,
+    input logic              span_ready_q,
     input logic              bacc_pe_acc_valid,
     input logic              bacc_pe_exchange
 );
@@ -131,14 +130,15 @@ module scn_block_acc_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(part_active_q && fp8_valid_q[3]))
   else $error("%m: FP8 and E2M1 terms in one cycle");
 
-  a_one_span_in_loop :
+  // The shared path takes the sum in the cycle after its last term, while
+  // only the next span's first term may arrive.
+  a_sum_held_for_path :
   assert property (@(posedge clk) disable iff (!rst_n)
-      norm_valid_q[4] |-> !(|add_valid_q) && !(|add_tag_valid_q))
-  else $error("%m: accumulator read while an update is in flight");
+      span_ready_q && term_valid_q |-> term_first_q)
+  else $error("%m: term added to a span sum that the shared path has not taken");
 
   a_one_exchange_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_boundary_p2 |-> !(|tag_delay_valid_q) && !(|norm_tag_valid_q) && !(|add_tag_valid_q))
+  assert property (@(posedge clk) disable iff (!rst_n) beat_boundary_p2 |-> !(|tag_delay_valid_q))
   else $error("%m: second boundary before the first exchange");
 
   a_exchange_alone :
@@ -186,10 +186,9 @@ bind scn_block_acc scn_block_acc_chk u_scn_block_acc_chk (
     .part_active_q     (part_active_q),
     .fp8_valid_q       (fp8_valid_q),
     .tag_delay_valid_q (tag_valid_q),
-    .norm_valid_q      (u_norm.valid_q),
-    .norm_tag_valid_q  (u_norm.tag_valid_q),
-    .add_valid_q       (u_add.span_valid_q),
-    .add_tag_valid_q   (u_add.tag_valid_q),
+    .term_valid_q      (term_valid_q),
+    .term_first_q      (term_first_q),
+    .span_ready_q      (span_ready_q),
     .bacc_pe_acc_valid (bacc_pe_acc_valid),
     .bacc_pe_exchange  (bacc_pe_exchange)
 );

@@ -1,73 +1,66 @@
 // ============================================================================
 // scn_block_acc_norm.sv
-// Exact span sum of shifted terms, normalized
+// Carry resolve, magnitude and normalization of a span
 // ============================================================================
 
-module scn_block_acc_norm #(
-    parameter  int unsigned SUM_W  = 100,
-    parameter  int unsigned TERM_W = 32,
-    parameter  int unsigned TAG_W  = 2,
-    parameter  int unsigned EXP_W  = 12,
-    localparam int unsigned ShiftW = 7
+module scn_block_acc_norm
+  import scn_mac_pkg::*;
+#(
+    parameter int unsigned ID_W = 3
 ) (
     input logic clk,
     input logic rst_n,
 
-    // One signed term per cycle, added at term_shift
-    input logic                     bacc_norm_term_valid,
-    input logic                     bacc_norm_term_first,
-    input logic                     bacc_norm_term_last,
-    input logic signed [TERM_W-1:0] bacc_norm_term,
-    input logic        [ShiftW-1:0] bacc_norm_term_shift,
+    // Closed span of one PE of the group
+    input logic                 path_norm_span_valid,
+    input scn_span_t            path_norm_span,
+    input logic      [ID_W-1:0] path_norm_span_id,
 
-    // Span exponent and flags, sampled with the last term
-    input logic signed [EXP_W-1:0] bacc_norm_lsb_exp,
-    input logic                    bacc_norm_nan,
-    input logic                    bacc_norm_pos_inf,
-    input logic                    bacc_norm_neg_inf,
-
-    // Boundary tag, entering with the capture
-    input logic             bacc_norm_tag_valid,
-    input logic [TAG_W-1:0] bacc_norm_tag,
+    // Boundary of one PE of the group, in step with the spans
+    input logic            path_norm_tag_valid,
+    input logic [ID_W-1:0] path_norm_tag_id,
 
     // Normalized span, magnitude MSB first
-    output logic                    norm_add_valid,
-    output logic                    norm_add_sign,
-    output logic                    norm_add_zero,
-    output logic        [SUM_W-1:0] norm_add_sig,
-    output logic signed [EXP_W-1:0] norm_add_exp,
-    output logic                    norm_add_nan,
-    output logic                    norm_add_inf,
-    output logic                    norm_add_inf_sign,
-    output logic                    norm_add_tag_valid,
-    output logic        [TAG_W-1:0] norm_add_tag
+    output logic                       norm_add_valid,
+    output logic        [    ID_W-1:0] norm_add_id,
+    output logic                       norm_add_sign,
+    output logic                       norm_add_zero,
+    output logic        [SpanSumW-1:0] norm_add_sig,
+    output logic signed [SpanExpW-1:0] norm_add_exp,
+    output logic                       norm_add_nan,
+    output logic                       norm_add_inf,
+    output logic                       norm_add_inf_sign,
+    output logic                       norm_add_tag_valid,
+    output logic        [    ID_W-1:0] norm_add_tag_id
 );
 
   // ----------------------------------------------------------------------------
   // Widths
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned Chunks = 4;
-  localparam int unsigned ChunkW = SUM_W / Chunks;
-  localparam int unsigned LzW = $clog2(SUM_W + 1);
+  localparam int unsigned SumW = SpanSumW;
+  localparam int unsigned Chunks = SpanChunks;
+  localparam int unsigned ChunkW = SpanChunkW;
+  localparam int unsigned LzW = $clog2(SumW + 1);
 
-  typedef logic signed [EXP_W-1:0] exp_t;
+  typedef logic signed [SpanExpW-1:0] exp_t;
 
   typedef struct packed {
-    exp_t lsb_exp;
-    logic nan;
+    logic [ID_W-1:0] id;
+    exp_t            lsb_exp;
+    logic            nan;
     logic infinite;
-    logic inf_sign;
+    logic            inf_sign;
   } info_t;
 
-  function automatic logic [LzW-1:0] sum_lzc(input logic [SUM_W-1:0] value);
+  function automatic logic [LzW-1:0] sum_lzc(input logic [SumW-1:0] value);
     logic [LzW-1:0] count;
     logic           found;
-    count = LzW'(SUM_W);
+    count = LzW'(SumW);
     found = 1'b0;
-    for (int i = SUM_W - 1; i >= 0; i--) begin
+    for (int i = SumW - 1; i >= 0; i--) begin
       if (value[i] && !found) begin
-        count = LzW'(SUM_W - 1 - i);
+        count = LzW'(SumW - 1 - i);
         found = 1'b1;
       end
     end
@@ -75,72 +68,29 @@ module scn_block_acc_norm #(
   endfunction
 
   // ----------------------------------------------------------------------------
-  // Term accumulator
-  // ----------------------------------------------------------------------------
-
-  // The sum is kept as four chunks with the carry between chunks held for a
-  // cycle, so each cycle holds one chunk-wide add. The carry out of the top
-  // chunk is dropped, because the true sum fits the width.
-  logic [Chunks-1:0][ChunkW-1:0] chunk_q;
-  logic [Chunks-2:0]             carry_q;
-  logic [ SUM_W-1:0]             placed;
-  logic [Chunks-1:0][  ChunkW:0] chunk_sum;
-
-  always_comb begin
-    placed    = '0;
-    chunk_sum = '0;
-    if (bacc_norm_term_valid) begin
-      placed = {{(SUM_W - TERM_W) {bacc_norm_term[TERM_W-1]}}, bacc_norm_term} << bacc_norm_term_shift;
-      for (int chunk = 0; chunk < Chunks; chunk++) begin
-        chunk_sum[chunk] = {1'b0, placed[chunk*ChunkW+:ChunkW]};
-        if (!bacc_norm_term_first) begin
-          chunk_sum[chunk] = chunk_sum[chunk] + {1'b0, chunk_q[chunk]};
-          if (chunk > 0) begin
-            chunk_sum[chunk] = chunk_sum[chunk] + (ChunkW + 1)'(carry_q[chunk-1]);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bacc_norm_term_valid) begin
-      for (int chunk = 0; chunk < Chunks; chunk++) begin
-        chunk_q[chunk] <= chunk_sum[chunk][ChunkW-1:0];
-      end
-      for (int chunk = 0; chunk < Chunks - 1; chunk++) begin
-        carry_q[chunk] <= chunk_sum[chunk][ChunkW];
-      end
-    end
-  end
-
-  // ----------------------------------------------------------------------------
   // Stage 0: capture the span
   // ----------------------------------------------------------------------------
 
-  logic                           capture;
   logic  [Chunks-1:0][ChunkW-1:0] chunk_s0;
   logic  [Chunks-2:0]             carry_s0;
   info_t                          info_s0;
   logic  [       4:0]             valid_q;
   logic  [       4:0]             tag_valid_q;
-  logic  [ TAG_W-1:0]             tag_q       [5];
-
-  assign capture = bacc_norm_term_valid && bacc_norm_term_last;
+  logic  [  ID_W-1:0]             tag_q       [5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q     <= '0;
       tag_valid_q <= '0;
     end else begin
-      valid_q     <= {valid_q[3:0], capture};
-      tag_valid_q <= {tag_valid_q[3:0], bacc_norm_tag_valid};
+      valid_q     <= {valid_q[3:0], path_norm_span_valid};
+      tag_valid_q <= {tag_valid_q[3:0], path_norm_tag_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bacc_norm_tag_valid) begin
-      tag_q[0] <= bacc_norm_tag;
+    if (path_norm_tag_valid) begin
+      tag_q[0] <= path_norm_tag_id;
     end
     for (int stage = 1; stage < 5; stage++) begin
       if (tag_valid_q[stage-1]) begin
@@ -150,17 +100,14 @@ module scn_block_acc_norm #(
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
-      for (int chunk = 0; chunk < Chunks; chunk++) begin
-        chunk_s0[chunk] <= chunk_sum[chunk][ChunkW-1:0];
-      end
-      for (int chunk = 0; chunk < Chunks - 1; chunk++) begin
-        carry_s0[chunk] <= chunk_sum[chunk][ChunkW];
-      end
-      info_s0.lsb_exp  <= bacc_norm_lsb_exp;
-      info_s0.nan      <= bacc_norm_nan || (bacc_norm_pos_inf && bacc_norm_neg_inf);
-      info_s0.infinite <= bacc_norm_pos_inf || bacc_norm_neg_inf;
-      info_s0.inf_sign <= bacc_norm_neg_inf;
+    if (path_norm_span_valid) begin
+      chunk_s0         <= path_norm_span.chunk;
+      carry_s0         <= path_norm_span.carry;
+      info_s0.id       <= path_norm_span_id;
+      info_s0.lsb_exp  <= path_norm_span.lsb_exp;
+      info_s0.nan      <= path_norm_span.nan || (path_norm_span.pos_inf && path_norm_span.neg_inf);
+      info_s0.infinite <= path_norm_span.pos_inf || path_norm_span.neg_inf;
+      info_s0.inf_sign <= path_norm_span.neg_inf;
     end
   end
 
@@ -188,8 +135,8 @@ module scn_block_acc_norm #(
   // A chunk of stage 1 is at most 2^ChunkW, so the carry into the next chunk
   // is its top bit, or a carry that passes an all-ones chunk. Stage logic
   // sits under the stage valid to keep idle PEs cheap in simulation.
-  logic  [SUM_W-1:0] value_s2;
-  info_t             info_s2;
+  logic  [SumW-1:0] value_s2;
+  info_t            info_s2;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
@@ -207,15 +154,15 @@ module scn_block_acc_norm #(
   // Stage 3: magnitude
   // ----------------------------------------------------------------------------
 
-  logic  [SUM_W-1:0] magnitude_s3;
-  logic              sign_s3;
-  info_t             info_s3;
+  logic  [SumW-1:0] magnitude_s3;
+  logic             sign_s3;
+  info_t            info_s3;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       logic negative;
       logic low_zero;
-      negative = value_s2[SUM_W-1];
+      negative = value_s2[SumW-1];
       low_zero = 1'b1;
       for (int chunk = 0; chunk < Chunks; chunk++) begin
         magnitude_s3[chunk*ChunkW+:ChunkW] <= negative ?
@@ -232,20 +179,22 @@ module scn_block_acc_norm #(
   // Stage 4: normalize
   // ----------------------------------------------------------------------------
 
-  logic [SUM_W-1:0] sig_s4;
-  exp_t             exp_s4;
-  logic             sign_s4;
-  logic             zero_s4;
-  logic             nan_s4;
-  logic             infinite_s4;
-  logic             inf_sign_s4;
+  logic [SumW-1:0] sig_s4;
+  logic [ID_W-1:0] id_s4;
+  exp_t            exp_s4;
+  logic            sign_s4;
+  logic            zero_s4;
+  logic            nan_s4;
+  logic            infinite_s4;
+  logic            inf_sign_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       logic [LzW-1:0] lz;
       lz = sum_lzc(magnitude_s3);
       sig_s4      <= magnitude_s3 << lz;
-      exp_s4      <= info_s3.lsb_exp + exp_t'(SUM_W - 1) - exp_t'(lz);
+      id_s4       <= info_s3.id;
+      exp_s4      <= info_s3.lsb_exp + exp_t'(SumW - 1) - exp_t'(lz);
       sign_s4     <= sign_s3;
       zero_s4     <= (magnitude_s3 == '0) || info_s3.nan || info_s3.infinite;
       nan_s4      <= info_s3.nan;
@@ -255,6 +204,7 @@ module scn_block_acc_norm #(
   end
 
   assign norm_add_valid     = valid_q[4];
+  assign norm_add_id        = id_s4;
   assign norm_add_sign      = sign_s4;
   assign norm_add_zero      = zero_s4;
   assign norm_add_sig       = sig_s4;
@@ -263,6 +213,6 @@ module scn_block_acc_norm #(
   assign norm_add_inf       = infinite_s4;
   assign norm_add_inf_sign  = inf_sign_s4;
   assign norm_add_tag_valid = tag_valid_q[4];
-  assign norm_add_tag       = tag_q[4];
+  assign norm_add_tag_id    = tag_q[4];
 
 endmodule

@@ -5,6 +5,7 @@
 
 module scn_mac_array
   import scn_pkg::*;
+  import scn_mac_pkg::*;
 #(
     parameter int unsigned ROWS = ArrayRows,
     parameter int unsigned COLS = ArrayCols
@@ -46,9 +47,11 @@ module scn_mac_array
   // ----------------------------------------------------------------------------
 
   // Cycles from an operand at a PE input to the shadow holding the exchanged
-  // value: operand register, product register, five cycles of tag delay, the
-  // five stages of the span sum and normalization and the five of the add.
-  localparam int unsigned PeExchangeLatency = 18;
+  // value: operand register, product register, six cycles of tag delay in
+  // the PE, then the five stages of normalization and the five of the add
+  // in the shared path.
+  localparam int unsigned PeExchangeLatency = 19;
+  localparam int unsigned Groups = COLS / PeGroup;
 
   // The chain counts from the boundary at PE[0][0] until the last PE, at skew
   // ROWS + COLS - 2, has exchanged. The pass starts two cycles after the
@@ -59,50 +62,54 @@ module scn_mac_array
   // PE grid
   // ----------------------------------------------------------------------------
 
+  if (COLS % PeGroup != 0) begin : g_cols_check
+    $error("COLS must be a multiple of the PE group size");
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_a_lane_t                  a_east         [ROWS] [COLS];
-  scn_b_lane_t                  b_south        [ROWS] [COLS];
+  scn_a_lane_t                     a_east         [ROWS][Groups];
+  scn_b_lane_t [PeGroup-1:0]       b_south        [ROWS][Groups];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    31:0]       shadow_south   [ROWS] [COLS];
-  logic        [    31:0]       chain_top      [COLS];
-  logic        [ROWS-1:0]       drain_pe_shift;
-  logic        [COLS-1:0][31:0] pe_drain_row;
+  logic        [PeGroup-1:0][31:0] shadow_south   [ROWS][Groups];
+  logic        [   COLS-1:0][31:0] chain_top;
+  logic        [   ROWS-1:0]       drain_pe_shift;
+  logic        [   COLS-1:0][31:0] pe_drain_row;
 
   for (genvar col = 0; col < COLS; col++) begin : g_top
     assign chain_top[col]    = stg_arr_restore_valid ? stg_arr_restore_row[col] : '0;
-    assign pe_drain_row[col] = shadow_south[ROWS-1][col];
+    assign pe_drain_row[col] = shadow_south[ROWS-1][col/PeGroup][col%PeGroup];
   end
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
-    for (genvar col = 0; col < COLS; col++) begin : g_col
-      scn_a_lane_t west_pe_a;
-      scn_b_lane_t north_pe_b;
-      logic [31:0] north_pe_shadow;
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      scn_a_lane_t                     west_group_a;
+      scn_b_lane_t [PeGroup-1:0]       north_group_b;
+      logic        [PeGroup-1:0][31:0] north_group_shadow;
 
-      if (col == 0) begin : g_west_edge
-        assign west_pe_a = stg_arr_a[row];
-      end else begin : g_west_pe
-        assign west_pe_a = a_east[row][col-1];
+      if (group == 0) begin : g_west_edge
+        assign west_group_a = stg_arr_a[row];
+      end else begin : g_west_group
+        assign west_group_a = a_east[row][group-1];
       end
 
       if (row == 0) begin : g_north_edge
-        assign north_pe_b      = stg_arr_b[col];
-        assign north_pe_shadow = chain_top[col];
-      end else begin : g_north_pe
-        assign north_pe_b      = b_south[row-1][col];
-        assign north_pe_shadow = shadow_south[row-1][col];
+        assign north_group_b      = stg_arr_b[group*PeGroup+:PeGroup];
+        assign north_group_shadow = chain_top[group*PeGroup+:PeGroup];
+      end else begin : g_north_group
+        assign north_group_b      = b_south[row-1][group];
+        assign north_group_shadow = shadow_south[row-1][group];
       end
 
-      scn_pe u_pe (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .west_pe_a      (west_pe_a),
-          .north_pe_b     (north_pe_b),
-          .pe_east_a      (a_east[row][col]),
-          .pe_south_b     (b_south[row][col]),
-          .arr_pe_shift   (drain_pe_shift[row]),
-          .north_pe_shadow(north_pe_shadow),
-          .pe_south_shadow(shadow_south[row][col])
+      scn_pe_group u_group (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .west_group_a      (west_group_a),
+          .north_group_b     (north_group_b),
+          .group_east_a      (a_east[row][group]),
+          .group_south_b     (b_south[row][group]),
+          .arr_group_shift   (drain_pe_shift[row]),
+          .north_group_shadow(north_group_shadow),
+          .group_south_shadow(shadow_south[row][group])
       );
     end
   end

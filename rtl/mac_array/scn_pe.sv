@@ -5,6 +5,7 @@
 
 module scn_pe
   import scn_pkg::*;
+  import scn_mac_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,7 +19,16 @@ module scn_pe
     // Shadow chain
     input  logic        arr_pe_shift,
     input  logic [31:0] north_pe_shadow,
-    output logic [31:0] pe_south_shadow
+    output logic [31:0] pe_south_shadow,
+
+    // Shared span path of the group
+    output logic             pe_path_span_valid,
+    output scn_span_t        pe_path_span,
+    output logic             pe_path_tag_valid,
+    output logic      [31:0] pe_path_acc,
+    input  logic             path_pe_acc_valid,
+    input  logic      [31:0] path_pe_acc,
+    input  logic             path_pe_exchange
 );
 
   // ----------------------------------------------------------------------------
@@ -103,17 +113,25 @@ module scn_pe
   logic [31:0] bacc_pe_final;
 
   scn_block_acc u_block_acc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .pe_bacc_a_p1     (a_q),
-      .pe_bacc_b_p1     (b_q),
-      .pe_bacc_acc      (active_q),
-      .bacc_pe_acc_valid(bacc_pe_acc_valid),
-      .bacc_pe_acc      (bacc_pe_acc),
-      .bacc_pe_exchange (bacc_pe_exchange),
-      .bacc_pe_restore  (bacc_pe_restore),
-      .bacc_pe_final    (bacc_pe_final)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pe_bacc_a_p1        (a_q),
+      .pe_bacc_b_p1        (b_q),
+      .pe_bacc_acc         (active_q),
+      .bacc_path_span_valid(pe_path_span_valid),
+      .bacc_path_span      (pe_path_span),
+      .bacc_path_tag_valid (pe_path_tag_valid),
+      .path_bacc_acc_valid (path_pe_acc_valid),
+      .path_bacc_acc       (path_pe_acc),
+      .path_bacc_exchange  (path_pe_exchange),
+      .bacc_pe_acc_valid   (bacc_pe_acc_valid),
+      .bacc_pe_acc         (bacc_pe_acc),
+      .bacc_pe_exchange    (bacc_pe_exchange),
+      .bacc_pe_restore     (bacc_pe_restore),
+      .bacc_pe_final       (bacc_pe_final)
   );
+
+  assign pe_path_acc = active_q;
 
   // ----------------------------------------------------------------------------
   // Active and shadow accumulators

@@ -5,9 +5,13 @@
 # ============================================================================
 """Writes one line per cycle for tb_block_acc:
 
-    kind ctl a_data b_data a_scale b_scale b_sig b_exp expect restore
+    kind ctl {a_data b_data a_scale b_scale b_sig b_exp expect restore} x columns
 
-kind 0 is an operand beat, 1 a reset and 2 the end of the file. ctl holds
+after a first line that gives the number of columns. kind 0 is an operand beat, 1 a reset and 2 the end of the file. Every
+column of a group sees the same wavefront, so a line holds the shared
+control and then one set of fields per column. The columns of a block share
+its structure (formats, length, scales and restore flag) and differ in the
+signs of their A elements and in their restore values. ctl holds
 valid (bit 0), span_start (1), boundary (2), restore (3), check (4), the A
 element format (7:5), the B element format (10:8), the scale mode (12:11),
 half_start (13) and the sign (14) and NaN flag (15) of the combined B scale.
@@ -43,9 +47,10 @@ CTL_B_SIGN = 1 << 14
 CTL_B_NAN = 1 << 15
 
 E2M1_PER_BEAT = 4
-MIN_BOUNDARY_GAP = 16
+# One more than the cycles from a boundary to its exchange
+MIN_BOUNDARY_GAP = 17
 B_EXP_INF = 0x7FF
-IDLE = (KIND_BEAT, 0, 0, 0, 0, 0, 0, 0, 0, 0)
+FIELDS = 8
 
 SPECIAL_F32 = [
     0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7FA00001,
@@ -239,6 +244,35 @@ def fp8_block(rng, kind, restore, restore_bits):
                  restore, restore_bits)
 
 
+def e4m3_nan_block(rng, restore, restore_bits):
+    """E4M3 NaN elements (S.1111.111) in A or B of one span, every pairing."""
+    a_fmt = rng.choice([nm.FMT_E4M3, nm.FMT_E5M2])
+    b_fmt = rng.choice([nm.FMT_E4M3, nm.FMT_E5M2])
+    if a_fmt != nm.FMT_E4M3 and b_fmt != nm.FMT_E4M3:
+        a_fmt = nm.FMT_E4M3
+    spans = rng.randint(1, 3)
+    nan_span = rng.randrange(spans)
+    a_codes, b_codes, a_scales, b_scales = [], [], [], []
+    for span in range(spans):
+        for _ in range(32):
+            a_codes.append(fp8_code(rng, a_fmt, False, 6))
+            b_codes.append(fp8_code(rng, b_fmt, False, 6))
+        if span == nan_span:
+            index = span * 32 + rng.randrange(32)
+            sides = [side for side, fmt in (("a", a_fmt), ("b", b_fmt)) if fmt == nm.FMT_E4M3]
+            side = rng.choice(sides)
+            codes = a_codes if side == "a" else b_codes
+            codes[index] = rng.choice([0x7F, 0xFF])
+            if rng.random() < 0.3:
+                # Against a zero partner the NaN must still win
+                (b_codes if side == "a" else a_codes)[index] = 0x00
+        sa, sb = scale_pair(rng, "normal")
+        a_scales.append(sa)
+        b_scales.append(sb)
+    return Block(nm.SCALE_E8M0_32, a_fmt, b_fmt, a_codes, b_codes, a_scales, b_scales,
+                 restore, restore_bits)
+
+
 def e4m3_scale(rng, kind):
     if kind == "nan" and rng.random() < 0.3:
         return rng.choice([0x7F, 0xFF])
@@ -322,8 +356,11 @@ def random_block(rng, formats):
         return block
     if name == "fp8":
         kind = rng.choice(["normal", "normal", "nan", "overflow", "underflow", "wide",
-                           "cancel", "long", "subnormal", "special", "special", "inf_pair"])
+                           "cancel", "long", "subnormal", "special", "special", "inf_pair",
+                           "e4m3_nan"])
         restore, restore_bits = restore_value(rng, kind)
+        if kind == "e4m3_nan":
+            return e4m3_nan_block(rng, restore, restore_bits)
         return fp8_block(rng, "underflow" if kind == "subnormal" else kind, restore,
                          restore_bits)
     kind = rng.choice(["normal", "normal", "nan", "zero", "wide", "cancel", "long",
@@ -395,45 +432,83 @@ def describe(block):
     return text
 
 
-def write_segment(rng, out, blocks, cut, log):
+def column_variant(rng, block):
+    """The block with the same structure and other values: random A signs and,
+    when it restores, another restore value."""
+    flip = 0x8 if block.a_fmt == nm.FMT_E2M1 else 0x80
+    a_codes = [code ^ flip if rng.random() < 0.5 else code for code in block.a_codes]
+    restore_bits = block.restore_bits
+    if block.restore and rng.random() < 0.5:
+        restore_bits = rng.getrandbits(32)
+    return Block(block.mode, block.a_fmt, block.b_fmt, a_codes, block.b_codes, block.a_scales,
+                 block.b_scales, block.restore, restore_bits, block.tensor)
+
+
+def column_blocks(rng, block, index, columns):
+    """One block per column. The original goes to a column that moves with
+    the block index, so every block kind lands in every column phase."""
+    home = index % columns
+    return [block if column == home else column_variant(rng, block) for column in range(columns)]
+
+
+def write_line(out, kind, ctl, fields):
+    out.write(" ".join(f"{value:x}" for value in (kind, ctl, *fields)) + "\n")
+
+
+def write_segment(rng, out, groups, cut, log, columns, bubble):
     """Beats of a segment. A cut segment stops in the middle of its last
     block, where the reset then lands."""
+    idle = [0] * (FIELDS * columns)
     previous = None
     lines = []
-    for block_index, block in enumerate(blocks):
-        beats = block_beats(block)
-        if cut and block_index == len(blocks) - 1:
-            beats = beats[:max(1, len(beats) // 2)]
-        ctl, *payload = beats[0]
-        ctl |= CTL_BOUNDARY
-        if block.restore:
-            ctl |= CTL_RESTORE
-        expect = 0
-        if previous is not None:
-            ctl |= CTL_CHECK
-            expect = previous.expect
-            if log:
-                log.write(describe(previous) + "\n")
-        lines.append((KIND_BEAT, ctl, *payload, expect, block.restore_bits))
-        cycles = 1
-        for beat in beats[1:]:
-            while rng.random() < 0.15:
-                lines.append(IDLE)
-                cycles += 1
-            lines.append((KIND_BEAT, *beat, 0, 0))
+    for block_index, blocks in enumerate(groups):
+        beats = [block_beats(block) for block in blocks]
+        if cut and block_index == len(groups) - 1:
+            beats = [column[:max(1, len(column) // 2)] for column in beats]
+        for beat in range(len(beats[0])):
+            if len({column[beat][0] for column in beats}) != 1:
+                raise ValueError("columns of a block differ in structure")
+        cycles = 0
+        for beat in range(len(beats[0])):
+            ctl = beats[0][beat][0]
+            fields = []
+            for column, block in enumerate(blocks):
+                payload = list(beats[column][beat][1:])
+                expect = restore = 0
+                if beat == 0:
+                    restore = block.restore_bits
+                    if previous is not None:
+                        expect = previous[column].expect
+                fields += payload + [expect, restore]
+            if beat == 0:
+                ctl |= CTL_BOUNDARY
+                if blocks[0].restore:
+                    ctl |= CTL_RESTORE
+                if previous is not None:
+                    ctl |= CTL_CHECK
+                    if log:
+                        log.write(describe(previous[0]) + "\n")
+            else:
+                while rng.random() < bubble:
+                    lines.append((KIND_BEAT, 0, idle))
+                    cycles += 1
+            lines.append((KIND_BEAT, ctl, fields))
             cycles += 1
         while cycles < MIN_BOUNDARY_GAP:
-            lines.append(IDLE)
+            lines.append((KIND_BEAT, 0, idle))
             cycles += 1
-        previous = block
+        previous = blocks
     if not cut and previous is not None:
         # Flush wavefront, then idle until the exchange is done
-        lines.append((KIND_BEAT, CTL_BOUNDARY | CTL_CHECK, 0, 0, 0, 0, 0, 0, previous.expect, 0))
+        fields = []
+        for block in previous:
+            fields += [0] * (FIELDS - 2) + [block.expect, 0]
+        lines.append((KIND_BEAT, CTL_BOUNDARY | CTL_CHECK, fields))
         if log:
-            log.write(describe(previous) + "\n")
-        lines += [IDLE] * 24
-    for line in lines:
-        out.write(" ".join(f"{value:x}" for value in line) + "\n")
+            log.write(describe(previous[0]) + "\n")
+        lines += [(KIND_BEAT, 0, idle)] * (MIN_BOUNDARY_GAP + columns)
+    for kind, ctl, fields in lines:
+        write_line(out, kind, ctl, fields)
 
 
 def main():
@@ -441,23 +516,32 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--blocks", type=int, default=300)
     parser.add_argument("--formats", default="e2m1,int8,fp8,half")
+    parser.add_argument("--columns", type=int, default=8)
     parser.add_argument("--out", required=True)
     parser.add_argument("--log", help="block listing in check order, for debugging")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     formats = args.formats.split(",")
     log = open(args.log, "w", encoding="ascii") if args.log else None
+    idle = [0] * (FIELDS * args.columns)
     with open(args.out, "w", encoding="ascii") as out:
+        out.write(f"{args.columns}\n")
         remaining = args.blocks
+        index = 0
         while remaining > 0:
             count = min(remaining, rng.randint(5, 40))
-            blocks = [random_block(rng, formats) for _ in range(count)]
+            groups = []
+            for _ in range(count):
+                groups.append(column_blocks(rng, random_block(rng, formats), index, args.columns))
+                index += 1
             cut = remaining > count and rng.random() < 0.5
-            write_segment(rng, out, blocks, cut, log)
+            # Some segments run without bubbles, so spans close back to back
+            bubble = rng.choice([0.0, 0.15, 0.15, 0.4])
+            write_segment(rng, out, groups, cut, log, args.columns, bubble)
             remaining -= count
             if remaining > 0:
-                out.write(f"{KIND_RESET:x} 0 0 0 0 0 0 0 0 0\n")
-        out.write(f"{KIND_END:x} 0 0 0 0 0 0 0 0 0\n")
+                write_line(out, KIND_RESET, 0, idle)
+        write_line(out, KIND_END, 0, idle)
     if log:
         log.close()
 

@@ -5,7 +5,7 @@
 
 module tb_mac_array #(
     parameter int unsigned ROWS   = 4,
-    parameter int unsigned COLS   = 4,
+    parameter int unsigned COLS   = 16,
     parameter int unsigned BLOCKS = 200
 );
   import scn_pkg::*;
