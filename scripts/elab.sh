@@ -39,10 +39,10 @@ failed=0
 builds=0
 
 # read_slang flattens the whole design, and 1,024 PE copies need more memory
-# than the machine has, so the full build reads the PE as a black box and
-# the PE is checked as a build of its own. Every PE output comes from a flop,
-# so no loop can pass through a PE instance.
-BLACKBOX_PE="--blackboxed-module scn_pe"
+# than the machine has, so the full build reads the PE group as a black box
+# and the group is checked as a build of its own. Every group output comes
+# from a flop, so no loop can pass through a group instance.
+BLACKBOX_PE="--blackboxed-module scn_pe_group"
 
 while read -r top filelist extra; do
   case "$top" in '' | '#'*) continue ;; esac
@@ -84,7 +84,7 @@ while read -r top filelist extra; do
 done < <(
   awk '$1 !~ /^#/ && NF >= 2 { print $1, $2, ($1 == "scn_npu_top" ? "blackbox-pe" : "") }' \
     "$BUILDS" 2>/dev/null
-  echo "scn_pe rtl/scn_npu.f"
+  echo "scn_pe_group rtl/scn_npu.f"
 )
 
 if [ "$builds" -eq 0 ]; then

@@ -39,9 +39,9 @@ PNR_UNITS=(
   scn_operand_stager scn_mac_array scn_vector scn_quantizer
 )
 
-# The top takes the PE as an abstract, so its 1,024 instances are neither
+# The top takes the PE group as an abstract, so its 128 instances are neither
 # mapped nor loaded into the timer one by one.
-TOP_ABSTRACTS=${TOP_ABSTRACTS-scn_pe}
+TOP_ABSTRACTS=${TOP_ABSTRACTS-scn_pe_group}
 
 # A reduced top sets the array size with these defines
 TOP_DEFINES=${TOP_DEFINES:-}

@@ -244,12 +244,16 @@ def fp8_block(rng, kind, restore, restore_bits):
                  restore, restore_bits)
 
 
-def e4m3_nan_block(rng, restore, restore_bits):
-    """E4M3 NaN elements (S.1111.111) in A or B of one span, every pairing."""
-    a_fmt = rng.choice([nm.FMT_E4M3, nm.FMT_E5M2])
-    b_fmt = rng.choice([nm.FMT_E4M3, nm.FMT_E5M2])
-    if a_fmt != nm.FMT_E4M3 and b_fmt != nm.FMT_E4M3:
-        a_fmt = nm.FMT_E4M3
+# Every FP8 pairing with an E4M3 side, and the side that holds the NaN
+E4M3_NAN_CASES = [
+    (nm.FMT_E4M3, nm.FMT_E4M3, "a"), (nm.FMT_E4M3, nm.FMT_E4M3, "b"),
+    (nm.FMT_E4M3, nm.FMT_E5M2, "a"), (nm.FMT_E5M2, nm.FMT_E4M3, "b"),
+]
+
+
+def e4m3_nan_block(rng, restore, restore_bits, case=None):
+    """E4M3 NaN elements (S.1111.111) in A or B of one span."""
+    a_fmt, b_fmt, side = case if case else rng.choice(E4M3_NAN_CASES)
     spans = rng.randint(1, 3)
     nan_span = rng.randrange(spans)
     a_codes, b_codes, a_scales, b_scales = [], [], [], []
@@ -259,8 +263,6 @@ def e4m3_nan_block(rng, restore, restore_bits):
             b_codes.append(fp8_code(rng, b_fmt, False, 6))
         if span == nan_span:
             index = span * 32 + rng.randrange(32)
-            sides = [side for side, fmt in (("a", a_fmt), ("b", b_fmt)) if fmt == nm.FMT_E4M3]
-            side = rng.choice(sides)
             codes = a_codes if side == "a" else b_codes
             codes[index] = rng.choice([0x7F, 0xFF])
             if rng.random() < 0.3:
@@ -528,6 +530,17 @@ def main():
         out.write(f"{args.columns}\n")
         remaining = args.blocks
         index = 0
+        if "fp8" in formats:
+            # Each E4M3 NaN case once in every column phase, back to back
+            groups = []
+            for case in E4M3_NAN_CASES:
+                for _ in range(args.columns):
+                    restore, restore_bits = restore_value(rng, "normal")
+                    block = e4m3_nan_block(rng, restore, restore_bits, case)
+                    groups.append(column_blocks(rng, block, index, args.columns))
+                    index += 1
+            write_segment(rng, out, groups, False, log, args.columns, 0.0)
+            write_line(out, KIND_RESET, 0, idle)
         while remaining > 0:
             count = min(remaining, rng.randint(5, 40))
             groups = []
