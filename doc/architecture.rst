@@ -415,24 +415,63 @@ register that wraps. E2M1 products are summed per span, or per half span in
 the E4M3 mode, in a 32-bit register. Every scaled format then feeds one exact
 term sum of 100 bits, held as four 25-bit chunks whose carries wait one
 cycle in flops, so each cycle holds a single chunk-wide add. An FP8 product
-is one term per beat. An E2M1 span or half span is one token, multiplied by
-its scales as four digit products (the token times the A scale significand
-times 13 bits of the B significand), one per cycle. FP8 terms are delayed by
+is one term per beat. An E2M1 span or half span is one token. In the E4M3
+mode the half sum is multiplied by the signed A scale significand when the
+half closes, and the result is multiplied by the combined B significand as
+four 13-bit digits, one digit product per cycle. FP8 terms are delayed by
 four cycles, so every format adds the last term of a span five cycles after
 the span closes, and tokens of different formats never meet.
 
-The span sum is resolved, made a magnitude and normalized in four stages.
-The scale-and-add loop then forms ``RNE_f32(acc + V)`` in a 104-bit frame.
-The operand with the higher leading position is placed exactly with three
-zero guard bits, and the other is shifted right with every lost bit ORed into
-the frame's least significant bit. Each 26-bit chunk is added with a carry in
-of zero and of one, a carry select picks the sum and, for a subtraction that
-turns negative, the complement of the sum without the +1. The loop reads the
-accumulator in its first stage and writes it after the fifth, so one span
-can pass every six cycles against the eight that the E2M1 formats need. A
-boundary flag enters this pipeline five cycles after the boundary reaches the
-span stage, behind the last span of its block and six cycles ahead of the
-first span of the next one.
+Eight adjacent PEs of an array row form a group (``scn_pe_group``) and share
+one span path (``scn_block_acc_path``). A PE raises its span valid in the
+cycle after the last term, holding the 100-bit sum with its pending carries,
+the span exponent and the NaN and infinity flags for that cycle, and the path
+registers the span of the one PE whose valid is set, with the PE's index. The
+skew gives PE (r, c+j) every wavefront, bubbles and the flush wavefront
+included, exactly j cycles after PE (r, c). The stager pads K to a multiple of
+32 in every format, so a PE closes spans at least eight cycles apart (32 for
+FP8), and the eight PEs of a group use the path in eight different cycles. A
+lone last half of the E4M3 mode is followed by a zero half with A and B scale
+codes 0x00, which adds exactly zero before the span's one rounding.
+
+The path resolves the span sum, makes it a magnitude and normalizes it in
+four stages. The scale-and-add loop then forms ``RNE_f32(acc + V)`` in a
+104-bit frame. It reads the active accumulator of the PE named by the span's
+index in its first stage and writes the result back to that PE after the
+fifth, so a PE's next span, at least eight cycles later, never reads an
+accumulator that is still being updated. The operand with the higher leading
+position is placed exactly with three zero guard bits, and the other is
+shifted right with every lost bit ORed into the frame's least significant
+bit. Each 26-bit chunk is added with a carry in of zero and of one, a carry
+select picks the sum and, for a subtraction that turns negative, the
+complement of the sum without the +1.
+
+A boundary reaches the path six cycles after it reaches the span stage, one
+cycle after the last span of its block and six cycles ahead of the first span
+of the next one, and it travels beside the spans in a lane of its own with
+the PE's index. It returns as the exchange of that PE. The ending block's
+restore flag, its mode and, for INT8, its 32-bit sum wait in the PE, which
+adds the INT8 sum to the accumulator in the exchange cycle. INT8 therefore
+never uses the span path, and every format reaches the accumulator write at
+one fixed depth, so a change of format or context at a tile boundary never
+puts two PEs of a group in one slot of the path. The assertions of
+``scn_block_acc_path_chk`` check that at most one PE of the group presents a
+span, and at most one a boundary, in any cycle, that an accumulator is never
+read while its update is in flight, and that each update and exchange
+returns to the PE that sent it.
+
+The split follows the cells of the unshared PE (``scn_pe`` in section 4.1 of
+Scioto-NPU Implementation). Of its 22,449 cells, the term sum with the
+normalization took 6,268 and the add 8,889, and both were used at most once
+per span. The half-span scaling is a digit-serial multiply that fits the
+four beats of a half. Sharing it would need all four digit products in one
+cycle and would allow only four PEs per group, because halves close four
+beats apart, so the normalization and add would be shared four ways instead
+of eight. The group is therefore eight PEs, and each PE keeps the products,
+span sums, half-span scaling and the exact term sum, which takes one FP8 term
+per beat. Iterating the add inside each PE over the eight beats of a span
+was not chosen. It would keep a 104-bit frame register and its control in
+every PE, and the shared path removes the frame from seven PEs of eight.
 
 The registers of the block accumulator are listed in the following table,
 counted in cycles after the operand reaches the PE input.
@@ -442,22 +481,23 @@ Cycle  Registered result
 ====== ==============================================================
 1      operands of the PE
 2      products of the beat
-3      span or half-span token, its digits and the span exponent
+3      span or half-span token, B significand and span exponent
 4 to 7 digit products in the term register, FP8 terms in the delay
-8      span sum after its last term
-9      chunks with their held carries added
-10     carries between chunks resolved
-11     magnitude and sign
-12     normalized span value and its leading position
-13     accumulator and span aligned in the frame
-14     chunk sums with carry in zero and one
-15     selected magnitude and normalization distance
-16     24 result bits, round bit and sticky bit
-17     rounded FP32 result, or the exchange tag
-18     exchanged value in the shadow register
+8      span sum after its last term, in the PE
+9      span and PE index in the shared path
+10     chunks with their held carries added
+11     carries between chunks resolved
+12     magnitude and sign
+13     normalized span value and its leading position
+14     accumulator of the PE and span aligned in the frame
+15     chunk sums with carry in zero and one
+16     selected magnitude and normalization distance
+17     24 result bits, round bit and sticky bit
+18     rounded FP32 result written to its PE, or the exchange of its PE
+19     exchanged value in the shadow register
 ====== ==============================================================
 
-An operand at a PE input exchanges the accumulators 18 cycles later. After a
+An operand at a PE input exchanges the accumulators 19 cycles later. After a
 boundary has reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
 from the last row up, and the buffer feeds the epilogue or the save path.
 Restore rows enter the top of the chain in the same order.

@@ -8,7 +8,8 @@ Scioto-NPU Design Review Record
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults that they could show with a failing case. A second review of
-the plan added the cases R2-1 to R2-6. Each finding below gives the failing
+the plan added the cases R2-1 to R2-6, and the review of the span path that
+eight PEs of an array row share added DR-12 to DR-14. Each finding below gives the failing
 case, its severity, the fix now in the design, and the test or run that covers
 it. Whether each named test passes today is given by ``make test`` and the
 known-issues list, not by this record.
@@ -112,3 +113,18 @@ The following table lists every finding.
      - high
      - The job carries one FP32 tensor scale per operand, and their product enters the exact combined scale.
      - Unit tests ``block_acc`` (shared tensor scale with 24 significant bits) and ``operand_stager`` (combined B scale). Top-level case ``fmt_nvfp4``.
+   * - DR-12
+     - E2M1 with E4M3 scales per 16 and K ≡ 16 (mod 32), as in a 3×3 convolution over 16 or 48 channels. A lone last half closes 4 beats after the previous span, so two PEs of a group meet in one slot of the shared path, or the half reads an accumulator that is still being written.
+     - high
+     - K is padded to a multiple of 32 in every format. A lone last half is followed by a zero half whose A and B scales are E4M3 0x00, which is finite and adds exactly zero before the span's one rounding. The CONV channel pitch is a multiple of 32, so a CONV over 16 or 48 channels ends every kernel position in such a zero half.
+     - Unit tests ``block_acc`` (halves of odd count in every column phase of a group, back to back) and ``mac_array``. Top-level cases ``fmt_nvfp4_k16_contexts`` (K = 48 and 80 beside INT8, MXFP4 and MXFP8 tiles of two other contexts) and ``conv_nvfp4_k16_contexts`` (16 and 48 channels beside INT8 and MXFP8 tiles of another context).
+   * - DR-13
+     - An MXFP4 tile of one context followed at once by an INT8 tile of another. If INT8 reaches the accumulator at a shallower depth than the last span update of the MXFP4 block, no exchange point lies after that update and before the first INT8 update, and unequal FP8 and E2M1 depths put two PEs of a group in one slot.
+     - high
+     - Every scaled format reaches the shared path six cycles after its span closes, because FP8 terms wait four cycles to match the digit products of E2M1. INT8 does not use the span path. Its 32-bit sum is held from the boundary and added to the accumulator at the exchange, which comes 16 cycles after the boundary in every format.
+     - Unit tests ``block_acc`` and ``mac_array`` (random format and context at every block boundary, with and without bubbles). Assertions ``a_one_span_per_cycle``, ``a_one_boundary_per_cycle``, ``a_read_after_write`` and ``a_write_matches_read`` of ``scn_block_acc_path_chk``.
+   * - DR-14
+     - An MXFP8 E4M3 element 0x7F with finite scales. Without a NaN flag for E4M3 the exact sum decodes it as a number and the output is finite.
+     - medium
+     - The element decode flags E4M3 S.1111.111 as NaN, and the flag travels with the span into the shared path.
+     - Unit test ``block_acc`` (E4M3 NaN in A and in B of every FP8 pairing with an E4M3 side, in every column phase, also against a zero partner). Top-level case ``fmt_special_elements``.
