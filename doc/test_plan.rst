@@ -477,6 +477,10 @@ Case                        Shows                                            Fin
 ``fmt_large_then_small``    Per format, one span that sets the accumulator   DR-8       one rounding per span,
                             and then spans just below half an ulp, and an                one rounding of the INT8
                             INT8 sum of 2^24 + odd with a column scale                   column scale
+``fmt_nvfp4_k16_contexts``  E2M1 with E4M3 scales per 16 at K = 48 and 80,   DR-12,     lone last half with its
+                            tiles alternating with INT8, MXFP4 and MXFP8     DR-13      zero half, format and
+                            tiles of two other contexts                                  context switch at a tile
+                                                                                         boundary
 =========================== ================================================ ========== ===========================
 
 The INT8 accumulator cannot wrap, because K is at most 65,535 and a product
@@ -514,6 +518,9 @@ Case                            Shows                                           
                                 ReLU, FP32 out
 ``conv_e5m2_dilated_gelu``      3x2, dilation 2 and 1, stride 1 and 2, 50 channels,    E5M2 with GELU
                                 E5M2 x E5M2, bias and GELU, format 5 out
+``conv_nvfp4_k16_contexts``     3x3 over 16 channels and 1x3 over 48 channels, E2M1    a zero half at the end of
+                                with E4M3 scales and tensor scales, FP32 and format 5  every kernel position,
+                                out, beside INT8 and MXFP8 tiles of another context    context switch (DR-12)
 ``attn_seq32_d64_mxfp8``        LQ=LK=32, D=64, E4M3 Q, K and V, FP32 out              one key tile
 ``attn_seq32_d64_mxfp4``        LQ=20, LK=32, D=64, MXFP4 Q and K, E4M3 V, MXFP8 E5M2  ragged queries in one tile
                                 out
@@ -577,7 +584,8 @@ CONV MXFP8 E4M3 input                  ``conv_stride2_pad_mxfp8`` (E4M3 x E5M2),
                                        x E4M3)
 CONV MXFP8 E5M2 input                  ``conv_e5m2_k_tiles`` (E5M2 x E4M3 and E5M2 x E5M2), ``conv_e5m2_dilated_gelu``
 CONV MXFP4 with E8M0 scales            ``conv_dilated_groups2_mxfp4``
-CONV E2M1 with E4M3 scales per 16      ``conv_nvfp4_mixed_stride``, ``conv_nvfp4_groups2_relu``
+CONV E2M1 with E4M3 scales per 16      ``conv_nvfp4_mixed_stride``, ``conv_nvfp4_groups2_relu``,
+                                       ``conv_nvfp4_k16_contexts``
 CONV INT8                              ``conv_depthwise_int8``, ``conv_int8_stride2_gelu``
 CONV bias and ReLU                     ``conv_stride2_pad_mxfp8`` (E4M3), ``conv_e4m3_groups_bias_relu`` (E4M3),
                                        ``conv_nvfp4_groups2_relu`` (E2M1 mode 2)

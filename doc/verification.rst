@@ -164,15 +164,16 @@ memory.
 The top build therefore makes the copies identical and lets the linker fold
 them into one:
 
-* the ports of ``scn_pe`` are kept (``public`` in ``dv/tb/tb_top.vlt``), so
-  the PE code reads members of its own instance instead of its neighbours'
-  nets,
+* the ports of ``scn_pe`` and of the span path ``scn_block_acc_path`` are
+  kept (``public`` in ``dv/tb/tb_top.vlt``), so the PE and path code reads
+  members of its own instance instead of its neighbours' nets,
 * Verilator's data-flow graph pass is off (``-fno-dfg``),
 * the C++ is compiled with ``-ffunction-sections`` and linked by gold with
   ``--icf=all``,
-* the two PE checkers (``scn_pe_chk`` and ``scn_block_acc_chk``, listed in
-  ``rtl/mac_array/pe_chk.f``) are left out of the top build, because each
-  assertion message holds its instance's name. They run in the unit tests
+* the PE and span path checkers (``scn_pe_chk``, ``scn_block_acc_chk`` and
+  ``scn_block_acc_path_chk``, listed in ``rtl/mac_array/pe_chk.f``) are left
+  out of the top build, because each assertion message holds its instance's
+  name. They run in the unit tests
   ``block_acc`` and ``mac_array``. Every other checker stays in.
 
 The 1,024 copies of the PE's main function then share one address, and the
@@ -380,7 +381,11 @@ the block accumulator's adder were rewritten, because their lines are gone.
 M031 to M036 were drawn over the same units in their place and committed
 before their run.
 M016 and M018 left when ``scn_vec_add`` took the shared FP32 adder, and
-M037 and M038 were drawn over the vector unit in their place. Every row
+M037 and M038 were drawn over the vector unit in their place. M035 left
+when the span sum moved from the normalization into the PE and the
+normalization into the span path that a PE group shares, and M039 was drawn
+over the array unit in its place, committed before its run and run alone
+(``scripts/mutants_run.sh M039``). Every row
 was run again in the run of ``.ci/run`` described in section 7, with the
 results below.
 
@@ -433,10 +438,11 @@ M031  host_if        inverted ``if``          killed     host_if          manage
 M032  host_if        inverted ``if``          killed     host_if          DECERR on a manager-page write
 M033  host_if        ``&`` to ``|``           killed     host_if          no read response
 M034  cmd_proc       inverted ``if``          killed     cmd_proc         unexpected PARTITION fault
-M035  mac_array      inverted ``if``          killed     block_acc        restore flag of a block
 M036  mac_array      ``1'b0`` to ``1'b1``     killed     mac_array        rows never drained
 M037  vector         ``&&`` to ``||``         killed     vector           checker, tile read dropped before its grant
 M038  vector         ``-`` to ``+``           waived     vector           survived, equivalent by reasoning
+M039  mac_array      inverted ``if``          killed     block_acc        checker, accumulator read while its update is
+                                                                             in flight
 ===== ============== ======================== ========== ================ ==================================================
 
 M008 survived the first run. It keeps the scrub of a bank from ageing while
