@@ -280,14 +280,14 @@ module scn_block_acc
   // Span stage
   // ----------------------------------------------------------------------------
 
-  // INT8 blocks never close a span. Their sum runs from boundary to boundary
-  // and wraps at 32 bits. E2M1 beats are summed here per span or half span,
-  // and FP8 products go to the wide term sum.
+  // INT8 blocks never close a span. Their sum runs from boundary to boundary,
+  // wraps at 32 bits and is added to the accumulator by the ending boundary.
+  // E2M1 beats are summed here per span or half span, and FP8 products go to
+  // the wide term sum.
   logic                     int_mode_q;
   logic        [CountW-1:0] unit_count_q;
   logic                     half_second_q;
   logic signed [ BeatW-1:0] span_sum_q;
-  logic signed [ BeatW-1:0] int_hold_q;
   logic                     span_nan_q;
   logic                     fp8_nan_q;
   logic                     fp8_pos_inf_q;
@@ -338,9 +338,6 @@ module scn_block_acc
       span_sum_q <= span_sum_p2;
     end else if (beat_boundary_p2) begin
       span_sum_q <= '0;
-    end
-    if (beat_boundary_p2) begin
-      int_hold_q <= span_sum_q;
     end
   end
 
@@ -492,14 +489,12 @@ module scn_block_acc
     end
   end
 
+  // The terms shift every cycle without an enable to save the hold muxes of
+  // 72 flops per PE. Only the reset valids above mark a stage as used.
   always_ff @(posedge clk) begin
-    if (beat_valid_p2 && (beat_kind_p2 == KIND_FP8)) begin
-      fp8_term_q[0] <= fp8_term_p2;
-    end
+    fp8_term_q[0] <= fp8_term_p2;
     for (int stage = 1; stage < Fp8Delay; stage++) begin
-      if (fp8_valid_q[stage-1]) begin
-        fp8_term_q[stage] <= fp8_term_q[stage-1];
-      end
+      fp8_term_q[stage] <= fp8_term_q[stage-1];
     end
   end
 
@@ -588,11 +583,10 @@ module scn_block_acc
 
   // The boundary enters the shared path one cycle after the last span that
   // it can follow, and six cycles ahead of the first span behind it. The
-  // ending block's restore flag, mode and INT8 sum wait here for the
-  // exchange, and a second boundary never comes before it.
+  // ending block's restore flag waits here for the exchange, and a second
+  // boundary never comes before it.
   logic [TagDelay-1:0] tag_valid_q;
   logic                restore_hold_q;
-  logic                int_mode_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,8 +598,7 @@ module scn_block_acc
 
   always_ff @(posedge clk) begin
     if (beat_boundary_p2) begin
-      restore_hold_q  <= beat_restore_p2;
-      int_mode_hold_q <= int_mode_q;
+      restore_hold_q <= beat_restore_p2;
     end
   end
 
@@ -615,10 +608,17 @@ module scn_block_acc
   // Update and exchange
   // ----------------------------------------------------------------------------
 
-  assign bacc_pe_acc_valid   = path_bacc_acc_valid;
-  assign bacc_pe_acc         = path_bacc_acc;
-  assign bacc_pe_exchange    = path_bacc_exchange;
-  assign bacc_pe_restore     = restore_hold_q;
-  assign bacc_pe_final       = int_mode_hold_q ? (pe_bacc_acc + int_hold_q) : pe_bacc_acc;
+  // An INT8 block adds its sum when its ending boundary reaches this stage.
+  // The block before it was exchanged at least one cycle earlier, because
+  // boundaries come at least 17 cycles apart, and no span of the INT8 block
+  // updates the accumulator, so the write meets no update of the path.
+  logic int_write_p2;
+
+  assign int_write_p2      = beat_boundary_p2 && int_mode_q;
+  assign bacc_pe_acc_valid = path_bacc_acc_valid || int_write_p2;
+  assign bacc_pe_acc       = int_write_p2 ? (pe_bacc_acc + span_sum_q) : path_bacc_acc;
+  assign bacc_pe_exchange  = path_bacc_exchange;
+  assign bacc_pe_restore   = restore_hold_q;
+  assign bacc_pe_final     = pe_bacc_acc;
 
 endmodule

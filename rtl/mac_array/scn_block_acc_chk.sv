@@ -26,6 +26,9 @@ module scn_block_acc_chk
     input logic              term_valid_q,
     input logic              term_first_q,
     input logic              span_ready_q,
+    input logic              int_write_p2,
+    input logic              path_bacc_acc_valid,
+    input logic              path_bacc_exchange,
     input logic              bacc_pe_acc_valid,
     input logic              bacc_pe_exchange
 );
@@ -141,6 +144,11 @@ module scn_block_acc_chk
   assert property (@(posedge clk) disable iff (!rst_n) beat_boundary_p2 |-> !(|tag_delay_valid_q))
   else $error("%m: second boundary before the first exchange");
 
+  a_int_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_write_p2 |-> !path_bacc_acc_valid && !path_bacc_exchange)
+  else $error("%m: INT8 sum written beside an update or exchange of the path");
+
   a_exchange_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(bacc_pe_exchange && bacc_pe_acc_valid))
   else $error("%m: exchange and update in one cycle");
@@ -171,24 +179,27 @@ module scn_block_acc_chk
 endmodule
 
 bind scn_block_acc scn_block_acc_chk u_scn_block_acc_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .pe_bacc_a_p1      (pe_bacc_a_p1),
-    .pe_bacc_b_p1      (pe_bacc_b_p1),
-    .beat_valid_p2     (beat_valid_p2),
-    .beat_boundary_p2  (beat_boundary_p2),
-    .beat_unit_start_p2(beat_unit_start_p2),
-    .beat_span_start_p2(beat_span_start_p2),
-    .beat_kind_p2      (beat_kind_p2),
-    .int_mode_q        (int_mode_q),
-    .unit_count_q      (unit_count_q),
-    .half_second_q     (half_second_q),
-    .part_active_q     (part_active_q),
-    .fp8_valid_q       (fp8_valid_q),
-    .tag_delay_valid_q (tag_valid_q),
-    .term_valid_q      (term_valid_q),
-    .term_first_q      (term_first_q),
-    .span_ready_q      (span_ready_q),
-    .bacc_pe_acc_valid (bacc_pe_acc_valid),
-    .bacc_pe_exchange  (bacc_pe_exchange)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pe_bacc_a_p1       (pe_bacc_a_p1),
+    .pe_bacc_b_p1       (pe_bacc_b_p1),
+    .beat_valid_p2      (beat_valid_p2),
+    .beat_boundary_p2   (beat_boundary_p2),
+    .beat_unit_start_p2 (beat_unit_start_p2),
+    .beat_span_start_p2 (beat_span_start_p2),
+    .beat_kind_p2       (beat_kind_p2),
+    .int_mode_q         (int_mode_q),
+    .unit_count_q       (unit_count_q),
+    .half_second_q      (half_second_q),
+    .part_active_q      (part_active_q),
+    .fp8_valid_q        (fp8_valid_q),
+    .tag_delay_valid_q  (tag_valid_q),
+    .term_valid_q       (term_valid_q),
+    .term_first_q       (term_first_q),
+    .span_ready_q       (span_ready_q),
+    .int_write_p2       (int_write_p2),
+    .path_bacc_acc_valid(path_bacc_acc_valid),
+    .path_bacc_exchange (path_bacc_exchange),
+    .bacc_pe_acc_valid  (bacc_pe_acc_valid),
+    .bacc_pe_exchange   (bacc_pe_exchange)
 );
