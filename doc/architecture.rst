@@ -449,12 +449,15 @@ complement of the sum without the +1.
 A boundary reaches the path six cycles after it reaches the span stage, one
 cycle after the last span of its block and six cycles ahead of the first span
 of the next one, and it travels beside the spans in a lane of its own with
-the PE's index. It returns as the exchange of that PE. The ending block's
-restore flag, its mode and, for INT8, its 32-bit sum wait in the PE, which
-adds the INT8 sum to the accumulator in the exchange cycle. INT8 therefore
-never uses the span path, and every format reaches the accumulator write at
-one fixed depth, so a change of format or context at a tile boundary never
-puts two PEs of a group in one slot of the path. The assertions of
+the PE's index. It returns as the exchange of that PE, and the ending
+block's restore flag waits in the PE until then. INT8 never uses the span
+path. The PE adds the 32-bit INT8 sum to the accumulator in the cycle in
+which the ending boundary reaches the span stage. Boundaries come at least
+17 cycles apart, so the block before was exchanged by then and the INT8
+block has no span update of its own to meet. Every scaled format reaches
+the path six cycles after its span closes, and every boundary reaches the
+exchange 16 cycles after the span stage, so a change of format or context
+at a tile boundary never puts two PEs of a group in one slot of the path. The assertions of
 ``scn_block_acc_path_chk`` check that at most one PE of the group presents a
 span, and at most one a boundary, in any cycle, that an accumulator is never
 read while its update is in flight, and that each update and exchange
