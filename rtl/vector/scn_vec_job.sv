@@ -44,7 +44,6 @@ module scn_vec_job
   localparam logic [3:0] InFp32 = 4'd0;
   localparam logic [3:0] InMxfp8E4 = 4'd2;
   localparam logic [3:0] InMxfp8E5 = 4'd3;
-  localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
   if (LANES * Fp32W != RD_LANES * SpadWordBits || Rows != ArrayRows) begin : g_lane_check
     $error("scn_vec_job: one FP32 row must take one word per read lane");
@@ -276,75 +275,6 @@ module scn_vec_job
   // Row assembly and MX conversion
   // ----------------------------------------------------------------------------
 
-  // RNE_f32(element * 2^(scale - 127)). Element significands have at most
-  // four bits, so only a subnormal result needs rounding.
-  function automatic logic [Fp32W-1:0] convert(input logic [3:0] fmt, input logic [7:0] code,
-                                               input logic [7:0] scale);
-    logic                    sign;
-    logic        [      3:0] significand;
-    logic signed [     10:0] lsb_exp;
-    logic                    nan;
-    logic                    infinite;
-    logic        [      1:0] lead;
-    logic signed [     10:0] top_exp;
-    logic signed [     10:0] shift;
-    logic        [      7:0] aligned;
-    logic        [      4:0] kept;
-    logic        [     22:0] fraction;
-    logic        [Fp32W-1:0] result;
-    nan      = scale == 8'hFF;
-    infinite = 1'b0;
-    unique case (fmt)
-      InMxfp8E4: begin
-        sign        = code[7];
-        nan         = nan || code[6:0] == 7'h7F;
-        significand = (code[6:3] == 4'd0) ? {1'b0, code[2:0]} : {1'b1, code[2:0]};
-        lsb_exp     = ((code[6:3] == 4'd0) ? 11'sd1 : $signed({7'd0, code[6:3]})) - 11'sd10;
-      end
-      InMxfp8E5: begin
-        sign        = code[7];
-        nan         = nan || (code[6:2] == 5'h1F && code[1:0] != 2'd0);
-        infinite    = code[6:2] == 5'h1F && code[1:0] == 2'd0;
-        significand = (code[6:2] == 5'd0) ? {2'b00, code[1:0]} : {2'b01, code[1:0]};
-        lsb_exp     = ((code[6:2] == 5'd0) ? 11'sd1 : $signed({6'd0, code[6:2]})) - 11'sd17;
-      end
-      default: begin
-        sign        = code[3];
-        significand = {1'b0, code[2:1] != 2'd0, code[0], 1'b0};
-        lsb_exp     = ((code[2:1] == 2'd0) ? 11'sd1 : $signed({9'd0, code[2:1]})) - 11'sd3;
-      end
-    endcase
-    lsb_exp = lsb_exp + $signed({3'd0, scale}) - 11'sd127;
-    lead = 2'd0;
-    for (int bit_index = 0; bit_index < 4; bit_index++) begin
-      if (significand[bit_index]) begin
-        lead = 2'(bit_index);
-      end
-    end
-    top_exp  = lsb_exp + 11'(lead);
-    fraction = 23'({significand, 19'd0} << (3'd4 - 3'(lead)));
-    if (nan) begin
-      result = CanonicalNan;
-    end else if (infinite || (significand != '0 && top_exp > 11'sd127)) begin
-      result = {sign, 8'hFF, 23'd0};
-    end else if (significand == '0) begin
-      result = {sign, 31'd0};
-    end else if (top_exp >= -11'sd126) begin
-      result = {sign, 8'(top_exp + 11'sd127), fraction};
-    end else begin
-      // Subnormal: the significand in units of 2^-149, rounded to even
-      shift = -11'sd149 - lsb_exp;
-      if (shift <= 11'sd0) begin
-        result = {sign, 31'(significand) << (-shift)};
-      end else begin
-        aligned = {significand, 4'd0} >> ((shift > 11'sd8) ? 4'd8 : 4'(shift));
-        kept = {1'b0, aligned[7:4]} + 5'(aligned[3] && (aligned[2:0] != '0 || aligned[4]));
-        result = {sign, 26'd0, kept};
-      end
-    end
-    return result;
-  endfunction
-
   logic                                      row_ready;
   logic [       LANES-1:0][             7:0] codes;
   logic [       Fp32W-1:0]                   lane_value;
@@ -352,6 +282,7 @@ module scn_vec_job
   logic [             7:0]                   row_scale;
   logic [    RD_LANES-1:0][SpadWordBits-1:0] raw_words;
   logic [             7:0]                   raw_scale;
+  logic [       LANES-1:0][       Fp32W-1:0] mx_value;
   logic [       LANES-1:0][       Fp32W-1:0] converted;
   logic [    RD_LANES-1:0][SpadWordBits-1:0] dw_words;
   logic [             7:0]                   dw_scale;
@@ -377,12 +308,18 @@ module scn_vec_job
       end else begin
         codes[lane] = {4'd0, raw_words[0][4*lane+:4]};
       end
-      if (mx_in) begin
-        converted[lane] = convert(cmd_q.in_fmt, codes[lane], raw_scale);
-      end else begin
-        converted[lane] = raw_words[lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
-      end
+      converted[lane] = mx_in ? mx_value[lane]
+                              : raw_words[lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
     end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_convert
+    scn_vec_mx_convert u_convert (
+        .job_conv_fmt  (cmd_q.in_fmt),
+        .job_conv_code (codes[lane]),
+        .job_conv_scale(raw_scale),
+        .conv_job_value(mx_value[lane])
+    );
   end
 
   always_comb begin

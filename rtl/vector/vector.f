@@ -24,5 +24,6 @@ rtl/vector/scn_vec_dwconv_seq.sv
 rtl/vector/scn_vec_dwconv_read.sv
 rtl/vector/scn_vec_dwconv_mac.sv
 rtl/vector/scn_vec_dwconv.sv
+rtl/vector/scn_vec_mx_convert.sv
 rtl/vector/scn_vec_job.sv
 rtl/vector/scn_vector.sv
