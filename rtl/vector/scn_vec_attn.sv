@@ -398,11 +398,12 @@ module scn_vec_attn
     ) ? exp_s99[lane] : '0;
   end
 
-  scn_vec_delay #(
+  scn_vec_delay_ram #(
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(SOutStage - ExpOutStage)
   ) u_e_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(advance),
       .delay_in    (e_s99),
       .delay_out   (e_s136)
@@ -468,11 +469,12 @@ module scn_vec_attn
     end
   end
 
-  scn_vec_delay #(
+  scn_vec_delay_ram #(
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(FinalStage - ExpInStage)
   ) u_rescaled_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(advance),
       .delay_in    (shifted_s26),
       .delay_out   (rescaled_s61)

@@ -17,6 +17,11 @@ module scn_vec_delay #(
     $error("scn_vec_delay: DEPTH must be at least 1");
   end
 
+  // Longer lines go behind the RAM wrapper (scn_vec_delay_ram)
+  if (WIDTH * DEPTH > 4096) begin : g_size_check
+    $error("scn_vec_delay: more than 4,096 bits in flops");
+  end
+
   // Packed, so that synthesis keeps it in flops rather than inferring a RAM
   logic [DEPTH-1:0][WIDTH-1:0] stage_q;
 

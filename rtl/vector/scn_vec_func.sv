@@ -172,6 +172,7 @@ module scn_vec_func
   for (genvar lane = 0; lane < FuncLanes; lane++) begin : g_lane
     scn_vec_gelu u_gelu (
         .clk             (clk),
+        .rst_n           (rst_n),
         .gelu_enable     (advance),
         .gelu_x_s0       (lane_x[lane]),
         .gelu_result_s179(lane_y[lane])

@@ -8,6 +8,7 @@ module scn_vec_gelu
   import scn_vec_table_pkg::*;
 (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             gelu_enable,
     input  logic [Fp32W-1:0] gelu_x_s0,
     output logic [Fp32W-1:0] gelu_result_s179
@@ -49,11 +50,12 @@ module scn_vec_gelu
       .delay_out   (x_s21)
   );
 
-  scn_vec_delay #(
+  scn_vec_delay_ram #(
       .WIDTH(Fp32W),
       .DEPTH(150)
   ) u_x_delay_3 (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(gelu_enable),
       .delay_in    (x_s21),
       .delay_out   (x_s171)

@@ -152,11 +152,12 @@ module scn_vec_layernorm
   logic [3:0][Fp32W-1:0] d_s190;
   logic [3:0][Fp32W-1:0] square_s80;
 
-  scn_vec_delay #(
+  scn_vec_delay_ram #(
       .WIDTH(4 * Fp32W),
       .DEPTH(MeanStage + 1)
   ) u_x_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(norm_enable),
       .delay_in    (x_s0),
       .delay_out   (x_s68)
@@ -242,11 +243,12 @@ module scn_vec_layernorm
 
   logic [3:0][Fp32W-1:0] y_s197;
 
-  scn_vec_delay #(
+  scn_vec_delay_ram #(
       .WIDTH(4 * Fp32W),
       .DEPTH(RootStage + 1 - DiffStage)
   ) u_d_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(norm_enable),
       .delay_in    (d_s73),
       .delay_out   (d_s190)

@@ -172,11 +172,12 @@ module scn_vec_softmax
 
   logic [3:0][Fp32W-1:0] y_s191;
 
-  scn_vec_delay #(
+  scn_vec_delay_ram #(
       .WIDTH(4 * Fp32W),
       .DEPTH(RecipOutStage + 1 - ExpOutStage)
   ) u_e_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(softmax_enable),
       .delay_in    (e_s91),
       .delay_out   (e_s184)

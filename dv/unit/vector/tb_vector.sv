@@ -94,6 +94,7 @@ module tb_vector;
 
   scn_vec_gelu u_gelu (
       .clk             (clk),
+      .rst_n           (rst_n),
       .gelu_enable     (1'b1),
       .gelu_x_s0       (function_x[2]),
       .gelu_result_s179(function_y[2])
