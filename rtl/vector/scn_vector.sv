@@ -122,6 +122,29 @@ module scn_vector
   );
 
   // ----------------------------------------------------------------------------
+  // Array row register
+  // ----------------------------------------------------------------------------
+
+  // Array rows and output rows pass a skid buffer each, so that no port
+  // reaches the stage enables of the pipelines behind it
+  logic         arr_row_valid;
+  logic         arr_row_ready;
+  scn_acc_row_t arr_row;
+
+  scn_skid #(
+      .WIDTH($bits(scn_acc_row_t))
+  ) u_arr_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (arr_vec_row_valid),
+      .in_ready (arr_vec_row_ready),
+      .in_data  (arr_vec_row),
+      .out_valid(arr_row_valid),
+      .out_ready(arr_row_ready),
+      .out_data (arr_row)
+  );
+
+  // ----------------------------------------------------------------------------
   // Attention epilogues
   // ----------------------------------------------------------------------------
 
@@ -141,10 +164,10 @@ module scn_vector
   logic          [  VecRdLanes-1:0] attn_req_ready;
   logic          [      NumCtx-1:0] attn_busy;
 
-  assign arr_attn          = !arr_vec_row.info.save && arr_vec_row.info.attn.op != EPI_GEMM;
-  assign attn_in_valid     = arr_vec_row_valid && arr_attn;
-  assign main_arr_valid    = arr_vec_row_valid && !arr_attn;
-  assign arr_vec_row_ready = arr_attn ? attn_in_ready : main_arr_ready;
+  assign arr_attn       = !arr_row.info.save && arr_row.info.attn.op != EPI_GEMM;
+  assign attn_in_valid  = arr_row_valid && arr_attn;
+  assign main_arr_valid = arr_row_valid && !arr_attn;
+  assign arr_row_ready  = arr_attn ? attn_in_ready : main_arr_ready;
 
   scn_vec_attn #(
       .LANES   (LANES),
@@ -154,7 +177,7 @@ module scn_vector
       .rst_n              (rst_n),
       .arr_attn_row_valid (attn_in_valid),
       .attn_arr_row_ready (attn_in_ready),
-      .arr_attn_row       (arr_vec_row),
+      .arr_attn_row       (arr_row),
       .attn_vec_row_valid (attn_out_valid),
       .vec_attn_row_ready (attn_out_ready),
       .attn_vec_row       (attn_out_row),
@@ -195,7 +218,7 @@ module scn_vector
   assign in_valid          = select_job_q ? job_row_valid && (source_in_block_q || !main_arr_valid)
                                          : main_arr_valid;
   assign in_row.vector = select_job_q;
-  assign in_row.row = select_job_q ? job_row : arr_vec_row;
+  assign in_row.row = select_job_q ? job_row : arr_row;
   assign in_fire = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,16 +549,25 @@ module scn_vector
 
   // A stream keeps the output for a whole block, and the other one takes
   // over at a block boundary when it has a row waiting
-  logic select_attn_q;
-  logic out_in_block_q;
-  logic out_take;
+  typedef struct packed {
+    scn_acc_row_t            row;
+    logic [SpadWordBits-1:0] values;
+  } out_row_t;
 
-  assign vec_quant_row_valid = select_attn_q ? attn_out_valid : func_out_valid;
-  assign vec_quant_row       = select_attn_q ? attn_out_row : func_out_row;
-  assign vec_quant_values    = select_attn_q ? attn_out_values : '0;
-  assign attn_out_ready      = select_attn_q && vec_quant_row_ready;
-  assign func_out_ready      = !select_attn_q && vec_quant_row_ready;
-  assign out_take            = vec_quant_row_valid && vec_quant_row_ready;
+  logic     select_attn_q;
+  logic     out_in_block_q;
+  logic     out_take;
+  logic     merge_valid;
+  logic     merge_ready;
+  out_row_t merge_row;
+  out_row_t out_row;
+
+  assign merge_valid      = select_attn_q ? attn_out_valid : func_out_valid;
+  assign merge_row.row    = select_attn_q ? attn_out_row : func_out_row;
+  assign merge_row.values = select_attn_q ? attn_out_values : '0;
+  assign attn_out_ready   = select_attn_q && merge_ready;
+  assign func_out_ready   = !select_attn_q && merge_ready;
+  assign out_take         = merge_valid && merge_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,49 +575,93 @@ module scn_vector
       out_in_block_q <= 1'b0;
     end else begin
       if (out_take) begin
-        out_in_block_q <= !vec_quant_row.last_row;
+        out_in_block_q <= !merge_row.row.last_row;
       end
-      if (!out_in_block_q && !vec_quant_row_valid) begin
+      if (!out_in_block_q && !merge_valid) begin
         if (select_attn_q && func_out_valid) begin
           select_attn_q <= 1'b0;
         end else if (!select_attn_q && attn_out_valid) begin
           select_attn_q <= 1'b1;
         end
-      end else if (out_take && vec_quant_row.last_row) begin
+      end else if (out_take && merge_row.row.last_row) begin
         select_attn_q <= select_attn_q ? !func_out_valid : attn_out_valid;
       end
     end
   end
 
+  scn_skid #(
+      .WIDTH($bits(out_row_t))
+  ) u_out_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (merge_valid),
+      .in_ready (merge_ready),
+      .in_data  (merge_row),
+      .out_valid(vec_quant_row_valid),
+      .out_ready(vec_quant_row_ready),
+      .out_data (out_row)
+  );
+
+  assign vec_quant_row    = out_row.row;
+  assign vec_quant_values = out_row.values;
+
   // ----------------------------------------------------------------------------
   // Busy
   // ----------------------------------------------------------------------------
 
-  // The skid buffer can hold two rows, so rows inside it are counted per
-  // context.
-  logic [NumCtx-1:0][1:0] skid_count_q;
-  logic [NumCtx-1:0]      busy_d;
-  logic                   out_fire;
+  // Each skid buffer can hold two rows, so rows inside them are counted per
+  // context
+  typedef enum logic [1:0] {
+    SKID_ARR = 2'd0,
+    SKID_IN  = 2'd1,
+    SKID_OUT = 2'd2
+  } skid_e;
 
-  assign out_fire = row_valid_s0 && row_ready_s0;
+  localparam int unsigned Skids = 3;
+
+  logic [ Skids-1:0]                  skid_push;
+  logic [ Skids-1:0]                  skid_pop;
+  logic [ Skids-1:0][  CtxW-1:0]      skid_push_ctx;
+  logic [ Skids-1:0][  CtxW-1:0]      skid_pop_ctx;
+  logic [ Skids-1:0][NumCtx-1:0][1:0] skid_count_q;
+  logic [NumCtx-1:0]                  busy_d;
+
+  always_comb begin
+    skid_push[SKID_ARR]     = arr_vec_row_valid && arr_vec_row_ready;
+    skid_push_ctx[SKID_ARR] = arr_vec_row.info.ctx;
+    skid_pop[SKID_ARR]      = arr_row_valid && arr_row_ready;
+    skid_pop_ctx[SKID_ARR]  = arr_row.info.ctx;
+    skid_push[SKID_IN]      = in_fire;
+    skid_push_ctx[SKID_IN]  = in_row.row.info.ctx;
+    skid_pop[SKID_IN]       = row_valid_s0 && row_ready_s0;
+    skid_pop_ctx[SKID_IN]   = row_s0.info.ctx;
+    skid_push[SKID_OUT]     = out_take;
+    skid_push_ctx[SKID_OUT] = merge_row.row.info.ctx;
+    skid_pop[SKID_OUT]      = vec_quant_row_valid && vec_quant_row_ready;
+    skid_pop_ctx[SKID_OUT]  = vec_quant_row.info.ctx;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_count_q <= '0;
     end else begin
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        skid_count_q[ctx] <= skid_count_q[ctx]
-                          + 2'(in_fire && in_row.row.info.ctx == CtxW'(ctx))
-                          - 2'(out_fire && row_s0.info.ctx == CtxW'(ctx));
+      for (int skid = 0; skid < Skids; skid++) begin
+        for (int ctx = 0; ctx < NumCtx; ctx++) begin
+          skid_count_q[skid][ctx] <= skid_count_q[skid][ctx]
+                                  + 2'(skid_push[skid] && skid_push_ctx[skid] == CtxW'(ctx))
+                                  - 2'(skid_pop[skid] && skid_pop_ctx[skid] == CtxW'(ctx));
+        end
       end
     end
   end
 
   always_comb begin
     busy_d = fetch_busy | func_busy | job_busy | norm_busy | attn_busy;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (skid_count_q[ctx] != 2'd0) begin
-        busy_d[ctx] = 1'b1;
+    for (int skid = 0; skid < Skids; skid++) begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (skid_count_q[skid][ctx] != 2'd0) begin
+          busy_d[ctx] = 1'b1;
+        end
       end
     end
     for (int stage = 1; stage <= Stages; stage++) begin

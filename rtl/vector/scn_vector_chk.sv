@@ -41,6 +41,9 @@ module scn_vector_chk
     input logic          [  VecRdLanes-1:0] attn_return_valid,
     input logic                             select_attn_q,
     input logic                             out_in_block_q,
+    input logic                             merge_valid,
+    input logic                             merge_ready,
+    input logic                             merge_last_row,
     input logic          [SpadWordBits-1:0] vec_quant_values
 );
 
@@ -58,7 +61,7 @@ module scn_vector_chk
   // The source may change with the take of a block's last row
   a_merge_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_in_block_q && !(vec_quant_row_valid && vec_quant_row_ready && vec_quant_row.last_row)
+      out_in_block_q && !(merge_valid && merge_ready && merge_last_row)
       |=> $stable(
       select_attn_q
   ))
@@ -218,5 +221,8 @@ bind scn_vector scn_vector_chk u_scn_vector_chk (
     .attn_return_valid   (u_attn.u_load.return_valid),
     .select_attn_q       (select_attn_q),
     .out_in_block_q      (out_in_block_q),
+    .merge_valid         (merge_valid),
+    .merge_ready         (merge_ready),
+    .merge_last_row      (merge_row.row.last_row),
     .vec_quant_values    (vec_quant_values)
 );
