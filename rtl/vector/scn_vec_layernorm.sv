@@ -14,7 +14,17 @@ module scn_vec_layernorm
     input logic               [3:0][Fp32W-1:0] norm_chunk_s0,
 
     output scn_vec_chunk_tag_t                  norm_tag_s197,
-    output logic               [3:0][Fp32W-1:0] norm_chunk_s197
+    output logic               [3:0][Fp32W-1:0] norm_chunk_s197,
+
+    // Lanes shared with softmax
+    output logic [Fp32W-1:0]            norm_recip_x_s0,
+    input  logic [Fp32W-1:0]            norm_recip_result_s60,
+    output logic [      3:0][Fp32W-1:0] norm_sub_a_s68,
+    output logic [Fp32W-1:0]            norm_sub_b_s68,
+    input  logic [      3:0][Fp32W-1:0] norm_sub_result_s73,
+    output logic [      3:0][Fp32W-1:0] norm_mul_a_s190,
+    output logic [Fp32W-1:0]            norm_mul_b_s190,
+    input  logic [      3:0][Fp32W-1:0] norm_mul_result_s197
 );
 
   localparam int unsigned Latency = 197;
@@ -22,6 +32,13 @@ module scn_vec_layernorm
   localparam int unsigned DiffStage = 73;
   localparam int unsigned VarianceStage = 119;
   localparam int unsigned RootStage = 189;
+
+  typedef struct packed {
+    logic [2:0] chunk;
+    logic [4:0] row;
+    logic       last_row;
+    logic [5:0] count;
+  } tag_t;
 
   function automatic logic lane_in_row(input logic [2:0] chunk, input logic [5:0] count,
                                        input logic [1:0] lane);
@@ -44,8 +61,8 @@ module scn_vec_layernorm
   // Chunk tags
   // ----------------------------------------------------------------------------
 
-  logic               [Latency:1] valid_q;
-  scn_vec_chunk_tag_t [Latency:1] tag_q;
+  logic [Latency:1] valid_q;
+  tag_t [Latency:1] tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +74,10 @@ module scn_vec_layernorm
 
   always_ff @(posedge clk) begin
     if (norm_enable) begin
-      tag_q[1] <= norm_tag_s0;
+      tag_q[1].chunk    <= norm_tag_s0.chunk;
+      tag_q[1].row      <= norm_tag_s0.row;
+      tag_q[1].last_row <= norm_tag_s0.last_row;
+      tag_q[1].count    <= norm_tag_s0.count;
       for (int stage = 2; stage <= Latency; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end
@@ -101,12 +121,8 @@ module scn_vec_layernorm
       .reduce_result        (sum_s32)
   );
 
-  scn_vec_recip u_count_recip (
-      .clk             (clk),
-      .recip_enable    (norm_enable),
-      .recip_x_s0      (count_to_f32(norm_tag_s0.count)),
-      .recip_result_s60(inverse_count_s60)
-  );
+  assign norm_recip_x_s0   = count_to_f32(norm_tag_s0.count);
+  assign inverse_count_s60 = norm_recip_result_s60;
 
   scn_vec_delay #(
       .WIDTH(Fp32W),
@@ -163,14 +179,11 @@ module scn_vec_layernorm
       .delay_out   (x_s68)
   );
 
+  assign norm_sub_b_s68 = {!mean_q[31], mean_q[30:0]};
+
   for (genvar lane = 0; lane < 4; lane++) begin : g_diff_lane
-    scn_vec_fadd u_sub (
-        .clk           (clk),
-        .fadd_enable   (norm_enable),
-        .fadd_a_s0     (x_s68[lane]),
-        .fadd_b_s0     ({!mean_q[31], mean_q[30:0]}),
-        .fadd_result_s5(diff_s73[lane])
-    );
+    assign norm_sub_a_s68[lane] = x_s68[lane];
+    assign diff_s73[lane] = norm_sub_result_s73[lane];
 
     assign d_s73[lane] = lane_in_row(
         tag_q[DiffStage].chunk, tag_q[DiffStage].count, 2'(lane)
@@ -191,6 +204,7 @@ module scn_vec_layernorm
 
   logic [Fp32W-1:0] square_sum_s112;
   logic [Fp32W-1:0] variance_s119;
+  logic [Fp32W-1:0] eps_s119;
   logic [Fp32W-1:0] shifted_s124;
   logic [Fp32W-1:0] root_s189;
   logic [Fp32W-1:0] root_q;
@@ -216,11 +230,22 @@ module scn_vec_layernorm
       .fmul_result_s7(variance_s119)
   );
 
+  // Only the eps add reads eps, so it has a delay line of its own
+  scn_vec_delay #(
+      .WIDTH(Fp32W),
+      .DEPTH(VarianceStage)
+  ) u_eps_delay (
+      .clk         (clk),
+      .delay_enable(norm_enable),
+      .delay_in    (norm_tag_s0.eps),
+      .delay_out   (eps_s119)
+  );
+
   scn_vec_fadd u_eps_add (
       .clk           (clk),
       .fadd_enable   (norm_enable),
       .fadd_a_s0     (variance_s119),
-      .fadd_b_s0     (tag_q[VarianceStage].eps),
+      .fadd_b_s0     (eps_s119),
       .fadd_result_s5(shifted_s124)
   );
 
@@ -254,14 +279,11 @@ module scn_vec_layernorm
       .delay_out   (d_s190)
   );
 
+  assign norm_mul_b_s190 = root_q;
+
   for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
-    scn_vec_fmul u_mul (
-        .clk           (clk),
-        .fmul_enable   (norm_enable),
-        .fmul_a_s0     (d_s190[lane]),
-        .fmul_b_s0     (root_q),
-        .fmul_result_s7(y_s197[lane])
-    );
+    assign norm_mul_a_s190[lane] = d_s190[lane];
+    assign y_s197[lane] = norm_mul_result_s197[lane];
 
     assign norm_chunk_s197[lane] = lane_in_row(
         tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
@@ -269,8 +291,12 @@ module scn_vec_layernorm
   end
 
   always_comb begin
-    norm_tag_s197       = tag_q[Latency];
-    norm_tag_s197.valid = valid_q[Latency];
+    norm_tag_s197          = '0;
+    norm_tag_s197.valid    = valid_q[Latency];
+    norm_tag_s197.chunk    = tag_q[Latency].chunk;
+    norm_tag_s197.row      = tag_q[Latency].row;
+    norm_tag_s197.last_row = tag_q[Latency].last_row;
+    norm_tag_s197.count    = tag_q[Latency].count;
   end
 
 endmodule

@@ -157,29 +157,91 @@ module scn_vec_norm
   // Pipelines
   // ----------------------------------------------------------------------------
 
-  scn_vec_chunk_tag_t                  softmax_tag_out;
-  scn_vec_chunk_tag_t                  norm_tag_out;
-  logic               [3:0][Fp32W-1:0] softmax_chunk_out;
-  logic               [3:0][Fp32W-1:0] norm_chunk_out;
+  scn_vec_chunk_tag_t                        softmax_tag_out;
+  scn_vec_chunk_tag_t                        norm_tag_out;
+  logic               [      3:0][Fp32W-1:0] softmax_chunk_out;
+  logic               [      3:0][Fp32W-1:0] norm_chunk_out;
+
+  logic               [      3:0][Fp32W-1:0] softmax_sub_a;
+  logic               [Fp32W-1:0]            softmax_sub_b;
+  logic               [Fp32W-1:0]            softmax_recip_x;
+  logic               [      3:0][Fp32W-1:0] softmax_mul_a;
+  logic               [Fp32W-1:0]            softmax_mul_b;
+  logic               [Fp32W-1:0]            norm_recip_x;
+  logic               [      3:0][Fp32W-1:0] norm_sub_a;
+  logic               [Fp32W-1:0]            norm_sub_b;
+  logic               [      3:0][Fp32W-1:0] norm_mul_a;
+  logic               [Fp32W-1:0]            norm_mul_b;
+  logic               [      3:0][Fp32W-1:0] sub_result;
+  logic               [Fp32W-1:0]            recip_result;
+  logic               [      3:0][Fp32W-1:0] mul_result;
 
   scn_vec_softmax u_softmax (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .softmax_enable    (advance),
-      .softmax_tag_s0    (softmax_tag_in),
-      .softmax_chunk_s0  (serial_chunk),
-      .softmax_tag_s191  (softmax_tag_out),
-      .softmax_chunk_s191(softmax_chunk_out)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .softmax_enable           (advance),
+      .softmax_tag_s0           (softmax_tag_in),
+      .softmax_chunk_s0         (serial_chunk),
+      .softmax_tag_s191         (softmax_tag_out),
+      .softmax_chunk_s191       (softmax_chunk_out),
+      .softmax_sub_a_s13        (softmax_sub_a),
+      .softmax_sub_b_s13        (softmax_sub_b),
+      .softmax_sub_result_s18   (sub_result),
+      .softmax_recip_x_s123     (softmax_recip_x),
+      .softmax_recip_result_s183(recip_result),
+      .softmax_mul_a_s184       (softmax_mul_a),
+      .softmax_mul_b_s184       (softmax_mul_b),
+      .softmax_mul_result_s191  (mul_result)
   );
 
   scn_vec_layernorm u_layernorm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .norm_enable    (advance),
-      .norm_tag_s0    (norm_tag_in),
-      .norm_chunk_s0  (serial_chunk),
-      .norm_tag_s197  (norm_tag_out),
-      .norm_chunk_s197(norm_chunk_out)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .norm_enable          (advance),
+      .norm_tag_s0          (norm_tag_in),
+      .norm_chunk_s0        (serial_chunk),
+      .norm_tag_s197        (norm_tag_out),
+      .norm_chunk_s197      (norm_chunk_out),
+      .norm_recip_x_s0      (norm_recip_x),
+      .norm_recip_result_s60(recip_result),
+      .norm_sub_a_s68       (norm_sub_a),
+      .norm_sub_b_s68       (norm_sub_b),
+      .norm_sub_result_s73  (sub_result),
+      .norm_mul_a_s190      (norm_mul_a),
+      .norm_mul_b_s190      (norm_mul_b),
+      .norm_mul_result_s197 (mul_result)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Shared lanes
+  // ----------------------------------------------------------------------------
+
+  // Rows of the other operation enter only once the pipelines are empty, so
+  // the subtract, reciprocal and output multiply serve whichever operation
+  // holds rows, selected by the operation of the rows in flight
+  for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shared_lane
+    scn_vec_fadd u_sub (
+        .clk           (clk),
+        .fadd_enable   (advance),
+        .fadd_a_s0     (flight_softmax_q ? softmax_sub_a[lane] : norm_sub_a[lane]),
+        .fadd_b_s0     (flight_softmax_q ? softmax_sub_b : norm_sub_b),
+        .fadd_result_s5(sub_result[lane])
+    );
+
+    scn_vec_fmul u_mul (
+        .clk           (clk),
+        .fmul_enable   (advance),
+        .fmul_a_s0     (flight_softmax_q ? softmax_mul_a[lane] : norm_mul_a[lane]),
+        .fmul_b_s0     (flight_softmax_q ? softmax_mul_b : norm_mul_b),
+        .fmul_result_s7(mul_result[lane])
+    );
+  end
+
+  scn_vec_recip u_recip (
+      .clk             (clk),
+      .recip_enable    (advance),
+      .recip_x_s0      (flight_softmax_q ? softmax_recip_x : norm_recip_x),
+      .recip_result_s60(recip_result)
   );
 
   // ----------------------------------------------------------------------------

@@ -10,11 +10,24 @@ module scn_vec_softmax
     input logic rst_n,
     input logic softmax_enable,
 
+    // eps belongs to layer normalization
+    /* verilator lint_off UNUSEDSIGNAL */
     input scn_vec_chunk_tag_t                  softmax_tag_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               [3:0][Fp32W-1:0] softmax_chunk_s0,
 
     output scn_vec_chunk_tag_t                  softmax_tag_s191,
-    output logic               [3:0][Fp32W-1:0] softmax_chunk_s191
+    output logic               [3:0][Fp32W-1:0] softmax_chunk_s191,
+
+    // Lanes shared with layer normalization
+    output logic [      3:0][Fp32W-1:0] softmax_sub_a_s13,
+    output logic [Fp32W-1:0]            softmax_sub_b_s13,
+    input  logic [      3:0][Fp32W-1:0] softmax_sub_result_s18,
+    output logic [Fp32W-1:0]            softmax_recip_x_s123,
+    input  logic [Fp32W-1:0]            softmax_recip_result_s183,
+    output logic [      3:0][Fp32W-1:0] softmax_mul_a_s184,
+    output logic [Fp32W-1:0]            softmax_mul_b_s184,
+    input  logic [      3:0][Fp32W-1:0] softmax_mul_result_s191
 );
 
   localparam int unsigned Latency = 191;
@@ -22,6 +35,13 @@ module scn_vec_softmax
   localparam int unsigned ExpOutStage = 91;
   localparam int unsigned RecipOutStage = 183;
   localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
+
+  typedef struct packed {
+    logic [2:0] chunk;
+    logic [4:0] row;
+    logic       last_row;
+    logic [5:0] count;
+  } tag_t;
 
   function automatic logic lane_in_row(input logic [2:0] chunk, input logic [5:0] count,
                                        input logic [1:0] lane);
@@ -32,8 +52,8 @@ module scn_vec_softmax
   // Chunk tags
   // ----------------------------------------------------------------------------
 
-  logic               [Latency:1] valid_q;
-  scn_vec_chunk_tag_t [Latency:1] tag_q;
+  logic [Latency:1] valid_q;
+  tag_t [Latency:1] tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,7 +65,10 @@ module scn_vec_softmax
 
   always_ff @(posedge clk) begin
     if (softmax_enable) begin
-      tag_q[1] <= softmax_tag_s0;
+      tag_q[1].chunk    <= softmax_tag_s0.chunk;
+      tag_q[1].row      <= softmax_tag_s0.row;
+      tag_q[1].last_row <= softmax_tag_s0.last_row;
+      tag_q[1].count    <= softmax_tag_s0.count;
       for (int stage = 2; stage <= Latency; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end
@@ -111,14 +134,11 @@ module scn_vec_softmax
       .delay_out   (x_s13)
   );
 
+  assign softmax_sub_b_s13 = {!max_q[31], max_q[30:0]};
+
   for (genvar lane = 0; lane < 4; lane++) begin : g_exp_lane
-    scn_vec_fadd u_sub (
-        .clk           (clk),
-        .fadd_enable   (softmax_enable),
-        .fadd_a_s0     (x_s13[lane]),
-        .fadd_b_s0     ({!max_q[31], max_q[30:0]}),
-        .fadd_result_s5(shifted_s18[lane])
-    );
+    assign softmax_sub_a_s13[lane] = x_s13[lane];
+    assign shifted_s18[lane]       = softmax_sub_result_s18[lane];
 
     scn_vec_exp u_exp (
         .clk           (clk),
@@ -153,12 +173,8 @@ module scn_vec_softmax
       .reduce_result        (sum_s123)
   );
 
-  scn_vec_recip u_recip (
-      .clk             (clk),
-      .recip_enable    (softmax_enable),
-      .recip_x_s0      (sum_s123),
-      .recip_result_s60(inverse_s183)
-  );
+  assign softmax_recip_x_s123 = sum_s123;
+  assign inverse_s183         = softmax_recip_result_s183;
 
   always_ff @(posedge clk) begin
     if (softmax_enable && valid_q[RecipOutStage] && tag_q[RecipOutStage].chunk == 3'd0) begin
@@ -183,14 +199,11 @@ module scn_vec_softmax
       .delay_out   (e_s184)
   );
 
+  assign softmax_mul_b_s184 = inverse_q;
+
   for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
-    scn_vec_fmul u_mul (
-        .clk           (clk),
-        .fmul_enable   (softmax_enable),
-        .fmul_a_s0     (e_s184[lane]),
-        .fmul_b_s0     (inverse_q),
-        .fmul_result_s7(y_s191[lane])
-    );
+    assign softmax_mul_a_s184[lane] = e_s184[lane];
+    assign y_s191[lane] = softmax_mul_result_s191[lane];
 
     assign softmax_chunk_s191[lane] = lane_in_row(
         tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
@@ -198,8 +211,12 @@ module scn_vec_softmax
   end
 
   always_comb begin
-    softmax_tag_s191       = tag_q[Latency];
-    softmax_tag_s191.valid = valid_q[Latency];
+    softmax_tag_s191          = '0;
+    softmax_tag_s191.valid    = valid_q[Latency];
+    softmax_tag_s191.chunk    = tag_q[Latency].chunk;
+    softmax_tag_s191.row      = tag_q[Latency].row;
+    softmax_tag_s191.last_row = tag_q[Latency].last_row;
+    softmax_tag_s191.count    = tag_q[Latency].count;
   end
 
 endmodule
