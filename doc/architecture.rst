@@ -465,6 +465,10 @@ Restore rows enter the top of the chain in the same order.
 The vector unit is an 18-stage pipeline that converts INT32 accumulators with
 their column scale, adds the bias and applies ReLU at one row per cycle. Bias
 and column scales are fetched once per block into one of two 4,096-bit slots.
+Array rows enter through a two-entry skid buffer and output rows leave
+through another, so ``arr_vec_row_ready`` and ``vec_quant_row_valid`` come
+from registers and no port reaches the stage enables of the pipelines. Each
+buffer adds one cycle to the latency of a row.
 Rows of a block with GELU then pass four GELU lanes in eight chunks of four
 lanes, so each such row takes eight cycles. Other rows pass this stage in one
 cycle, but only while no GELU row is in flight, so rows leave in order. The
@@ -563,7 +567,11 @@ the first two tree levels inside a chunk and the last three across chunks, in
 the tree order of the numerics chapter. A result that every lane of a row
 needs (the maximum, the reciprocal of the sum, the mean and the reciprocal
 standard deviation) is held in one register from chunk 0 to chunk 7 of its
-row. The LAYERNORM row leaves as ``d × rsqrt(variance + eps)``, and the
+row. Rows of the other operation enter only when the pipelines are empty,
+so the four subtract lanes, the four output multiply lanes and the
+reciprocal (of the sum or of the count) are one set of units, whose operands
+are chosen by the operation of the rows in flight. The LAYERNORM row leaves
+as ``d × rsqrt(variance + eps)``, and the
 epilogue applies gamma and beta as its elementwise scale and bias, read from
 ``param_a_addr`` and ``param_b_addr``. SOFTMAX rows leave the epilogue
 unchanged. Rows of another operation wait until the rows in flight have left,
@@ -665,6 +673,24 @@ DMA engine           write buffers     4 × 16×512     two ``fakeram7_64x256`` 
 The stager's restore buffer (eight banks of 32×128), the DMA carry and seam
 tables and the drain buffer stay in flops, because each of their arrays holds
 at most 4,096 bits.
+
+The vector unit's delay lines over 4,096 bits are ``scn_vec_delay_ram``
+instances, one ``scn_sram_sp`` each. Every enabled cycle writes the new
+value at a rotating address and reads the word it replaces, so a line of
+depth D holds D − 1 words and the read register is its last stage. The
+lines are listed in the following table. The DWCONV row sums are given in
+section 3.3.
+
+========================= ============== ========= =================================
+Line                      Depth × width  Words     ASAP7 macro
+========================= ============== ========= =================================
+SOFTMAX ``e`` values      93 × 128       92        ``fakeram7_256x256``
+LAYERNORM input           68 × 128       67        ``fakeram7_256x256``
+LAYERNORM ``d`` values    117 × 128      116       ``fakeram7_256x256``
+Attention ``e`` values    37 × 128       36        ``fakeram7_64x256``
+Attention PV values       35 × 128       34        ``fakeram7_64x256``
+GELU input, per lane      150 × 32       149       ``fakeram7_256x256``, four
+========================= ============== ========= =================================
 
 4. Budgets
 ==========

@@ -263,23 +263,17 @@ machine at the measured rate. This figure is an estimate. On the loaded
 machine, where a synthesis process received 15 to 30% of one core, it
 becomes the 40 to 60 minutes seen in section 3.1.
 
-The unit is therefore built with ``SCN_SHARE = 0`` (``syn/config.mk``),
-which ``scripts/flow.sh`` sets for ``scn_vector`` alone. The first coarse
-run of the flow's hierarchical script takes no ``SYNTH_ARGS``, so ``-noshare``
-cannot reach it. With ``SCN_SHARE = 0`` the flow runs its flat script
-instead, and the canonicalization step marks every module
-``keep_hierarchy`` (``syn/keep_hierarchy.tcl``). The hierarchy is the same
-as that of the hierarchical script, ABC still maps one module at a time,
-and the coarse passes run once, with ``-noshare``. The clock and the
-constraints are unchanged.
-
-The designer's fix is to make the conversion a module of its own, one
-instance per lane. Sharing then looks at one small module with three
-shifters, and ABC maps the conversion once instead of 32 times. A copy of
-the RTL with the function moved unchanged into a module
-``scn_vec_mx_convert`` passed the ``vector`` and ``vector_dwconv`` unit
-tests (``scripts/run_tests.sh vector vector_dwconv``). It was not
-synthesized.
+The unit was therefore built for a time with the flow's flat script and
+every module kept, which skips the pass. The conversion is now a module of
+its own, ``scn_vec_mx_convert``, with one instance per lane, so the pass
+looks at one small module with three shifters and ABC maps the conversion
+once instead of 32 times. The unit is built by the flow's normal script
+again. Yosys ran the coarse passes of ``synth`` (``synth -run begin:fine``)
+on ``scn_vec_job`` alone, read with the flow's slang options, in 85 s of
+wall time on the loaded machine. The ``share`` pass found the three
+shifters of ``scn_vec_mx_convert``, found no candidate for any of them, and
+removed the two never-activated multipliers of ``scn_vec_dwconv_seq``. The
+unit runs of the normal script are given in section 4.2.
 
 4. Unit results
 ===============
@@ -290,24 +284,24 @@ table. Cells include macros, and slack is in picoseconds. A stalled unit
 did not get through ABC (section 3), a stopped one was ended by its time
 limit, and a refused one failed the flow's memory check.
 
-====================== ============ ======== ======= ========= ========= =======
-Unit                   Parameters   Cells    Flops   Worst     Worst     Result
-                                                     slack     reg to
-                                                               reg slack
-====================== ============ ======== ======= ========= ========= =======
-``scn_pe``             full         22,449   2,029   700.6     700.6     met
-``scn_mac_array``      ROWS 4 (1)   28,557   6,043   818.5     818.5     met
-``scn_quantizer``      full         392,424  57,628  569.9     569.9     met
-``scn_vector``         full         --       --      --        --        stopped
-``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
-``scn_dma``            full         252,095  36,681  --        --        stopped
-``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
-``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
-``scn_ctx_sched``      full         26,016   1,169   182.3     182.3     met
-``scn_operand_stager`` Rows/Cols 8  203,516  29,711  105.3     105.3     met
-``scn_host_if``        full         33,944   4,404   861.9     1,218.2   met
-``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
-====================== ============ ======== ======= ========= ========= =======
+====================== ============ ========= ======= ========= ========= =======
+Unit                   Parameters   Cells     Flops   Worst     Worst     Result
+                                                      slack     reg to
+                                                                reg slack
+====================== ============ ========= ======= ========= ========= =======
+``scn_pe``             full         22,449    2,029   700.6     700.6     met
+``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
+``scn_quantizer``      full         392,424   57,628  569.9     569.9     met
+``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
+``scn_spad``           NUM_BANKS 4  93,065    5,117   -474.0    781.8     failed
+``scn_dma``            full         252,095   36,681  --        --        stopped
+``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
+``scn_cmd_proc``       full         97,773    12,240  667.2     1,030.7   met
+``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
+``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
+``scn_host_if``        full         33,944    4,404   861.9     1,218.2   met
+``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
+====================== ============ ========= ======= ========= ========= =======
 
 (1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
 PE macros and the flops include them as sequential cells. The row was
@@ -325,9 +319,9 @@ pointer of the stager through the wave sequencer to the pixel row register
 of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
 105.3 ps to spare and has not been timed at 32 by 32.
 
-``scn_dma`` and ``scn_vector`` were stopped (section 3.1), so their slack
-is not known. ``scn_dma`` was not run again after the vector unit runs of
-section 3.2. The ``scn_dma`` cells and flops are the
+``scn_dma`` was stopped (section 3.1), so its slack is not known, and it
+was not run again after the vector unit runs of section 3.2. The
+``scn_vector`` row is the run before the changes of section 4.2. The ``scn_dma`` cells and flops are the
 Yosys figures of its netlist. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
@@ -375,6 +369,109 @@ bit digit products and the FP8 product shift-and-add are not among them. The
 array holds 1,024 PEs, so the PEs alone come to 22,987,776 cells and
 2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
 
+4.2 Vector unit
+---------------
+
+The vector unit was synthesized with ``scripts/flow.sh unit scn_vector``
+and timed at the slow corner against 2,500 ps, first on the revision before
+the changes of this section, built with the flat script and every module
+kept (section 3.2). Its netlist holds 2,932,759 cells, 402,983 flops and
+eight macros (``scn_cells``, ``scn_flops`` and ``scn_macros`` of
+``syn/timing.tcl``). Its cells and flops by module, from
+``reports/asap7/scn_vector/base/synth_stat.txt`` of that run with every
+instance counted, are listed in the following table.
+
+============================ ====== ========= ======= ======================================
+Module                       Count  Cells     Flops   Largest parts
+============================ ====== ========= ======= ======================================
+``scn_vec_norm``             1      794,152   129,726 four exp lanes, two delay lines of
+                                                      11,904 and 14,976 bits, two recips,
+                                                      rsqrt, 191 and 197 tag stages
+``scn_vec_func``             1      711,075   98,219  four GELU lanes, each with an exp, a
+                                                      recip and a 4,800-bit input delay
+``scn_vec_attn``             1      599,932   83,373  four exp lanes, the rescale exp, the
+                                                      recip of the sum
+``scn_vec_job``              1      409,246   46,760  DWCONV lanes (364,405 cells), 32 MX
+                                                      conversions in one module
+``scn_vec_convert``          32     275,584   24,128  INT32 by FP32 scale multiply
+``scn_vec_add``              32     77,824    7,968   bias add
+``scn_vector``, own logic    1      32,722    5,769   stage metadata, read lane selection
+Others                       --     32,224    7,032   prefetch, input skid buffer
+Total                        --     2,932,759 402,975
+============================ ====== ========= ======= ======================================
+
+The cells are those of a few building blocks used many times, listed in the
+following table with their cells and flops per instance.
+
+===================== ========= ========= ======= ===============================
+Block                 Instances Cells     Flops   Share of the unit
+===================== ========= ========= ======= ===============================
+``scn_vec_fmul``      207       5,783     459     41% of cells, 24% of flops
+``scn_vec_fadd``      234       2,376     244     19% of cells, 14% of flops
+``scn_vec_delay``     219       2,118     650     16% of cells, 35% of flops
+``scn_vec_exp``       13        68,011    7,982   in softmax, GELU and attention
+``scn_vec_recip``     7         51,387    6,773   one in each GELU lane, three
+                                                  once per row
+===================== ========= ========= ======= ===============================
+
+Every path that fails comes from a stage enable. Each pipeline of the unit
+(tile path, softmax and layer normalization, GELU, attention) stalls as a
+whole, so its advance signal enables every stage register behind it. The
+worst path runs from the input ``vec_quant_row_ready`` through the merge
+and the GELU advance to the stage registers of the GELU reciprocals. The
+advance net crosses the kept module boundaries of the GELU lanes, which ABC
+cannot buffer, and reaches 638 pins from one ``BUFx2`` (1,609 ps, then a
+733 ps input slew at the next cell). The 20 worst endpoints of the run are
+listed in the following table (``syn/timing.tcl``, between
+``scn_worst_paths_begin`` and ``scn_worst_paths_end`` of ``timing.log``).
+
+======== ======================= ===================================================
+Slack    Start                   End
+======== ======================= ===================================================
+-1,299.4 ``vec_quant_row_ready`` ``u_func/g_lane[0].u_gelu/u_recip/fraction_s1[20]``
+-1,299.4 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[20]``
+-1,299.4 ``vec_quant_row_ready`` ``u_func/g_lane[2].u_gelu/u_recip/fraction_s1[20]``
+-1,299.4 ``vec_quant_row_ready`` ``u_func/g_lane[3].u_gelu/u_recip/fraction_s1[20]``
+-1,295.4 ``vec_quant_row_ready`` ``u_func/g_lane[0].u_gelu/u_recip/fraction_s1[19]``
+-1,295.4 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[19]``
+-1,295.4 ``vec_quant_row_ready`` ``u_func/g_lane[2].u_gelu/u_recip/fraction_s1[19]``
+-1,295.4 ``vec_quant_row_ready`` ``u_func/g_lane[3].u_gelu/u_recip/fraction_s1[19]``
+-1,242.5 ``vec_quant_row_ready`` ``u_func/g_lane[0].u_gelu/u_recip/fraction_s1[21]``
+-1,242.5 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[21]``
+-1,242.5 ``vec_quant_row_ready`` ``u_func/g_lane[2].u_gelu/u_recip/fraction_s1[21]``
+-1,242.5 ``vec_quant_row_ready`` ``u_func/g_lane[3].u_gelu/u_recip/fraction_s1[21]``
+-1,239.8 ``vec_quant_row_ready`` ``u_func/g_lane[0].u_gelu/u_recip/exponent_s1[8]``
+-1,239.8 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/exponent_s1[8]``
+-1,239.8 ``vec_quant_row_ready`` ``u_func/g_lane[2].u_gelu/u_recip/exponent_s1[8]``
+-1,239.8 ``vec_quant_row_ready`` ``u_func/g_lane[3].u_gelu/u_recip/exponent_s1[8]``
+-1,236.5 ``vec_quant_row_ready`` ``u_func/g_lane[0].u_gelu/u_recip/fraction_s1[5]``
+-1,236.5 ``vec_quant_row_ready`` ``u_func/g_lane[0].u_gelu/u_recip/fraction_s1[7]``
+-1,236.5 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[5]``
+-1,236.5 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[7]``
+======== ======================= ===================================================
+
+The changes of this section are the following:
+
+- The MX conversion is a module of its own per lane (section 3.2).
+- Every delay line over 4,096 bits is a ``scn_vec_delay_ram`` over
+  ``scn_sram_sp`` (architecture document, section 3.4). ``scn_vec_delay``
+  refuses more than 4,096 bits at elaboration.
+- Softmax and layer normalization share their subtract lanes, output
+  multiply lanes and reciprocal, and their tag stages carry no ``eps``.
+- Array rows and output rows pass a skid buffer each, so no input port
+  reaches a stage enable.
+
+Before mapping, the flop bits of the unit fall from 399,968 to 322,788 with
+these changes, counted by Yosys after ``read_slang`` with the flow's
+options, ``proc`` and ``stat -width`` on ``$dff`` cells (module memories
+excluded). The run of ``scripts/flow.sh unit scn_vector`` on the changed
+unit is given below.
+
+``scripts/flow.sh unit scn_vector`` has not yet completed on the changed
+unit, so its cells, flops, slack and worst paths are not known. In
+particular, whether the normal synthesis script now gets through the unit
+in the flow has been shown only for ``scn_vec_job`` alone (section 3.2).
+
 5. Failing paths
 ================
 
@@ -418,22 +515,13 @@ the unit command that measured it.
        on the write data FIFO (section 3.1). The unit's timing is unknown.
        ``scn_dma_rd`` alone meets 2.5 ns (section 4).
    * - ``scn_vector``
-     - no netlist
-     - --
-     - The stage metadata ``meta_q`` (4 entries of 1,184 bits) was inferred
-       as a 4,736-bit memory, and the flow refuses memories over 4,096 bits
-       outside ``scn_sram_sp``. The metadata and every delay line are now
-       packed arrays, and the synthesis log of ``scripts/flow.sh unit
-       scn_vector`` lists no inferred memory, so the memory check passes.
-       ABC maps each of the 64 lane instances of that run on its own, and
-       the run had mapped 46 modules after 90 minutes on the loaded
-       machine when it was stopped, so cells and slack are not known. The
-       run predates the GELU stage, the tile reader and the SOFTMAX and
-       LAYERNORM pipelines. The run of this revision was stopped by its
-       60-minute limit in the resource sharing pass, before ABC
-       (section 3.1). The unit now skips that pass (section 3.2). Its
-       netlist then fails 2.5 ns with a worst setup slack of -1,181.0 ps
-       (footnote 5 of section 3.1), and the path report was not reached.
+     - input ``vec_quant_row_ready`` to ``fraction_s1`` of the GELU
+       reciprocals
+     - -1,299.4
+     - The GELU advance enables every stage of the four GELU lanes, and
+       one buffer drives its 638 pins across the kept lane modules. Array
+       and output rows now pass skid buffers, so no port starts such a
+       path, and the fanout of the stage enables is left (section 4.2).
 
 The worst paths of the units that met timing are listed in the following
 table for reference.

@@ -67,13 +67,31 @@ its features and no known data corruption or hang.
        bank. A bank serves one request per cycle, so no arbiter can keep the
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
-   * - Vector unit timing and size
-     - ``scripts/flow.sh unit scn_vector``, which now skips resource
-       sharing (implementation document, section 3.2), gives 2,987,971
-       cells and 413,055 flops and misses 2.5 ns with a worst setup slack
-       of −1,181.0 ps (hold −19.2 ps). Its failing paths were not reported,
-       because the timing step was stopped after the slack summary. Where
-       the flops sit was not broken down.
+   * - Vector unit size
+     - ``scripts/flow.sh unit scn_vector`` gave 2,932,759 cells and 402,983
+       flops before the sharing and delay-line changes, against a target of
+       at most 1,000,000 cells and 120,000 flops (implementation document,
+       section 4.2). The changes cut the flop bits before mapping to
+       322,788. Most of the rest is lane-rate function hardware: 13 exp and
+       7 recip pipelines built from 207 FP32 multipliers and 234 adders.
+       The exp lanes of softmax, GELU and attention never serve one row,
+       but they sit in three pipelines that stall on their own, so they
+       are not shared. The reciprocals of a row sum, the rsqrt of the
+       variance and the rescale exp are still full-rate pipelines that take
+       one input per row. Both need a function engine shared by the
+       pipelines, with rows started on a common phase of eight cycles so
+       that one multiplier and one adder can serve each row-rate function.
+   * - Vector unit timing
+     - The unit misses 2.5 ns before the changes with a worst setup slack of
+       -1,299.4 ps (register to register -720.2 ps, hold -27.9 ps). Every
+       failing path ends at a stage register through the advance of a
+       pipeline that stalls as a whole. The advance crosses the kept
+       module boundaries of the function lanes, where ABC inserts no
+       buffers, so one buffer drives 638 pins. The skid buffers now keep
+       the ports off these nets, which removes the 750 ps input delay from
+       the worst path, but the fanout remains. Pipelines that never stall
+       (an output buffer with credits), or clock gates behind a wrapper for
+       each stage group, would fix it in the RTL.
    * - Unit synthesis not completed
      - ``scn_dma`` wrote its netlist (252,095 cells) but was stopped in the
        database step, so its timing is unknown; its read path
