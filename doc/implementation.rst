@@ -263,17 +263,26 @@ machine at the measured rate. This figure is an estimate. On the loaded
 machine, where a synthesis process received 15 to 30% of one core, it
 becomes the 40 to 60 minutes seen in section 3.1.
 
-The unit was therefore built for a time with the flow's flat script and
-every module kept, which skips the pass. The conversion is now a module of
-its own, ``scn_vec_mx_convert``, with one instance per lane, so the pass
-looks at one small module with three shifters and ABC maps the conversion
-once instead of 32 times. The unit is built by the flow's normal script
-again. Yosys ran the coarse passes of ``synth`` (``synth -run begin:fine``)
-on ``scn_vec_job`` alone, read with the flow's slang options, in 85 s of
-wall time on the loaded machine. The ``share`` pass found the three
-shifters of ``scn_vec_mx_convert``, found no candidate for any of them, and
-removed the two never-activated multipliers of ``scn_vec_dwconv_seq``. The
-unit runs of the normal script are given in section 4.2.
+The unit is therefore built with ``SCN_SHARE = 0`` (``syn/config.mk``),
+which ``scripts/flow.sh`` sets for ``scn_vector`` alone. The first coarse
+run of the flow's hierarchical script takes no ``SYNTH_ARGS``, so
+``-noshare`` cannot reach it. With ``SCN_SHARE = 0`` the flow runs its flat
+script instead, and the canonicalization step marks every module
+``keep_hierarchy`` (``syn/keep_hierarchy.tcl``). The hierarchy is the same
+as that of the hierarchical script, ABC still maps one module at a time,
+and the coarse passes run once, with ``-noshare``. The clock and the
+constraints are unchanged.
+
+The conversion is now a module of its own, ``scn_vec_mx_convert``, with one
+instance per lane, so the pass looks at one small module with three
+shifters and ABC maps the conversion once instead of 32 times. Yosys ran
+the coarse passes of ``synth`` (``synth -run begin:fine``) on
+``scn_vec_job`` alone, read with the flow's slang options, in 85 s of wall
+time on the loaded machine. The ``share`` pass found the three shifters of
+``scn_vec_mx_convert``, found no candidate for any of them, and removed the
+two never-activated multipliers of ``scn_vec_dwconv_seq``. The unit keeps
+``SCN_SHARE = 0`` until a run of ``scripts/flow.sh unit scn_vector`` with
+the normal script completes (section 4.2).
 
 4. Unit results
 ===============
@@ -468,9 +477,7 @@ excluded). The run of ``scripts/flow.sh unit scn_vector`` on the changed
 unit is given below.
 
 ``scripts/flow.sh unit scn_vector`` has not yet completed on the changed
-unit, so its cells, flops, slack and worst paths are not known. In
-particular, whether the normal synthesis script now gets through the unit
-in the flow has been shown only for ``scn_vec_job`` alone (section 3.2).
+unit, so its cells, flops, slack and worst paths are not known.
 
 5. Failing paths
 ================

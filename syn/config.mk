@@ -38,10 +38,11 @@ export SYNTH_HIERARCHICAL  = 1
 # SCN_SHARE = 0 keeps resource sharing out of the first coarse run as well.
 # That run takes no SYNTH_ARGS, so the unit is built by the flat script with
 # every module marked keep_hierarchy, which leaves the same hierarchy and runs
-# the coarse passes once with -noshare. The vector unit needs it. Its tile
-# reader converts 32 MX lanes in one module, and sharing proves pairs of their
-# 96 shifters non-exclusive by SAT, about 0.55 s a pair on an idle machine.
-# The lanes always convert together, so no pair can ever be merged.
+# the coarse passes once with -noshare. The vector unit is built this way.
+# Its tile reader once converted 32 MX lanes in one module, whose 96
+# shifters sharing proved non-exclusive pair by pair, about 0.55 s a pair.
+# The conversion is now one module per lane, but no unit run with sharing
+# has completed yet (implementation document, section 3.2).
 SCN_SHARE         ?= 1
 ifeq ($(SCN_SHARE),0)
 export SYNTH_HIERARCHICAL     = 0
