@@ -1,5 +1,6 @@
 rtl/vector/scn_vec_table_pkg.sv
 rtl/vector/scn_vec_delay.sv
+rtl/vector/scn_vec_delay_ram.sv
 rtl/vector/scn_vec_fmul.sv
 rtl/vector/scn_vec_fadd.sv
 rtl/vector/scn_vec_ldexp.sv
@@ -24,5 +25,6 @@ rtl/vector/scn_vec_dwconv_seq.sv
 rtl/vector/scn_vec_dwconv_read.sv
 rtl/vector/scn_vec_dwconv_mac.sv
 rtl/vector/scn_vec_dwconv.sv
+rtl/vector/scn_vec_mx_convert.sv
 rtl/vector/scn_vec_job.sv
 rtl/vector/scn_vector.sv
