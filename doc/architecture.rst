@@ -648,6 +648,12 @@ the last row of a block it writes the 32-byte scale run on two lanes, and for
 output format 5 the second run on two more, one output scale pitch
 (``out_scale_pitch16`` of the block description) after the first.
 
+A save row takes the same stages and leaves them unchanged. The write-back
+stores its 32 lanes as raw accumulator bits in eight words, 128 bytes per
+row from the save address, and ignores the format, shape, scale and
+attention fields of its description. No scale run or row values word is
+written for a save.
+
 3.4 RAMs
 --------
 

@@ -26,11 +26,6 @@ its features and no known data corruption or hang.
        run of ``preempt_alternate_short_dr2`` a context held the array for
        about 450 cycles on a charge of 32. The share of busy cycles stays
        exact, but the array idles during such a turn.
-   * - Save rows in the write-back
-     - The quantizer's write-back chooses byte, nibble and MX packing from
-       the output format alone, not from the save flag. A save is written
-       as raw FP32 only because the stager describes every save as FP32,
-       and the quantizer unit test sends saves in FP32 only.
    * - Watchdog interrupt latency
      - The interface specification gives no latency from a watchdog
        decision to the syndrome and interrupt, so ``wdog_limit_change``

@@ -69,6 +69,7 @@ module scn_quant_wb
   logic [LANES-1:0][7:0] scale_high_q;
   logic [LANES-1:0][7:0] scale_run;
   logic [LANES-1:0][7:0] scale_high_run;
+  logic                  save_row;
   logic                  mx_out;
   logic                  nv_out;
   logic                  scaled_out;
@@ -78,15 +79,17 @@ module scn_quant_wb
   logic [      7:0]      row_scale;
   logic [      7:0]      row_scale_high;
 
-  assign mx_out = quant_wb_info_s27.out_fmt == OUT_MXFP8_E4
-               || quant_wb_info_s27.out_fmt == OUT_MXFP8_E5
-               || quant_wb_info_s27.out_fmt == OUT_MXFP4;
-  assign byte_out = quant_wb_info_s27.out_fmt == OUT_INT8
-                 || quant_wb_info_s27.out_fmt == OUT_MXFP8_E4
-                 || quant_wb_info_s27.out_fmt == OUT_MXFP8_E5;
-  assign nv_out = quant_wb_info_s27.out_fmt == OUT_NVFP4;
+  // A save row is raw accumulator bits whatever its format field holds
+  assign save_row = quant_wb_info_s27.save;
+  assign mx_out = !save_row && (quant_wb_info_s27.out_fmt == OUT_MXFP8_E4
+                             || quant_wb_info_s27.out_fmt == OUT_MXFP8_E5
+                             || quant_wb_info_s27.out_fmt == OUT_MXFP4);
+  assign byte_out = !save_row && (quant_wb_info_s27.out_fmt == OUT_INT8
+                               || quant_wb_info_s27.out_fmt == OUT_MXFP8_E4
+                               || quant_wb_info_s27.out_fmt == OUT_MXFP8_E5);
+  assign nv_out = !save_row && quant_wb_info_s27.out_fmt == OUT_NVFP4;
   assign scaled_out = mx_out || nv_out;
-  assign nibble_out = quant_wb_info_s27.out_fmt == OUT_MXFP4 || nv_out;
+  assign nibble_out = (!save_row && quant_wb_info_s27.out_fmt == OUT_MXFP4) || nv_out;
   assign take_s27 = quant_wb_valid_s27 && wb_quant_ready_s27;
   assign row_scale = ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid) ? quant_wb_scale_s27
                                                                            : 8'd0;
@@ -96,10 +99,10 @@ module scn_quant_wb
   // Every block sends all of its rows, so each byte is rewritten before the
   // last row reads it and the collector needs no reset.
   always_ff @(posedge clk) begin
-    if (take_s27 && !quant_wb_info_s27.save && scaled_out) begin
+    if (take_s27 && scaled_out) begin
       scale_q[quant_wb_row_s27] <= row_scale;
     end
-    if (take_s27 && !quant_wb_info_s27.save && nv_out) begin
+    if (take_s27 && nv_out) begin
       scale_high_q[quant_wb_row_s27] <= row_scale_high;
     end
   end
@@ -155,9 +158,8 @@ module scn_quant_wb
   wb_group_t                group_s27;
   logic      [WR_LANES-1:0] group_pend_s27;
 
-  assign stale_s27 = quant_wb_info_s27.epoch != fault_all_epoch[quant_wb_info_s27.ctx];
-  assign row_written = quant_wb_info_s27.save
-                    || ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid);
+  assign stale_s27   = quant_wb_info_s27.epoch != fault_all_epoch[quant_wb_info_s27.ctx];
+  assign row_written = save_row || ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid);
 
   always_comb begin
     group_s27 = '0;
@@ -172,7 +174,7 @@ module scn_quant_wb
       group_s27.req[lane].wdata     = word_data[lane];
     end
     if (row_written) begin
-      if (quant_wb_info_s27.save || quant_wb_info_s27.out_fmt == OUT_FP32) begin
+      if (save_row || quant_wb_info_s27.out_fmt == OUT_FP32) begin
         group_pend_s27 = '1;
       end else if (byte_out) begin
         group_pend_s27[1:0] = 2'b11;
@@ -180,7 +182,7 @@ module scn_quant_wb
         group_pend_s27[0] = 1'b1;
       end
     end
-    if (!quant_wb_info_s27.save && scaled_out && quant_wb_last_row_s27) begin
+    if (scaled_out && quant_wb_last_row_s27) begin
       group_pend_s27[ScaleLane+:ScaleWords] = '1;
       for (int word = 0; word < ScaleWords; word++) begin
         group_s27.req[ScaleLane+word].word_addr = quant_wb_info_s27.out_scale_addr[SpadAddrW-1:4]
@@ -189,13 +191,13 @@ module scn_quant_wb
     end
     // An attention S row also writes its running maximum, sum and rescale
     // factor into the scratch area, on a lane that its E4M3 row leaves free
-    if (!quant_wb_info_s27.save && quant_wb_info_s27.attn.op == EPI_ATTN_S && row_written) begin
+    if (!save_row && quant_wb_info_s27.attn.op == EPI_ATTN_S && row_written) begin
       group_pend_s27[ValuesLane] = 1'b1;
       group_s27.req[ValuesLane].word_addr = quant_wb_info_s27.attn.scratch_addr[SpadAddrW-1:4]
                                           + ValuesOffset + SpadWordAddrW'(quant_wb_row_s27);
       group_s27.req[ValuesLane].wdata = quant_wb_values_s27;
     end
-    if (!quant_wb_info_s27.save && nv_out && quant_wb_last_row_s27) begin
+    if (nv_out && quant_wb_last_row_s27) begin
       group_pend_s27[ScaleHighLane+:ScaleWords] = '1;
       for (int word = 0; word < ScaleWords; word++) begin
         group_s27.req[ScaleHighLane+word].word_addr = quant_wb_scale_word_s27

@@ -244,6 +244,15 @@ def epilogue_block(rng, writer, region, ctx, epoch, stale, job, out_fmt, checked
 
 
 def save_block(rng, writer, region, ctx, epoch, stale, checked):
+    """A save row is written as raw bits at 128 bytes per row from out_addr.
+    Its format, shape, pitch, scale and attention fields are random, because
+    the write-back must ignore every one of them."""
+    out_fmt = rng.choice(TESTED_FORMATS)
+    m_valid = rng.choice((32, rng.randrange(1, 33)))
+    n_valid = rng.choice((32, rng.randrange(1, 33)))
+    pitch16 = rng.randrange(1, 12)
+    scale_addr = rng.randrange(1 << 16) << 4
+    scale_pitch16 = rng.randrange(1, 4)
     for row in range(ROWS):
         values = [rng.getrandbits(32) for _ in range(LANES)]
         if rng.randrange(4) == 0:
@@ -252,12 +261,20 @@ def save_block(rng, writer, region, ctx, epoch, stale, checked):
         if checked and not stale:
             for word in range(8):
                 writer.word(region // 16 + row * 8 + word, data[16 * word:16 * word + 16])
-        writer.line(f"R 1 {ctx:x} {epoch:x} {rng.randrange(2):x} 0 0 0 20 20 {region:x} 0 0 0 "
-                    f"{row:x} {int(row == ROWS - 1):x} {other_attn_fields(rng)} "
+        writer.line(f"R 1 {ctx:x} {epoch:x} {rng.randrange(2):x} 0 0 {out_fmt:x} {m_valid:x} "
+                    f"{n_valid:x} {region:x} {pitch16:x} {scale_addr:x} {scale_pitch16:x} "
+                    f"{row:x} {int(row == ROWS - 1):x} {save_attn_fields(rng)} "
                     + " ".join(f"{v:x}" for v in values))
     if checked and not stale:
         writer.line(f"S {ctx:x}")
     return region + ROWS * 128
+
+
+def save_attn_fields(rng):
+    """Attention fields of a save row, an S row op at times, whose row values
+    word must not be written."""
+    return f"{rng.choice((EPI_GEMM, EPI_ATTN_S)):x} {rng.randrange(1 << 16) << 4:x} " \
+           f"{rng.getrandbits(128):x}"
 
 
 def other_attn_fields(rng):

@@ -301,7 +301,7 @@ module tb_quantizer;
           for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[17+lane];
           rows_q[value[0]].push_back(row);
           if (value[0] == 0) values_q.push_back(row_values);
-          if (row.info.attn.op == EPI_ATTN_S) begin
+          if (!row.info.save && row.info.attn.op == EPI_ATTN_S) begin
             values_expected[SpadWordAddrW'((value[16] + 32'h600) >> 4) + SpadWordAddrW'(value[13])] = 1;
           end
           rows_total++;
