@@ -10,9 +10,11 @@ module scn_quant_prescale
     parameter int unsigned LANES = VecLanes
 ) (
     input  logic                        clk,
+    input  logic                        rst_n,
     input  logic                        prescale_enable,
     input  logic                        quant_prescale_nv_s0,
     input  logic [LANES-1:0][Fp32W-1:0] quant_prescale_value_s0,
+    input  logic [LANES-1:0][Fp32W-1:0] quant_prescale_bypass_s20,
     output logic [LANES-1:0][Fp32W-1:0] prescale_quant_value_s20,
     output logic [      1:0][      7:0] prescale_quant_scale_s20
 );
@@ -35,11 +37,14 @@ module scn_quant_prescale
   // Delay lines
   // ----------------------------------------------------------------------------
 
-  logic [Stages:1][LANES-1:0][Fp32W-1:0] value_q;
-  logic [Stages:1]                       nv_q;
-  logic [Stages:1][      1:0]            special_q;
+  // The elements wait for their reciprocal in RAM. Rows of other formats
+  // come back from the row delay of the quantizer, which holds the same
+  // values for all 20 stages.
+  logic [LANES-1:0][Fp32W-1:0] value_recip;
+  logic [ Stages:1]            nv_q;
+  logic [ Stages:1][      1:0] special_q;
 
-  logic [     1:0]                       special_s0;
+  logic [      1:0]            special_s0;
 
   always_comb begin
     special_s0 = '0;
@@ -52,16 +57,25 @@ module scn_quant_prescale
 
   always_ff @(posedge clk) begin
     if (prescale_enable) begin
-      value_q[1]   <= quant_prescale_value_s0;
       nv_q[1]      <= quant_prescale_nv_s0;
       special_q[1] <= special_s0;
       for (int stage = 2; stage <= Stages; stage++) begin
-        value_q[stage]   <= value_q[stage-1];
         nv_q[stage]      <= nv_q[stage-1];
         special_q[stage] <= special_q[stage-1];
       end
     end
   end
+
+  scn_quant_delay #(
+      .WIDTH(LANES * Fp32W),
+      .DEPTH(RecipStage)
+  ) u_value_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .quant_delay_enable (prescale_enable),
+      .quant_delay_data_s0(quant_prescale_value_s0),
+      .delay_quant_data_sn(value_recip)
+  );
 
   // ----------------------------------------------------------------------------
   // Stages 1 to 4: magnitude maximum per half
@@ -201,7 +215,7 @@ module scn_quant_prescale
     scn_vec_fmul u_element_mul (
         .clk           (clk),
         .fmul_enable   (prescale_enable),
-        .fmul_a_s0     (value_q[RecipStage][lane]),
+        .fmul_a_s0     (value_recip[lane]),
         .fmul_b_s0     (recip_s13[lane/HalfLanes]),
         .fmul_result_s7(product_s20[lane])
     );
@@ -219,7 +233,7 @@ module scn_quant_prescale
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (!nv_q[Stages]) begin
-        prescale_quant_value_s20[lane] = value_q[Stages][lane];
+        prescale_quant_value_s20[lane] = quant_prescale_bypass_s20[lane];
       end else if (special_q[Stages][lane/HalfLanes]) begin
         prescale_quant_value_s20[lane] = '0;
       end else begin

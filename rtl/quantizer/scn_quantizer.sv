@@ -134,9 +134,17 @@ module scn_quantizer
   // ----------------------------------------------------------------------------
 
   // Every row takes these stages so that rows stay in order. Rows of other
-  // formats leave them unchanged.
+  // formats leave them unchanged. The row and its description wait in RAM,
+  // and only the valid bits and contexts stay in flops for the busy flags.
+  typedef struct packed {
+    quant_meta_t                 meta;
+    logic [LANES-1:0][Fp32W-1:0] value;
+  } row_entry_t;
+
   logic        [PrescaleStages:1]            valid_pre_q;
-  quant_meta_t [PrescaleStages:1]            meta_pre_q;
+  logic        [PrescaleStages:1][ CtxW-1:0] ctx_pre_q;
+  row_entry_t                                entry_s1;
+  row_entry_t                                entry_s21;
   logic                                      valid_s21;
   quant_meta_t                               meta_s21;
   logic        [       LANES-1:0][Fp32W-1:0] value_s21;
@@ -152,24 +160,39 @@ module scn_quantizer
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      meta_pre_q <= {meta_pre_q[PrescaleStages-1:1], meta_s1};
+      ctx_pre_q <= {ctx_pre_q[PrescaleStages-1:1], meta_s1.info.ctx};
     end
   end
+
+  assign entry_s1 = '{meta: meta_s1, value: value_s1};
+
+  scn_quant_delay #(
+      .WIDTH($bits(row_entry_t)),
+      .DEPTH(PrescaleStages)
+  ) u_row_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .quant_delay_enable (advance),
+      .quant_delay_data_s0(entry_s1),
+      .delay_quant_data_sn(entry_s21)
+  );
 
   scn_quant_prescale #(
       .LANES(LANES)
   ) u_prescale (
-      .clk                     (clk),
-      .prescale_enable         (advance),
-      .quant_prescale_nv_s0    (meta_s1.info.out_fmt == OUT_NVFP4 && !meta_s1.info.save),
-      .quant_prescale_value_s0 (value_s1),
-      .prescale_quant_value_s20(value_s21),
-      .prescale_quant_scale_s20(nv_scale_s21)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .prescale_enable          (advance),
+      .quant_prescale_nv_s0     (meta_s1.info.out_fmt == OUT_NVFP4 && !meta_s1.info.save),
+      .quant_prescale_value_s0  (value_s1),
+      .quant_prescale_bypass_s20(entry_s21.value),
+      .prescale_quant_value_s20 (value_s21),
+      .prescale_quant_scale_s20 (nv_scale_s21)
   );
 
   always_comb begin
     valid_s21 = valid_pre_q[PrescaleStages];
-    meta_s21 = meta_pre_q[PrescaleStages];
+    meta_s21 = entry_s21.meta;
     meta_s21.nv_scale = nv_scale_s21;
   end
 
@@ -512,7 +535,7 @@ module scn_quantizer
     busy_d = wb_busy;
     if (valid_s1) busy_d[meta_s1.info.ctx] = 1'b1;
     for (int stage = 1; stage <= PrescaleStages; stage++) begin
-      if (valid_pre_q[stage]) busy_d[meta_pre_q[stage].info.ctx] = 1'b1;
+      if (valid_pre_q[stage]) busy_d[ctx_pre_q[stage]] = 1'b1;
     end
     if (valid_s22) busy_d[meta_s22.info.ctx] = 1'b1;
     if (valid_s23) busy_d[meta_s23.info.ctx] = 1'b1;
