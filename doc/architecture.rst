@@ -636,7 +636,9 @@ Block              Stages Built from
 ================== ====== ==================================================
 
 The quantizer first takes every row through a 20-stage prescale group that
-output format 5 needs. It finds the magnitude maximum of each half of 16
+output format 5 needs. The row and its description wait out these stages in
+a RAM delay line, and the elements wait for their reciprocal in a second one
+of 13 stages. It finds the magnitude maximum of each half of 16
 lanes in four stages, forms ``amax × QUANT_INV_SIX`` with one FP32 multiply,
 rounds it to E4M3, reads the reciprocal table and multiplies every element by
 that reciprocal. Rows of other formats leave it unchanged. The quantizer then
@@ -666,7 +668,13 @@ Unit                 Use               Shape          ASAP7 macros
 Scratchpad           banks             32 × 2048×128  four ``fakeram7_2048x39`` each
 Command processor    descriptor RAM    64×512         two ``fakeram7_64x256``
 DMA engine           write buffers     4 × 16×512     two ``fakeram7_64x256`` each
+Quantizer            row delay         2 × 10×1426    six ``fakeram7_64x256`` each
+Quantizer            element delay     2 × 6×1024     four ``fakeram7_64x256`` each
 ==================== ================= ============== ==============================
+
+Each delay line of the quantizer is two single-port banks that take
+alternate rows. In every advance one bank is written and the other read,
+so one row per cycle passes with one access per bank.
 
 The stager's restore buffer (eight banks of 32×128), the DMA carry and seam
 tables and the drain buffer stay in flops, because each of their arrays holds

@@ -571,3 +571,140 @@ box and the time is spent in the other units.
 the database step and timing, which shows that the abstract links and is
 timed (section 4). The gate-level test of a synthesized netlist in Icarus
 was not run.
+
+8. Arrays over 4,096 bits
+=========================
+
+The ASAP7 flow refuses an inferred memory of more than 4,096 bits, and a
+register bank of that size costs more area and hold repair than a macro.
+Every array over 4,096 bits should therefore sit in ``scn_sram_sp``, which
+maps it to a single-port ``fakeram7`` macro with no write mask. The arrays
+of the design were listed by reading it with ``read_slang`` as
+``scripts/elab.sh`` does, followed by ``proc`` and ``memory_collect``, and
+the register banks that Yosys does not infer as memories were found by
+reading the RTL. The arrays of the quantizer, the DMA engine and the other
+units are listed in the following table. Bits are words times width.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 12 20 28
+
+   * - Module
+     - Array
+     - Bits
+     - Where it sits
+     - Reason
+   * - ``scn_quant_prescale``
+     - element values of the 20 prescale stages (``value_q``), read at
+       stage 13 by the multipliers and at stage 20 by rows of other formats
+     - 20,480
+     - RAM. Stage 13 comes from ``u_value_delay``, two ``scn_sram_sp``
+       banks of 6 × 1,024 (four ``fakeram7_64x256`` each) and one
+       1,024-bit output register. Stage 20 comes from the row delay below.
+     - A single-port RAM serves one read per cycle, so each of the two
+       taps has a delay line of its own. Rows alternate between the two
+       banks of a delay line, so the write of one advance and the read of
+       the row due next never meet in one bank. The odd depth of 13 takes
+       the output register behind a RAM delay of 12.
+   * - ``scn_quantizer``
+     - row descriptions of the 20 prescale stages (``meta_pre_q``),
+       20 × 402
+     - 8,040
+     - RAM. ``u_row_delay`` holds values and description, two
+       ``scn_sram_sp`` banks of 10 × 1,426 (six ``fakeram7_64x256``
+       each). The valid bit and context of each stage stay in flops.
+     - The busy flags read the context of every stage in each cycle.
+   * - ``scn_dma_wr``
+     - write buffer, four slots of 16 beats
+     - 4 × 8,192
+     - ``scn_sram_sp``, two ``fakeram7_64x256`` per slot
+     - The slot being filled is never the slot being drained.
+   * - ``scn_dma_rd``
+     - carry words (``carry_q``) and seam words (``seam_q``), 32 × 128 each
+     - 4,096 each
+     - flops
+     - Each is at the threshold, not over it. A beat reads two carry words
+       and one seam word in its lookup cycle while the beat before it
+       writes one, so a single-port RAM would need four copies or a
+       second lookup cycle per beat.
+   * - ``scn_dma_rd``
+     - read tag records (``tag_q``), 32 × 117
+     - 3,744
+     - flops
+     - Under the threshold. The free and busy logic reads the context of
+       every tag in each cycle.
+   * - ``scn_cmd_proc``
+     - descriptor RAM
+     - 32,768
+     - ``scn_sram_sp``, two ``fakeram7_64x256``
+     -
+   * - ``scn_spad_bank``
+     - bank array, 32 banks of 2,048 × 128
+     - 32 × 262,144
+     - ``scn_sram_sp``, four ``fakeram7_2048x39`` per bank
+     -
+   * - ``scn_vec_dwconv_mac``
+     - row sums, two parts of 8 × 1,024
+     - 2 × 8,192
+     - ``scn_sram_sp``, four ``fakeram7_64x256`` each
+     -
+   * - ``scn_mac_drain``
+     - drain buffer (``buffer_q``), 32 rows × 32 columns × 32 bits
+     - 32,768
+     - flops
+     - Not changed here. Each column is an array of 1,024 bits, which
+       Yosys collects into one memory. A row is written by the shadow
+       chain and another read by the epilogue in the same cycle, which
+       needs two banks or a register file with separate ports.
+   * - ``scn_cmd_geom``
+     - per-stage records of the geometry check (``carry_q``)
+     - 7,287
+     - flops
+     - Not changed here. Each stage reads and rewrites its own record, so
+       the stages are pipeline registers rather than one array.
+   * - ``scn_vec_layernorm``
+     - delay lines ``u_d_delay`` and ``u_x_delay``, chunk tags ``tag_q``
+     - 14,976, 8,704 and 9,456
+     - flops
+     - Vector unit, listed only (see below).
+   * - ``scn_vec_softmax``
+     - delay line ``u_e_delay``, chunk tags ``tag_q``
+     - 11,904 and 9,168
+     - flops
+     - Vector unit, listed only.
+   * - ``scn_vec_gelu``
+     - delay line ``u_x_delay_3``, in each of the four function lanes
+     - 4 × 4,800
+     - flops
+     - Vector unit, listed only.
+   * - ``scn_vec_attn``
+     - delay lines ``u_e_delay`` and ``u_rescaled_delay``
+     - 4,736 and 4,480
+     - flops
+     - Vector unit, listed only.
+   * - ``scn_vector``
+     - stage descriptions (``meta_q``)
+     - 4,698
+     - flops
+     - Vector unit, listed only.
+   * - ``scn_stg_conv_rows``
+     - row entries of the im2col slots (``entry_q``)
+     - 4,608
+     - flops
+     - Operand stager, listed only.
+
+The vector unit and the operand stager are being changed by their own
+designers, so their arrays are listed and not moved. A delay line with one
+tap can take the two-bank scheme of the quantizer. The chunk tags and stage
+descriptions are read at several stages at once, and they stay in flops
+unless those reads are replaced by fields that travel with the data. The
+port bundle ``host_all_ctx_cfg`` (4,208 bits) is not an array but the eight
+context register sets of ``scn_host_if_ctx``, which every unit reads in
+parallel. The sizes of the lines listed only were read from the Verilator
+model of ``scn_npu_top`` (``verilator --cc -f rtl/scn_npu.f``) and not
+checked further. The quantizer's two delay lines use 10 and 6 of the 64
+words of their macros. Their 20 ``fakeram7_64x256`` macros cover about
+31,100 um² (33.25 by 46.8 um each, from the macro's LEF view), while the
+28,520 flops that they replace come to about 8,300 um² as
+``DFFHQNx1_ASAP7_75t_R`` cells (0.2916 um² each) before their enable
+multiplexers.
