@@ -107,5 +107,5 @@ its features and no known data corruption or hang.
      - The scheduler bound is a bounded check of 40 cycles, and the DMA is
        proved in its walker and read-steering modules, not as a whole.
    * - File length
-     - ``scn_dma_wr.sv`` (590 lines of logic) and ``scn_cmd_ctx.sv`` (621
-       lines) are at the guide of about 600 lines of logic.
+     - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
+       lines of logic.

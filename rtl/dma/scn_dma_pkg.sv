@@ -91,6 +91,17 @@ package scn_dma_pkg;
   } scn_dma_store_t;
 
   // --------------------------------------------------------------------------
+  // Write tag record
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic                low_class;
+    logic [DmaJobW-1:0]  job;
+    logic [RingIdxW-1:0] desc_idx;
+    logic [MemAddrW-1:0] mem_addr;
+  } scn_dma_wtag_t;
+
+  // --------------------------------------------------------------------------
   // Completion of a burst, reported once per tag
   // --------------------------------------------------------------------------
   typedef struct packed {

@@ -77,14 +77,6 @@ module scn_dma_wr
     logic [CtxW-1:0]       ctx;
   } wbeat_t;
 
-  typedef struct packed {
-    logic [CtxW-1:0]     ctx;
-    logic                low_class;
-    logic [DmaJobW-1:0]  job;
-    logic [RingIdxW-1:0] desc_idx;
-    logic [MemAddrW-1:0] mem_addr;
-  } wtag_t;
-
   // --------------------------------------------------------------------------
   // Slot ring
   // --------------------------------------------------------------------------
@@ -594,92 +586,43 @@ module scn_dma_wr
   // --------------------------------------------------------------------------
   // Write tags and responses
   // --------------------------------------------------------------------------
-  wtag_t                         wtag_q         [NumWriteTags];
-  logic       [NumWriteTags-1:0] wtag_valid_q;
-  logic                          b_valid;
-  logic                          b_take;
-  logic       [      MemIdW+1:0] b_in;
-  logic       [      MemIdW+1:0] b_out;
-  logic       [   WriteTagW-1:0] b_tag;
-  logic       [             1:0] b_resp;
-  logic                          b_fault_needed;
-  logic                          fault_valid_q;
-  scn_fault_t                    fault_q;
-  wtag_t                         b_entry;
+  // The response signals keep their names for the bound checkers
+  logic          [NumWriteTags-1:0] wtag_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  wtag_t                         drop_entry;
+  logic                             b_valid;
+  logic          [   WriteTagW-1:0] b_tag;
+  scn_dma_wtag_t                    b_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          [      NumCtx-1:0] tag_busy;
 
-  assign b_in = {m_axi_bid, m_axi_bresp};
-
-  scn_skid #(
-      .WIDTH(MemIdW + 2)
-  ) u_b_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (m_axi_bvalid),
-      .in_ready (m_axi_bready),
-      .in_data  (b_in),
-      .out_valid(b_valid),
-      .out_ready(b_take),
-      .out_data (b_out)
+  scn_dma_wr_resp u_resp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue_valid (issue_valid),
+      .issue       (issue),
+      .stop        (stop),
+      .drop_valid  (aw_drop),
+      .drop_tag    (aw_slot.burst.tag),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid   (m_axi_bid),
+      .m_axi_bresp (m_axi_bresp),
+      .resp_valid  (b_valid),
+      .resp_event  (b_event),
+      .resp_tag    (b_tag),
+      .resp_entry  (b_entry),
+      .fault_valid (fault_valid),
+      .fault       (fault),
+      .fault_ready (fault_ready),
+      .error_valid (error_valid),
+      .error_job   (error_job),
+      .tag_valid   (wtag_valid_q),
+      .free_valid  (free_valid),
+      .free        (free),
+      .ctx_busy    (tag_busy)
   );
 
-  assign b_tag          = WriteTagW'(b_out[MemIdW+1:2]);
-  assign b_resp         = b_out[1:0];
-  assign b_entry        = wtag_q[b_tag];
-  assign drop_entry     = wtag_q[aw_slot.burst.tag];
-  assign b_fault_needed = b_resp[1] & ~stop[b_entry.ctx];
-  assign b_take         = ~b_fault_needed | ~fault_valid_q | fault_ready;
-  assign b_event        = b_valid & b_take;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wtag_valid_q <= '0;
-    end else begin
-      if (b_event) begin
-        wtag_valid_q[b_tag] <= 1'b0;
-      end
-      if (aw_drop) begin
-        wtag_valid_q[aw_slot.burst.tag] <= 1'b0;
-      end
-      if (issue_valid) begin
-        wtag_valid_q[issue.tag] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      wtag_q[issue.tag] <= '{
-          ctx: issue.ctx,
-          low_class: issue.low_class,
-          job: issue.job,
-          desc_idx: issue.desc_idx,
-          mem_addr: issue.mem_addr
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_valid_q <= 1'b0;
-    end else if (b_event & b_fault_needed) begin
-      fault_valid_q <= 1'b1;
-    end else if (fault_ready) begin
-      fault_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_event & b_fault_needed) begin
-      fault_q.ctx      <= b_entry.ctx;
-      fault_q.cause    <= (b_resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
-      fault_q.unit     <= UNIT_DMA;
-      fault_q.desc_idx <= b_entry.desc_idx;
-      fault_q.addr     <= b_entry.mem_addr;
-    end
-  end
+  assign tag_valid = wtag_valid_q;
 
   // --------------------------------------------------------------------------
   // Byte counts
@@ -705,12 +648,7 @@ module scn_dma_wr
   // Outputs
   // --------------------------------------------------------------------------
   always_comb begin
-    ctx_busy = '0;
-    for (int t = 0; t < int'(NumWriteTags); t++) begin
-      if (wtag_valid_q[t]) begin
-        ctx_busy[wtag_q[t].ctx] = 1'b1;
-      end
-    end
+    ctx_busy = tag_busy;
     for (int s = 0; s < int'(WrSlots); s++) begin
       if (slot_valid_q[s]) begin
         ctx_busy[slot_q[s].burst.ctx] = 1'b1;
@@ -718,25 +656,6 @@ module scn_dma_wr
     end
   end
 
-  always_comb begin
-    free_valid = b_event | aw_drop;
-    free       = '0;
-    if (b_event) begin
-      free.ctx       = b_entry.ctx;
-      free.low_class = b_entry.low_class;
-      free.job       = b_entry.job;
-    end else begin
-      free.ctx       = drop_entry.ctx;
-      free.low_class = drop_entry.low_class;
-      free.job       = drop_entry.job;
-    end
-  end
-
-  assign tag_valid         = wtag_valid_q;
   assign write_bytes_valid = write_bytes_valid_q;
-  assign error_valid       = b_event & b_resp[1];
-  assign error_job         = b_entry.job;
-  assign fault_valid       = fault_valid_q;
-  assign fault             = fault_q;
 
 endmodule
