@@ -98,6 +98,16 @@ its features and no known data corruption or hang.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
+   * - Quantizer delay line macros
+     - The two RAM delay lines of the prescale stages use 10 and 6 of the 64
+       words of their 20 ``fakeram7_64x256`` macros, about 31,100 um² of
+       macros for 28,520 bits (implementation document, section 8).
+   * - Flop arrays over 4,096 bits
+     - The drain buffer, the geometry check records of the command
+       processor, six delay lines, two tag arrays and the stage
+       descriptions of the vector unit and the im2col row entries of the
+       stager are still flop arrays of more than 4,096 bits
+       (implementation document, section 8).
    * - CONV scale gather rate
      - A CONV block needs at least 4 cycles of input-scale reads. It keeps
        up with MXFP4 only when the 32 rows of a tile need at most 8 reads,
