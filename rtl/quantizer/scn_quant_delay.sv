@@ -52,7 +52,7 @@ module scn_quant_delay #(
   // Banks
   // ----------------------------------------------------------------------------
 
-  // The bank written in phase 1 holds the entry due next one slot ahead
+  // In phase 1 the row due next sits one slot ahead in bank 0
   logic [      1:0][WIDTH-1:0] bank_rdata;
   logic [WIDTH-1:0]            ram_data;
 
