@@ -26,11 +26,6 @@ its features and no known data corruption or hang.
        run of ``preempt_alternate_short_dr2`` a context held the array for
        about 450 cycles on a charge of 32. The share of busy cycles stays
        exact, but the array idles during such a turn.
-   * - Save rows in the write-back
-     - The quantizer's write-back chooses byte, nibble and MX packing from
-       the output format alone, not from the save flag. A save is written
-       as raw FP32 only because the stager describes every save as FP32,
-       and the quantizer unit test sends saves in FP32 only.
    * - Watchdog interrupt latency
      - The interface specification gives no latency from a watchdog
        decision to the syndrome and interrupt, so ``wdog_limit_change``
@@ -121,6 +116,16 @@ its features and no known data corruption or hang.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
+   * - Quantizer delay line macros
+     - The two RAM delay lines of the prescale stages use 10 and 6 of the 64
+       words of their 20 ``fakeram7_64x256`` macros, about 31,100 um² of
+       macros for 28,520 bits (implementation document, section 8).
+   * - Flop arrays over 4,096 bits
+     - The drain buffer, the geometry check records of the command
+       processor, six delay lines, two tag arrays and the stage
+       descriptions of the vector unit and the im2col row entries of the
+       stager are still flop arrays of more than 4,096 bits
+       (implementation document, section 8).
    * - CONV scale gather rate
      - A CONV block needs at least 4 cycles of input-scale reads. It keeps
        up with MXFP4 only when the 32 rows of a tile need at most 8 reads,
@@ -130,5 +135,5 @@ its features and no known data corruption or hang.
      - The scheduler bound is a bounded check of 40 cycles, and the DMA is
        proved in its walker and read-steering modules, not as a whole.
    * - File length
-     - ``scn_dma_wr.sv`` (590 lines of logic) and ``scn_cmd_ctx.sv`` (621
-       lines) are at the guide of about 600 lines of logic.
+     - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
+       lines of logic.
