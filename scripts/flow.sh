@@ -22,6 +22,7 @@ export NUM_CORES=${NUM_CORES:-3}
 # Units past 40,000 cells are built at reduced parameters, given as Tcl name
 # and value pairs. The vector unit and quantizer take their lane count from
 # the array width, so only the row count of the array can shrink.
+# FULL_SIZE=1 in the environment builds every unit at its shipped size.
 declare -A PARAMS=(
   [scn_spad]="NUM_BANKS 4"
   [scn_mac_array]="ROWS 4"
@@ -46,6 +47,10 @@ TOP_ABSTRACTS=${TOP_ABSTRACTS-scn_pe}
 # A reduced top sets the array size with these defines
 TOP_DEFINES=${TOP_DEFINES:-}
 
+unit_params() {
+  [ -n "${FULL_SIZE:-}" ] || echo "${PARAMS[$1]:-}"
+}
+
 orfs() {
   local top=$1
   shift
@@ -54,7 +59,7 @@ orfs() {
     DESIGN_CONFIG="$ROOT/syn/config.mk" \
     WORK_HOME="$BUILD/$top" \
     SCN_TOP="$top" \
-    SCN_PARAMS="${PARAMS[$top]:-}" \
+    SCN_PARAMS="$(unit_params "$top")" \
     SCN_ABSTRACT_HOME="$BUILD" \
     ${UNIT_VARS[$top]:-} \
     "$@"

@@ -151,7 +151,6 @@ module scn_spad
   logic [NumLanes-1:0][SpadWordAddrW-1:0] lane_word_addr_s0;
   logic [NumLanes-1:0]                    lane_pass_s0;
   logic [NumLanes-1:0]                    lane_fail_s0;
-  logic [NumLanes-1:0]                    lane_ok_s0;
   logic [NumLanes-1:0]                    lane_high_s0;
   logic [NumLanes-1:0]                    lane_write_s0;
   logic [NumLanes-1:0][ SpadWordBits-1:0] lane_wdata_s0;
@@ -167,8 +166,7 @@ module scn_spad
     assign lane_ctx_s0[lane] = lane_req_s0[lane].ctx;
     assign granule_mask = host_all_ctx_cfg[lane_ctx_s0[lane]].granule_mask;
     assign lane_pass_s0[lane] = granule_mask[lane_granule_s0[lane]];
-    assign lane_fail_s0[lane] = run_q & lane_valid_s0[lane] & ~lane_pass_s0[lane];
-    assign lane_ok_s0[lane] = run_q & lane_valid_s0[lane] & lane_pass_s0[lane];
+    assign lane_fail_s0[lane] = lane_ready_s0[lane] & ~lane_pass_s0[lane];
     assign lane_high_s0[lane] = lane_req_s0[lane].high_prio;
     assign lane_write_s0[lane] = lane_is_write(lane);
 
@@ -177,55 +175,41 @@ module scn_spad
   end
 
   // ----------------------------------------------------------------------------
-  // Request age
+  // Arbitration
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned AgeW = $clog2(AGE_LIMIT + 1);
+  // Every request, passing or failing, is arbitrated for its bank, so the
+  // granule check stays off the path from the request to its ready. A
+  // failing request takes its grant without a RAM access.
+  logic [NUM_BANKS-1:0][NumLanes:0] bank_grant_s0;
+  logic [NUM_BANKS-1:0]             bank_scrub_busy;
+  logic [NUM_BANKS-1:0]             bank_scrub_aged;
 
-  logic [NumLanes-1:0][AgeW-1:0] lane_wait_q;
-  logic [NumLanes-1:0]           lane_aged_q;
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_age
-    logic [AgeW-1:0] wait_d;
-
-    always_comb begin
-      wait_d = '0;
-      if (lane_ok_s0[lane] && !lane_ready_s0[lane]) begin
-        wait_d = (lane_wait_q[lane] == AgeW'(AGE_LIMIT)) ?
-            lane_wait_q[lane] : lane_wait_q[lane] + AgeW'(1);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lane_wait_q[lane] <= '0;
-        lane_aged_q[lane] <= 1'b0;
-      end else begin
-        lane_wait_q[lane] <= wait_d;
-        lane_aged_q[lane] <= (wait_d == AgeW'(AGE_LIMIT));
-      end
-    end
-  end
+  scn_spad_arb #(
+      .NUM_LANES(NumLanes),
+      .NUM_BANKS(NUM_BANKS),
+      .AGE_LIMIT(AGE_LIMIT)
+  ) u_arb (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .run_arb_enable        (run_q),
+      .lane_arb_valid_s0     (lane_valid_s0),
+      .lane_arb_high_s0      (lane_high_s0),
+      .lane_arb_bank_s0      (lane_bank_s0),
+      .bank_arb_scrub_pending(bank_scrub_busy),
+      .bank_arb_scrub_aged   (bank_scrub_aged),
+      .arb_lane_ready_s0     (lane_ready_s0),
+      .arb_bank_grant_s0     (bank_grant_s0)
+  );
 
   // ----------------------------------------------------------------------------
   // Banks
   // ----------------------------------------------------------------------------
 
-  logic [  NUM_BANKS-1:0][    NumLanes-1:0] bank_req_s0;
-  logic [  NUM_BANKS-1:0][    NumLanes-1:0] bank_grant_s0;
   logic [  NUM_BANKS-1:0][SpadWordBits-1:0] bank_rdata_s3;
-  logic [  NUM_BANKS-1:0]                   bank_scrub_busy;
   logic                                     scrub_bank_start;
   logic [NumGranules-1:0]                   scrub_bank_mask;
   logic [   GranuleW-1:0]                   scrub_bank_granule;
-
-  always_comb begin
-    for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-      for (int lane = 0; lane < int'(NumLanes); lane++) begin
-        bank_req_s0[bank][lane] = lane_ok_s0[lane] && (lane_bank_s0[lane] == BankW'(bank));
-      end
-    end
-  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     scn_spad_bank #(
@@ -233,29 +217,20 @@ module scn_spad
         .BANK_WORDS(BANK_WORDS),
         .AGE_LIMIT (AGE_LIMIT)
     ) u_bank (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .lane_bank_req_s0  (bank_req_s0[bank]),
-        .lane_bank_high_s0 (lane_high_s0),
-        .lane_bank_aged_s0 (lane_aged_q),
-        .lane_bank_write_s0(lane_write_s0),
-        .lane_bank_row_s0  (lane_row_s0),
-        .lane_bank_wdata_s0(lane_wdata_s0),
-        .bank_lane_grant_s0(bank_grant_s0[bank]),
-        .scrub_bank_start  (scrub_bank_start),
-        .scrub_bank_mask   (scrub_bank_mask),
-        .scrub_bank_granule(scrub_bank_granule),
-        .bank_scrub_busy   (bank_scrub_busy[bank]),
-        .bank_lane_rdata_s3(bank_rdata_s3[bank])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .arb_bank_grant_s0  (bank_grant_s0[bank]),
+        .lane_bank_pass_s0  (lane_pass_s0),
+        .lane_bank_write_s0 (lane_write_s0),
+        .lane_bank_row_s0   (lane_row_s0),
+        .lane_bank_wdata_s0 (lane_wdata_s0),
+        .scrub_bank_start   (scrub_bank_start),
+        .scrub_bank_mask    (scrub_bank_mask),
+        .scrub_bank_granule (scrub_bank_granule),
+        .bank_scrub_busy    (bank_scrub_busy[bank]),
+        .bank_arb_scrub_aged(bank_scrub_aged[bank]),
+        .bank_lane_rdata_s3 (bank_rdata_s3[bank])
     );
-  end
-
-  // A failing request is granted at once without touching a bank
-  always_comb begin
-    lane_ready_s0 = lane_fail_s0;
-    for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-      lane_ready_s0 = lane_ready_s0 | bank_grant_s0[bank];
-    end
   end
 
   // ----------------------------------------------------------------------------

@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_spad_bank.sv
-// One scratchpad bank with its arbiter and scrub cursor
+// One scratchpad bank with its scrub cursor
 // ============================================================================
 
 module scn_spad_bank
@@ -14,17 +14,16 @@ module scn_spad_bank
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    input  logic [   NUM_LANES-1:0]                   lane_bank_req_s0,
-    input  logic [   NUM_LANES-1:0]                   lane_bank_high_s0,
-    input  logic [   NUM_LANES-1:0]                   lane_bank_aged_s0,
+    input  logic [     NUM_LANES:0]                   arb_bank_grant_s0,
+    input  logic [   NUM_LANES-1:0]                   lane_bank_pass_s0,
     input  logic [   NUM_LANES-1:0]                   lane_bank_write_s0,
     input  logic [   NUM_LANES-1:0][   ROW_WIDTH-1:0] lane_bank_row_s0,
     input  logic [   NUM_LANES-1:0][SpadWordBits-1:0] lane_bank_wdata_s0,
-    output logic [   NUM_LANES-1:0]                   bank_lane_grant_s0,
     input  logic                                      scrub_bank_start,
     input  logic [ NumGranules-1:0]                   scrub_bank_mask,
     input  logic [    GranuleW-1:0]                   scrub_bank_granule,
     output logic                                      bank_scrub_busy,
+    output logic                                      bank_arb_scrub_aged,
     output logic [SpadWordBits-1:0]                   bank_lane_rdata_s3
 );
 
@@ -35,24 +34,6 @@ module scn_spad_bank
   if (GRANULE_ROW_WIDTH < 1) begin : g_depth_check
     $error("scn_spad_bank: BANK_WORDS must hold more than one row per granule");
   end
-
-  // ----------------------------------------------------------------------------
-  // Priority helpers
-  // ----------------------------------------------------------------------------
-
-  // Bit i is set when any bit at or below i is set
-  function automatic logic [NumReq-1:0] prefix_or(input logic [NumReq-1:0] value);
-    logic [NumReq-1:0] result;
-    result = value;
-    for (int shift = 1; shift < int'(NumReq); shift = shift * 2) begin
-      result = result | (result << shift);
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NumReq-1:0] first_one(input logic [NumReq-1:0] value);
-    return value & ~(prefix_or(value) << 1);
-  endfunction
 
   // ----------------------------------------------------------------------------
   // Scrub cursor
@@ -137,61 +118,22 @@ module scn_spad_bank
     end
   end
 
-  assign bank_scrub_busy = scrub_pending_q;
+  assign bank_scrub_busy     = scrub_pending_q;
+  assign bank_arb_scrub_aged = scrub_aged_q;
 
   // ----------------------------------------------------------------------------
-  // Arbitration
+  // Grant
   // ----------------------------------------------------------------------------
 
-  // Aged requests go first and rotate among themselves, then high-priority
-  // requests, then the rest, each in lane order with the scrub last.
-  logic [NumReq-1:0] req_s0;
-  logic [NumReq-1:0] high_s0;
-  logic [NumReq-1:0] aged_s0;
-  logic [NumReq-1:0] write_s0;
-  logic [NumReq-1:0] aged_masked_s0;
-  logic [NumReq-1:0] aged_select_s0;
-  logic [NumReq-1:0] aged_grant_s0;
-  logic [NumReq-1:0] high_grant_s0;
-  logic [NumReq-1:0] low_grant_s0;
+  // A request that fails its granule check takes its grant but no RAM cycle
   logic [NumReq-1:0] grant_s0;
-  logic              aged_any_s0;
-  logic              high_any_s0;
-  logic [NumReq-1:0] rotate_mask_q;
+  logic [NumReq-1:0] perform_s0;
+  logic [NumReq-1:0] write_s0;
 
-  assign req_s0         = {scrub_pending_q, lane_bank_req_s0};
-  assign high_s0        = {1'b0, lane_bank_high_s0} & req_s0;
-  assign aged_s0        = {scrub_aged_q, lane_bank_aged_s0} & req_s0;
+  assign grant_s0       = arb_bank_grant_s0;
+  assign perform_s0     = grant_s0 & {1'b1, lane_bank_pass_s0};
   assign write_s0       = {1'b1, lane_bank_write_s0};
-
-  assign aged_any_s0    = |aged_s0;
-  assign high_any_s0    = |high_s0;
-  assign aged_masked_s0 = aged_s0 & rotate_mask_q;
-  assign aged_select_s0 = (|aged_masked_s0) ? aged_masked_s0 : aged_s0;
-  assign aged_grant_s0  = first_one(aged_select_s0);
-  assign high_grant_s0  = first_one(high_s0);
-  assign low_grant_s0   = first_one(req_s0);
-
-  always_comb begin
-    if (aged_any_s0) begin
-      grant_s0 = aged_grant_s0;
-    end else if (high_any_s0) begin
-      grant_s0 = high_grant_s0;
-    end else begin
-      grant_s0 = low_grant_s0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rotate_mask_q <= '1;
-    end else if (aged_any_s0) begin
-      rotate_mask_q <= prefix_or(aged_grant_s0) << 1;
-    end
-  end
-
-  assign bank_lane_grant_s0 = grant_s0[NUM_LANES-1:0];
-  assign scrub_grant_s0     = grant_s0[ScrubReq];
+  assign scrub_grant_s0 = grant_s0[ScrubReq];
 
   // ----------------------------------------------------------------------------
   // RAM request register
@@ -206,8 +148,8 @@ module scn_spad_bank
   logic [   ROW_WIDTH-1:0] ram_row_s1_q;
   logic [SpadWordBits-1:0] ram_wdata_s1_q;
 
-  assign access_s0      = |grant_s0;
-  assign write_grant_s0 = |(grant_s0 & write_s0);
+  assign access_s0      = |perform_s0;
+  assign write_grant_s0 = |(perform_s0 & write_s0);
 
   // The scrub writes zero, so it adds nothing to the data mux
   always_comb begin

@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_spad_bank_chk.sv
-// Assertions for one scratchpad bank arbiter
+// Assertions for one scratchpad bank
 // ============================================================================
 
 module scn_spad_bank_chk
@@ -11,10 +11,8 @@ module scn_spad_bank_chk
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [     NumReq-1:0] req_s0,
-    input logic [     NumReq-1:0] high_s0,
-    input logic [     NumReq-1:0] aged_s0,
     input logic [     NumReq-1:0] grant_s0,
+    input logic [     NumReq-1:0] perform_s0,
     input logic                   scrub_pending_q,
     input logic [   GranuleW-1:0] scrub_granule_q,
     input logic [NumGranules-1:0] scrub_bank_mask,
@@ -30,31 +28,13 @@ module scn_spad_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_s0))
   else $error("%m: more than one grant in a bank");
 
-  a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant_s0 & ~req_s0) == '0)
-  else $error("%m: grant without a request");
+  a_perform_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (perform_s0 & ~grant_s0) == '0)
+  else $error("%m: RAM access without a grant");
 
-  a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) (|req_s0) |-> (|grant_s0))
-  else $error("%m: bank idle with a request waiting");
-
-  // ----------------------------------------------------------------------------
-  // Priority classes
-  // ----------------------------------------------------------------------------
-
-  a_aged_first :
-  assert property (@(posedge clk) disable iff (!rst_n) (|aged_s0) |-> (grant_s0 & aged_s0) != '0)
-  else $error("%m: aged request passed over");
-
-  a_high_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (aged_s0 == '0) && (|high_s0) |-> (grant_s0 & high_s0) != '0)
-  else $error("%m: high-priority request passed over");
-
-  a_lane_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (aged_s0 == '0) && (high_s0 == '0) |-> (req_s0 & (grant_s0 - NumReq'(1))) == '0)
-  else $error("%m: a lower lane was passed over");
+  a_access_performed :
+  assert property (@(posedge clk) disable iff (!rst_n) (|perform_s0) |=> ram_access_s1_q)
+  else $error("%m: performed request left no RAM access");
 
   // ----------------------------------------------------------------------------
   // Scrub and RAM
@@ -71,8 +51,8 @@ module scn_spad_bank_chk
   ))
   else $error("%m: RAM control unknown");
 
-  c_aged_grant :
-  cover property (@(posedge clk) disable iff (!rst_n) (|aged_s0) && (|high_s0));
+  c_failing_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) (grant_s0 & ~perform_s0) != '0);
 
 endmodule
 
@@ -81,10 +61,8 @@ bind scn_spad_bank scn_spad_bank_chk #(
 ) u_scn_spad_bank_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .req_s0         (req_s0),
-    .high_s0        (high_s0),
-    .aged_s0        (aged_s0),
     .grant_s0       (grant_s0),
+    .perform_s0     (perform_s0),
     .scrub_pending_q(scrub_pending_q),
     .scrub_granule_q(scrub_granule_q),
     .scrub_bank_mask(scrub_bank_mask),

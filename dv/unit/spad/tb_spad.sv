@@ -344,20 +344,17 @@ module tb_spad;
         if (lane_ready[lane]) fail("ready in the first cycle after reset");
         continue;
       end
-      if (!pass) begin
-        if (!lane_ready[lane])
-          fail($sformatf("lane %0d failing request not granted at once", lane));
-        fail_requests++;
-        fail_words[c].push_back('{word, cycle});
-        if (!lane_is_write(lane)) read_queue[lane].push_back('{cycle + SpadRdLatency, 1'b1, '0});
-        continue;
-      end
+      // A failing request is arbitrated like any other and performs nothing
       requested[bank_of(word)] = 1;
       if (lane_ready[lane]) begin
         if (winner[bank_of(word)] >= 0) fail("two grants in one bank");
         winner[bank_of(word)] = lane;
         if (wait_cycles[lane] > max_wait) max_wait = wait_cycles[lane];
-        if (lane_is_write(lane)) begin
+        if (!pass) begin
+          fail_requests++;
+          fail_words[c].push_back('{word, cycle});
+          if (!lane_is_write(lane)) read_queue[lane].push_back('{cycle + SpadRdLatency, 1'b1, '0});
+        end else if (lane_is_write(lane)) begin
           mem[word] = lane_req[lane].wdata;
           recent_writes[0].push_back(word);
           writes_done++;
@@ -388,7 +385,6 @@ module tb_spad;
         int word;
         word = int'(lane_req[lane].word_addr);
         if (!lane_valid[lane] || bank_of(word) != b) continue;
-        if (!ctx_cfg[lane_req[lane].ctx].granule_mask[granule_of(word)]) continue;
         if (first_any < 0) first_any = lane;
         if (first_high < 0 && lane_req[lane].high_prio) first_high = lane;
         if (wait_cycles[lane] >= AgeLimit) any_aged = 1;
