@@ -7,4 +7,7 @@ rtl/operand_stager/scn_stg_conv_rows.sv
 rtl/operand_stager/scn_stg_scale_gather.sv
 rtl/operand_stager/scn_stg_wave.sv
 rtl/operand_stager/scn_stg_restore.sv
+rtl/operand_stager/scn_stg_slots.sv
+rtl/operand_stager/scn_stg_walkers.sv
+rtl/operand_stager/scn_stg_return.sv
 rtl/operand_stager/scn_operand_stager.sv

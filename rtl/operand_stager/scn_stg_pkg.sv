@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_stg_pkg.sv
-// Operand stager im2col types
+// Operand stager slot and im2col types
 // ============================================================================
 
 package scn_stg_pkg;
@@ -9,6 +9,24 @@ package scn_stg_pkg;
   // Signed input row or column of a window origin, and a kernel offset
   localparam int unsigned CoordW = 18;
   localparam int unsigned KernelW = 12;
+
+  // --------------------------------------------------------------------------
+  // Tile slots
+  // --------------------------------------------------------------------------
+  localparam int unsigned StgSlots = 2;
+  localparam int unsigned StgCountW = 10;
+  localparam int unsigned StgCycleW = TileKW;
+
+  // Walk figures of a slot, decoded when its tile is accepted
+  typedef struct packed {
+    logic [StgCycleW-1:0] last_cycle;
+    logic [5:0]           row_words;
+    logic [5:0]           scale_blocks;
+    logic [SpadAddrW-1:0] a_pitch;
+    logic [SpadAddrW-1:0] a_pitch3;
+    logic [SpadAddrW-1:0] b_pitch;
+    logic [SpadAddrW-1:0] b_pitch3;
+  } scn_stg_slot_info_t;
 
   // --------------------------------------------------------------------------
   // Per-tile im2col walk, built once per CONV tile
