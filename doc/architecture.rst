@@ -259,8 +259,10 @@ Signal                          Dir   Type                         Meaning
 ``spad_x_rdata``                in    ``SpadWordBits``             read data, zero for a failed check
 =============================== ===== ============================ ==================================================
 
-Read data returns exactly ``SpadRdLatency`` cycles after the grant, in grant
-order per lane, so requesters need no tags. The lane groups are ``stg``
+A request is held until its ready, and the ready answers the request of the
+same cycle. A requester must therefore never form its valid or request from
+the ready. Read data returns exactly ``SpadRdLatency`` cycles after the
+grant, in grant order per lane, so requesters need no tags. The lane groups are ``stg``
 (``StgRdLanes`` read lanes), ``wb`` (``WbWrLanes`` write lanes), ``vec``
 (``VecRdLanes`` read lanes), ``dma_rd`` and ``dma_wr``. The scratchpad
 reports a failed granule check on ``spad_fault_valid`` and ``spad_fault``.
@@ -365,9 +367,19 @@ cut at 1 KiB memory boundaries. Read beats are steered by their ID to the
 tag table, rotated to 16-byte words and written on four scratchpad lanes.
 Words that span two bursts wait in a carry and seam table of 32 entries.
 Store data is read into one of four 16-beat write buffers before the AW is
-sent. The scratchpad registers each lane request, arbitrates per bank, and
-returns read data exactly ``SpadRdLatency`` (4) cycles after the grant. The
-grant is combinational in the request cycle.
+sent. The scratchpad grants each lane request in the cycle it is presented
+and returns read data exactly ``SpadRdLatency`` (4) cycles after the grant.
+The ready is one pairwise order over all lanes instead of an arbiter per
+bank. A lane is ready when no other lane that goes ahead of it requests the
+same bank and the bank's scrub has not aged ahead of it. Request ages and
+rotation positions are registered, so only the bank bits, the valid and the
+high-priority flag of the cycle pass through logic to the ready. An aged
+request has been held for eight cycles, so its rotation position is looked
+up one cycle ahead from the bank of its request. The granule check is off
+this path, because a failing request is arbitrated like any other and only
+its bank access is suppressed. The bank grants follow from the readies and
+load each bank's request register, so the RAM is read or written in the
+cycle after the grant.
 
 3.3 Compute path
 ----------------

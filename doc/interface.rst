@@ -1227,3 +1227,8 @@ contend for one bank, because it ages after 8 cycles and then waits behind
 at most K − 1 other aged requests. Arbitration changes timing only. A result
 never depends on the grant order, except where the order is free under
 section 8.7.
+
+A request that fails its granule check is arbitrated like any other and
+waits for its bank in the same order. When it is granted, the bank performs
+no access, a read returns a zero word after the read latency, and the
+partition fault of its context is raised (section 6.10).

@@ -384,6 +384,13 @@ M037 and M038 were drawn over the vector unit in their place. Every row
 was run again in the run of ``.ci/run`` described in section 7, with the
 results below.
 
+M009 left when the scratchpad's bank arbiters became one pairwise order
+over the lanes. M039 was drawn over the scratchpad in its place
+(``scripts/mutants_draw.sh spad 1 spad``), committed before its run, and
+run alone (``scripts/mutants_run.sh M039``). When the stager was split into
+modules, the line of M023 moved unchanged into ``scn_stg_slots``, and its
+row now names that file and line. M023 was not run again after the move.
+
 A baseline now passes only when its test's own result is ``PASS``. Before,
 the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
 known failing, so the rows of ``ctx_sched`` counted as killed while that test
@@ -412,7 +419,6 @@ M005  fault_ctr      inverted ``if``          killed     fault_ctr        scrub 
 M006  fault_ctr      ``&&`` to ``||``         killed     fault_ctr        context state after a fault
 M007  spad           inverted ``if``          killed     spad             read data against the reference memory
 M008  spad           inverted ``if``          killed     spad             scrub against a saturated bank, time bound
-M009  spad           ``&&`` to ``||``         killed     spad             checker, no grant in the first cycle after reset
 M010  ctx_sched      ``&`` to ``|``           killed     ctx_sched        stall pulses
 M011  ctx_sched      inverted ``if``          killed     ctx_sched        checker, grant bound
 M012  ctx_sched      ``&`` to ``|``           killed     ctx_sched        priority level order
@@ -437,6 +443,7 @@ M035  mac_array      inverted ``if``          killed     block_acc        restor
 M036  mac_array      ``1'b0`` to ``1'b1``     killed     mac_array        rows never drained
 M037  vector         ``&&`` to ``||``         killed     vector           checker, tile read dropped before its grant
 M038  vector         ``-`` to ``+``           waived     vector           survived, equivalent by reasoning
+M039  spad           inverted ``if``          killed     spad             checker, failing read returned data
 ===== ============== ======================== ========== ================ ==================================================
 
 M008 survived the first run. It keeps the scrub of a bank from ageing while
@@ -552,7 +559,7 @@ Times are wall-clock on a shared, loaded host.
 ======================= ================= ============================== ================ ========== ====== ====
 Proof                   Unit              Size                           Engine           Depth      Result Time
 ======================= ================= ============================== ================ ========== ====== ====
-``scn_spad_partition``  ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   58 s
+``scn_spad_partition``  ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   489 s
                                           per requester class,           k-induction      k = 8
                                           ``AGE_LIMIT`` 4
 ``scn_dma_window``      ``scn_dma_walk``  One context walker, full width smtbmc yices     unbounded, pass   3 s
@@ -565,7 +572,11 @@ Proof                   Unit              Size                           Engine 
 
 A bank of 64 words is the smallest that the scratchpad accepts, because a
 bank must hold more than one row per granule. The whole target took 2 min
-11 s (1 min 36 s on a quieter run).
+11 s (1 min 36 s on a quieter run) with one arbiter per bank, when the
+scratchpad proof took 58 s. The proof of the pairwise arbiter was run alone
+(``sby -f scn_spad_partition.sby``) at a load average near 22 and took
+489 s of wall time and 118 s of process time. The whole target was not run
+again.
 
 8.2 Properties
 --------------

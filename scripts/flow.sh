@@ -13,6 +13,7 @@ set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 BUILD=${BUILD:-$ROOT/build/syn}
+mkdir -p "$BUILD"
 FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export NUM_CORES=${NUM_CORES:-3}
 
