@@ -389,7 +389,8 @@ over the lanes. M039 was drawn over the scratchpad in its place
 (``scripts/mutants_draw.sh spad 1 spad``), committed before its run, and
 run alone (``scripts/mutants_run.sh M039``). When the stager was split into
 modules, the line of M023 moved unchanged into ``scn_stg_slots``, and its
-row now names that file and line. M023 was not run again after the move.
+row now names that file and line. It was run again there
+(``scripts/mutants_run.sh M023``) and is killed.
 
 A baseline now passes only when its test's own result is ``PASS``. Before,
 the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
@@ -429,7 +430,7 @@ M019  quantizer      inverted ``if``          killed     quantizer        packed
 M020  quantizer      inverted ``if``          killed     quantizer        write-back stuck, watchdog
 M021  quantizer      swapped ``?:`` arms      killed     quantizer        packed word against the model
 M022  operand_stager inverted ``if``          killed     operand_stager   B column data
-M023  operand_stager inverted ``if``          killed     operand_stager   checker, stream handshake
+M023  operand_stager inverted ``if``          killed     operand_stager   checker, streaming tile lost its slot
 M024  operand_stager ``==`` to ``!=``         killed     operand_stager   A row data
 M026  mac_array      inverted ``if``          killed     mac_array        block description of a drained row
 M028  dma            inverted ``if``          killed     dma              stored bytes against memory image
