@@ -34,6 +34,11 @@ Command                         Result
 ``scripts/flow.sh pnr <top>``   The named units only
 =============================== ================================================
 
+Units past 40,000 cells are built at the reduced parameters listed in
+``scripts/flow.sh`` (``NUM_BANKS 4`` for the scratchpad). ``FULL_SIZE=1`` in
+the environment of ``flow.sh`` builds every unit at its shipped parameters
+instead.
+
 The whole design holds 1,024 ``scn_pe`` instances of about 22,000 cells each.
 The top build therefore takes the PE as a hard macro. ``scripts/flow.sh
 macro scn_pe`` synthesizes the PE, runs the floorplan and pin placement
@@ -299,7 +304,7 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_mac_array``      ROWS 4 (1)   28,557   6,043   818.5     818.5     met
 ``scn_quantizer``      full         392,424  57,628  569.9     569.9     met
 ``scn_vector``         full         --       --      --        --        stopped
-``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
+``scn_spad`` (2)       NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
 ``scn_dma``            full         252,095  36,681  --        --        stopped
 ``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
@@ -314,6 +319,10 @@ PE macros and the flops include them as sequential cells. The row was
 measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 ``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
 ``scripts/flow.sh synth`` does for the top.
+
+(2) Measured before the lane ready became one pairwise order over the
+lanes (section 5). The new scratchpad has not been synthesized at either
+size.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
@@ -397,13 +406,17 @@ the unit command that measured it.
        It is now a comparator tree over three stages, and the unit meets
        2.5 ns with 1,003.8 ps of slack (figure in the table above, from the
        same command).
-   * - ``scn_spad``
+   * - ``scn_spad`` (before the fix)
      - input ``dma_spad_rd_req`` to output ``spad_dma_rd_req_ready``
      - -474.0
-     - The ready is formed in the same cycle from the request, through the
-       bank decode and arbitration of each bank. It must come from
-       registered state (a skid buffer at the requester port) so that no
-       valid-to-ready path crosses the unit.
+     - The ready was formed in the same cycle from the request, through the
+       granule check, the bank decode and the arbiter of each bank. The
+       arbiters are now one pairwise order over the lanes. A lane's ready
+       is its valid less any same-bank request that goes ahead of it, and
+       ages, rotation positions and the scrub state come from registers.
+       A failing request is arbitrated like any other, so the granule check
+       leaves the path. The requesters and the lane interface are
+       unchanged. The new ready has not been timed.
    * - ``scn_host_if`` (before the fix)
      - no netlist
      - --

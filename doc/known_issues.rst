@@ -54,14 +54,15 @@ its features and no known data corruption or hang.
        depth. Rows past ``m_valid`` in the last group of a ragged tile still
        take issue slots as padded items, which costs at most one cycle per
        kernel position.
-   * - Scratchpad ready timing
-     - The lane ready is formed combinationally through bank decode and
-       arbitration and misses 2.5 ns by 0.47 ns at four banks
-       (``scripts/flow.sh unit scn_spad``). A registered ready needs an
-       interface change that every requester sees: read data a variable
-       number of cycles after the handshake, writes performed at the bank
-       grant, and a write-done pulse for the write-back and the DMA engine.
-       It has not been made.
+   * - Scratchpad ready timing not measured
+     - The lane ready missed 2.5 ns by 0.47 ns at four banks when it was
+       formed through the bank decode, the granule check and an arbiter per
+       bank. It is now one pairwise order over the lanes with the ages and
+       rotation positions in registers and the granule check off the path
+       (architecture document, section 3.2). The new ready has not been
+       timed. ``scripts/flow.sh unit scn_spad`` and ``FULL_SIZE=1
+       scripts/flow.sh unit scn_spad`` were queued for the shared synthesis
+       slots and did not run in this revision.
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep the
