@@ -389,6 +389,14 @@ over the array unit in its place, committed before its run and run alone
 was run again in the run of ``.ci/run`` described in section 7, with the
 results below.
 
+M009 left when the scratchpad's bank arbiters became one pairwise order
+over the lanes. M040 was drawn over the scratchpad in its place
+(``scripts/mutants_draw.sh spad 1 spad``), committed before its run, and
+run alone (``scripts/mutants_run.sh M040``). When the stager was split into
+modules, the line of M023 moved unchanged into ``scn_stg_slots``, and its
+row now names that file and line. It was run again there
+(``scripts/mutants_run.sh M023``) and is killed.
+
 A baseline now passes only when its test's own result is ``PASS``. Before,
 the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
 known failing, so the rows of ``ctx_sched`` counted as killed while that test
@@ -417,7 +425,6 @@ M005  fault_ctr      inverted ``if``          killed     fault_ctr        scrub 
 M006  fault_ctr      ``&&`` to ``||``         killed     fault_ctr        context state after a fault
 M007  spad           inverted ``if``          killed     spad             read data against the reference memory
 M008  spad           inverted ``if``          killed     spad             scrub against a saturated bank, time bound
-M009  spad           ``&&`` to ``||``         killed     spad             checker, no grant in the first cycle after reset
 M010  ctx_sched      ``&`` to ``|``           killed     ctx_sched        stall pulses
 M011  ctx_sched      inverted ``if``          killed     ctx_sched        checker, grant bound
 M012  ctx_sched      ``&`` to ``|``           killed     ctx_sched        priority level order
@@ -428,7 +435,7 @@ M019  quantizer      inverted ``if``          killed     quantizer        packed
 M020  quantizer      inverted ``if``          killed     quantizer        write-back stuck, watchdog
 M021  quantizer      swapped ``?:`` arms      killed     quantizer        packed word against the model
 M022  operand_stager inverted ``if``          killed     operand_stager   B column data
-M023  operand_stager inverted ``if``          killed     operand_stager   checker, stream handshake
+M023  operand_stager inverted ``if``          killed     operand_stager   checker, streaming tile lost its slot
 M024  operand_stager ``==`` to ``!=``         killed     operand_stager   A row data
 M026  mac_array      inverted ``if``          killed     mac_array        block description of a drained row
 M028  dma            inverted ``if``          killed     dma              stored bytes against memory image
@@ -443,6 +450,7 @@ M037  vector         ``&&`` to ``||``         killed     vector           checke
 M038  vector         ``-`` to ``+``           waived     vector           survived, equivalent by reasoning
 M039  mac_array      inverted ``if``          killed     block_acc        checker, accumulator read while its update is
                                                                              in flight
+M040  spad           inverted ``if``          killed     spad             checker, failing read returned data
 ===== ============== ======================== ========== ================ ==================================================
 
 M008 survived the first run. It keeps the scrub of a bank from ageing while
@@ -558,7 +566,7 @@ Times are wall-clock on a shared, loaded host.
 ======================= ================= ============================== ================ ========== ====== ====
 Proof                   Unit              Size                           Engine           Depth      Result Time
 ======================= ================= ============================== ================ ========== ====== ====
-``scn_spad_partition``  ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   58 s
+``scn_spad_partition``  ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   489 s
                                           per requester class,           k-induction      k = 8
                                           ``AGE_LIMIT`` 4
 ``scn_dma_window``      ``scn_dma_walk``  One context walker, full width smtbmc yices     unbounded, pass   3 s
@@ -571,7 +579,11 @@ Proof                   Unit              Size                           Engine 
 
 A bank of 64 words is the smallest that the scratchpad accepts, because a
 bank must hold more than one row per granule. The whole target took 2 min
-11 s (1 min 36 s on a quieter run).
+11 s (1 min 36 s on a quieter run) with one arbiter per bank, when the
+scratchpad proof took 58 s. The proof of the pairwise arbiter was run alone
+(``sby -f scn_spad_partition.sby``) at a load average near 22 and took
+489 s of wall time and 118 s of process time. The whole target was not run
+again.
 
 8.2 Properties
 --------------
