@@ -36,10 +36,6 @@ its features and no known data corruption or hang.
        decision to the syndrome and interrupt, so ``wdog_limit_change``
        allows 8 cycles for that path on top of the 8 cycles of the settings
        rule (it measured 4 cycles after the write response).
-   * - Ring size in the case generator
-     - The case generator does not refuse a batch with more descriptors
-       than its ring holds, and writes a tail past the ring size, so such a
-       case runs a different workload than it describes.
    * - PE checkers in the top build
      - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
        ``mac_array`` unit tests but not in the top-level build, because

@@ -424,9 +424,13 @@ def expand(name, spec):
         # case says otherwise, because a save outside it is a fault
         if ctx_spec.get("save_area", True):
             build.save_addr = build.spad.take(scenario.SAVE_BYTES, scenario.SAVE_BYTES)
+        # A batch longer than the ring would wrap its tail and overwrite
+        # entries that are still to be fetched
         entries = 1 << build.ring_log2
-        if max(b - a for a, b in zip([0] + build.batch_ends, build.batch_ends)) > entries:
-            raise ValueError(f"{name}: context {build.ctx} ring too small")
+        for batch, (first, end) in enumerate(zip([0] + build.batch_ends, build.batch_ends)):
+            if end - first > entries:
+                raise ValueError(f"{name}: context {build.ctx} rings {end - first} descriptors "
+                                 f"into a ring of {entries} (batch {batch})")
     steps = spec.get("steps") or [[ctx_spec["ctx"] for ctx_spec in spec["contexts"]]]
     reset = spec.get("reset_mid_traffic")
 

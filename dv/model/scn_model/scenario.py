@@ -349,6 +349,7 @@ class Scenario:
         self.rises = {}
         self.free = []
         self.ring_start = {}
+        self.drained = {}
         self.batch_start = {}
         self.job_positions = {}
 
@@ -380,6 +381,7 @@ class Scenario:
                 opcode = desc.decode(words)["opcode"]
                 self.job_positions[ctx].setdefault(opcode, []).append(position)
             self.ring_start[ctx] = 0
+            self.drained[ctx] = 0
             build.batches_run = 0
 
     def setup(self, ctx_spec):
@@ -446,6 +448,14 @@ class Scenario:
             for addr, data in self.batch_lines(ctx, batch):
                 self.memory.write(addr, data)
                 s.add("MEM_LINE", f"{addr:x}", self.g.line_hex(data))
+        # The tail may lead the last point at which the script knew the ring
+        # drained by at most the ring size. A longer lead would wrap the tail
+        # and overwrite entries that are still to be fetched.
+        entries = 1 << build.ring_log2
+        pending = build.batch_ends[batch] - self.drained[ctx]
+        if pending > entries:
+            raise ValueError(f"{self.name}: context {ctx} rings {pending} descriptors "
+                             f"into a ring of {entries} (batch {batch})")
         tail = (build.batch_ends[batch] - self.ring_start[ctx]) & context.pointer_mask
         page = reg.ctx_page(ctx)
         s.add("MARK", opts.get("mark", f"ring{ctx}_{batch}"))
@@ -470,6 +480,7 @@ class Scenario:
         next_batch = build.batches_run
         self.ring_start[ctx] = self.batch_start[ctx][next_batch] if next_batch < len(build.batch_ends) else len(build.ring)
         s.add("TILE_SKIP", ctx, self.ring_start[ctx])
+        self.drained[ctx] = self.ring_start[ctx]
 
     def finish(self, ctx):
         s = self.script
@@ -492,6 +503,8 @@ class Scenario:
         s.add("CLEAR_IRQ", ctx, f"{context.irq_status:x}")
         context.irq_status = 0
         self.rises[ctx] += 1
+        if context.state != reg.STATE_FAULTED:
+            self.drained[ctx] = self.builds[ctx].batch_ends[self.builds[ctx].batches_run - 1]
 
     def tile_index(self, ctx, job, tile, opcode=desc.OP_GEMM):
         """Index in the context's tile list of tile `tile` of its job number
