@@ -32,8 +32,9 @@ run_stage() {
 # are the exception, because their time-out is wall-clock, so only the unit
 # builds yield (BUILD_NICE). The unit tests are built with line coverage, so
 # that the coverage stage can take over their counts and the mutant stage
-# their baselines.
-rm -f build/*.status build/*.seconds build/unit/stamp build/top/sim
+# their baselines. The coverage stage also takes over the cover points of the
+# top-level cases, so it starts when the last case has ended.
+rm -f build/*.status build/*.seconds build/unit/stamp build/top/sim build/top/done
 
 for stage in lint elab formal; do
   run_stage "$stage" nice -n 19 "scripts/$stage.sh" &
@@ -51,6 +52,7 @@ after_test() {
 
 (
   after_test build/unit/stamp
+  after_test build/top/done
   run_stage coverage env BUILD_NICE=19 scripts/coverage.sh
 ) &
 

@@ -10,7 +10,12 @@
 # the lines and branches of rtl/ that are not excluded in EXCLUSIONS.
 # The unit runs of a test stage started with COVERAGE=unit are taken over
 # when every one of them carries the stamp of this tree and seed.
-# Environment: SEED, JOBS, TEST_TIMEOUT, COVERAGE_CASES.
+# Then it merges the cover points that every case of TOP_TESTS wrote in
+# build/top/<case>/coverage.dat, runs the cases whose stamp is stale first,
+# prints each point with its count and fails on a point without a hit that
+# WAIVERS does not list. With COVERAGE_CASES the points of those cases are
+# printed but not judged.
+# Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, COVERAGE_CASES.
 
 set -uo pipefail
 
@@ -19,6 +24,7 @@ cd "$ROOT"
 
 OUT=build/coverage
 EXCLUSIONS=dv/coverage_exclusions.txt
+WAIVERS=dv/cover_waivers.txt
 LINE_TARGET=90
 BRANCH_TARGET=90
 # Top-level cases need a second build of the full-size top, about 18
@@ -35,6 +41,7 @@ for tool in verilator verilator_coverage; do
   command -v "$tool" >/dev/null || fail "missing tool $tool"
 done
 [ -f "$EXCLUSIONS" ] || fail "missing $EXCLUSIONS"
+[ -f "$WAIVERS" ] || fail "missing $WAIVERS"
 
 # ----------------------------------------------------------------------------
 # Tests on coverage builds
@@ -42,6 +49,7 @@ done
 
 rm -rf "$OUT"
 mkdir -p "$OUT"
+: >"$OUT/verdicts.txt"
 mapfile -t units < <(for dir in dv/unit/*/; do basename "$dir"; done)
 
 stamp=$(COVERAGE=unit scripts/run_tests.sh --stamp)
@@ -81,7 +89,8 @@ echo "merged ${#data[@]} coverage files"
 # Every covered or missed point of a file under rtl/ is counted unless an
 # exclusion matches it. Unhit points are listed in $OUT/missed.txt.
 awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
-  -v missed_file="$OUT/missed.txt" -v known_file=dv/known_failing.txt '
+  -v missed_file="$OUT/missed.txt" -v known_file=dv/known_failing.txt \
+  -v verdict_file="$OUT/verdicts.txt" '
   FNR == NR {
     if ($0 ~ /^[[:space:]]*(#|$)/) next
     if (NF < 2) { bad = bad " " FNR; next }
@@ -106,13 +115,13 @@ awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
     close(known_file)
     if (met) {
       print "PASS       " name (reason != "" ? " (listed as known failing, now passes)" : "")
-      passed++
+      print "pass" > verdict_file
     } else if (reason != "") {
       print "KNOWN-FAIL " name ": " reason
-      known++
+      print "known" > verdict_file
     } else {
       print "FAIL       " name
-      failed++
+      print "fail" > verdict_file
     }
   }
   function excluded(file, line,    i, regex) {
@@ -149,7 +158,7 @@ awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
   END {
     if (bad != "") {
       print "exclusion lines without a reason:" bad
-      print "0 passed, 1 failed"
+      print "fail" > verdict_file
       exit 1
     }
     for (key in lines) {
@@ -159,20 +168,157 @@ awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
     }
     if (line_count == 0 || branches == 0) {
       print "no RTL lines or branches in the coverage data"
-      print "0 passed, 1 failed"
+      print "fail" > verdict_file
       exit 1
     }
     line_pct = 100 * line_hit_count / line_count
     branch_pct = 100 * branches_hit / branches
     printf "lines    %d of %d, %.1f%% (target %d%%)\n", line_hit_count, line_count, line_pct, line_target
     printf "branches %d of %d, %.1f%% (target %d%%)\n", branches_hit, branches, branch_pct, branch_target
-    passed = 0
-    failed = 0
-    known = 0
     verdict("coverage_line", line_pct >= line_target)
     verdict("coverage_branch", branch_pct >= branch_target)
-    if (known > 0) print known " known failing"
-    print passed " passed, " failed " failed"
-    exit (failed > 0)
   }
 ' "$EXCLUSIONS" "$OUT/merged.info"
+
+# ----------------------------------------------------------------------------
+# Cover points of the top-level cases
+# ----------------------------------------------------------------------------
+
+# verdict <name> <met>: one result line, excused when known failing
+verdict() {
+  local reason
+  reason=$(awk -v n="$1" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' dv/known_failing.txt 2>/dev/null)
+  if [ "$2" -eq 1 ]; then
+    echo "PASS       $1${reason:+ (listed as known failing, now passes)}"
+    echo pass >>"$OUT/verdicts.txt"
+  elif [ -n "$reason" ]; then
+    echo "KNOWN-FAIL $1: $reason"
+    echo known >>"$OUT/verdicts.txt"
+  else
+    echo "FAIL       $1"
+    echo fail >>"$OUT/verdicts.txt"
+  fi
+}
+
+if [ -n "$COVERAGE_CASES" ]; then
+  judged=0
+  cover_cases=$COVERAGE_CASES
+  cover_dir=$OUT/top
+else
+  judged=1
+  cover_cases=${TOP_TESTS:-$(for file in dv/tests/cases/*.json; do basename "$file" .json; done)}
+  cover_dir=build/top
+
+  # Runs of the test stage count when their stamp is that of this tree
+  stale=()
+  top=$(scripts/run_tests.sh --top-stamp)
+  for name in $cover_cases; do
+    expected=$(scripts/run_tests.sh --case-stamp "$name" "$top")
+    if [ "$(cat "build/top/$name/stamp" 2>/dev/null)" != "$expected" ]; then
+      stale+=("$name")
+    fi
+  done
+  if [ ${#stale[@]} -gt 0 ]; then
+    echo "running ${#stale[@]} top-level cases without a current run"
+    TOP_TESTS="" scripts/run_tests.sh "${stale[@]}" >"$OUT/top_tests.log" 2>&1
+  else
+    echo "top-level runs taken over from build/top"
+  fi
+fi
+
+cover_data=()
+for name in $cover_cases; do
+  if [ -s "$cover_dir/$name/coverage.dat" ]; then
+    cover_data+=("$cover_dir/$name/coverage.dat")
+  else
+    echo "no cover data from $name ($(cat "$cover_dir/$name/result" 2>/dev/null || echo 'no result'))"
+  fi
+done
+if [ ${#cover_data[@]} -eq 0 ]; then
+  echo "no cover data from the top-level cases"
+  echo fail >>"$OUT/verdicts.txt"
+else
+  verilator_coverage --write "$OUT/cover.dat" "${cover_data[@]}" >"$OUT/cover_merge.log" 2>&1 ||
+    fail "verilator_coverage merge of the cover points failed, see $OUT/cover_merge.log"
+  echo "merged cover points of ${#cover_data[@]} top-level cases"
+
+  # A point of the testbench is one cover property of tb_cover. A cover
+  # property of an RTL checker is summed over the instances of its line.
+  awk -v root="$ROOT/" -v waiver_file="$WAIVERS" -v unhit_file="$OUT/cover_unhit.txt" '
+    BEGIN {
+      while ((getline entry < waiver_file) > 0) {
+        if (entry ~ /^[[:space:]]*(#|$)/) continue
+        split(entry, part, " ")
+        reason = entry
+        sub(/^[^ ]+ +/, "", reason)
+        if (reason == entry || reason == "") { bad = bad " " part[1]; continue }
+        waived[part[1]] = reason
+      }
+      printf "" > unhit_file
+    }
+    /^C / {
+      count = $NF + 0
+      key = substr($0, 4, length($0) - length($NF) - 5)
+      delete field
+      fields = split(key, pair, "\001")
+      for (i = 1; i <= fields; i++) {
+        split(pair[i], kv, "\002")
+        field[kv[1]] = kv[2]
+      }
+      if (field["page"] !~ /^v_user/) next
+      file = field["f"]
+      sub("^" root, "", file)
+      if (field["h"] ~ /\.u_cover\./) {
+        name = field["h"]
+        sub(/^.*\.u_cover\./, "", name)
+      } else {
+        name = file ":" field["l"]
+      }
+      if (!(name in hits)) { order[++points] = name; hits[name] = 0; instances[name] = 0 }
+      hits[name] += count
+      instances[name]++
+      if (count > 0) instances_hit[name]++
+      next
+    }
+    END {
+      for (i = 1; i <= points; i++) {
+        name = order[i]
+        note = ""
+        if (instances[name] > 1) note = sprintf(" (%d of %d instances)", instances_hit[name] + 0, instances[name])
+        if (hits[name] == 0 && (name in waived)) note = note " waived: " waived[name]
+        printf "POINT %10d  %s%s\n", hits[name], name, note
+        if (hits[name] > 0) covered++
+        else if (!(name in waived)) print name > unhit_file
+        if (hits[name] > 0 && (name in waived)) print "waived point is hit: " name
+      }
+      printf "cover points %d of %d hit, %d waived\n", covered, points, points - covered - unlisted()
+      if (bad != "") print "waivers without a reason:" bad
+      if (points == 0 || bad != "") exit 1
+    }
+    function unlisted(    n, line) {
+      n = 0
+      close(unhit_file)
+      while ((getline line < unhit_file) > 0) n++
+      close(unhit_file)
+      return n
+    }
+  ' "$OUT/cover.dat" || echo fail >>"$OUT/verdicts.txt"
+
+  if [ "$judged" -eq 1 ]; then
+    unhit=0
+    while read -r name; do
+      verdict "cover $name" 0
+      unhit=$((unhit + 1))
+    done <"$OUT/cover_unhit.txt"
+    [ "$unhit" -eq 0 ] && verdict "cover_points" 1
+  else
+    echo "cover points of COVERAGE_CASES only, not judged"
+  fi
+fi
+
+passed=$(grep -cx pass "$OUT/verdicts.txt")
+failed=$(grep -cx fail "$OUT/verdicts.txt")
+known=$(grep -cx known "$OUT/verdicts.txt")
+[ "$known" -gt 0 ] && echo "$known known failing"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -11,7 +11,11 @@
 # TOP_OPT, TOP_THREADS, OUT, COVERAGE (1 for every build, unit for the
 # unit tests only) and BUILD_NICE (niceness of the unit builds).
 # scripts/run_tests.sh --stamp prints the stamp that a unit result of this
-# tree, seed and build options carries in build/unit/<test>/stamp.
+# tree, seed and build options carries in build/unit/<test>/stamp,
+# --top-stamp the stamp of the top build, and --case-stamp <case> [top stamp]
+# the stamp of a top-level case in build/top/<case>/stamp.
+# The top is always built with --coverage-user, so every case writes the
+# counts of the cover points to build/top/<case>/coverage.dat.
 
 set -uo pipefail
 
@@ -57,8 +61,7 @@ VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
 UNIT_FLAGS=("${VERILATOR_FLAGS[@]}")
 [ -n "$COVERAGE" ] && UNIT_FLAGS+=(--coverage-line)
 [ "$COVERAGE" = 1 ] && VERILATOR_FLAGS+=(--coverage-line)
-TOP_COVERAGE=""
-[ "$COVERAGE" = 1 ] && TOP_COVERAGE=1
+TOP_FLAGS=(--coverage-user)
 
 # run_stamp: a hash of the sources, the seed and the unit build options.
 # Python byte code is left out, because the model writes it during a run.
@@ -67,6 +70,27 @@ run_stamp() {
     find rtl dv scripts -type f -not -name '*.pyc' -print0 | sort -z | xargs -0 sha1sum
     echo "SEED=$SEED TEST_TIMEOUT=$TEST_TIMEOUT ${UNIT_FLAGS[*]}"
     verilator --version
+  } | sha1sum | cut -d' ' -f1
+}
+
+# top_stamp: a hash of everything the top binary is built from and its options
+top_stamp() {
+  {
+    find rtl dv/tb -type f -print0 | sort -z | xargs -0 sha1sum
+    sha1sum scripts/run_tests.sh
+    echo "$TOP_TB_F $TOP_MODULE $TOP_OPT $TOP_THREADS ${VERILATOR_FLAGS[*]} ${TOP_FLAGS[*]}"
+    verilator --version
+  } | sha1sum | cut -d' ' -f1
+}
+
+# case_stamp <case> [top stamp]: the top stamp, the case spec, the model and
+# the run options
+case_stamp() {
+  {
+    echo "${2:-$(top_stamp)}"
+    sha1sum "dv/tests/cases/$1.json" 2>/dev/null
+    find dv/model -type f -name '*.py' -print0 | sort -z | xargs -0 sha1sum
+    echo "SEED=$SEED TEST_TIMEOUT=$TEST_TIMEOUT"
   } | sha1sum | cut -d' ' -f1
 }
 
@@ -159,7 +183,7 @@ run_unit_body() {
 run_top_case() {
   local name=$1 dir=$OUT/top/$1 rc start
   mkdir -p "$dir"
-  rm -f "$dir/result" "$dir/run.log" "$dir/coverage.dat"
+  rm -f "$dir/result" "$dir/run.log" "$dir/coverage.dat" "$dir/stamp"
   if [ ! -x "$OUT/top/sim" ]; then
     echo "NOBUILD see $OUT/top/build.log" >"$dir/result"
     return
@@ -168,10 +192,11 @@ run_top_case() {
   start=$SECONDS
   timeout "$TEST_TIMEOUT" "$OUT/top/sim" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
     "+seed=$SEED" "+case=$name" "+case_dir=$OUT/top/cases/$name" \
-    ${TOP_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} </dev/null >>"$dir/run.log" 2>&1
+    "+verilator+coverage+file+$dir/coverage.dat" </dev/null >>"$dir/run.log" 2>&1
   rc=$?
   echo $((SECONDS - start)) >"$OUT/top/seconds/$name"
   classify "$dir" "$name" "$rc"
+  case_stamp "$name" "$(cat "$OUT/top/stamp" 2>/dev/null)" >"$dir/stamp"
 }
 
 run_model() {
@@ -192,9 +217,10 @@ build_top() {
   # the cache. The data-flow graph pass would name its temporaries per
   # instance and keep the copies apart.
   flags+=(-fno-dfg -CFLAGS -ffunction-sections -LDFLAGS "-fuse-ld=gold -Wl,--icf=all")
+  flags+=("${TOP_FLAGS[@]}")
   [ "$TOP_THREADS" -gt 1 ] && flags+=(--threads "$TOP_THREADS")
   mkdir -p "$OUT/top"
-  rm -f "$OUT/top/sim"
+  rm -f "$OUT/top/sim" "$OUT/top/stamp"
 
   # Verilator and make run one after the other instead of as --binary, so
   # that the 2.5 GB of the Verilator pass are freed before the C++ compiles.
@@ -214,11 +240,20 @@ build_top() {
     --top-module "$TOP_MODULE" --Mdir "$OUT/top/obj" -o ../sim >"$OUT/top/build.log" 2>&1 || return 1
   # No compiler cache here, because a fresh top build would only fill it
   make -C "$OUT/top/obj" -f "V$TOP_MODULE.mk" -j "$JOBS" OBJCACHE= "${make_flags[@]}" \
-    >>"$OUT/top/build.log" 2>&1
+    >>"$OUT/top/build.log" 2>&1 || return 1
+  top_stamp >"$OUT/top/stamp"
 }
 
 if [ "${1:-}" = "--stamp" ]; then
   run_stamp
+  exit 0
+fi
+if [ "${1:-}" = "--top-stamp" ]; then
+  top_stamp
+  exit 0
+fi
+if [ "${1:-}" = "--case-stamp" ]; then
+  case_stamp "$2" "${3:-}"
   exit 0
 fi
 if [ "${1:-}" = "--unit" ]; then
@@ -281,6 +316,7 @@ rm -f "$OUT/unit/stamp"
 # their time-out is wall-clock.
 if [ ${#cases[@]} -gt 0 ]; then
   mkdir -p "$OUT/top"
+  rm -f "$OUT/top/done"
   build_top &
   top_build=$!
   # A case whose files are missing fails when the testbench opens them
@@ -317,6 +353,8 @@ if [ ${#cases[@]} -gt 0 ]; then
       echo "$((1000000000 + ${size:-0})) $name"
     fi
   done | sort -rn | cut -d' ' -f2 | xargs -P "$TOP_JOBS" -I{} "$0" --top {}
+  # Tells scripts/check.sh that the cover points of the cases are in
+  echo "$RUN_STAMP" >"$OUT/top/done"
 fi
 wait "$unit_pool"
 

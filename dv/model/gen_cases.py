@@ -506,7 +506,7 @@ def expand(name, spec):
             script.add("TILES_DONE", ctx)
     script.add("END")
     scenario.check_save_areas(name, builds)
-    script.tiles = scenario.tile_lines(builds)
+    script.tiles = scenario.tile_lines(builds, npu.scale_notes)
 
     # Output regions of a faulted context are not compared
     free = []

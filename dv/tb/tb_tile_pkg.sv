@@ -16,6 +16,10 @@ package tb_tile_pkg;
     int unsigned cycles;
     bit          final_k;
     bit          last_of_job;
+    int unsigned opcode;
+    int unsigned pairing;
+    int unsigned out_fmt;
+    int unsigned notes;
   } tile_t;
 
   typedef struct {
@@ -47,6 +51,32 @@ package tb_tile_pkg;
   longint unsigned commit_cycles    [NumCtx] [$];
   int unsigned     commit_tiles     [NumCtx] [$];
 
+  // --------------------------------------------------------------------------
+  // Events for the cover points
+  // --------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned number;
+    int unsigned     ctx;
+    tile_t           tile;
+    bit              checked;
+    bit              restore;
+    int              saved_ctx;
+    tile_t           saved_tile;
+    bit              resumed_after_job_end;
+  } commit_event_t;
+
+  commit_event_t   last_event;
+  longint unsigned commit_sequence = 0;
+  longint unsigned cancel_sequence = 0;
+  int unsigned     cancel_ctx_last;
+  bit              cancel_of_restore;
+  tile_t           last_tile        [NumCtx];
+  bit              last_tile_known  [NumCtx];
+  bit              last_restore     [NumCtx];
+  bit              out_at_job_end   [NumCtx];
+  longint unsigned save_cycle       [NumCtx];
+  longint unsigned restore_cycle    [NumCtx];
+
   function automatic void clear_all();
     runs.delete();
     last_ctx = -1;
@@ -63,6 +93,11 @@ package tb_tile_pkg;
       model_cycles[ctx] = 0;
       open_block[ctx]   = 1'b0;
       switched_out[ctx] = 1'b0;
+      last_tile_known[ctx] = 1'b0;
+      last_restore[ctx] = 1'b0;
+      out_at_job_end[ctx] = 1'b0;
+      save_cycle[ctx]   = 0;
+      restore_cycle[ctx] = 0;
     end
   endfunction
 
@@ -94,13 +129,29 @@ package tb_tile_pkg;
       cycles = tiles[ctx][tile_cursor[ctx]].cycles;
     end
 
+    last_event.saved_ctx = -1;
+    last_event.resumed_after_job_end = 1'b0;
+
     // A context leaving the array in mid-block must save its accumulators
     if (last_ctx >= 0 && last_ctx != int'(ctx) && open_block[last_ctx]) begin
       saves[last_ctx]++;
       switched_out[last_ctx] = 1'b1;
+      save_cycle[last_ctx] = now_cycle;
+      last_event.saved_ctx = last_ctx;
+      last_event.saved_tile = last_tile[last_ctx];
     end
-    if (switched_out[ctx] && open_block[ctx]) restores[ctx]++;
+    if (last_ctx >= 0 && last_ctx != int'(ctx) && !open_block[last_ctx] &&
+        last_tile_known[last_ctx] && last_tile[last_ctx].last_of_job) begin
+      out_at_job_end[last_ctx] = 1'b1;
+    end
+    last_restore[ctx] = switched_out[ctx] && open_block[ctx];
+    if (last_restore[ctx]) begin
+      restores[ctx]++;
+      restore_cycle[ctx] = now_cycle;
+    end
     switched_out[ctx] = 1'b0;
+    last_event.resumed_after_job_end = out_at_job_end[ctx];
+    out_at_job_end[ctx] = 1'b0;
 
     if (commits[ctx] == 0) first_commit[ctx] = now_cycle;
     last_commit[ctx] = now_cycle;
@@ -109,15 +160,26 @@ package tb_tile_pkg;
     runs.push_back('{start: now_cycle, ctx: ctx, cycles: cycles});
     commit_cycles[ctx].push_back(now_cycle);
     commit_tiles[ctx].push_back(tile_cursor[ctx]);
+    last_event.checked = !tile_unchecked[ctx];
+    last_tile_known[ctx] = !tile_unchecked[ctx];
     if (!tile_unchecked[ctx]) begin
+      last_event.tile = tiles[ctx][tile_cursor[ctx]];
+      last_tile[ctx] = tiles[ctx][tile_cursor[ctx]];
       open_block[ctx] = !tiles[ctx][tile_cursor[ctx]].final_k;
       tile_cursor[ctx]++;
     end
     last_ctx = int'(ctx);
+    last_event.ctx = ctx;
+    last_event.restore = last_restore[ctx];
+    commit_sequence++;
+    last_event.number = commit_sequence;
   endfunction
 
   function automatic void tile_cancel(input int unsigned ctx);
     cancels[ctx]++;
+    cancel_ctx_last = ctx;
+    cancel_of_restore = last_restore[ctx];
+    cancel_sequence++;
   endfunction
 
   function automatic void reset_done(input int unsigned ctx);

@@ -24,4 +24,5 @@ dv/tb/tb_axil_chk.sv
 dv/tb/tb_axi_stream_mon.sv
 dv/tb/tb_irq_mon.sv
 dv/tb/tb_watchdog.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv

@@ -319,6 +319,50 @@ module tb_top;
     irq_prev <= irq;
   end
 
+  tb_cover u_cover (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cycle         (cycle),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awuser  (m_axi_awuser),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_aruser  (m_axi_aruser),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .irq           (irq)
+  );
+
   tb_irq_mon u_irq_mon (
       .clk  (clk),
       .rst_n(rst_n),
@@ -575,8 +619,9 @@ module tb_top;
     while (!$feof(
         fd
     )) begin
-      count = $fscanf(fd, "%d %d %d %d %d\n", ctx, tile.job, tile.cycles, final_k, last_of_job);
-      if (count != 5) begin
+      count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d\n", ctx, tile.job, tile.cycles, final_k,
+                      last_of_job, tile.opcode, tile.pairing, tile.out_fmt, tile.notes);
+      if (count != 9) begin
         if (count > 0) fail("bad line in tiles.txt");
         break;
       end

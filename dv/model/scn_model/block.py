@@ -20,6 +20,49 @@ EVENT_MAX = 15
 BURST_BYTES = 1024
 
 
+# Scale classes of a GEMM
+SCALE_NOTE_NAN = 1
+SCALE_NOTE_OVER = 2
+SCALE_NOTE_UNDER = 4
+
+
+def scale_classes(d, a_scales, b_scales):
+    """SCALE_NOTE bits of a scaled GEMM: a NaN block or tensor scale, and a
+    product of the scales of one block at or above 2^128 or, not zero, below
+    2^-149."""
+    if d["scale_mode"] == nm.SCALE_E8M0_32:
+        nan = bool((a_scales == nm.E8M0_NAN).any() or (b_scales == nm.E8M0_NAN).any())
+        a_exp = a_scales[a_scales != nm.E8M0_NAN] - 127
+        b_exp = b_scales[b_scales != nm.E8M0_NAN] - 127
+        if a_exp.size == 0 or b_exp.size == 0:
+            return SCALE_NOTE_NAN
+        highest = int(a_exp.max()) + int(b_exp.max())
+        lowest = int(a_exp.min()) + int(b_exp.min())
+    else:
+        def magnitudes(codes):
+            values = np.abs(np.array([nm.decode_element_float(int(code), nm.FMT_E4M3)
+                                      for code in np.unique(codes)]))
+            return values
+        tensor = abs(float(nm.as_f32(np.array([d["tensor_scale_a"]], dtype=np.uint32))[0])
+                     * float(nm.as_f32(np.array([d["tensor_scale_b"]], dtype=np.uint32))[0]))
+        a_values = magnitudes(a_scales)
+        b_values = magnitudes(b_scales)
+        nan = bool(np.isnan(a_values).any() or np.isnan(b_values).any()
+                   or not np.isfinite(tensor))
+        a_values = a_values[np.isfinite(a_values) & (a_values > 0)]
+        b_values = b_values[np.isfinite(b_values) & (b_values > 0)]
+        if a_values.size == 0 or b_values.size == 0 or not np.isfinite(tensor) or tensor == 0:
+            return SCALE_NOTE_NAN if nan else 0
+        highest = np.log2(a_values.max()) + np.log2(b_values.max()) + np.log2(tensor)
+        lowest = np.log2(a_values.min()) + np.log2(b_values.min()) + np.log2(tensor)
+    notes = SCALE_NOTE_NAN if nan else 0
+    if highest >= 128:
+        notes |= SCALE_NOTE_OVER
+    if lowest < -149:
+        notes |= SCALE_NOTE_UNDER
+    return notes
+
+
 class ModelError(Exception):
     """A case that the model cannot run, for example a wait that never ends."""
 
@@ -87,6 +130,9 @@ class Npu:
         self.spad = Scratchpad()
         self.contexts = [Context(index) for index in range(NUM_CONTEXTS)]
         self.error_ranges = []
+        # Scale classes of every GEMM run, by descriptor words, for the
+        # testbench's cover points
+        self.scale_notes = {}
 
     # ------------------------------------------------------------------------
     # Configuration
@@ -261,6 +307,8 @@ class Npu:
         blocks = desc.ceil_div(k, desc.block_size(d["scale_mode"]))
         a_scales = self._scales(d["a_scale_addr"], d["a_scale_pitch"], m, blocks)
         b_scales = self._scales(d["b_scale_addr"], d["b_scale_pitch"], n, blocks)
+        key = tuple(d["words"])
+        self.scale_notes[key] = self.scale_notes.get(key, 0) | scale_classes(d, a_scales, b_scales)
         return nm.gemm_matrix(a, b, d["a_fmt"], d["b_fmt"], d["scale_mode"], a_scales, b_scales,
                               d["tensor_scale_a"], d["tensor_scale_b"])
 

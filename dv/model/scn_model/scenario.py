@@ -96,11 +96,56 @@ def context_tiles(build):
     return out
 
 
-def tile_lines(builds):
+# Job classes of a tile line, for the testbench's cover points
+NOTE_K_RAGGED = 8
+NOTE_CONV_K_CUT = 16
+NOTE_CONV_ROW_CUT = 32
+NOTE_CONV_PADDED = 64
+
+
+def pairing_code(a_fmt, b_fmt, scale_mode):
+    """0 INT8, 1 to 4 the FP8 pairs E4M3xE4M3, E4M3xE5M2, E5M2xE4M3 and
+    E5M2xE5M2, 5 MXFP4, 6 E2M1 with E4M3 scales per 16."""
+    if scale_mode == nm.SCALE_NONE:
+        return 0
+    if scale_mode == nm.SCALE_E4M3_16:
+        return 6
+    if a_fmt == nm.FMT_E2M1:
+        return 5
+    return 1 + 2 * (a_fmt - nm.FMT_E4M3) + (b_fmt - nm.FMT_E4M3)
+
+
+def job_classes(d, scale_notes):
+    """Pairing, output format and NOTE bits of a GEMM, CONV or ATTN."""
+    notes = scale_notes.get(tuple(d["words"]), 0)
+    if d["opcode"] == desc.OP_GEMM:
+        if d["k"] % 32:
+            notes |= NOTE_K_RAGGED
+        return pairing_code(d["a_fmt"], d["b_fmt"], d["scale_mode"]), d["out_fmt"], notes
+    if d["opcode"] == desc.OP_CONV:
+        window = d["kh"] * d["kw"] * d["ch_pitch"]
+        span = 512 if d["in_fmt"] == nm.FMT_E2M1 else 256
+        if window > span:
+            notes |= NOTE_CONV_K_CUT
+        oh, ow = desc.conv_output_size(d)
+        if any((32 * tile) % ow for tile in range(1, desc.ceil_div(oh * ow, 32))):
+            notes |= NOTE_CONV_ROW_CUT
+        if d["pad_top"] or d["pad_bottom"] or d["pad_left"] or d["pad_right"]:
+            notes |= NOTE_CONV_PADDED
+        return pairing_code(d["in_fmt"], d["w_fmt"], d["scale_mode"]), d["out_fmt"], notes
+    return pairing_code(d["q_fmt"], d["k_fmt"], d["scale_mode"]), d["out_fmt"], notes
+
+
+def tile_lines(builds, scale_notes=None):
+    """One line per tile: context, ring position, array cycles, final K,
+    last of job, opcode, pairing, output format and NOTE bits."""
     lines = []
     for ctx, build in sorted(builds.items()):
         for job, cycles, final_k, last in context_tiles(build):
-            lines.append(f"{ctx} {job} {cycles} {int(final_k)} {int(last)}")
+            d = desc.decode(build.ring[job])
+            pairing, out_fmt, notes = job_classes(d, scale_notes or {})
+            lines.append(f"{ctx} {job} {cycles} {int(final_k)} {int(last)} "
+                         f"{d['opcode']} {pairing} {out_fmt} {notes}")
     return lines
 
 
@@ -465,6 +510,10 @@ class Scenario:
             s.add("WN", f"{page + reg.DOORBELL:04x}", f"{tail:08x}")
         if opts.get("model", True):
             self.npu.doorbell(ctx, tail)
+        elif opts.get("free_outputs"):
+            # A batch cut by a context reset leaves its stores unfinished
+            first = build.batch_outputs[batch - 1] if batch else 0
+            self.free += build.outputs[first:build.batch_outputs[batch]]
 
     def reset(self, ctx, via):
         s = self.script
@@ -657,7 +706,7 @@ class Scenario:
             self.step(item)
         s.add("END")
         check_save_areas(self.name, self.builds)
-        s.tiles = tile_lines(self.builds)
+        s.tiles = tile_lines(self.builds, self.npu.scale_notes)
         return init_memory, s, self.expected(init_memory), self.irq_lines()
 
     def expected(self, init_memory):
