@@ -36,6 +36,30 @@ its features and no known data corruption or hang.
        decision to the syndrome and interrupt, so ``wdog_limit_change``
        allows 8 cycles for that path on top of the 8 cycles of the settings
        rule (it measured 4 cycles after the write response).
+   * - Cover points not yet counted
+     - The top build with the cover points and the seven cases added for
+       them (test plan, section 2.7) have not run, so no cover point has a
+       count, the coverage stage has not judged them, and the new cases may
+       fail. The line and branch coverage over top-level cases
+       (``COVERAGE_CASES``) was not run either.
+   * - Cover points seen at the ports
+     - The state of a context at a fault is taken over the 32 cycles before
+       its interrupt rises, not in the cycle of the fault, so a state can
+       come from work that ended just before the fault. A save cannot be
+       seen at the ports, so ``saving`` is the commit of the context that
+       takes the array. Opcodes are counted when a descriptor is fetched,
+       also when its context faults before running it.
+   * - PARTITION faults
+     - Fault cause 2 has no cover point and no case. The descriptor checks
+       report every range outside the partition as MALFORMED, and the case
+       generator refuses a save area outside the partition, so only a
+       hand-written host script could raise it.
+   * - Watchdog cover points
+     - The five points of a watchdog fault with work in flight are waived.
+       The cases expire the watchdog only on an event wait with nothing
+       else in flight, because an expiry during a fetch, burst or tile needs
+       a limit below that work's latency, and the model cannot predict how
+       much of the work completes.
    * - PE checkers in the top build
      - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
        ``mac_array`` unit tests but not in the top-level build, because

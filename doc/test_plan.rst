@@ -141,6 +141,13 @@ when it overlaps a scratchpad range of any of the context's descriptors. A
 save outside the partition would be a partition fault, and one over a
 tensor would overwrite the context's own data.
 
+The generator also refuses a case whose doorbell would put more descriptors
+in a ring than it holds, counted from the last point at which the host
+script knew the context drained (its interrupt or a context reset). Such a
+tail would wrap and overwrite entries that are still to be fetched. A batch
+that a context reset cuts can leave its output unfinished, so the script
+marks its outputs as free (``free_outputs``) and they are not compared.
+
 2.2 Host script
 ---------------
 
@@ -602,6 +609,110 @@ VECTOR LAYERNORM, ragged rows          ``vec_layernorm`` (50, 31 and 9 rows)
 VECTOR DWCONV, ragged rows             ``vec_dwconv`` (15 and 42 output pixels), ``vec_dwconv_mx_int8`` (20 and 4)
 ====================================== ===============================================================================
 
+2.7 Counted cover points
+------------------------
+
+The testbench module ``tb_cover`` (``dv/tb/tb_cover.sv``) turns the events of
+the following table into one-cycle flags, and each flag has its own ``cover
+property``. The top build of ``make test`` uses ``--coverage-user``, so every
+case writes the count of every point, and of the ``cover property`` lines of
+the RTL checkers, to ``build/top/<case>/coverage.dat``. ``make coverage``
+merges and judges them (verification document, section 10). Covergroups are
+not used, because Verilator 5.052 leaves the bin counters of a covergroup
+that is never sampled uninitialized, so they can read as large counts.
+
+=================================== ========================================================================
+Points                              Event
+=================================== ========================================================================
+``tile_<pairing>_x_<output>`` (42)  A tile commit at the stager, with the element pairing (``int8``,
+                                    ``e4m3_e4m3``, ``e4m3_e5m2``, ``e5m2_e4m3``, ``e5m2_e5m2``, ``mxfp4``,
+                                    ``e2m1_e4m3_16``) and output format of its job. Every commit is
+                                    matched in order to the model's tile list, which carries the job's
+                                    opcode, pairing, output format and classes (``tiles.txt``).
+``tile_gemm``, ``tile_conv``,       A tile commit of a GEMM, CONV or ATTN job
+``tile_attn``
+``tile_nan_scale``                  A tile of a GEMM that has a NaN block scale or tensor scale
+``tile_scale_sum_over``,            A tile of a GEMM in which a product of the block scales of one block,
+``tile_scale_sum_under``            tensor scales included, is at least 2^128, or is below 2^-149 and
+                                    not zero
+``tile_k_ragged``                   A tile of a GEMM whose K is not a multiple of 32
+``conv_window_k_cut``               A CONV tile whose window of KH × KW × CH_PITCH elements is longer
+                                    than one K range (256 elements, 512 for E2M1), so that a K-range edge
+                                    falls inside a window
+``conv_window_row_cut``             A CONV tile of a job in which a 32-pixel output tile starts inside an
+                                    output row
+``conv_window_padded``              A CONV tile of a job with padding
+``fetch_<opcode>`` (7)              A beat with OKAY of a read burst inside a context's ring, which holds
+                                    one descriptor, by its OPCODE. Ring base and size come from the
+                                    accepted host writes.
+``fault_<cause>_x_<state>`` (25)    A read of ``FAULT_CAUSE`` with cause WINDOW, MALFORMED, WATCHDOG,
+                                    SLVERR or DECERR after a rise of the context's interrupt, once for
+                                    each state that held within the 32 cycles before the rise:
+                                    ``fetching`` (a fetch burst open), ``dma_open`` (another burst of
+                                    the context's stream open), ``tile_in_array`` (the context's last
+                                    tile on the timeline not ended), ``saving`` (another context
+                                    committed while the context's block was open) and ``restoring``
+                                    (the context committed a tile that continues a saved block)
+``preempt_save_gemm_fp32_out``,     A commit of another context while a context's GEMM block with FP32
+``preempt_save_gemm_other_out``,    output, a GEMM or CONV block with another output format, or an ATTN
+``preempt_save_attn``               S block is open
+``preempt_restore``                 A commit that continues a saved block
+``preempt_switch_at_job_end``       A context that another context followed directly after the last
+                                    tile of a job commits again
+``preempt_cancel_of_restore``       A cancel at the stager of a context whose last commit continued a
+                                    saved block
+``doorbell_end_burst_open``,        An accepted ``DOORBELL`` write while a fetch burst that ends at the
+``doorbell_base_burst_after_end``   ring end is open, or while the burst from the ring base that follows
+                                    it is open
+``ctx_reset_<work>`` (4)            An accepted context reset (``CONTROL`` or ``CTX_CTRL``) while the
+                                    context has a DMA read, a DMA write or a fetch burst open on the
+                                    memory port, or its tile on the array
+``resp_<channel>_<resp>`` (16)      Every response on the memory port (read beats, write responses) and
+                                    the host port, by OKAY, EXOKAY, SLVERR and DECERR
+``bucket_empty``,                   A burst that takes the bucket of a limited context below zero, and
+``bucket_refilled``                 the bucket reaching its depth again after that. The bucket follows
+                                    the rule of interface specification section 6.12 from the settings
+                                    that the host wrote.
+=================================== ========================================================================
+
+The save itself cannot be seen at the ports, so ``saving`` is taken from the
+commit of the context that takes the array. A point that no case can reach
+is listed with its reason in ``dv/cover_waivers.txt``. A point that a case
+could reach but none does yet is listed in ``dv/known_failing.txt`` as
+``cover <point>`` and in the known-issues list.
+
+The cases of the following table were added for cover points that no other
+case reached. The model expands each of them, but none has run on the
+top yet (section 4).
+
+=========================== ============================================== ===========================================
+Case                        Shows                                          Cover points
+=========================== ============================================== ===========================================
+``fmt_output_cross``        Ten small ragged GEMMs, one for each pairing   the ten ``tile_<pairing>_x_<output>`` points
+                            and output format that the format cases of     that no other case reaches
+                            section 2.4 leave out
+``fault_store_errors``      SLVERR and DECERR on the first burst of a      ``resp_mem_write_slverr``,
+                            store of two contexts while a third runs, and  ``resp_mem_write_decerr``,
+                            a host write and read outside the address map  ``resp_host_*_decerr``
+``fault_tile_in_array``     Window, malformed, SLVERR and DECERR faults of ``fault_<cause>_x_tile_in_array``
+                            four contexts in turn, each raised while its
+                            own 64×64×2048 GEMM holds the array
+``reset_ctx_fetch_store``   A context reset 12 cycles after the doorbell   ``ctx_reset_fetch_open``,
+                            of a 30-descriptor batch, and one while a      ``ctx_reset_writes_open``
+                            64 KiB store is in flight, each followed by a
+                            new job in the same partition
+``fault_while_saving``      Malformed, window, SLVERR and DECERR faults of ``fault_<cause>_x_saving``
+                            four low-priority contexts in turn, each rung
+                            5 cycles before the end of the tile after
+                            which a high-priority GEMM takes the array
+``fault_while_restoring``   The same faults, each rung 5 cycles after the  ``fault_<cause>_x_restoring``
+                            end of the high-priority tile, when the
+                            preempted context resumes its block
+``fault_after_fetch``       Window, SLVERR and DECERR faults on the first  ``fault_<cause>_x_fetching``
+                            burst of the first descriptor of three
+                            contexts in turn
+=========================== ============================================== ===========================================
+
 3. Model checks
 ===============
 
@@ -703,6 +814,12 @@ cases, ``share_weighted_1124`` and ``iso_hp_mxfp4_64`` among them, were
 not run again.
 
 The following gaps remain.
+
+* The counted cover points of section 2.7 and the seven cases added for
+  them have not run on the top. The top build with ``tb_cover`` and
+  ``--coverage-user`` waited for a shared build slot and did not start
+  before this tree was handed over, so no point has a count yet and the
+  new cases may still fail.
 
 * The loaded runs of ``iso_hp_mxfp8_64_lp_attn`` are rung at the commit of
   one ATTN context's S tile, but the blocks of the other ATTN contexts fall

@@ -15,14 +15,14 @@
 # prints each point with its count and fails on a point without a hit that
 # WAIVERS does not list. With COVERAGE_CASES the points of those cases are
 # printed but not judged.
-# Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, COVERAGE_CASES.
+# Environment: SEED, JOBS, TEST_TIMEOUT, TOP_TESTS, COVERAGE_CASES, COVERAGE_OUT.
 
 set -uo pipefail
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 
-OUT=build/coverage
+OUT=${COVERAGE_OUT:-build/coverage}
 EXCLUSIONS=dv/coverage_exclusions.txt
 WAIVERS=dv/cover_waivers.txt
 LINE_TARGET=90
