@@ -1017,6 +1017,28 @@ outstanding work is an event wait counts only when nothing else of it is in
 flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
 fault.
 
+The expiry is the first cycle in which the count is at or above a non-zero
+``WDOG_LIMIT``. A limit lowered below the count therefore expires as soon as
+the scheduler uses the new value. The report then follows the expiry at fixed
+distances, given in the following table for a context that is ACTIVE and has
+``IRQ_ENABLE.FAULT`` set.
+
+=========================================================== ====================
+Event                                                       Cycles after expiry
+=========================================================== ====================
+Fault reaches the fault unit and is recorded                2
+``FAULT_CAUSE``, ``FAULT_ADDR_LO`` and ``FAULT_ADDR_HI``    3
+hold the syndrome
+``IRQ_STATUS.FAULT`` set and ``irq[c]`` high                4
+=========================================================== ====================
+
+When several contexts expire in the same cycle, their reports leave the
+scheduler one per cycle in round-robin order, so the last of eight is
+recorded seven cycles later than the table gives. After a ``WDOG_LIMIT``
+write that puts the limit at or below the count, ``irq[c]`` rises at most
+12 cycles after the write response, 8 for the settings rule (section 8.1)
+and 4 from the expiry.
+
 The counters of section 5.3 count as follows. ``BUSY`` counts the cycles in
 which the array is assigned to the context, restore waits and bubbles
 included, so it is at least the array cycles (section 6.8) of the tiles that

@@ -31,11 +31,6 @@ its features and no known data corruption or hang.
        the output format alone, not from the save flag. A save is written
        as raw FP32 only because the stager describes every save as FP32,
        and the quantizer unit test sends saves in FP32 only.
-   * - Watchdog interrupt latency
-     - The interface specification gives no latency from a watchdog
-       decision to the syndrome and interrupt, so ``wdog_limit_change``
-       allows 8 cycles for that path on top of the 8 cycles of the settings
-       rule (it measured 4 cycles after the write response).
    * - Ring size in the case generator
      - The case generator does not refuse a batch with more descriptors
        than its ring holds, and writes a tail past the ring size, so such a
