@@ -1,11 +1,11 @@
 # ============================================================================
 # scn_ctx_sched_bound.sby
-# Scheduler grant bound with a modelled stager, bounded
+# Scheduler grant bound with a modelled stager, by induction
 # ============================================================================
 
 [options]
-mode bmc
-depth 52
+mode prove
+depth 40
 
 [engines]
 smtbmc yices
@@ -13,6 +13,8 @@ smtbmc yices
 [script]
 read_slang --top scn_ctx_sched_formal_top scn_pkg.sv scn_rr_arb.sv scn_ctx_sched_level.sv scn_ctx_sched_budget.sv scn_ctx_sched_wdog.sv scn_ctx_sched.sv scn_ctx_sched_formal_top.sv
 prep -top scn_ctx_sched_formal_top
+select -assert-count 1 t:$check n:a_grant_bound %i
+chformal -assert2assume t:$check n:a_grant_bound %d
 
 [files]
 ../../rtl/common/scn_pkg.sv

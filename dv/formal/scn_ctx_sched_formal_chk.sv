@@ -69,6 +69,87 @@ module scn_ctx_sched_formal_chk
     else $error("%m: backlogged context waited past the grant bound");
   end
 
+  // ----------------------------------------------------------------------------
+  // Invariants of the induction proof
+  // ----------------------------------------------------------------------------
+
+  // The credit ceiling holds while weights, priorities and QUANTUM have not
+  // changed since reset, because a turn keeps the quantum it started with,
+  // and while nothing has been stopped, cleared or cancelled, because a
+  // cancel credits a tile back to a context that may not hold the turn.
+  localparam int unsigned DeficitW = WeightW + 20;
+
+  logic                      settled_q;
+  logic                      config_changed_q;
+  scn_ctx_cfg_t [NumCtx-1:0] config_q;
+  logic         [      15:0] quantum_cfg_q;
+  logic                      config_change;
+
+  always_comb begin
+    config_change = (host_all_glb_cfg.quantum != quantum_cfg_q);
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      config_change = config_change || (host_all_ctx_cfg[c].weight != config_q[c].weight) ||
+          (host_all_ctx_cfg[c].high_prio != config_q[c].high_prio);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q        <= 1'b0;
+      config_changed_q <= 1'b0;
+      config_q         <= '0;
+      quantum_cfg_q    <= '0;
+    end else begin
+      settled_q        <= 1'b1;
+      config_changed_q <= config_changed_q || (settled_q && (config_change || !checked));
+      config_q         <= host_all_ctx_cfg;
+      quantum_cfg_q    <= host_all_glb_cfg.quantum;
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_inv
+    logic signed [DeficitW-1:0] credit;
+    logic signed [DeficitW-1:0] quantum;
+    logic                       holder;
+
+    assign credit = $signed(scn_ctx_sched.g_deficit[c].credit);
+    assign quantum = $signed(DeficitW'(scn_ctx_sched.quantum_q[c]));
+    assign holder = (scn_ctx_sched.u_low_level.turn_valid_q &&
+                     (scn_ctx_sched.u_low_level.turn_ctx_q == CtxW'(c))) ||
+        (scn_ctx_sched.u_high_level.turn_valid_q &&
+         (scn_ctx_sched.u_high_level.turn_ctx_q == CtxW'(c)));
+
+    a_credit_top :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && !config_changed_q && !config_change |-> credit <= (holder ? quantum : 0))
+    else $error("%m: credit above the quantum, or credit outside a turn");
+
+    a_credit_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> credit >= -$signed(DeficitW'(2 * TileCyclesMax)))
+    else $error("%m: debt beyond two tiles");
+
+    a_reserve :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(scn_ctx_sched.reserve_q[c]) <= 2 * TileCyclesMax)
+    else $error("%m: more than two tiles reserved");
+
+    a_sent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(scn_ctx_sched.sent_cycles_q[c]) <= TileCyclesMax)
+    else $error("%m: tile cost above the largest tile");
+
+    a_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(scn_ctx_sched.g_hold[c].hold_q) <= scn_ctx_sched.EMPTY_HOLD)
+    else $error("%m: backlog hold above its start value");
+  end
+
+  a_grant_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scn_ctx_sched.grant_valid_q |-> scn_ctx_sched.outstanding_q)
+  else $error("%m: grant without an outstanding tile");
+
 endmodule
 
 bind scn_ctx_sched scn_ctx_sched_formal_chk u_scn_ctx_sched_formal_chk (

@@ -302,4 +302,67 @@ module scn_ctx_sched_formal_top
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Induction invariants
+  // ----------------------------------------------------------------------------
+
+  // These hold in every reachable state. They keep the induction step from
+  // starting a wait in a state that reset never leads to, so the bound holds
+  // for a wait that begins in any cycle.
+  localparam int unsigned DeficitW = WeightW + 20;
+
+  logic [NumCtx-1:0] enable_bits;
+
+  assign enable_bits = enable_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_inv
+    logic signed [DeficitW-1:0] credit;
+    logic signed [DeficitW-1:0] quantum;
+    logic                       holder;
+
+    assign credit  = $signed(u_dut.g_deficit[c].credit);
+    assign quantum = $signed(DeficitW'(u_dut.quantum_q[c]));
+    assign holder  = u_dut.u_low_level.turn_valid_q && (u_dut.u_low_level.turn_ctx_q == CtxW'(c));
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_quantum :
+        assert (!u_dut.quantum_valid_q || (u_dut.quantum_q[c] == 20'(weight_q[c] * QUANTUM)));
+        a_quantum_valid : assert (u_dut.quantum_valid_q || (u_dut.deficit_q[c] == '0));
+        a_credit_top : assert (credit <= (holder ? quantum : DeficitW'(0)));
+        a_credit_floor : assert (credit >= -$signed(DeficitW'(2 * TILE_MAX)));
+        a_reserve : assert (u_dut.reserve_q[c] <= 2 * TILE_MAX);
+        a_sent : assert (u_dut.sent_cycles_q[c] <= TILE_MAX);
+        a_hold : assert (u_dut.g_hold[c].hold_q <= 4);
+        a_idle_ctx :
+        assert (enable_bits[c] || ((u_dut.deficit_q[c] == '0) && (u_dut.reserve_q[c] == '0)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_level_inputs :
+      assert (((u_dut.backlog_q & ~enable_bits) == '0) && (u_dut.in_high_q == '0) &&
+              (u_dut.clear_q == '0));
+      a_high_idle : assert (!u_dut.u_high_level.turn_valid_q);
+      a_grant_outstanding : assert (!u_dut.grant_valid_q || u_dut.outstanding_q);
+      a_outstanding :
+      assert (!u_dut.outstanding_q || u_dut.grant_valid_q ||
+              (cmd_valid_q && (cmd_ctx_q == u_dut.grant_ctx_q)) ||
+              (pending_q && (pending_ctx_q == u_dut.grant_ctx_q)));
+      a_no_stray_tile : assert (u_dut.outstanding_q || !cmd_valid_q);
+      a_one_tile : assert (!(cmd_valid_q && pending_q));
+      a_model_ages :
+      assert ((cmd_age_q < AgeW'(DELIVER_MAX)) && (commit_age_q < AgeW'(COMMIT_MAX)) &&
+              (free_age_q <= AgeW'(FREE_MAX)));
+      a_model_lengths :
+      assert ((!stream_q || ((stream_left_q != '0) && (32'(stream_left_q) <= TILE_MAX))) &&
+              (!pending_q || ((pending_len_q != '0) && (32'(pending_len_q) <= TILE_MAX))));
+      a_model_ctx :
+      assert ((!pending_q || enable_bits[pending_ctx_q]) && (!stream_q || enable_bits[stream_ctx_q])
+              && (!cmd_valid_q || enable_bits[cmd_ctx_q]));
+    end
+  end
+
 endmodule
