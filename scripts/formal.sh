@@ -27,14 +27,16 @@ done
 # dv/formal
 cd "$ROOT/dv/formal" || exit 1
 
-for sby_file in *.sby; do
-  [ -e "$sby_file" ] || continue
-  proofs=$((proofs + 1))
-  name=${sby_file%.sby}
+# Proofs run FORMAL_JOBS at a time, longest first, because the scheduler
+# bound alone takes as long as all the others together
+FORMAL_JOBS=${FORMAL_JOBS:-3}
+ORDER=(scn_ctx_sched_bound.sby)
+
+run_proof() {
+  local sby_file=$1 name=${1%.sby} log start status seconds
   log="$OUT_DIR/$name.log"
   start=$(date +%s)
   status=FAIL
-
   if [ "$tools_ok" -eq 1 ]; then
     sby -f -d "$OUT_DIR/$name" "$sby_file" >"$log" 2>&1
     # Only a final PASS counts. UNKNOWN, ERROR, TIMEOUT and FAIL do not.
@@ -44,15 +46,37 @@ for sby_file in *.sby; do
   else
     echo "tools missing" >"$log"
   fi
-
   seconds=$(($(date +%s) - start))
-  if [ "$status" = PASS ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
+  echo "$status" >"$OUT_DIR/$name.status"
+  if [ "$status" != PASS ]; then
     grep -E 'failed assertion|DONE \(' "$log" | sed 's/^/    /' | tail -5
   fi
   printf '%s formal %s (%ds)\n' "$status" "$name" "$seconds"
+}
+
+files=()
+for sby_file in "${ORDER[@]}" *.sby; do
+  [ -e "$sby_file" ] || continue
+  case " ${files[*]} " in *" $sby_file "*) continue ;; esac
+  files+=("$sby_file")
+done
+
+for sby_file in "${files[@]}"; do
+  proofs=$((proofs + 1))
+  rm -f "$OUT_DIR/${sby_file%.sby}.status"
+  while [ "$(jobs -rp | wc -l)" -ge "$FORMAL_JOBS" ]; do
+    wait -n
+  done
+  run_proof "$sby_file" &
+done
+wait
+
+for sby_file in "${files[@]}"; do
+  if [ "$(cat "$OUT_DIR/${sby_file%.sby}.status" 2>/dev/null)" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
 done
 
 if [ "$proofs" -eq 0 ]; then
