@@ -25,7 +25,7 @@ export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE TOP_OPT TOP_THREADS 
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: check lint test elab formal mutants coverage synth pnr clean
+.PHONY: check lint test elab formal mutants coverage synth pnr pe-chk clean
 
 check:
 	@scripts/check.sh
@@ -51,6 +51,12 @@ pnr:
 
 mutants:
 	@scripts/mutants_run.sh
+
+# Outside CI: a top build with the PE checkers bound, on short cases
+PE_CHK_CASES ?= gemm_single_tile_store
+
+pe-chk:
+	@OUT=build/pe_chk TOP_TB_F=dv/tb/tb_top_pe_chk.f scripts/run_tests.sh $(PE_CHK_CASES)
 
 coverage:
 	@scripts/coverage.sh

@@ -104,8 +104,14 @@ its features and no known data corruption or hang.
        so small images with large strides and every E2M1 CONV with E4M3
        scales run below the full array rate.
    * - Formal proofs
-     - The scheduler bound is a bounded check of 40 cycles, and the DMA is
-       proved in its walker and read-steering modules, not as a whole.
+     - The DMA engine is proved in its walker, read and write modules, not
+       as a whole, so its tag allocation and window wiring are checked only
+       in simulation. The write-response proof uses 4 of the 16 tags and two
+       contexts, and its induction invariants name the tag table, B skid
+       buffer and slot ring inside ``scn_dma_wr``. The scheduler bound is
+       proved for two low-priority contexts with one-cycle tiles only, and
+       its induction of 40 cycles makes ``make formal`` take several minutes
+       more than before (verification document, section 8.1).
    * - File length
      - ``scn_dma_wr.sv`` (590 lines of logic) and ``scn_cmd_ctx.sv`` (621
        lines) are at the guide of about 600 lines of logic.

@@ -173,7 +173,8 @@ them into one:
 * the two PE checkers (``scn_pe_chk`` and ``scn_block_acc_chk``, listed in
   ``rtl/mac_array/pe_chk.f``) are left out of the top build, because each
   assertion message holds its instance's name. They run in the unit tests
-  ``block_acc`` and ``mac_array``. Every other checker stays in.
+  ``block_acc`` and ``mac_array``, and in a top build of their own outside
+  CI (below). Every other checker stays in.
 
 The 1,024 copies of the PE's main function then share one address, and the
 text of the binary falls from 29 MB to 6.5 MB. The C++ of the array is still
@@ -194,6 +195,14 @@ Build                          Host                    Run time   Cycles per sec
 The folded build is 12.5 times faster than the ``-O1`` build before it and
 about 14 times faster than the ``-O0`` build, so the required ten times is
 met. ``--threads`` was not measured, because cases already run one per core.
+
+``make pe-chk`` builds the top once more from ``dv/tb/tb_top_pe_chk.f``,
+which adds ``rtl/mac_array/pe_chk.f`` to ``dv/tb/tb_top.f``, in
+``build/pe_chk/``, and runs the cases named in ``PE_CHK_CASES`` (default
+``gemm_single_tile_store``) with ``scripts/run_tests.sh``. It stays outside
+CI, because a second top build costs about 13 minutes of CPU beside a CI
+run whose test stage is already its longest path. It has not yet been run on
+this tree.
 
 Earlier attempts are kept here because they explain the choice. Building
 ``scn_pe`` once as a Verilator library (``--hierarchical`` with a
@@ -488,7 +497,7 @@ Stage        Starts                                  Jobs
 ============ ======================================= =========================================
 lint         at once                                 one
 elab         at once                                 one
-formal       at once                                 one proof at a time
+formal       at once                                 three proofs at a time
 test         at once                                 top build on ``JOBS`` cores, unit tests
                                                      ``JOBS`` at a time beside it, then
                                                      ``JOBS`` cases at a time
@@ -523,25 +532,37 @@ Mutants    12.3 min     30 rows, baselines taken from the test stage
 ========== ============ ======================================================
 
 The test stage is the longest path: the top build followed by
-``share_weighted_1124``, which starts first among the cases.
+``share_weighted_1124``, which starts first among the cases. The formal
+stage of that run held four proofs, one at a time. It now holds six, run
+three at a time with the scheduler bound first (section 8.1), and has not
+been timed within a CI run since.
 
 8. Formal proofs
 ================
 
 ``make formal`` runs ``scripts/formal.sh``, which starts SymbiYosys on every
 ``dv/formal/*.sby`` from within ``dv/formal`` and writes its work to
-``build/formal/``. Each proof prints ``PASS`` or ``FAIL`` with its run time,
-and the script ends with ``N passed, N failed``. Only a final ``PASS`` of
+``build/formal/``. ``FORMAL_JOBS`` proofs (default 3) run at a time, and
+``scn_ctx_sched_bound`` starts first because it is the longest. Each proof
+prints ``PASS`` or ``FAIL`` with its run time, and the script ends with
+``N passed, N failed``. Only a final ``PASS`` of
 SymbiYosys counts, so an undecided proof, an error or a missing tool is a
 failure.
 
 The unit RTL is read unchanged with ``read_slang``, and sizes are set by
-parameter override. SymbiYosys takes only immediate assertions or a clocked
-assertion of one expression, so each harness keeps explicit history
-registers, and the same properties are written again as concurrent SVA for
-simulation (section 8.3). A harness register with an initial value holds
-reset low in the first step. It exists only in the proof. RAMs behind
-``scn_sram_sp`` are replaced by cut points, so their read data is free.
+parameter override or by tying unused input bits in the harness. SymbiYosys
+takes only immediate assertions or a clocked assertion of one expression, so
+each harness keeps explicit history registers, and the same properties are
+written again as concurrent SVA for simulation (section 8.3). A harness
+register with an initial value holds reset low in the first step. It exists
+only in the proof. RAMs behind ``scn_sram_sp`` are replaced by cut points, so
+their read data is free. The write-response proof also cuts the storage of
+the FIFOs that carry only data (response, W and write-buffer words).
+
+An unbounded proof is a k-induction. Its harness adds invariants that hold
+in every reachable state, so that the induction step cannot start from a
+state that reset never leads to. The invariants are assertions of the same
+proof, or of a proof of their own when they are assumed by another one.
 
 8.1 Results
 -----------
@@ -549,23 +570,33 @@ reset low in the first step. It exists only in the proof. RAMs behind
 The proofs and their measured results are listed in the following table.
 Times are wall-clock on a shared, loaded host.
 
-======================= ================= ============================== ================ ========== ====== ====
-Proof                   Unit              Size                           Engine           Depth      Result Time
-======================= ================= ============================== ================ ========== ====== ====
-``scn_spad_partition``  ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   58 s
-                                          per requester class,           k-induction      k = 8
-                                          ``AGE_LIMIT`` 4
-``scn_dma_window``      ``scn_dma_walk``  One context walker, full width smtbmc yices     unbounded, pass   3 s
-                                                                         k-induction      k = 8
-``scn_dma_rd_steer``    ``scn_dma_rd``    32 read tags, full width       smtbmc bitwuzla  unbounded, pass   56 s
-                                                                         k-induction      k = 3
-``scn_ctx_sched_bound`` ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices BMC bounded,   pass   14 s
-                        and stager model  ``QUANTUM`` 3, weights 1 to 2                   40 cycles
-======================= ================= ============================== ================ ========== ====== ====
+========================= ================= ============================== ================ ========== ====== =======
+Proof                     Unit              Size                           Engine           Depth      Result Time
+========================= ================= ============================== ================ ========== ====== =======
+``scn_spad_partition``    ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   136 s
+                                            per requester class,           k-induction      k = 8
+                                            ``AGE_LIMIT`` 4
+``scn_dma_window``        ``scn_dma_walk``  One context walker, full width smtbmc yices     unbounded, pass   6 s
+                                                                           k-induction      k = 8
+``scn_dma_rd_steer``      ``scn_dma_rd``    32 read tags, full width       smtbmc bitwuzla  unbounded, pass   271 s
+                                                                           k-induction      k = 3
+``scn_dma_wr_bresp``      ``scn_dma_wr``    4 of 16 write tags in use, two smtbmc yices     unbounded, pass   40 s
+                                            contexts, bursts of one or two k-induction      k = 4
+                                            beats
+``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     unbounded, pass   14 s
+                          and stager model  ``QUANTUM`` 3, weights 1 to 2  k-induction      k = 6
+``scn_ctx_sched_bound``   ``scn_ctx_sched`` As ``scn_ctx_sched_inv``, its  smtbmc yices     unbounded, pass   167 s
+                          and stager model  invariants assumed             k-induction      k = 40
+========================= ================= ============================== ================ ========== ====== =======
 
 A bank of 64 words is the smallest that the scratchpad accepts, because a
-bank must hold more than one row per granule. The whole target took 2 min
-11 s (1 min 36 s on a quieter run).
+bank must hold more than one row per granule. The times are those of one
+``make formal`` run with three proofs at a time, which took 4 min 31 s (3 min
+31 s of CPU) at a load average near 15. The same six proofs one at a time
+took 9 min 9 s at a similar load, and the four proofs before the
+write-response and induction proofs took 2 min 11 s on a quieter host.
+``scn_ctx_sched_bound`` alone took 11 min 43 s in an earlier run at a load
+average near 30.
 
 8.2 Properties
 --------------
@@ -573,52 +604,88 @@ bank must hold more than one row per granule. The whole target took 2 min
 The properties of each proof are given in the following table, together
 with the assumptions on the environment.
 
-======================= =============================================================================
-Proof                   Properties and assumptions
-======================= =============================================================================
-``scn_spad_partition``  At most one passing request is taken per bank and cycle. Every RAM access
-                        of a bank is the row, direction and write data of a request taken in the
-                        cycle before whose granule bit was set in the mask of its context at
-                        arbitration, or a zero write of the scrub into a granule of the scrub mask.
-                        Every such request reaches its RAM. A failing read returns zero four
-                        cycles later. Masks may change in any cycle. A scrub request waits for the
-                        done pulse of the previous one.
-``scn_dma_window``      Every burst entering the walker queue has ``window_ok`` set exactly when
-                        the AXI burst it becomes (whole beats from the aligned start) lies in a
-                        window with the permission of its direction. Every burst stays in one
-                        4 KiB page, has 1 to 16 beats, and its beats cover its bytes. Windows are
-                        held constant, and a job starts only on an idle walker.
-``scn_dma_rd_steer``    The valid tags are exactly the outstanding bursts. Every read beat is
-                        steered to an outstanding tag and to the context recorded at allocation.
-                        A tag is freed once, after its last beat, and its free record names that
-                        context. The engine allocates only free tags with 1 to 16 beats, and the
-                        memory returns exactly the allocated beats of each ID in any order, with
-                        RLAST on the last beat and R held while RREADY is low.
-``scn_ctx_sched_bound`` A context that keeps ``cmd_sched_tile_ready`` high is granted within 36
-                        cycles. The stager model takes a granted tile into its slot one cycle
-                        after the grant, with its cost of one cycle on the tile cost port in the
-                        same cycle, commits it when the stream is idle, streams it for one cycle
-                        and reads free one cycle after the slot empties. The owner (assigned
-                        context) is the streaming or pending context. Every enabled context is
-                        backlogged, both are low priority, and there are no faults or cancels.
-======================= =============================================================================
+========================= =============================================================================
+Proof                     Properties and assumptions
+========================= =============================================================================
+``scn_spad_partition``    At most one passing request is taken per bank and cycle. Every RAM access
+                          of a bank is the row, direction and write data of a request taken in the
+                          cycle before whose granule bit was set in the mask of its context at
+                          arbitration, or a zero write of the scrub into a granule of the scrub mask.
+                          Every such request reaches its RAM. A failing read returns zero four
+                          cycles later. Masks may change in any cycle. A scrub request waits for the
+                          done pulse of the previous one.
+``scn_dma_window``        Every burst entering the walker queue has ``window_ok`` set exactly when
+                          the AXI burst it becomes (whole beats from the aligned start) lies in a
+                          window with the permission of its direction. Every burst stays in one
+                          4 KiB page, has 1 to 16 beats, and its beats cover its bytes. Windows are
+                          held constant, and a job starts only on an idle walker.
+``scn_dma_rd_steer``      The valid tags are exactly the outstanding bursts. Every read beat is
+                          steered to an outstanding tag and to the context recorded at allocation.
+                          A tag is freed once, after its last beat, and its free record names that
+                          context. The engine allocates only free tags with 1 to 16 beats, and the
+                          memory returns exactly the allocated beats of each ID in any order, with
+                          RLAST on the last beat and R held while RREADY is low.
+``scn_dma_wr_bresp``      Read at the ports of ``scn_dma_wr``. A write tag turns valid only by an
+                          issue and every issue makes it valid. Each free report closes exactly one
+                          tag, and each closed tag has one free report, which names the context, job
+                          and class of the issue. A tag closes only after its B, or without a B
+                          when it was dropped before its AW while its context was stopped. AW
+                          carries an open tag whose AW has not been sent, with the stream ID of its
+                          issue. A B with SLVERR or DECERR is reported on the error port with its
+                          job and, unless its context is stopped, as a DMA fault of that context.
+                          Every B closes its tag within 3 cycles, not counting cycles in which
+                          the fault port stalls. The engine issues only to free tags and slots.
+                          The memory sends one B per accepted AW, holds B while BREADY is low and
+                          may send B before the burst's W beats. The scratchpad returns every
+                          granted read 4 cycles later.
+``scn_ctx_sched_inv``     Deficits, credits and reservations stay in their reachable ranges (the
+                          holder's credit at most its quantum, every other credit at most zero, no
+                          debt beyond two tiles, at most two tiles reserved), the registered level
+                          inputs and quanta match the configuration, and the scheduler's
+                          outstanding grant agrees with the stager model. Assumptions as for
+                          ``scn_ctx_sched_bound``.
+``scn_ctx_sched_bound``   A context that keeps ``cmd_sched_tile_ready`` high is granted within 36
+                          cycles of any cycle in which it starts to wait. The stager model takes a
+                          granted tile into its slot one cycle after the grant, with its cost of one
+                          cycle on the tile cost port in the same cycle, commits it when the stream
+                          is idle, streams it for one cycle and reads free one cycle after the slot
+                          empties. The owner (assigned context) is the streaming or pending
+                          context. Every enabled context is backlogged, both are low priority, and
+                          there are no faults or cancels.
+========================= =============================================================================
 
 The bound of 36 cycles covers one turn of the other context (at most six
 one-cycle tiles at weight 2 and ``QUANTUM`` 3, at up to five cycles per tile),
 the turn change and the grant latency. Waits of 33 cycles are reached,
-because the same proof with a bound of 32 fails at step 35. The depth of 52
-cycles checks only waits that begin in the first 16 cycles after reset.
+because the same harness with a bound of 32 failed at step 35 of a bounded
+run from reset. The induction step of ``scn_ctx_sched_bound`` spans 40
+cycles, more than the longest wait, so every wait that could break the bound
+lies inside it, started from any state that meets the invariants of
+``scn_ctx_sched_inv``. Because those invariants are proved on their own, the
+bound holds for a wait that begins in any cycle after reset, not only in the
+first 16 cycles as the bounded check of 52 cycles did before.
 
-Bursts are issued only with ``window_ok`` set (``burst_ready`` in
-``scn_dma``), but that wiring, the fetch window check, AW and B are proved
-only in simulation (section 8.3). A bounded proof of the whole engine at full
-width reached 8 cycles in more than two minutes.
+The proofs leave out the following, which only simulation covers.
+
+* ``scn_dma_wr_bresp`` uses tags 0 to 3 and contexts 0 and 1, whole bursts
+  of one or two beats at address zero, and no W data. It does not prove that
+  an issued burst is eventually sent or dropped, and its invariants name the
+  tag table, the B skid buffer and the slot ring inside ``scn_dma_wr``, so a
+  change of those names needs a change of the harness.
+* Bursts are issued only with ``window_ok`` set (``burst_ready`` in
+  ``scn_dma``), but that wiring, the fetch window check and the tag
+  allocation of ``scn_dma`` are proved only in simulation. A bounded proof of
+  the whole engine at full width reached 8 cycles in more than two minutes.
+* ``scn_ctx_sched_bound`` covers two low-priority contexts with one-cycle
+  tiles, constant weights and ``QUANTUM``, and no high-priority context,
+  fault, clear or cancel. The full-size bound of section 8.3 is checked only
+  in simulation.
 
 8.3 Assertions in simulation
 ----------------------------
 
 Each property is also written as concurrent SVA in a checker bound with
-``bind``. ``dv/formal/formal_chk.f`` lists the three checkers, which are added
+``bind``. ``dv/formal/formal_chk.f`` lists the four checkers, which are added
 to a simulation build after the unit file lists. The checkers keep registered
 history instead of ``$past`` inside ``|=>``, which Verilator evaluated
 against a different sample.
@@ -632,15 +699,29 @@ Checker                        Bound to          Properties
                                                  no ID reused while outstanding, R and B steered to
                                                  a live tag of the issuing context, read tag freed
                                                  after its last beat
+``scn_dma_wr_formal_chk``      ``scn_dma_wr``    As ``scn_dma_wr_bresp`` on all 16 tags and eight
+                                                 contexts, read at the ports, and every B names a
+                                                 tag whose AW was accepted and has no B yet
 ``scn_ctx_sched_formal_chk``   ``scn_ctx_sched`` Grant within ``WAIT_BOUND`` (default 7 x (15 x 256
                                                  + 2 x 256 + 64) cycles), checked only while no
                                                  high-priority context is enabled, ``QUANTUM`` is
-                                                 256 and no stop, clear or cancel occurs
+                                                 256 and no stop, clear or cancel occurs. The
+                                                 invariants of ``scn_ctx_sched_inv`` that hold at
+                                                 any size: at most two tiles reserved and one tile
+                                                 sent, backlog hold at most ``EMPTY_HOLD``, a grant
+                                                 only with a tile outstanding, debt at most two
+                                                 tiles, and, while weights, priorities and
+                                                 ``QUANTUM`` are unchanged and no stop, clear or
+                                                 cancel has occurred since reset, the holder's
+                                                 credit at most its quantum and every other credit
+                                                 at most zero
 ============================== ================= =================================================
 
 When two contexts share a stream ID, ``scn_dma_formal_chk`` accepts a
 window of either and skips the owner checks for that burst. With the
-checkers added, the ``spad``, ``dma`` and ``ctx_sched`` unit tests pass.
+checkers added, the ``spad``, ``dma``, ``ctx_sched`` and ``ctx_sched_short``
+unit tests pass. The invariants of the proofs that name the harness's stager
+model have no twin, because the unit testbenches have stand-ins of their own.
 
 8.4 Findings
 ------------
@@ -705,7 +786,12 @@ share of busy cycles stays exact, but the wait of the other contexts grows
 with it.
 
 An unbounded proof of the grant bound with ``abc pdr`` did not converge
-within five minutes, so the proof above is bounded.
+within five minutes, so the bound is proved by k-induction with the
+invariants of ``scn_ctx_sched_inv``. The write-response proof was first run
+as a bounded check from reset through its ports alone. Both yices and
+``abc bmc3`` stalled for minutes at the first step in which a B can arrive
+(step 12, or 13 with the small sizes), so it is proved by k-induction
+instead, which needs the invariants on the internal state.
 
 9. Targets
 ==========

@@ -1,0 +1,2 @@
+-f dv/tb/tb_top.f
+-f rtl/mac_array/pe_chk.f
