@@ -971,7 +971,10 @@ A watchdog fault is reported by the scheduler (unit 3), and its descriptor
 index is that of the oldest descriptor not yet retired.
 
 On its first fault a context enters FAULTED, records the syndrome and sets
-``IRQ_STATUS.FAULT``. Later faults of the context only set OVERFLOW. The
+``IRQ_STATUS.FAULT``. The syndrome registers hold the fault one cycle after
+the fault unit records it, and ``IRQ_STATUS.FAULT`` and ``irq[c]`` follow one
+cycle later. The latency of a watchdog fault from its expiry is given in
+section 6.11. Later faults of the context only set OVERFLOW. The
 context's tile in flight completes without writing its output. The DMA engine
 drains the context's bursts. Other contexts continue untouched, also those
 with bursts in flight at the time of the fault. Only a context reset leaves
