@@ -1013,6 +1013,40 @@ It holds the 32 rows of the block, row ``r`` at ``128 × r``, as the raw FP32
 accumulator bits (INT32 on the INT8 path) of all 32 lanes. The layout is the
 same for every job kind and output format, the S block of an ATTN included.
 
+A switch to a context whose block is restored costs array cycles when the
+outgoing tile is short. The incoming tile is granted one cycle after the
+outgoing tile starts and frees the stager's slot. It passes the command
+processor's tile path in five cycles and enters the stager one cycle later,
+where its restore starts. The stager reads the save area on two scratchpad
+lanes, shifts its rows into the shadow chain and waits out the chain guard
+before the incoming tile's first wavefront. The outgoing tile ends ``T``
+cycles after its first wavefront, and the incoming tile's first wavefront
+follows its end by
+
+``C = max(0, 14 + W / 2 + L + R + G − T)``
+
+with the terms of the following table. At the shipped sizes ``C = 186 − T``
+for an outgoing tile of ``T`` < 186 array cycles, so a tile of 186 cycles or
+more hides the restore.
+
+====== ======================================================== ======
+Term   Meaning                                                  Value
+====== ======================================================== ======
+``T``  array cycles of the outgoing tile (section 6.8)          --
+``W``  save area in 16-byte scratchpad words (32 rows × 8)      256
+``L``  scratchpad read latency                                  4
+``R``  array rows, one shift each                               32
+``G``  guard cycles after a chain pass                          8
+14     grant, tile path and slot (8), walker start (1), buffer  14
+       full and pass start (3), first row out (2)
+====== ======================================================== ======
+
+The formula holds when the incoming context holds the turn as the slot
+frees, its save has been written back, and the restore reads, the tile path
+and the chain meet no other traffic. Each cycle in which a restore read
+waits for its bank or a descriptor fetch takes the tile RAM adds at most one
+cycle, and the first wavefront also waits for the tile's operands.
+
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
 limit or token bucket), and none of it completes. A context whose only

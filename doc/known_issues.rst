@@ -17,15 +17,16 @@ its features and no known data corruption or hang.
      - Reason
    * - Scheduler waits not charged
      - The deficit of a context is charged the array cycles of each of its
-       tiles and nothing else, so waits for a restore or for a tile's
-       operands cost the holder no credit. The design review's fix of DR-10
-       charged restore waits to the incoming context, and that rule made
+       tiles and nothing else, so waits for a tile's operands or for the
+       shadow chain cost the holder no credit. The design review's fix of
+       DR-10 charged such waits to the incoming context, and that rule made
        ``share_weighted_1124`` miss (3.14 points against 3) because the
        target counts array busy cycles. A context whose short tiles wait in
        the stager keeps its turn well past its quantum in wall time. In a
        run of ``preempt_alternate_short_dr2`` a context held the array for
        about 450 cycles on a charge of 32. The share of busy cycles stays
-       exact, but the array idles during such a turn.
+       exact, but the array idles during such a turn. The cost of a switch
+       with a restore is bounded (interface specification, section 6.11).
    * - Save rows in the write-back
      - The quantizer's write-back chooses byte, nibble and MX packing from
        the output format alone, not from the save flag. A save is written

@@ -40,6 +40,30 @@ module tb_reset_probe (
 
 endmodule
 
+// Cycles in which a restore read waits for its bank, at the stager's two
+// restore lanes (stg_spad_req_valid, spad_stg_req_ready)
+module tb_restore_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] req_valid,
+    input logic [1:0] req_ready
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && (req_valid & ~req_ready) !== 2'b00) begin
+      tb_tile_pkg::restore_waits++;
+    end
+  end
+
+endmodule
+
+bind scn_operand_stager tb_restore_probe u_tb_restore_probe (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(stg_spad_req_valid[RestoreLane+:2]),
+    .req_ready(spad_stg_req_ready[RestoreLane+:2])
+);
+
 bind scn_operand_stager tb_tile_probe u_tb_tile_probe (
     .clk         (clk),
     .rst_n       (rst_n),

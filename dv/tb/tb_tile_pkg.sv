@@ -46,6 +46,11 @@ package tb_tile_pkg;
   longint unsigned reset_done_cycle [NumCtx];
   longint unsigned commit_cycles    [NumCtx] [$];
   int unsigned     commit_tiles     [NumCtx] [$];
+  longint unsigned restore_gaps     [NumCtx] [$];
+  int unsigned     restore_after    [NumCtx] [$];
+  longint unsigned restore_waited   [NumCtx] [$];
+  longint unsigned restore_waits = 0;
+  longint unsigned waits_at_commit = 0;
 
   function automatic void clear_all();
     runs.delete();
@@ -53,6 +58,9 @@ package tb_tile_pkg;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       commit_cycles[ctx].delete();
       commit_tiles[ctx].delete();
+      restore_gaps[ctx].delete();
+      restore_after[ctx].delete();
+      restore_waited[ctx].delete();
       tile_cursor[ctx]  = 0;
       commits[ctx]      = 0;
       cancels[ctx]      = 0;
@@ -99,7 +107,16 @@ package tb_tile_pkg;
       saves[last_ctx]++;
       switched_out[last_ctx] = 1'b1;
     end
-    if (switched_out[ctx] && open_block[ctx]) restores[ctx]++;
+    // Switch cost of a restore, from the end of the outgoing tile to this commit
+    if (switched_out[ctx] && open_block[ctx]) begin
+      longint unsigned outgoing_end;
+      restores[ctx]++;
+      outgoing_end = runs.size() == 0 ? now_cycle : runs[$].start + runs[$].cycles;
+      restore_gaps[ctx].push_back(now_cycle > outgoing_end ? now_cycle - outgoing_end : 0);
+      restore_after[ctx].push_back(runs.size() == 0 ? 0 : runs[$].cycles);
+      restore_waited[ctx].push_back(restore_waits - waits_at_commit);
+    end
+    waits_at_commit = restore_waits;
     switched_out[ctx] = 1'b0;
 
     if (commits[ctx] == 0) first_commit[ctx] = now_cycle;

@@ -1242,6 +1242,39 @@ module tb_top;
                            line_number, first, observed, what, second));
           end
         end
+        "RESTORE_COST": begin
+          longint unsigned worst;
+          longint unsigned allowed;
+          int              over;
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          if (count != 3) fail("bad RESTORE_COST line");
+          if (tb_tile_pkg::restore_gaps[first].size() == 0) begin
+            fail($sformatf("line %0d: context %0d had no restore to measure", line_number, first));
+          end
+          // The bound of each switch is the base less the outgoing tile's array
+          // cycles, plus one cycle for each cycle in which a restore read waited
+          worst = 0;
+          over  = -1;
+          foreach (tb_tile_pkg::restore_gaps[first][i]) begin
+            allowed = second > tb_tile_pkg::restore_after[first][i] ?
+                second - tb_tile_pkg::restore_after[first][i] : 0;
+            allowed += tb_tile_pkg::restore_waited[first][i];
+            $display("METRIC restore_cost context %0d switch %0d %0d cycles after a %0d-cycle tile, %0d bank waits (bound %0d)",
+                     first, i, tb_tile_pkg::restore_gaps[first][i],
+                     tb_tile_pkg::restore_after[first][i], tb_tile_pkg::restore_waited[first][i],
+                     allowed);
+            if (tb_tile_pkg::restore_gaps[first][i] > worst) begin
+              worst = tb_tile_pkg::restore_gaps[first][i];
+            end
+            if (tb_tile_pkg::restore_gaps[first][i] > allowed && over < 0) over = i;
+          end
+          $display("METRIC restore_cost_worst context %0d %0d cycles over %0d restores", first,
+                   worst, tb_tile_pkg::restore_gaps[first].size());
+          if (over >= 0) begin
+            fail($sformatf("line %0d: restore %0d of context %0d cost %0d cycles, over its bound",
+                           line_number, over, first, tb_tile_pkg::restore_gaps[first][over]));
+          end
+        end
         "CHECK_SAVED": begin
           count = $sscanf(text, "%s %d", word, first);
           if (!(tb_tile_pkg::open_block[first] && tb_tile_pkg::switched_out[first])) begin
