@@ -296,7 +296,8 @@ Case                             Shows                                          
                                  the preempted context's restore tile is                   restore
                                  pending
 ``preempt_alternate_short_dr2``  Weight 15 with 128-cycle tiles against weight  DR-2,      save and restore at
-                                 4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles
+                                 4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles,
+                                                                                           ``METRIC restore_cost``
 ``preempt_reset_before_restore`` A preempted context is reset and runs a new    DR-6       no stale restore
                                  job in the same partition
 ``preempt_fault_before_restore`` A preempted context takes a window fault,      DR-6       fault while saved
@@ -350,7 +351,7 @@ Case                             Shows                                          
                                  counts and the model's tile cycles                        context reset
 ``wdog_limit_change``            ``WDOG_LIMIT`` of a stuck context lowered from --         ``METRIC irq_by``, limit
                                  1,000,000 to 1,000 after about 3,000 counted              raised before expiry
-                                 cycles faults within 16 cycles of the write
+                                 cycles faults within 12 cycles of the write
                                  response, and one raised from 3,000 to 9,000
                                  before expiry does not fault before 9,000
 ``tbkt_rate_cut_raise``          After a gap that fills the bucket,             --         ``METRIC bucket_bound``,
@@ -377,9 +378,9 @@ that every decision from the eighth cycle after a write response uses the new
 value. The testbench takes the cycle of the write's B handshake as its mark.
 A memory burst counts as decided in the cycle of its address handshake, which
 is when the specification subtracts its length from the bucket. The
-specification gives no latency from a watchdog decision to the interrupt
-line, so ``wdog_limit_change`` allows 8 cycles for that path, on top of the 8
-cycles of the rule. Sharing is checked in one window of the required
+interrupt line rises 4 cycles after a watchdog expiry (interface
+specification, section 6.11), so ``wdog_limit_change`` allows those 4 cycles
+on top of the 8 cycles of the rule. Sharing is checked in one window of the required
 100,000 cycles with the required 3 points, and a 20,000-cycle window before
 the change is held to 10 points of the old weights to show that the change
 was a real one. Tiles of one 128-cycle K range per output block keep both
