@@ -971,7 +971,10 @@ A watchdog fault is reported by the scheduler (unit 3), and its descriptor
 index is that of the oldest descriptor not yet retired.
 
 On its first fault a context enters FAULTED, records the syndrome and sets
-``IRQ_STATUS.FAULT``. Later faults of the context only set OVERFLOW. The
+``IRQ_STATUS.FAULT``. The syndrome registers hold the fault one cycle after
+the fault unit records it, and ``IRQ_STATUS.FAULT`` and ``irq[c]`` follow one
+cycle later. The latency of a watchdog fault from its expiry is given in
+section 6.11. Later faults of the context only set OVERFLOW. The
 context's tile in flight completes without writing its output. The DMA engine
 drains the context's bursts. Other contexts continue untouched, also those
 with bursts in flight at the time of the fault. Only a context reset leaves
@@ -1010,12 +1013,68 @@ It holds the 32 rows of the block, row ``r`` at ``128 × r``, as the raw FP32
 accumulator bits (INT32 on the INT8 path) of all 32 lanes. The layout is the
 same for every job kind and output format, the S block of an ATTN included.
 
+A switch to a context whose block is restored costs array cycles when the
+outgoing tile is short. The incoming tile is granted one cycle after the
+outgoing tile starts and frees the stager's slot. It passes the command
+processor's tile path in five cycles and enters the stager one cycle later,
+where its restore starts. The stager reads the save area on two scratchpad
+lanes, shifts its rows into the shadow chain and waits out the chain guard
+before the incoming tile's first wavefront. The outgoing tile ends ``T``
+cycles after its first wavefront, and the incoming tile's first wavefront
+follows its end by
+
+``C = max(0, 14 + W / 2 + L + R + G − T)``
+
+with the terms of the following table. At the shipped sizes ``C = 186 − T``
+for an outgoing tile of ``T`` < 186 array cycles, so a tile of 186 cycles or
+more hides the restore.
+
+====== ======================================================== ======
+Term   Meaning                                                  Value
+====== ======================================================== ======
+``T``  array cycles of the outgoing tile (section 6.8)          --
+``W``  save area in 16-byte scratchpad words (32 rows × 8)      256
+``L``  scratchpad read latency                                  4
+``R``  array rows, one shift each                               32
+``G``  guard cycles after a chain pass                          8
+14     grant, tile path and slot (8), walker start (1), buffer  14
+       full and pass start (3), first row out (2)
+====== ======================================================== ======
+
+The formula holds when the incoming context holds the turn as the slot
+frees, its save has been written back, and the restore reads, the tile path
+and the chain meet no other traffic. Each cycle in which a restore read
+waits for its bank or a descriptor fetch takes the tile RAM adds at most one
+cycle, and the first wavefront also waits for the tile's operands.
+
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
 limit or token bucket), and none of it completes. A context whose only
 outstanding work is an event wait counts only when nothing else of it is in
 flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
 fault.
+
+The expiry is the first cycle in which the count is at or above a non-zero
+``WDOG_LIMIT``. A limit lowered below the count therefore expires as soon as
+the scheduler uses the new value. The report then follows the expiry at fixed
+distances, given in the following table for a context that is ACTIVE and has
+``IRQ_ENABLE.FAULT`` set.
+
+=========================================================== ====================
+Event                                                       Cycles after expiry
+=========================================================== ====================
+Fault reaches the fault unit and is recorded                2
+``FAULT_CAUSE``, ``FAULT_ADDR_LO`` and ``FAULT_ADDR_HI``    3
+hold the syndrome
+``IRQ_STATUS.FAULT`` set and ``irq[c]`` high                4
+=========================================================== ====================
+
+When several contexts expire in the same cycle, their reports leave the
+scheduler one per cycle in round-robin order, so the last of eight is
+recorded seven cycles later than the table gives. After a ``WDOG_LIMIT``
+write that puts the limit at or below the count, ``irq[c]`` rises at most
+12 cycles after the write response, 8 for the settings rule (section 8.1)
+and 4 from the expiry.
 
 The counters of section 5.3 count as follows. ``BUSY`` counts the cycles in
 which the array is assigned to the context, restore waits and bubbles

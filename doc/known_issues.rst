@@ -17,20 +17,16 @@ its features and no known data corruption or hang.
      - Reason
    * - Scheduler waits not charged
      - The deficit of a context is charged the array cycles of each of its
-       tiles and nothing else, so waits for a restore or for a tile's
-       operands cost the holder no credit. The design review's fix of DR-10
-       charged restore waits to the incoming context, and that rule made
+       tiles and nothing else, so waits for a tile's operands or for the
+       shadow chain cost the holder no credit. The design review's fix of
+       DR-10 charged such waits to the incoming context, and that rule made
        ``share_weighted_1124`` miss (3.14 points against 3) because the
        target counts array busy cycles. A context whose short tiles wait in
        the stager keeps its turn well past its quantum in wall time. In a
        run of ``preempt_alternate_short_dr2`` a context held the array for
        about 450 cycles on a charge of 32. The share of busy cycles stays
-       exact, but the array idles during such a turn.
-   * - Watchdog interrupt latency
-     - The interface specification gives no latency from a watchdog
-       decision to the syndrome and interrupt, so ``wdog_limit_change``
-       allows 8 cycles for that path on top of the 8 cycles of the settings
-       rule (it measured 4 cycles after the write response).
+       exact, but the array idles during such a turn. The cost of a switch
+       with a restore is bounded (interface specification, section 6.11).
    * - Cover points not yet counted
      - The top build with the cover points and the seven cases added for
        them (test plan, section 2.7) have not run, so no cover point has a
@@ -153,8 +149,14 @@ its features and no known data corruption or hang.
        so small images with large strides and every E2M1 CONV with E4M3
        scales run below the full array rate.
    * - Formal proofs
-     - The scheduler bound is a bounded check of 40 cycles, and the DMA is
-       proved in its walker and read-steering modules, not as a whole.
+     - The DMA engine is proved in its walker, read and write modules, not
+       as a whole, so its tag allocation and window wiring are checked only
+       in simulation. The write-response proof uses 4 of the 16 tags and two
+       contexts, and its induction invariants name the tag table, B skid
+       buffer and slot ring inside ``scn_dma_wr``. The scheduler bound is
+       proved for two low-priority contexts with one-cycle tiles only, and
+       its induction of 40 cycles makes ``make formal`` take several minutes
+       more than before (verification document, section 8.1).
    * - File length
      - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
        lines of logic.
