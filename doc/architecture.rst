@@ -696,3 +696,36 @@ that measured it.
      - the scratchpad's lane ready misses 2.5 ns by 0.47 ns at four banks
        (``scripts/flow.sh unit scn_spad``), and the other synthesized units
        meet it (doc/implementation.rst)
+
+4.1 Port timing
+---------------
+
+Every unit is synthesized and laid out on its own, so each of its ports is
+given the part of the 2,500 ps period that lies outside the unit. A unit
+output is driven from a flop (section 2.1), so the driving side of a path
+between two units holds one clock-to-output delay and the route, and the
+receiving side holds its input logic and the setup time. The top's ports
+face flops of the SoC on the same clock and take the same budget. The
+budgets are listed in the following table, as the delay outside the port.
+
+=========================== ======= ======= =====================================
+Port                        Maximum Minimum Outside the port
+=========================== ======= ======= =====================================
+Data input                  750 ps  125 ps  driving flop and route
+Output                      750 ps  125 ps  route, receiving logic and setup
+``rst_n`` of a unit         750 ps  125 ps  ``scn_rst_sync`` flop and reset route
+``rst_n`` of the top        750 ps  125 ps  not timed, asynchronous assertion
+=========================== ======= ======= =====================================
+
+An input-to-flop or flop-to-output path inside a unit is left 1,700 ps after
+the 50 ps clock uncertainty, and an input-to-output path 950 ps. The minimum
+delay of 125 ps stands for one clock-to-output delay and a short route at the
+fast corner, against which hold is checked. The reset of a unit comes from
+the synchronizer flop in the top, so its recovery and removal are timed like
+a data input. Only the top's ``rst_n`` is a timing exception.
+
+The scratchpad grant is combinational in the request cycle (section 3.2), so
+a requester's flop, the bank arbitration and the requester's ready logic form
+one path across two units. Each unit build checks only its own part of it
+against the budgets above, and the whole path is timed only in a build of the
+top.

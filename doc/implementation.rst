@@ -62,27 +62,32 @@ endpoints with their start points. Build products are written to
 2. Constraints
 ==============
 
-The block runs on one clock. Every port faces flops of the surrounding SoC
-on the same clock, so each side of a port path is given a share of the
-period. The values are listed in the following table.
+The block runs on one clock. Every port faces flops on the same clock, so
+each side of a port path is given a share of the period. The delays follow
+the port budgets of the microarchitecture document (section 4.1) and are
+listed in the following table.
 
 =========================== ============ ======================================
 Constraint                  Value        Applies to
 =========================== ============ ======================================
 Clock period                2,500 ps     ``clk`` (400 MHz)
 Clock uncertainty           50 ps        ``clk``
-Input delay, maximum        750 ps       all inputs except ``clk``, ``rst_n``
-Input delay, minimum        125 ps       all inputs except ``clk``, ``rst_n``
-Output delay, maximum       750 ps       all outputs
-Output delay, minimum       125 ps       all outputs
-False path                  --           from ``rst_n``
+Input delay, maximum        750 ps       every input except ``clk``
+Input delay, minimum        125 ps       every input except ``clk``
+Output delay, maximum       750 ps       every output
+Output delay, minimum       125 ps       every output
+False path                  --           from ``rst_n`` of ``scn_npu_top``
 Setup corner                WC           SS libraries, 0.63 V
 Hold corner                 BC           FF libraries
 =========================== ============ ======================================
 
-The ``rst_n`` exception is the only one. The port asserts asynchronously
-and its release passes the ``scn_rst_sync`` wrapper, whose output is timed
-like any other net.
+The false path is the only exception. The top's ``rst_n`` asserts
+asynchronously and its release passes the ``scn_rst_sync`` wrapper, whose
+output is timed like any other net. In a unit build ``rst_n`` stands for
+that synchronizer's output, so its recovery and removal checks are timed
+against the port delays. Before this change the false path applied to every
+build, and the unit layouts started before it (``scn_ctx_sched`` and the
+first ``scn_fault_ctr`` run) did not time the reset.
 
 A combinational path from an input to an output of a unit is left 950 ps
 by these budgets. At the top level the same path continues into the logic

@@ -14,19 +14,25 @@ set_clock_uncertainty 50 [get_clocks $clk_name]
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
-# Both ports face flops of the surrounding SoC on the same clock, so each
-# side is given 30% of the period at most and 5% at least.
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
+# Port budgets of the microarchitecture document, section 4.1. Every port
+# faces flops on the same clock, so the outside of each port path takes 30%
+# of the period at most and 5% at least.
+set port_max [expr {0.30 * $clk_period}]
+set port_min [expr {0.05 * $clk_period}]
+set inputs   [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 
-set_input_delay  -clock $clk_name -max [expr {0.30 * $clk_period}] $data_inputs
-set_input_delay  -clock $clk_name -min [expr {0.05 * $clk_period}] $data_inputs
-set_output_delay -clock $clk_name -max [expr {0.30 * $clk_period}] [all_outputs]
-set_output_delay -clock $clk_name -min [expr {0.05 * $clk_period}] [all_outputs]
+set_input_delay  -clock $clk_name -max $port_max $inputs
+set_input_delay  -clock $clk_name -min $port_min $inputs
+set_output_delay -clock $clk_name -max $port_max [all_outputs]
+set_output_delay -clock $clk_name -min $port_min [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# rst_n asserts asynchronously and its release passes scn_rst_sync, so the
-# path from the port is not timed. The synchronized reset is timed normally.
-set_false_path -from [get_ports rst_n]
+# Only the top's rst_n is asynchronous. It asserts without the clock and its
+# release passes scn_rst_sync, whose output is timed like any other net. A
+# unit's rst_n comes from that synchronizer, so its recovery and removal
+# checks stay timed.
+if {$::env(DESIGN_NAME) eq "scn_npu_top"} {
+  set_false_path -from [get_ports rst_n]
+}
