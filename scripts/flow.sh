@@ -84,27 +84,13 @@ synth_report() {
     tail -n 1
 }
 
+# Corner slack, cells and unrouted nets come from the routed database with
+# its extracted parasitics, the rest from the flow's own metrics.
 route_report() {
   local top=$1
-  local logs=$BUILD/$top/logs/asap7/$top/base
-  grep -h -E 'violations|Total wire length' "$logs/5_2_route.log" | tail -n 3
-  python3 - "$logs" <<'EOF'
-import json, pathlib, sys
-metrics = {}
-for name in ("5_2_route.json", "6_report.json"):
-    metrics.update(json.loads(pathlib.Path(sys.argv[1], name).read_text()))
-words = ("__ws", "__tns", "drc_errors", "instance__count", "antenna")
-failed = False
-for key in sorted(metrics):
-    stage = key.split("__")[0]
-    if stage in ("detailedroute", "finish") and any(word in key for word in words):
-        print(f"{key:60s} {metrics[key]}")
-        if key.endswith("__ws") and metrics[key] < 0:
-            failed = True
-        if "drc_errors" in key and metrics[key] > 0:
-            failed = True
-sys.exit(1 if failed else 0)
-EOF
+  orfs "$top" run RUN_SCRIPT="$ROOT/syn/layout_timing.tcl" RUN_LOG_NAME_STEM=layout_timing \
+    >"$BUILD/$top.layout_timing.log" 2>&1
+  "$ROOT/scripts/pnr_report.py" "$BUILD/$top" "$top"
 }
 
 # ----------------------------------------------------------------------------
