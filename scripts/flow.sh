@@ -29,9 +29,11 @@ declare -A PARAMS=(
 )
 
 # Make variables of single units. The vector unit skips resource sharing
-# (syn/config.mk, SCN_SHARE).
+# (syn/config.mk, SCN_SHARE). The fault unit has 6,837 pins on 2,054 um2 of
+# cells, and at 30% utilization its die edge holds only 6,768 pin positions.
 declare -A UNIT_VARS=(
   [scn_vector]="SCN_SHARE=0"
+  [scn_fault_ctr]="CORE_UTILIZATION=20"
 )
 
 PNR_UNITS=(
