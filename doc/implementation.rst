@@ -559,12 +559,17 @@ unit as the source of most of it. The memory of the Yosys process stayed
 under 401 MB throughout.
 
 The time stamps (Yosys ``-t``) also prefix the text that the flow's script
-captures from Yosys commands, and the area conversion that follows the
-first coarse run then stopped the run with ``module not found`` after
-83 min 25 s. The flag is therefore not part of the configuration. The
-second coarse run, the fine passes, ABC and the database and timing steps
-were not reached. The cells, flops, macros and slack of the top are not
-known, and no result of this run counts as a pass.
+captures from Yosys commands with ``tee -s``. The area conversion after the
+first coarse run (``convert_liberty_areas`` of the flow's synthesis
+preamble, which runs because ``SYNTH_MINIMUM_KEEP_SIZE`` defaults to 0)
+reads module names back from that text, and it stopped the run with
+``module not found`` after 83 min 25 s. ``syn/config.mk`` now sets
+``YOSYS_FLAGS`` to the flow's ``-v 3`` and ``-d``, which overrides a setting
+in the environment, and ``-d`` prints the time of every pass when Yosys
+exits. The second coarse run, the fine passes, ABC and the database and
+timing steps were not reached. The cells, flops, macros and slack of the top
+are not known, and no result of this run counts as a pass. The top has not
+been run again with the mended configuration.
 
 A top with a reduced array was not built. The vector unit and quantizer
 refuse a lane count other than 32 and the tile reader of the vector unit

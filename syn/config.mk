@@ -29,6 +29,10 @@ export SDC_FILE            = $(SCN_ROOT)/syn/constraint.sdc
 # the second run, where it repeats the first, because it was the longest
 # pass of the top's first coarse run.
 export SYNTH_HDL_FRONTEND  = slang
+# The flow reads module lists back from Yosys output captured with tee -s,
+# so log time stamps (-t) break the area conversion after the first coarse
+# run with "module not found". -d gives the time of every pass at exit.
+export YOSYS_FLAGS         = -v 3 -d
 # Instance caching makes the frontend emit one module per parameter set
 # instead of one per instance, so the 1,024 PEs are mapped once
 export SYNTH_SLANG_ARGS    = --disable-instance-caching=false
