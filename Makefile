@@ -25,7 +25,7 @@ export SEED JOBS TEST_TIMEOUT TOP_TESTS TOP_TB_F TOP_MODULE TOP_OPT TOP_THREADS 
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: check lint test elab formal mutants coverage synth pnr clean
+.PHONY: check lint test elab formal mutants coverage synth pnr gls clean
 
 check:
 	@scripts/check.sh
@@ -48,6 +48,10 @@ synth:
 
 pnr:
 	@scripts/flow.sh pnr
+
+# Unit netlists from reset in Icarus, then one top-level case with them
+gls:
+	@scripts/gls.sh reset && scripts/gls.sh top
 
 mutants:
 	@scripts/mutants_run.sh
