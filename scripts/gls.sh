@@ -22,7 +22,8 @@ CELLS=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 RAMS=(dv/models/fakeram7_*.v)
 
 # A layout netlist is taken ahead of a synthesized one. A unit with neither
-# is synthesized into build/syn.
+# is synthesized into build/syn. Each netlist is copied, so that a flow run
+# in its build folder cannot change it during a simulation build.
 netlist() {
   local top=$1 stage build file
   for stage in 6_final 1_2_yosys; do
@@ -43,7 +44,9 @@ find_netlists() {
       BUILD=$ROOT/build/syn scripts/flow.sh unit "$top" >/dev/null || return 1
       file=$(GLS_BUILDS=$ROOT/build/syn netlist "$top") || return 1
     fi
-    echo "$top $file"
+    mkdir -p "$OUT/netlists"
+    cp "$file" "$OUT/netlists/$top.v"
+    echo "$top $OUT/netlists/$top.v $file"
   done >"$OUT/netlists.txt"
   cat "$OUT/netlists.txt"
 }
@@ -54,7 +57,7 @@ find_netlists() {
 # Port width warnings fail the build, because a narrow connection would hide
 # unknown bits from the check.
 reset_check() {
-  local top=$1 file=$2 dir=$OUT/$1
+  local top=$1 file=$2 source=$3 dir=$OUT/$1
   mkdir -p "$dir"
   if ! iverilog -g2012 -I dv/gls -s "tb_gls_$top" -o "$dir/sim.vvp" "${CELLS[@]}" "${RAMS[@]}" \
     dv/gls/open_inputs_pull0.vh "$file" dv/gls/open_inputs_end.vh "dv/gls/tb_gls_$top.sv" \
@@ -70,7 +73,7 @@ reset_check() {
     echo "FAIL $top: see $dir/run.log"
     return 1
   fi
-  echo "PASS $top ($file)"
+  echo "PASS $top ($source)"
 }
 
 # ----------------------------------------------------------------------------
@@ -110,8 +113,8 @@ case "${1:-}" in
   reset)
     find_netlists || exit 1
     status=0
-    while read -r top file; do
-      reset_check "$top" "$file" || status=1
+    while read -r top file source; do
+      reset_check "$top" "$file" "$source" || status=1
     done <"$OUT/netlists.txt"
     exit $status
     ;;
