@@ -307,10 +307,10 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
 ``scn_dma``            full         252,095  36,681  --        --        stopped
 ``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
-``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
+``scn_cmd_proc``       full         248,252  29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016   1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows/Cols 8  203,516  29,711  105.3     105.3     met
-``scn_host_if``        full         33,944   4,404   861.9     1,218.2   met
+``scn_host_if``        full         33,759   4,404   896.9     1,190.9   met
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
 
@@ -343,9 +343,8 @@ from the beat's tag register to the job word counters of
 ``scn_dma_rd_emit`` (32 cells).
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
-``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_cmd_proc`` figures
-were measured before the CONV, ATTN and VECTOR checks and tiles were added,
-and the unit has not been synthesized since. The ``scn_ctx_sched`` row is
+``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
+``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row is
 the run of ``scripts/flow.sh unit scn_ctx_sched`` on the scheduler that
 charges each tile its array cycles (11 minutes on a loaded machine). The run
 before it, with the levels fed straight from the unit inputs, missed by
@@ -379,6 +378,40 @@ the chunk sums of the frame adder with 701 to 779 ps of slack. The 14 by 18
 bit digit products and the FP8 product shift-and-add are not among them. The
 array holds 1,024 PEs, so the PEs alone come to 22,987,776 cells and
 2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
+
+4.2 Host interface and command processor
+----------------------------------------
+
+``scn_host_if`` and ``scn_cmd_proc`` were synthesized at full size with
+``BUILD=build/syn scripts/flow.sh unit <top>`` on this revision and timed by
+``syn/timing.tcl`` at the slow corner for setup and the fast corner for hold,
+with ideal clocks. Both meet 2.5 ns. The runs are listed in the following
+table. Wall time and peak memory are those of the whole command, measured
+with ``/usr/bin/time -v`` on a machine at a load average of 15 to 35.
+
+====================== =========== ========== ========= ========== ========= ========== =========
+Unit                   Cells       Flops      Macros    Area (um²) Setup     Hold       Wall time,
+                                                                   slack     slack      peak
+                                                                   (ps)      (ps)       memory
+====================== =========== ========== ========= ========== ========= ========== =========
+``scn_host_if``        33,759      4,404      0         4,191      896.9     -13.0      3 min,
+                                                                                        0.5 GB
+``scn_cmd_proc``       248,252     29,415     2         35,539     539.3     -37.4      31 min,
+                                                                                        1.6 GB
+====================== =========== ========== ========= ========== ========= ========== =========
+
+The worst setup path of ``scn_host_if`` starts at the input
+``fault_host_state`` and ends in the doorbell context register, and its
+worst register-to-register path runs from the write address register of
+``scn_host_if_axi`` to the same register. In ``scn_cmd_proc`` the worst
+path runs between two ``carry`` registers of the geometry decoder
+(``u_decode/u_geom``). The negative hold slack lies on flop-to-flop and
+flop-to-macro paths without logic under an ideal clock (in ``scn_cmd_proc``
+from the fetch write data to the descriptor RAM). Hold is repaired after
+clock tree synthesis, so these figures are not a result of the unit.
+``scn_cmd_proc`` grew from 97,773 to 248,252 cells since its last run, with
+the CONV, ATTN and VECTOR checks and tiles. It is past the 40,000 cells up
+to which units are laid out at full size.
 
 5. Failing paths
 ================
@@ -461,13 +494,12 @@ Unit                   Worst path                                     Slack
                        accumulator's frame adder
 ``scn_ctx_sched``      ``deficit_q`` through the credit subtract and  182.3
                        the round skip to ``deficit_q`` (51 cells)
-``scn_host_if``        input ``fault_host_state`` to the doorbell     861.9
-                       tail register
-``scn_host_if``        write address slot of ``scn_host_if_axi`` to   1,218.2
-                       the doorbell tail register
-``scn_cmd_proc``       input ``quant_cmd_blk_done`` to the progress   667.2
-                       flag of a context
-``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
+``scn_host_if``        input ``fault_host_state`` to the doorbell     896.9
+                       context register
+``scn_host_if``        write address register of ``scn_host_if_axi``  1,190.9
+                       to the doorbell context register
+``scn_cmd_proc``       ``carry`` to ``carry`` of the geometry         539.3
+                       decoder ``scn_cmd_geom``
 ``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
 ====================== ============================================== ========
 

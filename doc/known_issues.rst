@@ -79,9 +79,7 @@ its features and no known data corruption or hang.
        database step, so its timing is unknown; its read path
        ``scn_dma_rd`` meets 2.5 ns with 172.7 ps. ``scn_operand_stager``
        was timed only with an 8 × 8 array (105.3 ps of slack before
-       placement). ``scn_cmd_proc`` was last synthesized before the
-       watchdog's descriptor index moved into the scheduler and the tile
-       cost port was added. ``scn_ctx_sched`` meets 2.5 ns with 182.3 ps
+       placement). ``scn_ctx_sched`` meets 2.5 ns with 182.3 ps
        after the per-tile charge. Commands and figures are in the
        implementation document, section 4.
    * - Synthesis and layout of the whole design
