@@ -802,3 +802,71 @@ Excluded                           Reason
                                    design, not design logic
 ``rtl/common/scn_common_binds.sv`` Bind statements of the common checkers only
 ================================== ==================================================
+
+11. Gate-level simulation
+=========================
+
+``make gls`` runs outside CI. It checks the synthesized or laid-out netlists
+of the units in two steps, both with the ASAP7 cell models of the flow's
+platform (``platforms/asap7/verilog/stdcell``, RVT) and the macro models of
+``dv/models/``. The netlists are found in the flow build folders named in
+``GLS_BUILDS`` (``build/syn`` unless set), a layout netlist (``6_final.v``)
+ahead of a synthesized one (``1_2_yosys.v``). A unit without either is
+synthesized first with ``scripts/flow.sh unit``. Netlists are never
+committed.
+
+11.1 Reset from X
+-----------------
+
+``scripts/gls.sh reset`` builds one testbench per unit netlist
+(``dv/gls/tb_gls_<unit>.sv``) in Icarus. Every flop starts at X, ``rst_n``
+is asserted at time 0 for eight cycles and released after a falling clock
+edge, and every input other than ``clk`` and ``rst_n`` is left open and
+pulled to 0 (``dv/gls/open_inputs_pull0.vh``). The check fails when any bit
+of a control output is X or Z in the last cycle of reset or in any of the
+16 cycles after it, and when a port width differs from the netlist's. The
+control outputs are the valid, ready, request, interrupt and state outputs
+of each unit. They are listed in the following table.
+
+================= ==============================================================
+Unit              Control outputs
+================= ==============================================================
+``scn_fault_ctr`` ``fault_spad_scrub_valid``, ``fault_all_stop``,
+                  ``fault_all_epoch``, ``fault_all_clear``,
+                  ``fault_host_state``, ``fault_host_busy``,
+                  ``fault_host_overflow``, ``fault_host_irq``
+``scn_ctx_sched`` ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
+                  ``sched_fault_valid``, ``sched_fault_busy_inc``,
+                  ``sched_fault_stall_inc``
+``scn_host_if``   ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+                  ``s_axil_arready``, ``s_axil_rvalid``, ``irq``,
+                  ``host_cmd_doorbell_valid``, ``host_cmd_ring_reset``,
+                  ``host_fault_reset_req``
+``scn_cmd_proc``  ``cmd_host_tail``, ``cmd_host_head``, ``cmd_host_retire``,
+                  ``cmd_host_done_irq``, ``cmd_dma_fetch_valid``,
+                  ``cmd_dma_job_valid``, ``cmd_sched_tile_ready``,
+                  ``cmd_sched_wd_count``, ``cmd_sched_progress``,
+                  ``cmd_sched_tile_valid``, ``cmd_stg_tile_valid``,
+                  ``cmd_vec_job_valid``, ``cmd_fault_valid``,
+                  ``cmd_fault_busy``
+================= ==============================================================
+
+The results of ``scripts/gls.sh reset`` are listed in the following table.
+Every unit was built at full size.
+
+================= ===================================== ====== ===========================
+Unit              Netlist                               Result Run time, peak memory
+================= ===================================== ====== ===========================
+``scn_fault_ctr`` synthesized (``1_2_yosys.v``)         pass   72 s for the first three
+``scn_ctx_sched`` synthesized (``1_2_yosys.v``)         pass   units together
+``scn_host_if``   synthesized (``1_2_yosys.v``)         pass
+``scn_cmd_proc``  synthesized (``1_2_yosys.v``)         pass   6 min 17 s, 2.8 GB
+================= ===================================== ====== ===========================
+
+A copy of the testbench that never asserted ``rst_n`` was run once by hand
+on ``scn_fault_ctr``, and it failed with every control output at X, so the
+check can fail. The netlists of the DMA
+engine, the scratchpad, the stager, the array, the vector unit and the
+quantizer were not checked, because none exists at full size. Icarus
+ignores the specify blocks of the cell models, so the simulation has zero
+delay and checks no timing.
