@@ -67,27 +67,32 @@ endpoints with their start points. Build products are written to
 2. Constraints
 ==============
 
-The block runs on one clock. Every port faces flops of the surrounding SoC
-on the same clock, so each side of a port path is given a share of the
-period. The values are listed in the following table.
+The block runs on one clock. Every port faces flops on the same clock, so
+each side of a port path is given a share of the period. The delays follow
+the port budgets of the microarchitecture document (section 4.1) and are
+listed in the following table.
 
 =========================== ============ ======================================
 Constraint                  Value        Applies to
 =========================== ============ ======================================
 Clock period                2,500 ps     ``clk`` (400 MHz)
 Clock uncertainty           50 ps        ``clk``
-Input delay, maximum        750 ps       all inputs except ``clk``, ``rst_n``
-Input delay, minimum        125 ps       all inputs except ``clk``, ``rst_n``
-Output delay, maximum       750 ps       all outputs
-Output delay, minimum       125 ps       all outputs
-False path                  --           from ``rst_n``
+Input delay, maximum        750 ps       every input except ``clk``
+Input delay, minimum        125 ps       every input except ``clk``
+Output delay, maximum       750 ps       every output
+Output delay, minimum       125 ps       every output
+False path                  --           from ``rst_n`` of ``scn_npu_top``
 Setup corner                WC           SS libraries, 0.63 V
 Hold corner                 BC           FF libraries
 =========================== ============ ======================================
 
-The ``rst_n`` exception is the only one. The port asserts asynchronously
-and its release passes the ``scn_rst_sync`` wrapper, whose output is timed
-like any other net.
+The false path is the only exception. The top's ``rst_n`` asserts
+asynchronously and its release passes the ``scn_rst_sync`` wrapper, whose
+output is timed like any other net. In a unit build ``rst_n`` stands for
+that synchronizer's output, so its recovery and removal checks are timed
+against the port delays. Before this change the false path applied to every
+build, and the unit layouts started before it (``scn_ctx_sched`` and the
+first ``scn_fault_ctr`` run) did not time the reset.
 
 A combinational path from an input to an output of a unit is left 950 ps
 by these budgets. At the top level the same path continues into the logic
@@ -310,10 +315,10 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_spad`` (2)       NUM_BANKS 4  93,065    5,117   -474.0    781.8     failed
 ``scn_dma``            full         252,095   36,681  --        --        stopped
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
-``scn_cmd_proc``       full         97,773    12,240  667.2     1,030.7   met
+``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
-``scn_host_if``        full         33,944    4,404   861.9     1,218.2   met
+``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
 ``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
 ====================== ============ ========= ======= ========= ========= =======
 
@@ -350,9 +355,8 @@ from the beat's tag register to the job word counters of
 ``scn_dma_rd_emit`` (32 cells).
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
-``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_cmd_proc`` figures
-were measured before the CONV, ATTN and VECTOR checks and tiles were added,
-and the unit has not been synthesized since. The ``scn_ctx_sched`` row is
+``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
+``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row is
 the run of ``scripts/flow.sh unit scn_ctx_sched`` on the scheduler that
 charges each tile its array cycles (11 minutes on a loaded machine). The run
 before it, with the levels fed straight from the unit inputs, missed by
@@ -488,6 +492,40 @@ unit is given below.
 ``scripts/flow.sh unit scn_vector`` has not yet completed on the changed
 unit, so its cells, flops, slack and worst paths are not known.
 
+4.3 Host interface and command processor
+----------------------------------------
+
+``scn_host_if`` and ``scn_cmd_proc`` were synthesized at full size with
+``BUILD=build/syn scripts/flow.sh unit <top>`` on this revision and timed by
+``syn/timing.tcl`` at the slow corner for setup and the fast corner for hold,
+with ideal clocks. Both meet 2.5 ns. The runs are listed in the following
+table. Wall time and peak memory are those of the whole command, measured
+with ``/usr/bin/time -v`` on a machine at a load average of 15 to 35.
+
+====================== =========== ========== ========= ========== ========= ========== =========
+Unit                   Cells       Flops      Macros    Area (um²) Setup     Hold       Wall time,
+                                                                   slack     slack      peak
+                                                                   (ps)      (ps)       memory
+====================== =========== ========== ========= ========== ========= ========== =========
+``scn_host_if``        33,759      4,404      0         4,191      896.9     -13.0      3 min,
+                                                                                        0.5 GB
+``scn_cmd_proc``       248,252     29,415     2         35,539     539.3     -37.4      31 min,
+                                                                                        1.6 GB
+====================== =========== ========== ========= ========== ========= ========== =========
+
+The worst setup path of ``scn_host_if`` starts at the input
+``fault_host_state`` and ends in the doorbell context register, and its
+worst register-to-register path runs from the write address register of
+``scn_host_if_axi`` to the same register. In ``scn_cmd_proc`` the worst
+path runs between two ``carry`` registers of the geometry decoder
+(``u_decode/u_geom``). The negative hold slack lies on flop-to-flop and
+flop-to-macro paths without logic under an ideal clock (in ``scn_cmd_proc``
+from the fetch write data to the descriptor RAM). Hold is repaired after
+clock tree synthesis, so these figures are not a result of the unit.
+``scn_cmd_proc`` grew from 97,773 to 248,252 cells since its last run, with
+the CONV, ATTN and VECTOR checks and tiles. It is past the 40,000 cells up
+to which units are laid out at full size.
+
 5. Failing paths
 ================
 
@@ -564,13 +602,12 @@ Unit                   Worst path                                     Slack
                        accumulator's frame adder
 ``scn_ctx_sched``      ``deficit_q`` through the credit subtract and  182.3
                        the round skip to ``deficit_q`` (51 cells)
-``scn_host_if``        input ``fault_host_state`` to the doorbell     861.9
-                       tail register
-``scn_host_if``        write address slot of ``scn_host_if_axi`` to   1,218.2
-                       the doorbell tail register
-``scn_cmd_proc``       input ``quant_cmd_blk_done`` to the progress   667.2
-                       flag of a context
-``scn_cmd_proc``       ``p2_x_q`` to ``p3_prod_q`` in the decoder     1,030.7
+``scn_host_if``        input ``fault_host_state`` to the doorbell     896.9
+                       context register
+``scn_host_if``        write address register of ``scn_host_if_axi``  1,190.9
+                       to the doorbell context register
+``scn_cmd_proc``       ``carry`` to ``carry`` of the geometry         539.3
+                       decoder ``scn_cmd_geom``
 ``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
 ====================== ============================================== ========
 
@@ -662,12 +699,17 @@ unit as the source of most of it. The memory of the Yosys process stayed
 under 401 MB throughout.
 
 The time stamps (Yosys ``-t``) also prefix the text that the flow's script
-captures from Yosys commands, and the area conversion that follows the
-first coarse run then stopped the run with ``module not found`` after
-83 min 25 s. The flag is therefore not part of the configuration. The
-second coarse run, the fine passes, ABC and the database and timing steps
-were not reached. The cells, flops, macros and slack of the top are not
-known, and no result of this run counts as a pass.
+captures from Yosys commands with ``tee -s``. The area conversion after the
+first coarse run (``convert_liberty_areas`` of the flow's synthesis
+preamble, which runs because ``SYNTH_MINIMUM_KEEP_SIZE`` defaults to 0)
+reads module names back from that text, and it stopped the run with
+``module not found`` after 83 min 25 s. ``syn/config.mk`` now sets
+``YOSYS_FLAGS`` to the flow's ``-v 3`` and ``-d``, which overrides a setting
+in the environment, and ``-d`` prints the time of every pass when Yosys
+exits. The second coarse run, the fine passes, ABC and the database and
+timing steps were not reached. The cells, flops, macros and slack of the top
+are not known, and no result of this run counts as a pass. The top has not
+been run again with the mended configuration.
 
 A top with a reduced array was not built. The vector unit and quantizer
 refuse a lane count other than 32 and the tile reader of the vector unit
