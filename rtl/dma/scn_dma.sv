@@ -104,7 +104,9 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Configuration views
   // --------------------------------------------------------------------------
-  logic any_high_q;
+  logic       any_high_q;
+  logic [5:0] lp_read_tags_q;
+  logic [4:0] lp_write_tags_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,6 +118,18 @@ module scn_dma
           any_high_q <= 1'b1;
         end
       end
+    end
+  end
+
+  // The tag caps are registered, because the port input would otherwise
+  // start the issue arbitration path half a cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_read_tags_q  <= '0;
+      lp_write_tags_q <= '0;
+    end else begin
+      lp_read_tags_q  <= host_all_glb_cfg.lp_read_tags;
+      lp_write_tags_q <= host_all_glb_cfg.lp_write_tags;
     end
   end
 
@@ -317,10 +331,10 @@ module scn_dma
   // enabled, and the low class is capped by the global limits
   assign rd_ok_high = (rd_used_q < RdCountW'(NumReadTags));
   assign rd_ok_low  = rd_ok_high &
-                      (~any_high_q | ((rd_low_used_q < host_all_glb_cfg.lp_read_tags) &
+                      (~any_high_q | ((rd_low_used_q < lp_read_tags_q) &
                                       (rd_used_q < RdCountW'(NumReadTags - ReservedHpTags))));
   assign wr_ok_high = (wr_used_q < WrCountW'(NumWriteTags));
-  assign wr_ok_low = wr_ok_high & (~any_high_q | (wr_low_used_q < host_all_glb_cfg.lp_write_tags));
+  assign wr_ok_low = wr_ok_high & (~any_high_q | (wr_low_used_q < lp_write_tags_q));
 
   // --------------------------------------------------------------------------
   // Burst issue

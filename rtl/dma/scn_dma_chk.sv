@@ -52,9 +52,8 @@ module scn_dma_chk
     input logic          [             4:0] wr_used_q,
     input logic          [             4:0] wr_low_used_q,
     input logic                             any_high_q,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input scn_glb_cfg_t                     host_all_glb_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [             5:0] lp_read_tags_q,
+    input logic          [             4:0] lp_write_tags_q,
     input logic          [      NumCtx-1:0] fault_all_stop,
     input logic          [      NumCtx-1:0] burst_issue,
     input logic          [      NumCtx-1:0] fetch_issue
@@ -160,12 +159,12 @@ module scn_dma_chk
   a_rd_low_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       any_high_q && rd_alloc && rd_alloc_low |->
-      (rd_low_used_q < host_all_glb_cfg.lp_read_tags) && (rd_used_q < 6'(NumReadTags - 2)));
+      (rd_low_used_q < lp_read_tags_q) && (rd_used_q < 6'(NumReadTags - 2)));
 
   a_wr_low_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       any_high_q && wr_alloc && wr_alloc_low |->
-      (wr_low_used_q < host_all_glb_cfg.lp_write_tags));
+      (wr_low_used_q < lp_write_tags_q));
 
   a_one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) $countones({burst_issue, fetch_issue}) <= 1);
@@ -191,7 +190,7 @@ module scn_dma_chk
 
   c_low_cap_reached :
   cover property (@(posedge clk) disable iff (!rst_n)
-      any_high_q && (rd_low_used_q == host_all_glb_cfg.lp_read_tags));
+      any_high_q && (rd_low_used_q == lp_read_tags_q));
 
   c_job_valid :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_dma_job_valid && cmd_dma_job_ready);
