@@ -297,10 +297,10 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ====================== ============ ======== ======= ========= ========= =======
 ``scn_pe``             full         22,449   2,029   700.6     700.6     met
 ``scn_mac_array``      ROWS 4 (1)   28,557   6,043   818.5     818.5     met
-``scn_quantizer``      full         392,424  57,628  569.9     569.9     met
+``scn_quantizer``      full (3)     392,424  57,628  569.9     569.9     met
 ``scn_vector``         full         --       --      --        --        stopped
 ``scn_spad``           NUM_BANKS 4  93,065   5,117   -474.0    781.8     failed
-``scn_dma``            full         252,095  36,681  --        --        stopped
+``scn_dma``            full (2)     253,866  36,697  -105.3    519.1     failed
 ``scn_dma_rd``         full         116,650  18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         97,773   12,240  667.2     1,030.7   met
 ``scn_ctx_sched``      full         26,016   1,169   182.3     182.3     met
@@ -315,6 +315,14 @@ measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 ``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
 ``scripts/flow.sh synth`` does for the top.
 
+(2) Measured after the split of ``scn_dma_issue`` and ``scn_dma_wr_resp``
+and before the tag caps were registered (8 ``fakeram7_64x256``, 45,604.8
+um², worst hold slack -13.4 ps). Synthesis and timing took 44 minutes on a
+machine at a load near 18. (3) Measured before the prescale delay lines
+moved into RAM. The run of the RAM version waited two hours for a synthesis
+slot of the shared machine and was then withdrawn, so the quantizer of this
+revision has not been synthesized.
+
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
 and delay every row and its description by 20 stages. Its worst path runs
@@ -325,10 +333,17 @@ pointer of the stager through the wave sequencer to the pixel row register
 of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
 105.3 ps to spare and has not been timed at 32 by 32.
 
-``scn_dma`` and ``scn_vector`` were stopped (section 3.1), so their slack
-is not known. ``scn_dma`` was not run again after the vector unit runs of
-section 3.2. The ``scn_dma`` cells and flops are the
-Yosys figures of its netlist. The read path
+``scn_dma`` missed 2.5 ns by 105.3 ps. Its failing paths all start at the
+input ``host_all_glb_cfg`` (the ``LP_READ_TAGS`` field) with its 750 ps of
+input delay, pass the tag cap compare, the burst arbiter of
+``scn_dma_issue`` and the issued burst record, and end in the slot record
+``slot_q`` of ``scn_dma_wr`` (42 cells). The tag caps are now registered in
+``scn_dma``, so that path starts at a flop. The worst register-to-register
+path, from ``rd_low_used_q`` to the same slot record, has 519.1 ps of slack.
+The version with registered caps passed the ``dma`` unit test and has not
+been synthesized again, and paths from other inputs into the same slot
+record were hidden behind the failing ones in the report. ``scn_vector``
+was stopped (section 3.1), so its slack is not known. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
 17 min wall, 7 min CPU). Its worst path is combinational from the context
@@ -411,12 +426,12 @@ the unit command that measured it.
        against their own value, and the unit meets 2.5 ns with 861.9 ps of
        slack (``scripts/flow.sh unit scn_host_if``).
    * - ``scn_dma``
-     - no netlist
-     - --
-     - ABC now maps ``scn_dma_rd`` in about 20 minutes on the loaded
-       machine, but the unit run was stopped by its 60-minute limit in ABC
-       on the write data FIFO (section 3.1). The unit's timing is unknown.
-       ``scn_dma_rd`` alone meets 2.5 ns (section 4).
+     - input ``host_all_glb_cfg[37]`` to ``slot_q`` of ``scn_dma_wr``
+     - -105.3
+     - The low-priority tag cap from the port, its compare with the tag
+       count, the burst arbiter, the issued burst record and the slot
+       fields in one cycle. The caps are now registered in ``scn_dma``.
+       That version has not been synthesized (section 4).
    * - ``scn_vector``
      - no netlist
      - --

@@ -70,9 +70,10 @@ its features and no known data corruption or hang.
        because the timing step was stopped after the slack summary. Where
        the flops sit was not broken down.
    * - Unit synthesis not completed
-     - ``scn_dma`` wrote its netlist (252,095 cells) but was stopped in the
-       database step, so its timing is unknown; its read path
-       ``scn_dma_rd`` meets 2.5 ns with 172.7 ps. ``scn_operand_stager``
+     - ``scn_dma`` missed 2.5 ns by 105.3 ps on paths from the tag cap
+       input into the write slot record. The caps are now registered, and
+       that version has not been synthesized. ``scn_quantizer`` with its
+       RAM delay lines has not been synthesized. ``scn_operand_stager``
        was timed only with an 8 × 8 array (105.3 ps of slack before
        placement). ``scn_cmd_proc`` was last synthesized before the
        watchdog's descriptor index moved into the scheduler and the tile
