@@ -105,9 +105,10 @@ its features and no known data corruption or hang.
        (an output buffer with credits), or clock gates behind a wrapper for
        each stage group, would fix it in the RTL.
    * - Unit synthesis not completed
-     - ``scn_dma`` wrote its netlist (252,095 cells) but was stopped in the
-       database step, so its timing is unknown; its read path
-       ``scn_dma_rd`` meets 2.5 ns with 172.7 ps. ``scn_operand_stager``
+     - ``scn_dma`` missed 2.5 ns by 105.3 ps on paths from the tag cap
+       input into the write slot record. The caps are now registered, and
+       that version has not been synthesized. ``scn_quantizer`` with its
+       RAM delay lines has not been synthesized. ``scn_operand_stager``
        was timed only with an 8 × 8 array (105.3 ps of slack before
        placement). ``scn_ctx_sched`` meets 2.5 ns with 182.3 ps
        after the per-tile charge. Commands and figures are in the
