@@ -27,6 +27,16 @@ its features and no known data corruption or hang.
        about 450 cycles on a charge of 32. The share of busy cycles stays
        exact, but the array idles during such a turn. The cost of a switch
        with a restore is bounded (interface specification, section 6.11).
+   * - Restore reads wait for banks
+     - The restore lanes read the save area at the priority of their
+       context, beside the operand fetch of the same incoming tile, so
+       their bank waits add to the cost of a switch with a restore. A run
+       of ``preempt_alternate_short_dr2`` (``scripts/run_tests.sh``) with
+       the check of section 6.11 but without its bank-wait term measured
+       187 cycles for the first of nine restores after an 8-cycle tile and
+       194 at worst, against 178 without waits. The check with the
+       bank-wait term, which the probe ``tb_restore_probe`` counts at the
+       stager's restore lanes, has not been run yet.
    * - Save rows in the write-back
      - The quantizer's write-back chooses byte, nibble and MX packing from
        the output format alone, not from the save flag. A save is written
@@ -38,10 +48,12 @@ its features and no known data corruption or hang.
        case runs a different workload than it describes.
    * - PE checkers in the top build
      - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
-       ``mac_array`` unit tests but not in the top-level build, because
-       their per-instance messages would keep the 1,024 copies of the PE code
-       apart and slow the top about twelve times (verification document,
-       section 2.5).
+       ``mac_array`` unit tests and in the separate top build of ``make
+       pe-chk`` outside CI, but not in the top build of ``make test``,
+       because their per-instance messages would keep the 1,024 copies of
+       the PE code apart and slow the top about twelve times (verification
+       document, section 2.5). ``make pe-chk`` has not yet been run on this
+       tree.
    * - DWCONV item queue in flops on ASAP7
      - The item queue words sit in 16 ``scn_sram_sp`` instances of 4 × 128
        bits, which the wrapper keeps in flops because each is under its
