@@ -339,24 +339,24 @@ module scn_dma_wr_formal_top
   logic                 skid_main_error;
   logic                 skid_spare_error;
 
-  assign skid_main_valid  = u_dut.u_b_skid.main_valid_q;
-  assign skid_spare_valid = u_dut.u_b_skid.skid_valid_q;
-  assign skid_main_tag    = WriteTagW'(u_dut.u_b_skid.main_data_q[BeatW-1:2]);
-  assign skid_spare_tag   = WriteTagW'(u_dut.u_b_skid.skid_data_q[BeatW-1:2]);
-  assign skid_main_error  = u_dut.u_b_skid.main_data_q[1];
-  assign skid_spare_error = u_dut.u_b_skid.skid_data_q[1];
+  assign skid_main_valid  = u_dut.u_resp.u_b_skid.main_valid_q;
+  assign skid_spare_valid = u_dut.u_resp.u_b_skid.skid_valid_q;
+  assign skid_main_tag    = WriteTagW'(u_dut.u_resp.u_b_skid.main_data_q[BeatW-1:2]);
+  assign skid_spare_tag   = WriteTagW'(u_dut.u_resp.u_b_skid.skid_data_q[BeatW-1:2]);
+  assign skid_main_error  = u_dut.u_resp.u_b_skid.main_data_q[1];
+  assign skid_spare_error = u_dut.u_resp.u_b_skid.skid_data_q[1];
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_skid_main :
-      assert (!skid_main_valid || ((u_dut.u_b_skid.main_data_q[BeatW-1:2] < MemIdW'(4)) &&
+      assert (!skid_main_valid || ((u_dut.u_resp.u_b_skid.main_data_q[BeatW-1:2] < MemIdW'(4)) &&
                                    open_q[skid_main_tag] && tag_valid[skid_main_tag] &&
                                    b_done_q[skid_main_tag] &&
                                    (skid_main_error == b_error_q[skid_main_tag]) &&
                                    (b_age_q[skid_main_tag] <= AgeW'(2))));
       a_skid_spare :
       assert (!skid_spare_valid || (skid_main_valid &&
-                                    (u_dut.u_b_skid.skid_data_q[BeatW-1:2] < MemIdW'(4)) &&
+                                    (u_dut.u_resp.u_b_skid.skid_data_q[BeatW-1:2] < MemIdW'(4)) &&
                                     (skid_spare_tag != skid_main_tag) && open_q[skid_spare_tag] &&
                                     tag_valid[skid_spare_tag] && b_done_q[skid_spare_tag] &&
                                     (skid_spare_error == b_error_q[skid_spare_tag]) &&
@@ -381,9 +381,9 @@ module scn_dma_wr_formal_top
       if (rst_n) begin
         a_unused_tag : assert ((t < 4) || (!open_q[t] && !tag_valid[t]));
         a_record :
-        assert (!tag_valid[t] || ((u_dut.wtag_q[t].ctx == ctx_q[t]) &&
-                                  (u_dut.wtag_q[t].job == job_q[t]) &&
-                                  (u_dut.wtag_q[t].low_class == low_class_q[t])));
+        assert (!tag_valid[t] || ((u_dut.u_resp.wtag_q[t].ctx == ctx_q[t]) &&
+                                  (u_dut.u_resp.wtag_q[t].job == job_q[t]) &&
+                                  (u_dut.u_resp.wtag_q[t].low_class == low_class_q[t])));
         a_b_waiting :
         assert (!tag_valid[t] || !b_done_q[t] || (skid_main_valid && (skid_main_tag == t)) ||
                 (skid_spare_valid && (skid_spare_tag == t)));
