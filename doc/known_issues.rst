@@ -63,6 +63,10 @@ its features and no known data corruption or hang.
        timed. ``scripts/flow.sh unit scn_spad`` and ``FULL_SIZE=1
        scripts/flow.sh unit scn_spad`` were queued for the shared synthesis
        slots and did not run in this revision.
+   * - Top-level cases not run on this revision
+     - The 81 top-level cases were not run after the scratchpad ready
+       became a pairwise order and the operand stager was split into
+       modules (verification document, section 7). Their unit tests pass.
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep the

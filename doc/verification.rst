@@ -533,6 +533,13 @@ Mutants    12.3 min     30 rows, baselines taken from the test stage
 The test stage is the longest path: the top build followed by
 ``share_weighted_1124``, which starts first among the cases.
 
+That run predates the pairwise scratchpad arbiter and the split of the
+operand stager. After those changes the ``spad``, ``operand_stager``,
+``vector``, ``vector_dwconv``, ``quantizer`` and ``dma`` unit tests, the
+scratchpad proof and Verilator and slang lint of ``scn_npu_top`` were run
+and pass. The top-level cases, elab, coverage and the other mutants were
+not run on this revision.
+
 8. Formal proofs
 ================
 
