@@ -551,6 +551,13 @@ stage of that run held four proofs, one at a time. It now holds six, run
 three at a time with the scheduler bound first (section 8.1), and has not
 been timed within a CI run since.
 
+That run predates the pairwise scratchpad arbiter and the split of the
+operand stager. After those changes the ``spad``, ``operand_stager``,
+``vector``, ``vector_dwconv``, ``quantizer`` and ``dma`` unit tests, the
+scratchpad proof and Verilator and slang lint of ``scn_npu_top`` were run
+and pass. The top-level cases, elab, coverage and the other mutants were
+not run on this revision.
+
 8. Formal proofs
 ================
 
