@@ -122,7 +122,7 @@ The following table lists every finding.
      - An MXFP4 tile of one context followed at once by an INT8 tile of another. If INT8 reaches the accumulator at a shallower depth than the last span update of the MXFP4 block, no exchange point lies after that update and before the first INT8 update, and unequal FP8 and E2M1 depths put two PEs of a group in one slot.
      - high
      - Every scaled format reaches the shared path six cycles after its span closes, because FP8 terms wait four cycles to match the digit products of E2M1. INT8 does not use the span path. The PE adds its 32-bit sum to the accumulator when the ending boundary reaches the span stage, after the exchange of the block before it and 16 cycles ahead of its own exchange, which comes at that depth in every format.
-     - Unit tests ``block_acc`` and ``mac_array`` (random format and context at every block boundary, with and without bubbles). Assertions ``a_one_span_per_cycle``, ``a_one_boundary_per_cycle``, ``a_read_after_write`` and ``a_write_matches_read`` of ``scn_block_acc_path_chk``.
+     - Unit tests ``block_acc`` and ``mac_array`` (random format and context at every block boundary, with and without bubbles). Assertions ``a_one_span_per_cycle``, ``a_one_boundary_per_cycle``, ``a_read_after_write`` and ``a_write_matches_read`` of ``scn_block_acc_path_chk`` and ``a_int_write_alone`` of ``scn_block_acc_chk``.
    * - DR-14
      - An MXFP8 E4M3 element 0x7F with finite scales. Without a NaN flag for E4M3 the exact sum decodes it as a number and the output is finite.
      - medium

@@ -16,7 +16,8 @@ bits becomes a ``fakeram7_2048x39``, ``fakeram7_256x256`` or
 ``fakeram7_64x256`` macro. Hierarchy is kept, and the frontend runs with
 instance caching (``SYNTH_SLANG_ARGS``), so each parameter set of a module
 becomes one Yosys module. Without it every instance was a module of its own,
-and the 1,024 ``scn_pe`` instances would each have been mapped separately.
+and the 128 ``scn_pe_group`` instances would each have been mapped
+separately.
 
 ``scripts/flow.sh`` drives the flow. The commands are listed in the
 following table.
@@ -25,7 +26,7 @@ following table.
 Command                         Result
 =============================== ================================================
 ``scripts/flow.sh synth``       Full ``scn_npu_top`` synthesized and timed,
-                                with ``scn_pe`` taken as an abstract
+                                with ``scn_pe_group`` taken as an abstract
 ``scripts/flow.sh unit <top>``  One unit synthesized and timed
 ``scripts/flow.sh macro <top>`` LEF view and WC and BC Liberty models of a
                                 unit
@@ -34,16 +35,20 @@ Command                         Result
 ``scripts/flow.sh pnr <top>``   The named units only
 =============================== ================================================
 
-The whole design holds 1,024 ``scn_pe`` instances of about 22,000 cells each.
-The top build therefore takes the PE as a hard macro. ``scripts/flow.sh
-macro scn_pe`` synthesizes the PE, runs the floorplan and pin placement
-steps and cuts the result into a LEF view and one Liberty timing model per
-corner (the flow's ``generate_abstract`` step). The top build names the PE
-in ``SCN_ABSTRACTS``, so Yosys reads it as a black box and the timer loads
-1,024 macro instances instead of about 23 million cells. Paths inside the
-PE are timed by the PE's own build, and paths into and out of it by the
-Liberty model. ``TOP_ABSTRACTS`` in the environment of ``flow.sh`` names
-the units taken as abstracts (``scn_pe`` unless set).
+The whole design holds 128 groups of eight PEs (``scn_pe_group``), each
+group about 88,000 cells. The top build therefore takes the group as a hard
+macro. ``scripts/flow.sh macro scn_pe_group`` synthesizes the group, runs
+the floorplan and pin placement steps and cuts the result into a LEF view
+and one Liberty timing model per corner (the flow's ``generate_abstract``
+step). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
+it as a black box and the timer loads 128 macro instances instead of about
+11 million cells. Paths inside the group are timed by the group's own
+build, and paths into and out of it by the Liberty model. ``TOP_ABSTRACTS``
+in the environment of ``flow.sh`` names the units taken as abstracts
+(``scn_pe_group`` unless set). The abstract of the group has not been cut
+in this revision, so the figures of sections 4 and 7 that name ``scn_pe``
+as the abstract were measured with the unshared PE of the previous
+revision.
 
 ``SCN_DEFINES`` adds Verilog defines to a build, and ``TOP_DEFINES`` passes
 them to the top build. ``SCN_ARRAY_ROWS`` and ``SCN_ARRAY_COLS`` set
@@ -295,7 +300,8 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
                                                      slack     reg to
                                                                reg slack
 ====================== ============ ======== ======= ========= ========= =======
-``scn_pe``             full         22,449   2,029   700.6     700.6     met
+``scn_pe_group``       full (2)     88,353   7,151   756.1     756.1     met
+``scn_pe``             full (3)     22,449   2,029   700.6     700.6     met
 ``scn_mac_array``      ROWS 4 (1)   28,557   6,043   818.5     818.5     met
 ``scn_quantizer``      full         392,424  57,628  569.9     569.9     met
 ``scn_vector``         full         --       --      --        --        stopped
@@ -308,6 +314,9 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_host_if``        full         33,944   4,404   861.9     1,218.2   met
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
+
+(2) Eight PEs and their shared span path, before the last two changes of
+section 4.1. (3) The unshared PE of the previous revision.
 
 (1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
 PE macros and the flops include them as sequential cells. The row was
@@ -353,11 +362,41 @@ clock, which the hold repair after clock tree synthesis is expected to fix.
 4.1 Processing element
 ----------------------
 
-``scn_pe`` holds the multipliers and block accumulator paths of every format
-(INT8, MXFP8 in all four pairings, MXFP4 and E2M1 with E4M3 scales) and was
-synthesized alone with ``scripts/flow.sh unit scn_pe``, timed at the slow
-corner against 2,500 ps. Its cells by module are listed in the following
-table.
+The PEs are built in groups of eight adjacent PEs of an array row around one
+shared span path (``scn_pe_group``). A group holds the multipliers and block
+accumulator paths of every format (INT8, MXFP8 in all four pairings, MXFP4
+and E2M1 with E4M3 scales). It was synthesized alone with ``BUILD=build/syn
+scripts/flow.sh unit scn_pe_group`` and timed at the slow corner against
+2,500 ps. Its cells and flops by module are listed in the following table.
+They were measured on the tree in which each PE still held its INT8 sum
+until the exchange and delayed its FP8 terms through hold muxes. The tree
+that adds the INT8 sum at the ending boundary and shifts the FP8 terms
+freely has not been synthesized.
+
+================================ ========= ======== ======= ====================================================
+Module                           Instances Cells    Flops   Contents
+================================ ========= ======== ======= ====================================================
+``scn_pe`` (flattened)           8         6,160    1,568   operand registers, active and shadow accumulators
+``scn_block_acc``                8         47,888   3,440   products, span sums, half-span scaling, term register
+``scn_block_acc_sum``            8         20,112   824     exact span sum of 100 bits
+``scn_block_acc_path``           1         1,126    0       span select, accumulator select, return to the PEs
+``scn_block_acc_norm``           1         4,198    623     carries, magnitude, normalization
+``scn_block_acc_add``            1         8,869    696     frame align, chunk sums, carry select, rounding
+Group                                      88,353   7,151
+Per PE, its share of the path              11,044   894
+================================ ========= ======== ======= ====================================================
+
+The worst setup path runs from the PE index of the normalized span
+(``norm_add_id``) through the accumulator select of the eight PEs and the
+alignment shift into ``small_b`` of the add, and meets 2.5 ns with 756.1 ps
+of slack. The worst hold slack before clock tree synthesis is -19.2 ps at
+the fast corner, on the boundary delay line of the PE (``tag_valid_q``), a
+flop-to-flop path that the 50 ps of clock uncertainty exceeds. The array
+holds 128 groups, so the PEs come to 11,309,184 cells and 915,328 flops.
+
+The unshared PE of the previous revision was synthesized with
+``scripts/flow.sh unit scn_pe`` by the same flow. Its cells by module are
+listed in the following table.
 
 ============================ ======== =================================================
 Module                       Cells    Contents
@@ -369,11 +408,8 @@ Module                       Cells    Contents
 Total                        22,449   2,029 flops
 ============================ ======== =================================================
 
-Every register-to-register path meets 2.5 ns, and the worst five all end in
-the chunk sums of the frame adder with 701 to 779 ps of slack. The 14 by 18
-bit digit products and the FP8 product shift-and-add are not among them. The
-array holds 1,024 PEs, so the PEs alone come to 22,987,776 cells and
-2,077,696 flops. The whole array (``scn_mac_array``) was not synthesized.
+Every register-to-register path of that PE met 2.5 ns, and the worst five
+all ended in the chunk sums of the frame adder with 701 to 779 ps of slack.
 
 5. Failing paths
 ================

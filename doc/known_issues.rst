@@ -90,16 +90,30 @@ its features and no known data corruption or hang.
        in ``SHARE``) and then stopped on a log-format error of a diagnostic
        flag that is not in the configuration. The second coarse pass, ABC
        and timing were not reached, so the top's cells, flops and slack are
-       unknown. The reduced-array fallback does not elaborate, because the
-       vector unit and the quantizer require 32 rows and lanes. The array
-       alone is about 23 million cells (1,024 PEs of 22,449 cells,
-       ``scripts/flow.sh unit scn_pe``), which this machine cannot lay out
-       flat. ``make pnr`` has not completed detailed routing on any unit.
+       unknown. That run took the unshared PE as its abstract, and the
+       abstract of the PE group (``scripts/flow.sh macro scn_pe_group``) has
+       not been cut. The reduced-array fallback does not elaborate, because
+       the vector unit and the quantizer require 32 rows and lanes. The array
+       alone is about 11 million cells (128 groups of 88,353 cells,
+       ``scripts/flow.sh unit scn_pe_group``), which this machine cannot lay
+       out flat. ``make pnr`` has not completed detailed routing on any unit.
    * - PE size
-     - The PE grew from 6,872 to 22,449 cells when the FP8 and E4M3-scaled
-       paths were added. Its wide stages are fully pipelined although a span
-       arrives at most every eight cycles, so an iterative normalizer and
-       frame adder would save flops.
+     - The target is at most 11,000 cells and 1,000 flops per PE, its share
+       of the shared span path included. The best measured figure is 11,044
+       cells and 894 flops per PE (88,353 cells and 7,151 flops for a group
+       of eight, ``scripts/flow.sh unit scn_pe_group``), taken before the
+       INT8 sum moved to the ending boundary and the FP8 term delay lost its
+       hold muxes. The tree with those two changes has not been synthesized.
+   * - Top-level simulation time
+     - In one run of the 38 ``fmt_*``, ``conv_*``, ``attn_*``, ``preempt_*``
+       and ``utilization_*`` cases and the two new ones, three at a time on
+       the shared machine at a load average of about 20 on 8 cores, every
+       case passed, but each took 6 to 10 times the wall time listed in
+       ``dv/tests/case_seconds.txt`` and about three times that time in CPU
+       (``utilization_mxfp4_256`` 598 s, 214 s of CPU, against 74 s). The
+       share of the load and of the PE groups in this is not measured. The
+       simulation code of the 128 group instances was not folded by the
+       linker in that build, and the group ports are now kept for that.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
