@@ -315,14 +315,14 @@ Unit                   Parameters   Cells    Flops   Worst     Worst     Result
 ``scn_fault_ctr``      full         14,282   2,325   1,081.5   1,696.8   met
 ====================== ============ ======== ======= ========= ========= =======
 
-(2) Eight PEs and their shared span path, before the last two changes of
-section 4.1. (3) The unshared PE of the previous revision.
-
 (1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
 PE macros and the flops include them as sequential cells. The row was
 measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 ``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
 ``scripts/flow.sh synth`` does for the top.
+
+(2) Eight PEs and their shared span path, before the last two changes of
+section 4.1. (3) The unshared PE of the previous revision.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
@@ -533,26 +533,32 @@ unit was laid out.
 7.1 Size
 --------
 
-The array holds 1,024 PEs. The PE figures and the totals that follow from
-them are listed in the following table. No whole-design figure was
-measured in this revision (section 7.2).
+The array holds 1,024 PEs in 128 groups of eight. The PE figures and the
+totals that follow from them are listed in the following table. No
+whole-design figure was measured in this revision (section 7.2).
 
 ============================== ============ =========== ==========================================
 Item                           Cells        Flops       Measured by
 ============================== ============ =========== ==========================================
-``scn_pe``, one instance       22,449       2,029       ``scripts/flow.sh unit scn_pe``
-PEs of the array (1,024)       22,987,776   2,077,696   the row above times 1,024
+``scn_pe_group``, one instance 88,353       7,151       ``scripts/flow.sh unit scn_pe_group``
+PE groups of the array (128)   11,309,184   915,328     the row above times 128
+``scn_pe`` of the previous     22,449       2,029       ``scripts/flow.sh unit scn_pe``
+revision, one instance
+PEs of that revision (1,024)   22,987,776   2,077,696   the row above times 1,024
 ``scn_mac_array`` at 4 rows    28,557       6,043       ``synth`` with ``SCN_ABSTRACTS=scn_pe``
 with 128 PE macros                                      and ``SCN_PARAMS="ROWS 4"`` (section 4)
 ``scn_npu_top``                not known    not known   ``scripts/flow.sh synth``, stopped
 ============================== ============ =========== ==========================================
 
-At 22,449 cells per PE the array alone is about 23 million cells, over 300
-times the 60,000 cells that take about 18 GB to lay out on ASAP7. The flat
-design can therefore be neither timed nor laid out on this machine, and the
-top is synthesized and timed with the PE as an abstract (section 1). The
-PE cells cover 2,775 um2, so the 1,024 PEs hold 2.84 mm2 of cells. The
-abstract itself is 98 by 98 um, at the 30% utilization of unit builds.
+At 22,449 cells per PE the array alone was about 23 million cells, and at
+11,044 per PE it is about 11 million, still over 180 times the 60,000 cells
+that take about 18 GB to lay out on ASAP7. The flat design can therefore be
+neither timed nor laid out on this machine, and the top is synthesized and
+timed with the PE group as an abstract (section 1). The cells of a group
+cover 10,878 um2, so the 128 groups hold 1.39 mm2 of cells, against 2.84 mm2
+for the 1,024 unshared PEs (2,775 um2 each). The abstract of the unshared PE
+was 98 by 98 um, at the 30% utilization of unit builds, and the abstract of
+the group has not been cut.
 
 7.2 Synthesis run
 -----------------
