@@ -116,7 +116,7 @@ The following table lists every finding.
    * - DR-12
      - E2M1 with E4M3 scales per 16 and K ≡ 16 (mod 32), as in a 3×3 convolution over 16 or 48 channels. A lone last half closes 4 beats after the previous span, so two PEs of a group meet in one slot of the shared path, or the half reads an accumulator that is still being written.
      - high
-     - K is padded to a multiple of 32 in every format. A lone last half is followed by a zero half whose A and B scales are E4M3 0x00, which is finite and adds exactly zero before the span's one rounding. The CONV channel pitch is a multiple of 32, so a CONV over 16 or 48 channels ends every kernel position in such a zero half.
+     - K is padded to a multiple of 32 in every format. A lone last half is followed by a zero half whose A and B scales are E4M3 0x00, which is finite and adds exactly zero before the span's one rounding. The CONV channel pitch is a multiple of 32, so a CONV over 16 or 48 channels ends every kernel position in a half of zero weights, and its K is a multiple of 32.
      - Unit tests ``block_acc`` (halves of odd count in every column phase of a group, back to back) and ``mac_array``. Top-level cases ``fmt_nvfp4_k16_contexts`` (K = 48 and 80 beside INT8, MXFP4 and MXFP8 tiles of two other contexts) and ``conv_nvfp4_k16_contexts`` (16 and 48 channels beside INT8 and MXFP8 tiles of another context).
    * - DR-13
      - An MXFP4 tile of one context followed at once by an INT8 tile of another. If INT8 reaches the accumulator at a shallower depth than the last span update of the MXFP4 block, no exchange point lies after that update and before the first INT8 update, and unequal FP8 and E2M1 depths put two PEs of a group in one slot.
