@@ -113,8 +113,9 @@ its features and no known data corruption or hang.
        (``utilization_mxfp4_256`` 598 s, 214 s of CPU, against 74 s). The
        share of the load and of the PE groups in this is not measured. The
        simulation code of the 128 group instances was not folded by the
-       linker in that build. The group ports are now kept public in the top
-       build so that it can be, and no run has been made with that change.
+       linker in that build, because the group glue reads the array's nets.
+       Keeping the group ports public in the top build, as the PE ports are,
+       may let the linker fold it, and has not been tried.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.

@@ -31,11 +31,3 @@ public -module "scn_block_acc_path" -var "path_bacc_acc_valid"
 public -module "scn_block_acc_path" -var "path_bacc_acc"
 public -module "scn_block_acc_path" -var "path_bacc_exchange"
 
-// The group glue reads its own ports instead of the array's nets
-public -module "scn_pe_group" -var "west_group_a"
-public -module "scn_pe_group" -var "north_group_b"
-public -module "scn_pe_group" -var "group_east_a"
-public -module "scn_pe_group" -var "group_south_b"
-public -module "scn_pe_group" -var "arr_group_shift"
-public -module "scn_pe_group" -var "north_group_shadow"
-public -module "scn_pe_group" -var "group_south_shadow"
