@@ -30,4 +30,3 @@ public -module "scn_block_acc_path" -var "pe_path_acc"
 public -module "scn_block_acc_path" -var "path_bacc_acc_valid"
 public -module "scn_block_acc_path" -var "path_bacc_acc"
 public -module "scn_block_acc_path" -var "path_bacc_exchange"
-
