@@ -476,8 +476,11 @@ options, ``proc`` and ``stat -width`` on ``$dff`` cells (module memories
 excluded). The run of ``scripts/flow.sh unit scn_vector`` on the changed
 unit is given below.
 
-``scripts/flow.sh unit scn_vector`` has not yet completed on the changed
-unit, so its cells, flops, slack and worst paths are not known.
+The ``vector`` and ``vector_dwconv`` unit tests (``scripts/run_tests.sh
+vector vector_dwconv``) pass after each change, and ``scripts/lint.sh``
+passes on the changed unit. ``scripts/flow.sh unit scn_vector`` has not yet
+completed on the changed unit, so its cells, flops, slack and worst paths
+are not known.
 
 5. Failing paths
 ================
