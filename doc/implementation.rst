@@ -478,9 +478,15 @@ unit is given below.
 
 The ``vector`` and ``vector_dwconv`` unit tests (``scripts/run_tests.sh
 vector vector_dwconv``) pass after each change, and ``scripts/lint.sh``
-passes on the changed unit. ``scripts/flow.sh unit scn_vector`` has not yet
-completed on the changed unit, so its cells, flops, slack and worst paths
-are not known.
+passes on the changed unit. ``scripts/flow.sh unit scn_vector`` was run on
+the changed unit with the normal script (``SCN_SHARE`` unset). It got
+through both coarse runs, ``share`` included, and reached ABC after about
+10 minutes, where the baseline run needed about 14. It had mapped 25
+modules (the baseline run mapped 58) when it was stopped after 21 minutes
+to close the session, so the cells, flops, slack and worst paths of the
+changed unit are not known. The top-level ``vec_*`` and ``attn_*`` cases
+were not run on the changed unit, because no top-level build slot came
+free in time.
 
 5. Failing paths
 ================

@@ -81,6 +81,9 @@ its features and no known data corruption or hang.
        one input per row. Both need a function engine shared by the
        pipelines, with rows started on a common phase of eight cycles so
        that one multiplier and one adder can serve each row-rate function.
+       The changed unit was not synthesized to the end and its top-level
+       ``vec_*`` and ``attn_*`` cases were not run (implementation
+       document, section 4.2).
    * - Vector unit timing
      - The unit misses 2.5 ns before the changes with a worst setup slack of
        -1,299.4 ps (register to register -720.2 ps, hold -27.9 ps). Every
