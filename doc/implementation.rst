@@ -481,7 +481,7 @@ vector vector_dwconv``) pass after each change, and ``scripts/lint.sh``
 passes on the changed unit. ``scripts/flow.sh unit scn_vector`` was run on
 the changed unit with the normal script (``SCN_SHARE`` unset). It got
 through both coarse runs, ``share`` included, and reached ABC after about
-10 minutes, where the baseline run needed about 14. It had mapped 25
+10 minutes. It had mapped 25
 modules (the baseline run mapped 58) when it was stopped after 21 minutes
 to close the session, so the cells, flops, slack and worst paths of the
 changed unit are not known. The top-level ``vec_*`` and ``attn_*`` cases
