@@ -492,14 +492,17 @@ formal       at once                                 one proof at a time
 test         at once                                 top build on ``JOBS`` cores, unit tests
                                                      ``JOBS`` at a time beside it, then
                                                      ``JOBS`` cases at a time
-coverage     when the unit results of the test stage takes over their counts
-             are in
+coverage     when the unit results and the last     takes over their counts and the cover
+             top-level case of the test stage are   points of the cases
+             in
 mutants      when the unit results are in and the    ``JOBS / 2`` at a time, beside the cases
              top is built
 ============ ======================================= =========================================
 
 The test stage builds the unit tests with ``--coverage-line``, so that
-every unit test is built once per run. The mutant builds compile through
+every unit test is built once per run, and the top with
+``--coverage-user``, so that every case counts the cover points of section
+10.2. The mutant builds compile through
 the cache that the unit builds filled, and only the files that a mutant
 changes are compiled again.
 
@@ -767,6 +770,9 @@ The cap itself is checked on every cycle while it applies.
 10. Coverage
 ============
 
+10.1 Lines and branches
+-----------------------
+
 ``make coverage`` runs ``scripts/coverage.sh``. It builds every unit test
 and the top with Verilator ``--coverage-line``, which counts every statement
 block and both arms of every ``if``, ``case`` item and ``?:``. Each unit run
@@ -774,8 +780,8 @@ and each top-level case writes its own counts, and ``verilator_coverage``
 merges them and writes an lcov file. The script counts the lines (``DA``
 records) and branches (``BRDA`` records) of files under ``rtl/`` and prints
 both percentages, then ``PASS`` or ``FAIL`` for each against the required
-90%, and the closing line ``N passed, N failed``. Points that were never
-hit are listed in ``build/coverage/missed.txt``.
+90%. Points that were never hit are listed in
+``build/coverage/missed.txt``.
 
 Within ``make check`` the test stage builds the unit tests with
 ``--coverage-line`` (``COVERAGE=unit``), and the coverage stage takes over
@@ -787,9 +793,10 @@ By default the stage runs the unit tests only. Top-level cases named in
 ``COVERAGE_CASES`` (for example ``make coverage
 COVERAGE_CASES="gemm_single_tile_store mxfp4_square_64"``) add a coverage
 build of the full-size top, which takes about 18 minutes on an idle
-8-core machine, so CI leaves them out and its figure is that of the unit
-tests alone. Every unit test runs whole. A run that fails still counts when
-it wrote its counts, and a run stopped by an assertion writes none.
+8-core machine, so CI leaves them out and its line and branch figures are
+those of the unit tests alone. Every unit test runs whole. A run that fails
+still counts when it wrote its counts, and a run stopped by an assertion
+writes none.
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with a
 path pattern, an optional line range and the reason. An exclusion without a
@@ -802,3 +809,76 @@ Excluded                           Reason
                                    design, not design logic
 ``rtl/common/scn_common_binds.sv`` Bind statements of the common checkers only
 ================================== ==================================================
+
+10.2 Cover points
+-----------------
+
+The cover points of the test plan (section 2.7) are ``cover property``
+statements of the testbench module ``tb_cover``. The top build of ``make
+test`` is always built with ``--coverage-user``, which counts them and the
+``cover property`` lines of the RTL checkers but adds no line or branch
+counters, and every case writes its counts to
+``build/top/<case>/coverage.dat``. Each case also records a stamp of the top
+build, its case spec, the model and the seed (``scripts/run_tests.sh
+--case-stamp <case>``).
+
+After the line and branch figures, the coverage stage takes the counts of
+every case of ``TOP_TESTS`` whose stamp is that of the current tree, runs the
+other cases first with ``scripts/run_tests.sh``, and merges the counts with
+``verilator_coverage --write``. It then prints one ``POINT`` line per point
+with its count. A point of ``tb_cover`` is named by its label. A ``cover
+property`` of an RTL checker is named by its file and line, summed over the
+instances of its checker, with the number of instances that hit it. A case
+stopped by an assertion writes no counts, and its name is printed.
+
+A point without a hit fails as ``cover <point>`` unless
+``dv/cover_waivers.txt`` lists it with a reason, or ``dv/known_failing.txt``
+lists ``cover <point>``, which reports it as known failing. A waiver without
+a reason fails the stage. When every point is hit or waived, the stage
+prints ``PASS cover_points``. With ``COVERAGE_CASES`` the points of those
+cases are printed but not judged, because the other cases did not run.
+
+Within ``make check`` the coverage stage starts when the test stage has
+written ``build/top/done`` after its last case, so it takes over every case.
+The waivers are listed in the following table.
+
+=========================== ========================================================
+Point                       Reason
+=========================== ========================================================
+``resp_mem_read_exokay``,   The block issues no exclusive access (AxLOCK is 0), so
+``resp_mem_write_exokay``   no memory returns EXOKAY to it
+``resp_host_read_exokay``,  AXI4-Lite has no exclusive access, and the host port
+``resp_host_write_exokay``  answers with OKAY, SLVERR or DECERR
+``resp_host_read_slverr``   Register reads return OKAY or DECERR only (interface
+                            specification, section 2.1)
+=========================== ========================================================
+
+10.3 Results
+------------
+
+The figures of the following table were measured by ``scripts/coverage.sh``
+(the script behind ``make coverage``) with ``SEED`` 1, run alone, so that it
+built and ran every unit test on its own coverage builds.
+
+=================================== ================================ ======================
+Measure                             Figure                           Command
+=================================== ================================ ======================
+Lines of ``rtl/``, unit tests       99.3% (6,861 of 6,908)           ``make coverage``
+Branches of ``rtl/``, unit tests    95.2% (8,809 of 9,251)           ``make coverage``
+=================================== ================================ ======================
+
+The cover points have no figure yet. The top build with ``tb_cover`` and
+``--coverage-user`` got a shared build slot only shortly before this tree
+was handed over, so no top-level case had run on it and the coverage stage
+has not merged or judged a single count of a case. Before that, a
+Verilator build of ``tb_cover`` alone with ``--coverage-user`` wrote all
+114 points, and the coverage stage took over two runs of it as cases,
+merged them, printed every point with its count, waived the ten points of
+``dv/cover_waivers.txt`` and failed on the other 103 without a hit. The
+line and branch coverage of top-level cases (``COVERAGE_CASES``, about 18
+minutes of build on an idle machine) was not run.
+
+The extra cost of the cover points in CI was not measured. The top build
+gains the 114 points of ``tb_cover`` and the ``cover property`` lines of
+the checkers, the test stage gains seven short cases, and the coverage
+stage now starts after the last case and merges one small file per case.

@@ -122,7 +122,7 @@ The following results were measured with the make target named in each row.
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
-| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.2% and 95.6% | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.2% | `make coverage` |
 | Formal proofs (partition, DMA windows and read steering, scheduler bound) | pass | 4 of 4 | `make formal` |
 | Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s | binary of `make test`, run alone |
 
