@@ -22,7 +22,8 @@ Target       Script                       Checks
 ``elab``     ``scripts/elab.sh``          Yosys elaboration of every shipped build
 ``formal``   ``scripts/formal.sh``        SymbiYosys proofs
 ``mutants``  ``scripts/mutants_run.sh``   One-line RTL faults from the mutant table
-``coverage`` ``scripts/coverage.sh``      Line and branch coverage of ``rtl/``
+``coverage`` ``scripts/coverage.sh``      Line and branch coverage of ``rtl/``, cover
+                                          points of the top-level cases
 ``check``    ``scripts/check.sh``         All six stages above
 ============ ============================ =============================================
 

@@ -101,8 +101,8 @@ make check
 It runs `make lint` (Verible format, Verilator `-Wall` and slang on the
 shipped build), `make test` (unit tests, reference-model tests and top-level
 cases), `make elab` (Yosys latch, loop and driver checks), `make formal`
-(SymbiYosys proofs), `make mutants` and `make coverage` side by side, and
-prints `N passed, N failed`. A test listed in `dv/known_failing.txt` is
+(SymbiYosys proofs), `make mutants` and `make coverage` (line, branch and
+cover-point coverage) side by side, and prints `N passed, N failed`. A test listed in `dv/known_failing.txt` is
 reported as known failing and does not fail the check. The reference model
 needs numpy, ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into
 `build/venv`. The unit and mutant builds compile through ccache, which
