@@ -37,10 +37,10 @@ its features and no known data corruption or hang.
        allows 8 cycles for that path on top of the 8 cycles of the settings
        rule (it measured 4 cycles after the write response).
    * - Cover points not yet counted
-     - The top build with the cover points and the seven cases added for
-       them (test plan, section 2.7) have not run, so no cover point has a
-       count, the coverage stage has not judged them, and the new cases may
-       fail. The line and branch coverage over top-level cases
+     - The run of every case on the top build with the cover points had
+       not ended when this tree was handed over, so the coverage stage has
+       not judged the points, and three of the seven cases added for them
+       (test plan, section 2.7) have not run. The line and branch coverage over top-level cases
        (``COVERAGE_CASES``) was not run either.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before

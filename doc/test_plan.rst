@@ -682,8 +682,11 @@ could reach but none does yet is listed in ``dv/known_failing.txt`` as
 ``cover <point>`` and in the known-issues list.
 
 The cases of the following table were added for cover points that no other
-case reached. The model expands each of them, but none has run on the
-top yet (section 4).
+case reached. In the first minutes of a run of ``scripts/run_tests.sh``
+with ``SEED`` 1 on the build with the cover points, ``fault_store_errors``,
+``fault_tile_in_array``, ``fault_while_saving`` and ``fault_while_restoring``
+passed. The other three had not ended when this tree was handed over
+(section 4).
 
 =========================== ============================================== ===========================================
 Case                        Shows                                          Cover points
@@ -815,11 +818,10 @@ not run again.
 
 The following gaps remain.
 
-* The counted cover points of section 2.7 and the seven cases added for
-  them have not run on the top. The top build with ``tb_cover`` and
-  ``--coverage-user`` waited for a shared build slot and did not start
-  before this tree was handed over, so no point has a count yet and the
-  new cases may still fail.
+* The counted cover points of section 2.7 have not been judged. The top
+  build with ``tb_cover`` and ``--coverage-user`` ended only minutes before
+  this tree was handed over, so the run of all cases on it, and with it
+  ``make coverage``, had not ended.
 
 * The loaded runs of ``iso_hp_mxfp8_64_lp_attn`` are rung at the commit of
   one ATTN context's S tile, but the blocks of the other ATTN contexts fall

@@ -869,9 +869,9 @@ Branches of ``rtl/``, unit tests    95.2% (8,809 of 9,251)           ``make cove
 =================================== ================================ ======================
 
 The cover points have no figure yet. The top build with ``tb_cover`` and
-``--coverage-user`` got a shared build slot only shortly before this tree
-was handed over, so no top-level case had run on it and the coverage stage
-has not merged or judged a single count of a case. Before that, a
+``--coverage-user`` ended only minutes before this tree was handed over,
+so the coverage stage has not merged or judged the counts of a whole
+run. Before that, a
 Verilator build of ``tb_cover`` alone with ``--coverage-user`` wrote all
 114 points, and the coverage stage took over two runs of it as cases,
 merged them, printed every point with its count, waived the ten points of
