@@ -28,10 +28,10 @@ its features and no known data corruption or hang.
        exact, but the array idles during such a turn. The cost of a switch
        with a restore is bounded (interface specification, section 6.11).
    * - Cover points not yet counted
-     - The top build with the cover points and the seven cases added for
-       them (test plan, section 2.7) have not run, so no cover point has a
-       count, the coverage stage has not judged them, and the new cases may
-       fail. The line and branch coverage over top-level cases
+     - The run of every case on the top build with the cover points had
+       not ended when this tree was handed over, so the coverage stage has
+       not judged the points, and three of the seven cases added for them
+       (test plan, section 2.7) have not run. The line and branch coverage over top-level cases
        (``COVERAGE_CASES``) was not run either.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before

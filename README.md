@@ -101,8 +101,8 @@ make check
 It runs `make lint` (Verible format, Verilator `-Wall` and slang on the
 shipped build), `make test` (unit tests, reference-model tests and top-level
 cases), `make elab` (Yosys latch, loop and driver checks), `make formal`
-(SymbiYosys proofs), `make mutants` and `make coverage` side by side, and
-prints `N passed, N failed`. A test listed in `dv/known_failing.txt` is
+(SymbiYosys proofs), `make mutants` and `make coverage` (line, branch and
+cover-point coverage) side by side, and prints `N passed, N failed`. A test listed in `dv/known_failing.txt` is
 reported as known failing and does not fail the check. The reference model
 needs numpy, ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into
 `build/venv`. The unit and mutant builds compile through ccache, which
@@ -133,7 +133,7 @@ The following results were measured with the make target named in each row.
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
-| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.2% and 95.6% | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.2% | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s | binary of `make test`, run alone |
 
