@@ -506,27 +506,73 @@ Unit                   Worst path                                     Slack
 6. Layout
 =========
 
-``scn_ctx_sched`` was taken through the layout flow with ``scripts/flow.sh
-pnr scn_ctx_sched`` at full size. The core is kept at 30% utilization and
-pins may sit on every track, because the unit has 4,427 pins on about
-1,550 um² of cells. At 45% utilization and the default pin spacing the pins
-did not fit on the die edge. The figures after each stage are listed in the
-following table. Slack is the worst over both corners, in picoseconds.
+Each unit is placed and routed by ``scripts/flow.sh pnr <top>``, which runs
+the flow's ``finish`` target and then ``scripts/pnr_report.py``. The report
+takes the cells, the worst setup and hold slack at each corner and the
+unrouted nets from ``syn/layout_timing.tcl``, which loads the final database
+with the parasitics extracted by the finish step. Area and utilization come
+from the flow's finish metrics, the DRC count from its detailed routing
+metrics and the wall time and peak memory from the step logs. A missing
+report, an unparsed line or estimated instead of extracted parasitics fails
+the unit, and so do negative slack, a DRC violation and an unrouted net.
 
-====================== ============ ============ ============ ================
-Stage                  Instances    Setup slack  Hold slack   Other
-====================== ============ ============ ============ ================
-Detailed placement     13,649       -34.7        -11.5        31.8% utilized
-Clock tree synthesis   14,847       126.3        0.0
-Global routing         14,847       45.5         1.8          no antenna
-                                                              violation
-====================== ============ ============ ============ ================
+Unit builds have thousands of pins on small cores, so the core is kept at
+30% utilization and pins may sit on every track. ``scn_fault_ctr`` has 6,837
+pins on 2,054 um² of cells, and at 30% its die edge held only 6,768 pin
+positions, so it is laid out at 20%.
 
-The negative slack after placement is repaired by the timing repair of the
-clock tree stage. Detailed routing was started but stopped by the run's
-time limit during its first iteration, so routed DRC, the final timing at
-both corners and the ``finish`` stage are not known for this unit. No other
-unit was laid out.
+6.1 Results
+-----------
+
+The layouts are listed in the following table. Cells leave out fill and
+tap cells. Slack is in picoseconds, and the wall time is the sum
+of the flow steps on a machine at a load average of 10 to 35.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 36 26
+
+   * - Unit
+     - Size, core utilization, reset
+     - Result
+     - Command
+   * - ``scn_fault_ctr``
+     - full, 30%, reset not timed
+     - stopped in pin placement after 6 min (PPL-0024, 6,837 pins for
+       6,768 positions)
+     - ``BUILD=build/syn scripts/flow.sh pnr scn_fault_ctr`` on the
+       previous revision
+   * - ``scn_fault_ctr``
+     - full, 20%, reset timed
+     - running at 09:00 UTC in detailed routing. After global routing
+       22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
+       978.6 ps and hold slack 0.5 ps over both corners, no antenna
+       violation
+     - ``BUILD=build/syn scripts/flow.sh pnr scn_fault_ctr``
+   * - ``scn_ctx_sched``
+     - full, 30%, reset not timed
+     - running at 09:00 UTC in detailed routing. After global routing
+       31,484 instances, 3,421 um², 33.5% utilized, worst setup slack
+       -4.9 ps (two ``deficit_q`` endpoints) and hold slack 1.5 ps, no
+       antenna violation
+     - ``BUILD=build/syn2 scripts/flow.sh pnr scn_ctx_sched`` on the
+       previous revision
+   * - ``scn_host_if``
+     - full, 30%, reset timed
+     - not started, queued behind ``scn_fault_ctr`` because at most two
+       layouts run on the machine at a time
+     - ``BUILD=build/syn scripts/flow.sh pnr scn_host_if``
+
+
+The figures after global routing come from the flow's metrics of that
+step, which time with estimated parasitics and report the worst slack over
+both corners. They are not a layout result. The previous revision's runs
+used the constraint file before the reset of a unit was timed (section 2).
+The timing repair of the ``scn_ctx_sched`` run closed the ``deficit_q``
+path of the deficit round-robin from -94.9 ps to -4.0 ps and then stopped
+with two endpoints failing. That path runs from ``deficit_q`` through the
+credit subtract and the round skip back to ``deficit_q`` (51 cells, 182.3 ps
+of slack after synthesis with ideal clocks, section 5).
 
 7. Whole design
 ===============

@@ -85,14 +85,34 @@ its features and no known data corruption or hang.
    * - Synthesis and layout of the whole design
      - ``make synth`` of the full design, with the PE as an abstract, spent
        83 minutes in its first coarse pass on a loaded machine (45 of them
-       in ``SHARE``) and then stopped on a log-format error of a diagnostic
-       flag that is not in the configuration. The second coarse pass, ABC
-       and timing were not reached, so the top's cells, flops and slack are
-       unknown. The reduced-array fallback does not elaborate, because the
+       in ``SHARE``) and then stopped because Yosys time stamps (``-t``)
+       garbled the module names that the flow reads back. The configuration
+       now sets ``YOSYS_FLAGS`` itself, but the top has not been run again,
+       so its cells, flops and slack are unknown. The reduced-array fallback does not elaborate, because the
        vector unit and the quantizer require 32 rows and lanes. The array
        alone is about 23 million cells (1,024 PEs of 22,449 cells,
        ``scripts/flow.sh unit scn_pe``), which this machine cannot lay out
-       flat. ``make pnr`` has not completed detailed routing on any unit.
+       flat.
+   * - Units past 40,000 cells in ``make pnr``
+     - ``scn_cmd_proc`` (248,252 cells), ``scn_dma`` (252,095),
+       ``scn_quantizer`` (392,424) and ``scn_vector`` (2,987,971) have no
+       reduced size in ``scripts/flow.sh``, so ``make pnr`` would lay them out
+       at full size, which this machine cannot do (60,000 cells take about
+       18 GB). None of them was laid out.
+   * - Paths between units
+     - Each unit build times only its own side of a path between two units
+       against the port budgets of the microarchitecture document (section
+       4.1). The scratchpad grant is combinational in the request cycle, so
+       the path from a requester's flop through the bank arbitration to the
+       requester's ready logic is timed whole only in a build of the top,
+       which has not been laid out.
+   * - Gate-level simulation
+     - ``make gls`` checks the reset of four unit netlists from X
+       (``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if``,
+       ``scn_cmd_proc``). The other units have no full-size netlist. Icarus
+       ignores the specify blocks of the ASAP7 cell models and no delays are
+       annotated, so the simulations have zero delay. The top-level case
+       runs in Verilator, which has no X, so it checks function only.
    * - PE size
      - The PE grew from 6,872 to 22,449 cells when the FP8 and E4M3-scaled
        paths were added. Its wide stages are fully pipelined although a span
