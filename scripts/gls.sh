@@ -40,8 +40,9 @@ find_netlists() {
   mkdir -p "$OUT"
   for top in "${UNITS[@]}"; do
     if ! file=$(netlist "$top"); then
-      echo "$top: no netlist, synthesizing"
-      BUILD=$ROOT/build/syn scripts/flow.sh unit "$top" >/dev/null || return 1
+      echo "$top: no netlist, synthesizing" >&2
+      mkdir -p "$ROOT/build/syn"
+      BUILD=$ROOT/build/syn scripts/flow.sh unit "$top" >&2 || return 1
       file=$(GLS_BUILDS=$ROOT/build/syn netlist "$top") || return 1
     fi
     mkdir -p "$OUT/netlists"
