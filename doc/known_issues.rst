@@ -112,7 +112,9 @@ its features and no known data corruption or hang.
        ``scn_cmd_proc``). The other units have no full-size netlist. Icarus
        ignores the specify blocks of the ASAP7 cell models and no delays are
        annotated, so the simulations have zero delay. The top-level case
-       runs in Verilator, which has no X, so it checks function only.
+       runs in Verilator, which has no X, so it checks function only. The
+       target takes any netlist that it finds in the build folders and does
+       not check that it was made from the present RTL.
    * - PE size
      - The PE grew from 6,872 to 22,449 cells when the FP8 and E4M3-scaled
        paths were added. Its wide stages are fully pipelined although a span

@@ -870,3 +870,28 @@ engine, the scratchpad, the stager, the array, the vector unit and the
 quantizer were not checked, because none exists at full size. Icarus
 ignores the specify blocks of the cell models, so the simulation has zero
 delay and checks no timing.
+
+11.2 Top-level case
+-------------------
+
+``scripts/gls.sh top`` runs one top-level case (``gemm_single_tile_store``
+unless named) through ``scripts/run_tests.sh`` with a file list of its own.
+The list is the testbench's (``dv/tb/tb_top.f``) with the modules of each
+unit that has a netlist replaced by the netlist and the cell and macro
+models, and with that unit's checkers left out, because they bind to
+internal signals. The unit's packages stay, because the testbench and the
+other units import them.
+
+The testbench is built with Verilator, which was found to take the ASAP7
+cell models. Verilator 5.052 compiles their UDP tables and ignores their
+specify blocks, and a flop of the sequential library built alone followed
+its data and reset inputs. Icarus cannot build the testbench, because it
+refuses its concurrent assertions and unpacked structs. Verilator has two
+states, so the top-level case checks function from a random initial state,
+and the check from X is the Icarus step of section 11.1.
+
+The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` and
+``scn_cmd_proc`` take part, each the synthesized netlist of section 11.1.
+The DMA engine and the scratchpad have no full-size netlist and stay RTL,
+with the rest of the design. The run was still building at 09:00 UTC, so no
+result is recorded yet.
