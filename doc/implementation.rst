@@ -524,9 +524,8 @@ positions, so it is laid out at 20%.
 6.1 Results
 -----------
 
-The layouts are listed in the following table. Cells leave out fill and
-tap cells. Slack is in picoseconds, and the wall time is the sum
-of the flow steps on a machine at a load average of 10 to 35.
+The layouts are listed in the following table. They ran on a machine at a
+load average of 10 to 35.
 
 .. list-table::
    :header-rows: 1
@@ -562,7 +561,6 @@ of the flow steps on a machine at a load average of 10 to 35.
      - not started, queued behind ``scn_fault_ctr`` because at most two
        layouts run on the machine at a time
      - ``BUILD=build/syn scripts/flow.sh pnr scn_host_if``
-
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over
