@@ -543,15 +543,16 @@ load average of 10 to 35.
        previous revision
    * - ``scn_fault_ctr``
      - full, 20%, reset timed
-     - running at 09:00 UTC in detailed routing. After global routing
-       22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
+     - running at 09:21 UTC in the second iteration of detailed routing
+       (4,438 violations after the first, which the later iterations
+       repair). After global routing 22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
        978.6 ps and hold slack 0.5 ps over both corners, no antenna
        violation
      - ``BUILD=build/syn scripts/flow.sh pnr scn_fault_ctr``
    * - ``scn_ctx_sched``
      - full, 30%, reset not timed
-     - running at 09:00 UTC in detailed routing. After global routing
-       31,484 instances, 3,421 um², 33.5% utilized, worst setup slack
+     - running at 09:21 UTC in the first iteration of detailed routing.
+       After global routing 31,484 instances, 3,421 um², 33.5% utilized, worst setup slack
        -4.9 ps (two ``deficit_q`` endpoints) and hold slack 1.5 ps, no
        antenna violation
      - ``BUILD=build/syn2 scripts/flow.sh pnr scn_ctx_sched`` on the
