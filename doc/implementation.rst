@@ -695,9 +695,8 @@ positions, so it is laid out at 20%.
 6.1 Results
 -----------
 
-The layouts are listed in the following table. Cells leave out fill and
-tap cells. Slack is in picoseconds, and the wall time is the sum
-of the flow steps on a machine at a load average of 10 to 35.
+The layouts are listed in the following table. They ran on a machine at a
+load average of 10 to 35.
 
 .. list-table::
    :header-rows: 1
@@ -715,15 +714,16 @@ of the flow steps on a machine at a load average of 10 to 35.
        previous revision
    * - ``scn_fault_ctr``
      - full, 20%, reset timed
-     - running at 09:00 UTC in detailed routing. After global routing
-       22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
+     - running at 09:21 UTC in the second iteration of detailed routing
+       (4,438 violations after the first, which the later iterations
+       repair). After global routing 22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
        978.6 ps and hold slack 0.5 ps over both corners, no antenna
        violation
      - ``BUILD=build/syn scripts/flow.sh pnr scn_fault_ctr``
    * - ``scn_ctx_sched``
      - full, 30%, reset not timed
-     - running at 09:00 UTC in detailed routing. After global routing
-       31,484 instances, 3,421 um², 33.5% utilized, worst setup slack
+     - running at 09:21 UTC in the first iteration of detailed routing.
+       After global routing 31,484 instances, 3,421 um², 33.5% utilized, worst setup slack
        -4.9 ps (two ``deficit_q`` endpoints) and hold slack 1.5 ps, no
        antenna violation
      - ``BUILD=build/syn2 scripts/flow.sh pnr scn_ctx_sched`` on the
@@ -733,7 +733,6 @@ of the flow steps on a machine at a load average of 10 to 35.
      - not started, queued behind ``scn_fault_ctr`` because at most two
        layouts run on the machine at a time
      - ``BUILD=build/syn scripts/flow.sh pnr scn_host_if``
-
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over
