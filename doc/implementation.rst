@@ -543,9 +543,10 @@ load average of 10 to 35.
        previous revision
    * - ``scn_fault_ctr``
      - full, 20%, reset timed
-     - running at 09:21 UTC in the second iteration of detailed routing
-       (4,438 violations after the first, which the later iterations
-       repair). After global routing 22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
+     - stopped after 2 h 7 min. The out-of-memory killer ended detailed
+       routing after 58 min, with the router at 8.0 GB and 4,438
+       violations left after its first iteration. After global routing
+       22,475 instances, 2,524 um², 25.9% utilized, worst setup slack
        978.6 ps and hold slack 0.5 ps over both corners, no antenna
        violation
      - ``BUILD=build/syn scripts/flow.sh pnr scn_fault_ctr``
@@ -559,8 +560,8 @@ load average of 10 to 35.
        previous revision
    * - ``scn_host_if``
      - full, 30%, reset timed
-     - not started, queued behind ``scn_fault_ctr`` because at most two
-       layouts run on the machine at a time
+     - started at 09:08 UTC and ended by a termination signal from outside
+       the flow at 09:21 UTC during global placement, so no figure exists
      - ``BUILD=build/syn scripts/flow.sh pnr scn_host_if``
 
 The figures after global routing come from the flow's metrics of that

@@ -99,6 +99,17 @@ its features and no known data corruption or hang.
        reduced size in ``scripts/flow.sh``, so ``make pnr`` would lay them out
        at full size, which this machine cannot do (60,000 cells take about
        18 GB). None of them was laid out.
+   * - Unit layouts not completed
+     - No unit has been routed to the end. ``scn_fault_ctr`` failed twice:
+       its pins did not fit the die at 30% utilization, and at 20% the
+       detailed router was ended by the out-of-memory killer at 8.0 GB with
+       4,438 violations after its first iteration. Its best figures are
+       those after global routing (978.6 ps setup, 0.5 ps hold, worst over
+       both corners). The ``scn_ctx_sched`` run on the previous constraint
+       file left two ``deficit_q`` endpoints at -4.0 ps after the repair of
+       global routing and was still routing. The ``scn_host_if`` layout was
+       ended during placement. Commands and figures are in the
+       implementation document, section 6.1.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section

@@ -893,5 +893,6 @@ and the check from X is the Icarus step of section 11.1.
 The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` and
 ``scn_cmd_proc`` take part, each the synthesized netlist of section 11.1.
 The DMA engine and the scratchpad have no full-size netlist and stay RTL,
-with the rest of the design. The run was still building at 09:21 UTC, with
-its Verilator pass at 45 minutes and 5.1 GB, so no result is recorded yet.
+with the rest of the design. The one run was ended by a termination signal
+from outside the run at 09:21 UTC during its Verilator pass, after 45
+minutes at up to 5.1 GB, so the top-level case has no result.
