@@ -107,18 +107,21 @@ reported as known failing and does not fail the check. The reference model
 needs numpy, ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into
 `build/venv`. The unit and mutant builds compile through ccache, which
 `.ci/run` installs with apt-get when it is missing.
-`make synth`, `make pnr` and `make gls` run outside CI, from one flow
-configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`).
-`make synth` synthesizes and times the full `scn_npu_top` with the PE taken as
-an abstract. `make pnr` places and routes each unit, with `scn_spad` at 4
-banks, `scn_mac_array` at 4 rows and `scn_operand_stager` at 8 by 8
-(`scripts/flow.sh`). `scn_cmd_proc`, `scn_dma`, `scn_quantizer` and
-`scn_vector` are past 40,000 cells at full size and have no reduced size yet
-(see the known issues). `scripts/pnr_report.py` fails a unit with negative
+`make synth`, `make pnr`, `make gls` and `make pe-chk` run outside CI, from
+one flow configuration (`syn/config.mk`) and one constraint file
+(`syn/constraint.sdc`). `make synth` synthesizes and times the full
+`scn_npu_top` with the PE group (`scn_pe_group`) taken as an abstract.
+`make pnr` places and routes each unit, with `scn_spad` at 4 banks,
+`scn_mac_array` at 4 rows and `scn_operand_stager` at 8 by 8
+(`scripts/flow.sh`), and `scripts/pnr_report.py` fails a unit with negative
 setup or hold slack at the slow or fast corner, a router DRC violation or an
 unrouted net. `make gls` checks in Icarus that each unit netlist leaves reset
 with its control outputs known, then runs `gemm_single_tile_store` with the
-unit netlists in place of their RTL.
+unit netlists in place of their RTL. `make pe-chk` runs one top-level case
+with the PE checkers bound. Which of these runs have completed, and with
+what result, is recorded in the implementation and verification documents.
+No whole-design synthesis and no layout has completed yet (see the known
+issues).
 
 ## Measured results
 
