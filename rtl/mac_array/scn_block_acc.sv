@@ -152,11 +152,7 @@ module scn_block_acc
     return (fmt == ELEM_E5M2) ? E5m2Lsb : E4m3Lsb;
   endfunction
 
-  // E4M3 scale significand and exponent, subnormals at exponent one
-  function automatic logic [3:0] e4m3_sig(input logic [6:0] code);
-    return {code[6:3] != 4'd0, code[2:0]};
-  endfunction
-
+  // E4M3 scale exponent, subnormals at exponent one
   function automatic logic [3:0] e4m3_exp(input logic [6:3] code);
     return (code[6:3] == 4'd0) ? 4'd1 : code[6:3];
   endfunction
@@ -416,6 +412,7 @@ module scn_block_acc
   // combined B significand as four 13-bit digits, one digit per cycle. An
   // E8M0-scaled span is one token with the single digit one.
   logic                               tok_close_p2;
+  logic        [                 3:0] a_sig_p2;
   logic signed [                 4:0] a_factor_p2;
   logic signed [         ScaledW-1:0] tok_scaled_q;
   logic        [Digits*DigitBits-1:0] tok_sig_q;
@@ -426,11 +423,15 @@ module scn_block_acc
   logic        [                 1:0] part_q;
   logic                               part_active_q;
 
+  // The significand is formed outside the function, because Verilator keeps
+  // the argument of a function called in a continuous assignment as a member
+  // of each instance, which stops the top build from folding the PE copies
   assign tok_close_p2 = unit_close_p2 && (beat_kind_p2 != KIND_FP8);
+  assign a_sig_p2 = {scale_a_q[6:3] != 4'd0, scale_a_q[2:0]};
   assign a_factor_p2 = (scale_a_q[7] ^ scale_b_sign_q) ? -$signed(
-      {1'b0, e4m3_sig(scale_a_q[6:0])}
+      {1'b0, a_sig_p2}
   ) : $signed(
-      {1'b0, e4m3_sig(scale_a_q[6:0])}
+      {1'b0, a_sig_p2}
   );
 
   always_ff @(posedge clk) begin
