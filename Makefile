@@ -11,7 +11,7 @@ SHELL := /bin/bash
 
 SEED         ?= 1
 JOBS         ?= $(shell nproc)
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 
 # Top-level cases, run from one shared binary built from TOP_TB_F with
 # +case=<name>

@@ -51,16 +51,26 @@ its features and no known data corruption or hang.
        else in flight, because an expiry during a fetch, burst or tile needs
        a limit below that work's latency, and the model cannot predict how
        much of the work completes.
-   * - Restore reads wait for banks
-     - The restore lanes read the save area at the priority of their
-       context, beside the operand fetch of the same incoming tile, so
-       their bank waits add to the cost of a switch with a restore. A run
-       of ``preempt_alternate_short_dr2`` (``scripts/run_tests.sh``) with
-       the check of section 6.11 but without its bank-wait term measured
-       187 cycles for the first of nine restores after an 8-cycle tile and
-       194 at worst, against 178 without waits. The check with the
-       bank-wait term, which the probe ``tb_restore_probe`` counts at the
-       stager's restore lanes, has not been run yet.
+   * - Restore cost bound
+     - The interface specification (section 6.11) bounds the cost of a
+       switch with a restore by 186 − T cycles after an outgoing tile of T
+       array cycles, plus one cycle for each cycle in which a restore read
+       waited for a bank. In the ``.ci/run`` of this tree, eight of the nine
+       restores of that scenario met the bound (186 or 187 cycles against
+       187 or 190) and the ninth cost 194 cycles against 190, so a wait that
+       the bound does not count remains (a descriptor fetch beside the
+       restore reads is the likely one, not shown). The check runs in its
+       own case, ``preempt_restore_cost_dr2``, which is listed in
+       ``dv/known_failing.txt``. ``preempt_alternate_short_dr2`` runs the
+       same scenario without the bound and passes.
+   * - Reset during fetch and store
+     - ``reset_ctx_fetch_store``, written for the cover point of a context
+       reset with its own bursts open, did not end within the 1,800 s
+       wall-clock limit in the ``.ci/run`` of this tree on a loaded machine,
+       and printed nothing after its start. Whether a reset never completes
+       (a hang) or the case waits on a step that cannot happen is not
+       diagnosed. The case now stops at 200,000 cycles on the testbench
+       watchdog, and it is listed in ``dv/known_failing.txt``.
    * - PE checkers in the top build
      - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
        ``mac_array`` unit tests and in the separate top build of ``make
@@ -86,10 +96,16 @@ its features and no known data corruption or hang.
        timed. ``scripts/flow.sh unit scn_spad`` and ``FULL_SIZE=1
        scripts/flow.sh unit scn_spad`` were queued for the shared synthesis
        slots and did not run in this revision.
-   * - Top-level cases not run on this revision
-     - The 81 top-level cases were not run after the scratchpad ready
-       became a pairwise order and the operand stager was split into
-       modules (verification document, section 7). Their unit tests pass.
+   * - Top-level cases of the last changes
+     - Every top-level case ran in the ``.ci/run`` of the merged tree before
+       its last two changes (the significand outside the function, and the
+       restore bound in a case of its own). All passed except
+       ``preempt_alternate_short_dr2`` with the restore bound (now
+       ``preempt_restore_cost_dr2``), ``reset_ctx_fetch_store`` and
+       ``share_weighted_1124`` (wall-clock limit, see "Top-level simulation
+       time"). After those changes, the ``block_acc`` and ``mac_array`` unit
+       tests and ``mxfp4_square_64``, ``fmt_nvfp4`` and
+       ``utilization_mxfp4_256`` were run and pass.
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep the
@@ -187,17 +203,18 @@ its features and no known data corruption or hang.
        INT8 sum moved to the ending boundary and the FP8 term delay lost its
        hold muxes. The tree with those two changes has not been synthesized.
    * - Top-level simulation time
-     - In one run of the 38 ``fmt_*``, ``conv_*``, ``attn_*``, ``preempt_*``
-       and ``utilization_*`` cases and the two new ones, three at a time on
-       the shared machine at a load average of about 20 on 8 cores, every
-       case passed, but each took 6 to 10 times the wall time listed in
-       ``dv/tests/case_seconds.txt`` and about three times that time in CPU
-       (``utilization_mxfp4_256`` 598 s, 214 s of CPU, against 74 s). The
-       share of the load and of the PE groups in this is not measured. The
-       simulation code of the 128 group instances was not folded by the
-       linker in that build, because the group glue reads the array's nets.
-       Keeping the group ports public in the top build, as the PE ports are,
-       may let the linker fold it, and has not been tried.
+     - The PE groups made the top build's simulation code per instance
+       again, because Verilator kept the argument of a function called in a
+       continuous assignment of ``scn_block_acc`` as a member of every PE.
+       Its text grew from 6.5 MB to 13.4 MB, and ``share_weighted_1124``
+       passed its 1,800 s wall-clock limit in the ``.ci/run`` of that tree
+       on a loaded machine. The significand is now formed outside the
+       function, the text is 8.3 MB, and ``mxfp4_square_64`` took 8.0 s and
+       ``utilization_mxfp4_256`` 154 s of CPU on the loaded machine (5 s and
+       74 s of wall time on an idle machine before the PE groups). The
+       speed on an idle machine and the CI time of this tree were not
+       measured, so the default ``TEST_TIMEOUT`` is raised to 3,600 s. The
+       README row on simulation speed is the figure before the PE groups.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.

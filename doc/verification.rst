@@ -115,7 +115,7 @@ Result       Condition
 ============ ===================================================================
 PASS         Exit code 0, the PASS line present and no FAIL line
 FAIL         A FAIL line, a non-zero exit code, no PASS line, or a wall-clock
-             timeout (``TEST_TIMEOUT``, default 1,800 s)
+             timeout (``TEST_TIMEOUT``, default 3,600 s)
 NOBUILD      Verilator or the C++ build failed, counted as FAIL
 KNOWN-FAIL   A failing test listed in ``dv/known_failing.txt``
 ============ ===================================================================

@@ -138,7 +138,7 @@ The following results were measured with the make target named in each row.
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
 | Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.2% | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
-| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s | binary of `make test`, run alone |
+| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s before the PE groups, not measured on an idle machine since (known issues) | binary of `make test`, run alone |
 
 Every top-level case and the known failures are listed in
 [doc/test_plan.rst](doc/test_plan.rst) and
