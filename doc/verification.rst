@@ -1085,6 +1085,6 @@ and the check from X is the Icarus step of section 11.1.
 The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` and
 ``scn_cmd_proc`` take part, each the synthesized netlist of section 11.1.
 The DMA engine and the scratchpad have no full-size netlist and stay RTL,
-with the rest of the design. The one run was ended by a termination signal
-from outside the run at 09:21 UTC during its Verilator pass, after 45
-minutes at up to 5.1 GB, so the top-level case has no result.
+with the rest of the design. The one run was ended during its Verilator pass,
+after 45 minutes at up to 5.1 GB, to free the machine for the checks of the
+merged tree, so the top-level case has no result.
