@@ -27,12 +27,22 @@ its features and no known data corruption or hang.
        about 450 cycles on a charge of 32. The share of busy cycles stays
        exact, but the array idles during such a turn. The cost of a switch
        with a restore is bounded (interface specification, section 6.11).
-   * - Cover points not yet counted
-     - The run of every case on the top build with the cover points had
-       not ended when this tree was handed over, so the coverage stage has
-       not judged the points, and three of the seven cases added for them
-       (test plan, section 2.7) have not run. The line and branch coverage over top-level cases
-       (``COVERAGE_CASES``) was not run either.
+   * - Cover points not hit
+     - In the ``.ci/run`` of the merged tree, ``make coverage`` merged the
+       cover points of 87 top-level cases and counted 108 of 136 points hit
+       (114 of ``tb_cover`` and 22 ``cover property`` lines of the RTL
+       checkers) with 10 waived. The 18 others are listed in
+       ``dv/known_failing.txt``: a fault by window or malformed descriptor
+       with a tile in the array, a fault of every cause while restoring, an
+       SLVERR while fetching or saving, a DECERR while fetching, a
+       preemption that cancels a restore, both doorbell points at the ring
+       end, both context reset points (their case does not end, see "Reset
+       during fetch and store") and four checker points. The cases written
+       for the fault points do not force the timing of the fault, and
+       ``fault_while_restoring`` passed without hitting a restoring point.
+       ``preempt_alternate_short_dr2`` and ``share_weighted_1124`` gave no
+       counts in that run, because they failed there. The line and branch
+       coverage of top-level cases (``COVERAGE_CASES``) was not run.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before
        its interrupt rises, not in the cycle of the fault, so a state can

@@ -187,7 +187,9 @@ awk -v line_target="$LINE_TARGET" -v branch_target="$BRANCH_TARGET" \
 # verdict <name> <met>: one result line, excused when known failing
 verdict() {
   local reason
-  reason=$(awk -v n="$1" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' dv/known_failing.txt 2>/dev/null)
+  # A cover point's name holds a space, so the name is matched as a prefix
+  reason=$(awk -v n="$1" 'index($0, n " ") == 1 { print substr($0, length(n) + 2); exit }' \
+    dv/known_failing.txt 2>/dev/null)
   if [ "$2" -eq 1 ]; then
     echo "PASS       $1${reason:+ (listed as known failing, now passes)}"
     echo pass >>"$OUT/verdicts.txt"
