@@ -308,6 +308,11 @@ module scn_vec_job
       end else begin
         codes[lane] = {4'd0, raw_words[0][4*lane+:4]};
       end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
       converted[lane] = mx_in ? mx_value[lane]
                               : raw_words[lane/WordLanes][Fp32W*(lane%WordLanes)+:Fp32W];
     end
