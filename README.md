@@ -136,7 +136,8 @@ The following results were measured with the make target named in each row.
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
-| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.2% | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.4% and 95.4% | `make coverage` |
+| Cover points of the test plan over the top-level cases | every point hit or waived with a reason | 108 of 136 hit, 10 waived, 18 missed (known issues) | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s before the PE groups, not measured on an idle machine since (known issues) | binary of `make test`, run alone |
 
