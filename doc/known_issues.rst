@@ -81,14 +81,6 @@ its features and no known data corruption or hang.
        (a hang) or the case waits on a step that cannot happen is not
        diagnosed. The case now stops at 200,000 cycles on the testbench
        watchdog, and it is listed in ``dv/known_failing.txt``.
-   * - PE checkers in the top build
-     - ``scn_pe_chk`` and ``scn_block_acc_chk`` run in the ``block_acc`` and
-       ``mac_array`` unit tests and in the separate top build of ``make
-       pe-chk`` outside CI, but not in the top build of ``make test``,
-       because their per-instance messages would keep the 1,024 copies of
-       the PE code apart and slow the top about twelve times (verification
-       document, section 2.5). ``make pe-chk`` has not yet been run on this
-       tree.
    * - DWCONV item queue in flops on ASAP7
      - The item queue words sit in 16 ``scn_sram_sp`` instances of 4 × 128
        bits, which the wrapper keeps in flops because each is under its

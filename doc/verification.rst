@@ -203,8 +203,10 @@ which adds ``rtl/mac_array/pe_chk.f`` to ``dv/tb/tb_top.f``, in
 ``build/pe_chk/``, and runs the cases named in ``PE_CHK_CASES`` (default
 ``gemm_single_tile_store``) with ``scripts/run_tests.sh``. It stays outside
 CI, because a second top build costs about 13 minutes of CPU beside a CI
-run whose test stage is already its longest path. It has not yet been run on
-this tree.
+run whose test stage is already its longest path. On the merged tree it
+passed ``gemm_single_tile_store`` (3 us simulated, 10 s of CPU) with the
+three checkers bound to all 1,024 PEs and 128 span paths, on a machine
+shared with other builds.
 
 Earlier attempts are kept here because they explain the choice. Building
 ``scn_pe`` once as a Verilator library (``--hierarchical`` with a
