@@ -303,8 +303,10 @@ Case                             Shows                                          
                                  the preempted context's restore tile is                   restore
                                  pending
 ``preempt_alternate_short_dr2``  Weight 15 with 128-cycle tiles against weight  DR-2,      save and restore at
-                                 4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles,
-                                                                                           ``METRIC restore_cost``
+                                 4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles
+``preempt_restore_cost_dr2``     The same, with the cost of every switch with   DR-10      ``METRIC restore_cost``
+                                 a restore held to its bound (interface                    within its bound
+                                 specification, section 6.11); known failing
 ``preempt_reset_before_restore`` A preempted context is reset and runs a new    DR-6       no stale restore
                                  job in the same partition
 ``preempt_fault_before_restore`` A preempted context takes a window fault,      DR-6       fault while saved
