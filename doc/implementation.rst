@@ -313,7 +313,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
                                                       slack     reg to
                                                                 reg slack
 ====================== ============ ========= ======= ========= ========= =======
-``scn_pe_group``       full (5)     88,353    7,151   756.1     756.1     met
+``scn_pe_group``       full (5)     85,577    6,887   756.1     756.1     met
 ``scn_pe``             full (6)     22,449    2,029   700.6     700.6     met
 ``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
 ``scn_quantizer``      full (4)     392,424   57,628  569.9     569.9     met
@@ -401,24 +401,26 @@ shared span path (``scn_pe_group``). A group holds the multipliers and block
 accumulator paths of every format (INT8, MXFP8 in all four pairings, MXFP4
 and E2M1 with E4M3 scales). It was synthesized alone with ``BUILD=build/syn
 scripts/flow.sh unit scn_pe_group`` and timed at the slow corner against
-2,500 ps. Its cells and flops by module are listed in the following table.
-They were measured on the tree in which each PE still held its INT8 sum
-until the exchange and delayed its FP8 terms through hold muxes. The tree
-that adds the INT8 sum at the ending boundary and shifts the FP8 terms
-freely has not been synthesized.
+2,500 ps on this revision, with an idle machine, in 1 min 45 s of wall time.
+Its cells and flops by module are listed in the following table.
 
 ================================ ========= ======== ======= ====================================================
 Module                           Instances Cells    Flops   Contents
 ================================ ========= ======== ======= ====================================================
 ``scn_pe`` (flattened)           8         6,160    1,568   operand registers, active and shadow accumulators
-``scn_block_acc``                8         47,888   3,440   products, span sums, half-span scaling, term register
+``scn_block_acc``                8         45,112   3,176   products, span sums, half-span scaling, term register
 ``scn_block_acc_sum``            8         20,112   824     exact span sum of 100 bits
 ``scn_block_acc_path``           1         1,126    0       span select, accumulator select, return to the PEs
 ``scn_block_acc_norm``           1         4,198    623     carries, magnitude, normalization
 ``scn_block_acc_add``            1         8,869    696     frame align, chunk sums, carry select, rounding
-Group                                      88,353   7,151
-Per PE, its share of the path              11,044   894
+Group                                      85,577   6,887
+Per PE, its share of the path              10,697   861
 ================================ ========= ======== ======= ====================================================
+
+The target of at most 11,000 cells and 1,000 flops per PE is met. The
+previous measurement (88,353 cells and 7,151 flops per group) was taken
+while each PE still held its INT8 sum until the exchange and delayed its FP8
+terms through hold muxes.
 
 The worst setup path runs from the PE index of the normalized span
 (``norm_add_id``) through the accumulator select of the eight PEs and the
@@ -426,7 +428,7 @@ alignment shift into ``small_b`` of the add, and meets 2.5 ns with 756.1 ps
 of slack. The worst hold slack before clock tree synthesis is -19.2 ps at
 the fast corner, on the boundary delay line of the PE (``tag_valid_q``), a
 flop-to-flop path that the 50 ps of clock uncertainty exceeds. The array
-holds 128 groups, so the PEs come to 11,309,184 cells and 915,328 flops.
+holds 128 groups, so the PEs come to 10,953,856 cells and 881,536 flops.
 
 The unshared PE of the previous revision was synthesized with
 ``scripts/flow.sh unit scn_pe`` by the same flow. Its cells by module are
@@ -760,8 +762,8 @@ whole-design figure was measured in this revision (section 7.2).
 ============================== ============ =========== ==========================================
 Item                           Cells        Flops       Measured by
 ============================== ============ =========== ==========================================
-``scn_pe_group``, one instance 88,353       7,151       ``scripts/flow.sh unit scn_pe_group``
-PE groups of the array (128)   11,309,184   915,328     the row above times 128
+``scn_pe_group``, one instance 85,577       6,887       ``scripts/flow.sh unit scn_pe_group``
+PE groups of the array (128)   10,953,856   881,536     the row above times 128
 ``scn_pe`` of the previous     22,449       2,029       ``scripts/flow.sh unit scn_pe``
 revision, one instance
 PEs of that revision (1,024)   22,987,776   2,077,696   the row above times 1,024
@@ -771,11 +773,11 @@ with 128 PE macros                                      and ``SCN_PARAMS="ROWS 4
 ============================== ============ =========== ==========================================
 
 At 22,449 cells per PE the array alone was about 23 million cells, and at
-11,044 per PE it is about 11 million, still over 180 times the 60,000 cells
+10,697 per PE it is about 11 million, still over 180 times the 60,000 cells
 that take about 18 GB to lay out on ASAP7. The flat design can therefore be
 neither timed nor laid out on this machine, and the top is synthesized and
 timed with the PE group as an abstract (section 1). The cells of a group
-cover 10,878 um2, so the 128 groups hold 1.39 mm2 of cells, against 2.84 mm2
+cover 10,548 um2, so the 128 groups hold 1.35 mm2 of cells, against 2.84 mm2
 for the 1,024 unshared PEs (2,775 um2 each). The abstract of the unshared PE
 was 98 by 98 um, at the 30% utilization of unit builds, and the abstract of
 the group has not been cut.

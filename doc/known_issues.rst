@@ -161,7 +161,7 @@ its features and no known data corruption or hang.
        (``scripts/flow.sh macro scn_pe_group``) has not been cut. The
        reduced-array fallback does not elaborate, because the vector unit
        and the quantizer require 32 rows and lanes. The array alone is
-       about 11 million cells (128 groups of 88,353 cells,
+       about 11 million cells (128 groups of 85,577 cells,
        ``scripts/flow.sh unit scn_pe_group``), which this machine cannot
        lay out flat.
    * - Units past 40,000 cells in ``make pnr``
@@ -197,13 +197,6 @@ its features and no known data corruption or hang.
        runs in Verilator, which has no X, so it checks function only. The
        target takes any netlist that it finds in the build folders and does
        not check that it was made from the present RTL.
-   * - PE size
-     - The target is at most 11,000 cells and 1,000 flops per PE, its share
-       of the shared span path included. The best measured figure is 11,044
-       cells and 894 flops per PE (88,353 cells and 7,151 flops for a group
-       of eight, ``scripts/flow.sh unit scn_pe_group``), taken before the
-       INT8 sum moved to the ending boundary and the FP8 term delay lost its
-       hold muxes. The tree with those two changes has not been synthesized.
    * - Top-level simulation time
      - The PE groups made the top build's simulation code per instance
        again, because Verilator kept the argument of a function called in a
