@@ -52,15 +52,23 @@ module scn_dma_issue
   // --------------------------------------------------------------------------
   // Priority views
   // --------------------------------------------------------------------------
+  // Registered for the same reason as the zero rate of the token buckets
   logic [NumCtx-1:0] ctx_high;
   logic [NumCtx-1:0] ctx_low;
+  logic [NumCtx-1:0] high_prio_q;
 
-  always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
-      ctx_high[c] = host_all_ctx_cfg[c].high_prio;
-      ctx_low[c]  = ~host_all_ctx_cfg[c].high_prio;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_prio_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        high_prio_q[c] <= host_all_ctx_cfg[c].high_prio;
+      end
     end
   end
+
+  assign ctx_high = high_prio_q;
+  assign ctx_low  = ~high_prio_q;
 
   // --------------------------------------------------------------------------
   // Token buckets
@@ -166,7 +174,7 @@ module scn_dma_issue
   always_comb begin
     rd_alloc_entry           = '0;
     rd_alloc_entry.ctx       = grant_ctx;
-    rd_alloc_entry.high_prio = grant_cfg.high_prio;
+    rd_alloc_entry.high_prio = ctx_high[grant_ctx];
     rd_alloc_entry.low_class = ctx_low[grant_ctx];
     if (issue_fetch) begin
       rd_alloc_entry.fetch      = 1'b1;
@@ -192,7 +200,7 @@ module scn_dma_issue
   always_comb begin
     wr_issue              = '0;
     wr_issue.ctx          = grant_ctx;
-    wr_issue.high_prio    = grant_cfg.high_prio;
+    wr_issue.high_prio    = ctx_high[grant_ctx];
     wr_issue.low_class    = ctx_low[grant_ctx];
     wr_issue.stream_id    = grant_cfg.stream_id;
     wr_issue.job          = grant_burst.job;

@@ -31,13 +31,22 @@ module scn_dma_tbkt
   logic signed [TokenW-1:0] rate_fixed;
   logic signed [TokenW-1:0] depth_less_rate_q;
   logic signed [TokenW-1:0] charge_cost;
-  logic                     unlimited;
+  logic                     unlimited_q;
   logic                     hold_q;
 
-  assign unlimited = (rate == '0);
+  // A zero rate is registered, because the port would otherwise start the
+  // issue arbitration through the grant half a cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlimited_q <= 1'b1;
+    end else begin
+      unlimited_q <= (rate == '0);
+    end
+  end
+
   assign depth_fixed = TokenW'({depth, FracW'(0)});
   assign rate_fixed = TokenW'(rate);
-  assign charge_cost = (charge_valid & ~unlimited) ?
+  assign charge_cost = (charge_valid & ~unlimited_q) ?
                        TokenW'({charge_beats, BeatOffW'(0), FracW'(0)}) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,7 +76,7 @@ module scn_dma_tbkt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bucket_q <= '0;
-    end else if (clear | unlimited) begin
+    end else if (clear | unlimited_q) begin
       bucket_q <= depth_fixed;
     end else if (bucket_q > depth_less_rate_q) begin
       bucket_q <= full_q;
@@ -78,6 +87,6 @@ module scn_dma_tbkt
 
   // A charge reaches the bucket two cycles later, so the cycle in between
   // does not issue on the stale value
-  assign ok = unlimited | (~bucket_q[TokenW-1] & ~hold_q);
+  assign ok = unlimited_q | (~bucket_q[TokenW-1] & ~hold_q);
 
 endmodule
