@@ -17,7 +17,12 @@ SCN_BLACKBOXES ?=
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(SCN_TOP)
 export DESIGN_NICKNAME     = $(SCN_TOP)
-export VERILOG_FILES       = $(shell $(SCN_ROOT)/scripts/flist.sh $(SCN_FLIST))
+# The source of a unit taken as an abstract is left out, so that the
+# instance is imported from the abstract's Liberty cell. The frontend
+# would otherwise give a blackboxed instance the module's generate
+# variables as parameters, which the Liberty cell does not have.
+export VERILOG_FILES       = $(filter-out $(foreach u,$(SCN_ABSTRACTS),%/$(u).sv), \
+                             $(shell $(SCN_ROOT)/scripts/flist.sh $(SCN_FLIST)))
 export VERILOG_DEFINES     = -D SCN_ASAP7 $(SCN_DEFINES)
 export VERILOG_TOP_PARAMS  = $(SCN_PARAMS)
 export SDC_FILE            = $(SCN_ROOT)/syn/constraint.sdc
