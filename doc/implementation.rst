@@ -318,7 +318,8 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
 ``scn_quantizer``      full (4)     392,424   57,628  569.9     569.9     met
 ``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
-``scn_spad`` (2)       NUM_BANKS 4  93,065    5,117   -474.0    781.8     failed
+``scn_spad``           NUM_BANKS 4  83,812    5,153   404.9     1,301.2   met
+``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
 ``scn_dma``            full (3)     253,866   36,697  -105.3    519.1     failed
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
@@ -334,9 +335,9 @@ measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 ``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
 ``scripts/flow.sh synth`` does for the top.
 
-(2) Measured before the lane ready became one pairwise order over the
-lanes (section 5). The new scratchpad has not been synthesized at either
-size.
+(2) Measured with ``FULL_SIZE=1 scripts/flow.sh unit scn_spad`` (32 banks,
+128 ``fakeram7_2048x39``, 472,273 um², 19 min 36 s and 2.6 GB on a machine
+at a load near 20). The four-bank run took 4 min 10 s and 0.8 GB.
 
 (3) Measured after the split of ``scn_dma_issue`` and ``scn_dma_wr_resp``
 and before the tag caps were registered (8 ``fakeram7_64x256``, 45,604.8
@@ -381,7 +382,12 @@ unit budgets leave such a path. Its worst register-to-register path runs
 from the beat's tag register to the job word counters of
 ``scn_dma_rd_emit`` (32 cells).
 
-``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
+The scratchpad's worst paths at both sizes run from a request input
+through the pairwise lane order to a ready output (``dma_spad_wr_req`` to
+``spad_dma_wr_req_ready`` at 32 banks), within the budgets of the
+microarchitecture document, section 4.1. At four banks the lane ready
+missed by 474.0 ps before it became one pairwise order over the lanes
+(section 5). ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
 ``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
 ``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row is
 the run of ``scripts/flow.sh unit scn_ctx_sched`` on the scheduler that
@@ -623,7 +629,8 @@ the unit command that measured it.
        ages, rotation positions and the scrub state come from registers.
        A failing request is arbitrated like any other, so the granule check
        leaves the path. The requesters and the lane interface are
-       unchanged. The new ready has not been timed.
+       unchanged. The unit now meets 2.5 ns with 404.9 ps at four banks
+       and 154.8 ps at 32 banks (section 4).
    * - ``scn_host_if`` (before the fix)
      - no netlist
      - --

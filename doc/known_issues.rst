@@ -89,15 +89,6 @@ its features and no known data corruption or hang.
        depth. Rows past ``m_valid`` in the last group of a ragged tile still
        take issue slots as padded items, which costs at most one cycle per
        kernel position.
-   * - Scratchpad ready timing not measured
-     - The lane ready missed 2.5 ns by 0.47 ns at four banks when it was
-       formed through the bank decode, the granule check and an arbiter per
-       bank. It is now one pairwise order over the lanes with the ages and
-       rotation positions in registers and the granule check off the path
-       (architecture document, section 3.2). The new ready has not been
-       timed. ``scripts/flow.sh unit scn_spad`` and ``FULL_SIZE=1
-       scripts/flow.sh unit scn_spad`` were queued for the shared synthesis
-       slots and did not run in this revision.
    * - Top-level cases of the last changes
      - Every top-level case ran in the ``.ci/run`` of the merged tree before
        its last two changes (the significand outside the function, and the
