@@ -788,10 +788,10 @@ that measured it.
        measured with 36 lanes (``make test``, unit test ``spad``)
    * - Logic per stage
      - one 32-bit add or one 16×16 product
-     - the scratchpad's lane ready missed 2.5 ns by 0.47 ns at four banks
-       (``scripts/flow.sh unit scn_spad``) before it became one pairwise
-       order, which is not yet timed, and the other synthesized units meet
-       it (implementation document, section 4)
+     - the scratchpad's lane ready meets 2.5 ns as one pairwise order
+       with 154.8 ps at 32 banks (``FULL_SIZE=1 scripts/flow.sh unit
+       scn_spad``), and the units that miss are listed in the implementation
+       document, section 4
 
 4.1 Port timing
 ---------------
