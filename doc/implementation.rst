@@ -316,11 +316,11 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_pe_group``       full (5)     85,577    6,887   756.1     756.1     met
 ``scn_pe``             full (6)     22,449    2,029   700.6     700.6     met
 ``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
-``scn_quantizer``      full (4)     392,424   57,628  569.9     569.9     met
+``scn_quantizer``      full (4)     325,350   34,136  651.6     651.6     met
 ``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
 ``scn_spad``           NUM_BANKS 4  83,812    5,153   404.9     1,301.2   met
 ``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
-``scn_dma``            full (3)     253,866   36,697  -105.3    519.1     failed
+``scn_dma``            full (3)     251,000   36,724  227.8     587.9     met
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
@@ -339,14 +339,15 @@ measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 128 ``fakeram7_2048x39``, 472,273 um², 19 min 36 s and 2.6 GB on a machine
 at a load near 20). The four-bank run took 4 min 10 s and 0.8 GB.
 
-(3) Measured after the split of ``scn_dma_issue`` and ``scn_dma_wr_resp``
-and before the tag caps were registered (8 ``fakeram7_64x256``, 45,604.8
-um², worst hold slack -13.4 ps). Synthesis and timing took 44 minutes on a
-machine at a load near 18.
+(3) With the tag caps, the zero-rate flag of each token bucket and the
+priority view of each context registered (8 ``fakeram7_64x256``, 45,289
+um², 16 min 11 s and 1.6 GB on a machine at a load near 20). Two earlier
+runs missed, by 105.3 ps with the tag caps read from the port and by
+20.3 ps with only the caps registered.
 
-(4) Measured before the prescale delay lines moved into RAM. The run of
-the RAM version waited two hours for a synthesis slot of the shared machine and was then withdrawn, so the quantizer of this
-revision has not been synthesized.
+(4) With the prescale delay lines in RAM (20 ``fakeram7_64x256``, 73,178
+um², 9 min 25 s and 1.9 GB on a machine at a load near 20). Before that
+change the unit had 392,424 cells and 57,628 flops with 569.9 ps of slack.
 
 (5) Eight PEs and their shared span path, before the last two changes of
 section 4.1.
@@ -354,25 +355,23 @@ section 4.1.
 (6) The unshared PE of the previous revision.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
-5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
-and delay every row and its description by 20 stages. Its worst path runs
-from the write-back skid register through the pipeline advance to the
-enable of every lane stage (17 cells, most of them buffers of a fanout
-tree). The worst path of ``scn_operand_stager`` runs from the pending
+5, which hold 34 FP32 multipliers and delay every row and its description
+by 20 stages. Its worst path runs from the write-back skid register
+through the pipeline advance to the enable of the lane stages
+(``exp_field_s26``). The worst path of ``scn_operand_stager`` runs from the pending
 pointer of the stager through the wave sequencer to the pixel row register
 of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
 105.3 ps to spare and has not been timed at 32 by 32.
 
-``scn_dma`` missed 2.5 ns by 105.3 ps. Its failing paths all start at the
-input ``host_all_glb_cfg`` (the ``LP_READ_TAGS`` field) with its 750 ps of
-input delay, pass the tag cap compare, the burst arbiter of
-``scn_dma_issue`` and the issued burst record, and end in the slot record
-``slot_q`` of ``scn_dma_wr`` (42 cells). The tag caps are now registered in
-``scn_dma``, so that path starts at a flop. The worst register-to-register
-path, from ``rd_low_used_q`` to the same slot record, has 519.1 ps of slack.
-The version with registered caps passed the ``dma`` unit test and has not
-been synthesized again, and paths from other inputs into the same slot
-record were hidden behind the failing ones in the report. The ``scn_vector``
+``scn_dma`` missed 2.5 ns by 105.3 ps while its tag caps came straight
+from the input ``host_all_glb_cfg``, through the tag cap compare, the burst
+arbiter of ``scn_dma_issue`` and the issued burst record into the slot
+record ``slot_q`` of ``scn_dma_wr``. With the caps registered it missed by
+20.3 ps on the same endpoints from ``host_all_ctx_cfg``, where a zero token
+rate made a bucket unlimited in the same cycle. The zero-rate flag and the
+priority of each context are now registered as well, so a change of either
+takes effect one cycle later, and the worst path starts at
+``m_axi_arready`` with 227.8 ps of slack. The ``scn_vector``
 row is the run before the changes of section 4.2. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
@@ -637,13 +636,14 @@ the unit command that measured it.
      - ABC did not finish (section 3). The registers now merge writes
        against their own value, and the unit meets 2.5 ns with 861.9 ps of
        slack (``scripts/flow.sh unit scn_host_if``).
-   * - ``scn_dma``
+   * - ``scn_dma`` (before the fix)
      - input ``host_all_glb_cfg[37]`` to ``slot_q`` of ``scn_dma_wr``
      - -105.3
      - The low-priority tag cap from the port, its compare with the tag
        count, the burst arbiter, the issued burst record and the slot
-       fields in one cycle. The caps are now registered in ``scn_dma``.
-       That version has not been synthesized (section 4).
+       fields in one cycle. The caps, the zero-rate flags of the token
+       buckets and the priority views are now registered in the engine,
+       and it meets 2.5 ns with 227.8 ps (section 4).
    * - ``scn_vector``
      - input ``vec_quant_row_ready`` to ``fraction_s1`` of the GELU
        reciprocals
