@@ -730,6 +730,15 @@ load average of 10 to 35.
        978.6 ps and hold slack 0.5 ps over both corners, no antenna
        violation
      - ``BUILD=build/syn scripts/flow.sh pnr scn_fault_ctr``
+   * - ``scn_fault_ctr``
+     - full, 20%, reset timed
+     - stopped after 41 min. The out-of-memory killer ended detailed
+       routing after 11 min, with the router at 7.2 GB and 1,690
+       violations at 60% of its first iteration, while a synthesis and two
+       simulation builds shared the machine (load near 20). Global routing
+       gave the same figures as the run before
+     - ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_fault_ctr`` on
+       this revision
    * - ``scn_ctx_sched``
      - full, 30%, reset not timed
      - ended after about 3 h 40 min to free the machine for the checks of
