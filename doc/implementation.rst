@@ -325,6 +325,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
+``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
 ``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
 ``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
 ====================== ============ ========= ======= ========= ========= =======
@@ -349,10 +350,15 @@ runs missed, by 105.3 ps with the tag caps read from the port and by
 um², 9 min 25 s and 1.9 GB on a machine at a load near 20). Before that
 change the unit had 392,424 cells and 57,628 flops with 569.9 ps of slack.
 
-(5) Eight PEs and their shared span path, before the last two changes of
-section 4.1.
+(5) Eight PEs and their shared span path (section 4.1).
+
 
 (6) The unshared PE of the previous revision.
+
+(7) 32 by 32, with ``FULL_SIZE=1 scripts/flow.sh unit scn_operand_stager``
+(104,199 um², 21 min 59 s and 4.4 GB on a machine at a load near 20). The
+wave sequencer holds 221,130 cells and the B skew lines 100,255. The 8 by 8
+row is the run of the previous revision.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -360,8 +366,8 @@ by 20 stages. Its worst path runs from the write-back skid register
 through the pipeline advance to the enable of the lane stages
 (``exp_field_s26``). The worst path of ``scn_operand_stager`` runs from the pending
 pointer of the stager through the wave sequencer to the pixel row register
-of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
-105.3 ps to spare and has not been timed at 32 by 32.
+of the scale gatherer (``dy_q``), and meets 2.5 ns with 263.7 ps to spare
+at 32 by 32.
 
 ``scn_dma`` missed 2.5 ns by 105.3 ps while its tag caps came straight
 from the input ``host_all_glb_cfg``, through the tag cap compare, the burst

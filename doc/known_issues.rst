@@ -132,15 +132,6 @@ its features and no known data corruption or hang.
        the worst path, but the fanout remains. Pipelines that never stall
        (an output buffer with credits), or clock gates behind a wrapper for
        each stage group, would fix it in the RTL.
-   * - Unit synthesis not completed
-     - ``scn_dma`` missed 2.5 ns by 105.3 ps on paths from the tag cap
-       input into the write slot record. The caps are now registered, and
-       that version has not been synthesized. ``scn_quantizer`` with its
-       RAM delay lines has not been synthesized. ``scn_operand_stager``
-       was timed only with an 8 × 8 array (105.3 ps of slack before
-       placement). ``scn_ctx_sched`` meets 2.5 ns with 182.3 ps
-       after the per-tile charge. Commands and figures are in the
-       implementation document, section 4.
    * - Synthesis and layout of the whole design
      - ``make synth`` of the full design, with the PE as an abstract, spent
        83 minutes in its first coarse pass on a loaded machine (45 of them
