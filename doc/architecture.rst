@@ -731,6 +731,7 @@ Unit                 Use               Shape          ASAP7 macros
 Scratchpad           banks             32 × 2048×128  four ``fakeram7_2048x39`` each
 Command processor    descriptor RAM    64×512         two ``fakeram7_64x256``
 DMA engine           write buffers     4 × 16×512     two ``fakeram7_64x256`` each
+Matrix array         drain buffer      16×2048        eight ``fakeram7_64x256``
 Quantizer            row delay         2 × 10×1426    six ``fakeram7_64x256`` each
 Quantizer            element delay     2 × 6×1024     four ``fakeram7_64x256`` each
 ==================== ================= ============== ==============================
@@ -739,9 +740,18 @@ Each delay line of the quantizer is two single-port banks that take
 alternate rows. In every advance one bank is written and the other read,
 so one row per cycle passes with one access per bank.
 
-The stager's restore buffer (eight banks of 32×128), the DMA carry and seam
-tables and the drain buffer stay in flops, because each of their arrays holds
-at most 4,096 bits.
+Each word of the drain buffer holds an even output row and the odd row
+after it, so the shadow chain writes the RAM in every other cycle of a pass
+and reads fit in between. The two pairs at the read position are copied
+into two slots of flops, straight from the chain when the slot is free and
+from the RAM otherwise, so a row leaves in the same cycle as from a flop
+buffer.
+
+The stager's restore buffer (eight banks of 32×128) and the DMA carry and
+seam tables stay in flops, because each of their arrays holds at most 4,096
+bits. The geometry check records of the command processor and the im2col
+row table of the stager are over 4,096 bits and stay in flops for the
+reasons given in the implementation document (section 8).
 
 The vector unit's delay lines over 4,096 bits are ``scn_vec_delay_ram``
 instances, one ``scn_sram_sp`` each. Every enabled cycle writes the new

@@ -11,7 +11,10 @@ module scn_mac_drain
     parameter  int unsigned EXCHANGE_WAIT = ROWS + COLS + 10,
     localparam int unsigned RowW          = $clog2(ROWS),
     localparam int unsigned CountW        = $clog2(ROWS + 1),
-    localparam int unsigned WaitW         = $clog2(EXCHANGE_WAIT + 1)
+    localparam int unsigned WaitW         = $clog2(EXCHANGE_WAIT + 1),
+    localparam int unsigned Pairs         = ROWS / 2,
+    localparam int unsigned PairW         = (Pairs > 1) ? $clog2(Pairs) : 1,
+    localparam int unsigned BacklogW      = $clog2(Pairs + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +44,10 @@ module scn_mac_drain
     // Context occupancy
     output logic [NumCtx-1:0] arr_fault_busy
 );
+
+  if ((ROWS % 2) != 0 || ROWS < 4) begin : g_rows_check
+    $error("scn_mac_drain: ROWS must be even and at least 4, not %0d", ROWS);
+  end
 
   // ----------------------------------------------------------------------------
   // Chain states
@@ -176,7 +183,6 @@ module scn_mac_drain
 
   // One block at most is held, so its description sits in one register. A
   // drain pass starts only when the whole block fits.
-  logic          [      31:0] buffer_q      [COLS][ROWS];
   logic          [  RowW-1:0] write_ptr_q;
   logic          [  RowW-1:0] read_ptr_q;
   logic          [CountW-1:0] used_q;
@@ -204,15 +210,112 @@ module scn_mac_drain
   end
 
   always_ff @(posedge clk) begin
-    if (buffer_push) begin
-      for (int col = 0; col < COLS; col++) begin
-        buffer_q[col][write_ptr_q] <= pe_drain_row[col];
-      end
-    end
     if (start_drain) begin
       buffer_info_q <= blk_q;
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Row store
+  // ----------------------------------------------------------------------------
+
+  // The RAM holds a pair of rows in each word, so the chain writes it in
+  // every other cycle of a pass and a read fits in between. The two pairs at
+  // the read position are copied into slots, one per pair parity. A pair
+  // enters its slot from the chain when the slot is free as the pair
+  // completes, and from the RAM later otherwise. A pair read from the RAM is
+  // also taken from the RAM output in the cycle that it arrives, and the even
+  // row of a pair still being written comes from its staging register.
+  typedef logic [COLS-1:0][31:0] row_t;
+  typedef row_t [1:0] pair_t;
+
+  row_t                 even_q;
+  pair_t [         1:0] slot_q;
+  logic  [         1:0] slot_held_q;
+  logic  [   PairW-1:0] place_ptr_q;
+  logic  [   PairW-1:0] write_pair;
+  logic  [BacklogW-1:0] backlog_q;
+  logic                 fetch_valid_q;
+  logic                 fetch_slot_q;
+  logic                 pair_write;
+  logic                 direct_fill;
+  logic                 fetch;
+  logic                 pair_done;
+  logic                 read_slot;
+  pair_t                ram_wdata;
+  pair_t                ram_rdata;
+  pair_t                read_pair;
+  row_t                 read_row;
+
+  assign write_pair  = write_ptr_q[RowW-1:1];
+  assign pair_write  = buffer_push && write_ptr_q[0];
+  assign direct_fill = pair_write && (backlog_q == '0) && !slot_held_q[write_ptr_q[1]];
+  assign fetch       = (backlog_q != '0) && !slot_held_q[place_ptr_q[0]] && !pair_write;
+  assign read_slot   = read_ptr_q[1];
+  assign pair_done   = buffer_pop && read_ptr_q[0];
+  assign ram_wdata   = {pe_drain_row, even_q};
+
+  // Pairs enter the slots in order, and a pair that misses its slot waits
+  // in the backlog until the reader leaves the pair two places before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_held_q   <= '0;
+      place_ptr_q   <= '0;
+      backlog_q     <= '0;
+      fetch_valid_q <= 1'b0;
+      fetch_slot_q  <= 1'b0;
+    end else begin
+      if (pair_done) begin
+        slot_held_q[read_slot] <= 1'b0;
+      end
+      if (direct_fill) begin
+        slot_held_q[write_ptr_q[1]] <= 1'b1;
+      end
+      if (fetch) begin
+        slot_held_q[place_ptr_q[0]] <= 1'b1;
+      end
+      if (direct_fill || fetch) begin
+        place_ptr_q <= (place_ptr_q == PairW'(Pairs - 1)) ? '0 : place_ptr_q + PairW'(1);
+      end
+      if (pair_write && !direct_fill) begin
+        backlog_q <= backlog_q + BacklogW'(1);
+      end else if (fetch) begin
+        backlog_q <= backlog_q - BacklogW'(1);
+      end
+      fetch_valid_q <= fetch;
+      if (fetch) begin
+        fetch_slot_q <= place_ptr_q[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_push && !write_ptr_q[0]) begin
+      even_q <= pe_drain_row;
+    end
+    if (direct_fill) begin
+      slot_q[write_ptr_q[1]] <= ram_wdata;
+    end
+    if (fetch_valid_q) begin
+      slot_q[fetch_slot_q] <= ram_rdata;
+    end
+  end
+
+  scn_sram_sp #(
+      .WORDS(Pairs),
+      .WIDTH($bits(pair_t))
+  ) u_row_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ce   (pair_write || fetch),
+      .we   (pair_write),
+      .addr (pair_write ? write_pair : place_ptr_q),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign read_pair = (fetch_valid_q && (fetch_slot_q == read_slot)) ? ram_rdata : slot_q[read_slot];
+  assign read_row = slot_held_q[read_slot] ? read_pair[read_ptr_q[0]] : even_q;
 
   // ----------------------------------------------------------------------------
   // Output register
@@ -239,7 +342,7 @@ module scn_mac_drain
     out_d.row      = 5'(row_index_q);
     out_d.last_row = (row_index_q == '0);
     for (int col = 0; col < COLS; col++) begin
-      out_d.data[col] = buffer_q[col][read_ptr_q];
+      out_d.data[col] = read_row[col];
     end
   end
 

@@ -7,7 +7,8 @@ module scn_mac_drain_chk
   import scn_pkg::*;
 #(
     parameter  int unsigned ROWS   = ArrayRows,
-    localparam int unsigned CountW = $clog2(ROWS + 1)
+    localparam int unsigned CountW = $clog2(ROWS + 1),
+    localparam int unsigned RowW   = $clog2(ROWS)
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -24,7 +25,10 @@ module scn_mac_drain_chk
     input scn_acc_row_t              arr_vec_row,
     input logic                      arr_quant_save_valid,
     input logic                      arr_quant_save_ready,
-    input scn_acc_row_t              arr_quant_save
+    input scn_acc_row_t              arr_quant_save,
+    input logic         [  RowW-1:0] write_ptr_q,
+    input logic         [  RowW-1:0] read_ptr_q,
+    input logic         [       1:0] slot_held_q
 );
 
   // ----------------------------------------------------------------------------
@@ -127,6 +131,18 @@ module scn_mac_drain_chk
   c_output_stall :
   cover property (@(posedge clk) disable iff (!rst_n) arr_vec_row_valid && !arr_vec_row_ready);
 
+  // ----------------------------------------------------------------------------
+  // Row store
+  // ----------------------------------------------------------------------------
+
+  // A row outside the slots can only be the even row of the pair that the
+  // chain completes in this cycle
+  a_row_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_pop && !slot_held_q[read_ptr_q[1]] |->
+      !read_ptr_q[0] && buffer_push && (write_ptr_q == read_ptr_q + RowW'(1)))
+  else $error("%m: drain row read from neither a slot nor the staging register");
+
 endmodule
 
 bind scn_mac_drain scn_mac_drain_chk #(
@@ -147,5 +163,8 @@ bind scn_mac_drain scn_mac_drain_chk #(
     .arr_vec_row          (arr_vec_row),
     .arr_quant_save_valid (arr_quant_save_valid),
     .arr_quant_save_ready (arr_quant_save_ready),
-    .arr_quant_save       (arr_quant_save)
+    .arr_quant_save       (arr_quant_save),
+    .write_ptr_q          (write_ptr_q),
+    .read_ptr_q           (read_ptr_q),
+    .slot_held_q          (slot_held_q)
 );
