@@ -367,7 +367,12 @@ cut at 1 KiB memory boundaries. Read beats are steered by their ID to the
 tag table, rotated to 16-byte words and written on four scratchpad lanes.
 Words that span two bursts wait in a carry and seam table of 32 entries.
 Store data is read into one of four 16-beat write buffers before the AW is
-sent. The scratchpad grants each lane request in the cycle it is presented
+sent. A read beat or write response with SLVERR or DECERR for a context that
+is not stopped offers its fault record to one bus error register in
+``scn_dma``, which passes it to the fault port in the next cycle. A read beat
+is never held for it. A write response with an error waits in its skid
+buffer while a read beat with an error waits in the read path, so the read
+path reports first when both meet. The scratchpad grants each lane request in the cycle it is presented
 and returns read data exactly ``SpadRdLatency`` (4) cycles after the grant.
 The ready is one pairwise order over all lanes instead of an arbiter per
 bank. A lane is ready when no other lane that goes ahead of it requests the

@@ -668,7 +668,8 @@ Proof                     Properties and assumptions
                           when it was dropped before its AW while its context was stopped. AW
                           carries an open tag whose AW has not been sent, with the stream ID of its
                           issue. A B with SLVERR or DECERR is reported on the error port with its
-                          job and, unless its context is stopped, as a DMA fault of that context.
+                          job and, unless its context is stopped, as a DMA fault of that context
+                          taken by the fault port in the cycle that closes its tag.
                           Every B closes its tag within 3 cycles, not counting cycles in which
                           the fault port stalls. The engine issues only to free tags and slots.
                           The memory sends one B per accepted AW, holds B while BREADY is low and

@@ -52,6 +52,8 @@ module scn_dma_wr_formal_chk
   logic                                   free_valid_q;
   scn_dma_free_t                          free_q;
   logic [      NumCtx-1:0]                stop_q;
+  logic                                   fault_taken_q;
+  scn_fault_t                             fault_info_q;
   logic                                   error_valid_q;
   logic [     DmaJobW-1:0]                error_job_q;
   logic                                   fault_stall;
@@ -75,6 +77,8 @@ module scn_dma_wr_formal_chk
       free_valid_q  <= 1'b0;
       free_q        <= '0;
       stop_q        <= '0;
+      fault_taken_q <= 1'b0;
+      fault_info_q  <= '0;
       error_valid_q <= 1'b0;
       error_job_q   <= '0;
     end else begin
@@ -82,6 +86,8 @@ module scn_dma_wr_formal_chk
       free_valid_q  <= free_valid;
       free_q        <= free;
       stop_q        <= stop;
+      fault_taken_q <= fault_valid && fault_ready;
+      fault_info_q  <= fault;
       error_valid_q <= error_valid;
       error_job_q   <= error_job;
     end
@@ -182,7 +188,7 @@ module scn_dma_wr_formal_chk
     a_fault_ctx :
     assert property (@(posedge clk) disable iff (!rst_n)
         fell[t] && b_done_q[t] && b_error_q[t] && !stop_q[ctx_q[t]] |->
-        fault_valid && (fault.ctx == ctx_q[t]) && (fault.unit == UNIT_DMA))
+        fault_taken_q && (fault_info_q.ctx == ctx_q[t]) && (fault_info_q.unit == UNIT_DMA))
     else $error("%m: write response fault raised for another context");
 
     a_b_bound :

@@ -444,6 +444,7 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Read and write paths
   // --------------------------------------------------------------------------
+  logic                        rd_fault_pending;
   logic                        rd_fault_valid;
   scn_fault_t                  rd_fault;
   logic                        rd_fault_ready;
@@ -480,6 +481,7 @@ module scn_dma
       .dma_cmd_fetch        (dma_cmd_fetch),
       .read_bytes_valid     (read_bytes_valid),
       .read_bytes_ctx       (read_bytes_ctx),
+      .fault_pending        (rd_fault_pending),
       .fault_valid          (rd_fault_valid),
       .fault                (rd_fault),
       .fault_ready          (rd_fault_ready),
@@ -538,28 +540,56 @@ module scn_dma
   assign dma_fault_read_bytes       = ByteCountW'(BeatBytes);
 
   // --------------------------------------------------------------------------
+  // Bus error report
+  // --------------------------------------------------------------------------
+  // One register holds the bus error of either path. A read beat is never
+  // held for it, so a write response with a bus error waits while a read
+  // beat with one is pending, also when that beat waits for the scratchpad.
+  logic       berr_valid_q;
+  scn_fault_t berr_q;
+  logic       berr_take_rd;
+  logic       berr_take_wr;
+
+  assign rd_fault_ready = 1'b1;
+  assign wr_fault_ready = ~rd_fault_pending;
+  assign berr_take_rd   = rd_fault_valid;
+  assign berr_take_wr   = wr_fault_valid & wr_fault_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      berr_valid_q <= 1'b0;
+    end else begin
+      berr_valid_q <= berr_take_rd | berr_take_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (berr_take_rd) begin
+      berr_q <= rd_fault;
+    end else if (berr_take_wr) begin
+      berr_q <= wr_fault;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Fault port
   // --------------------------------------------------------------------------
   logic       fault_out_valid_q;
   scn_fault_t fault_out_q;
 
-  assign rd_fault_ready     = 1'b1;
-  assign wr_fault_ready     = ~rd_fault_valid;
-  assign window_fault_ready = ~rd_fault_valid & ~wr_fault_valid;
+  assign window_fault_ready = ~berr_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_out_valid_q <= 1'b0;
     end else begin
-      fault_out_valid_q <= rd_fault_valid | wr_fault_valid | window_fault_valid;
+      fault_out_valid_q <= berr_valid_q | window_fault_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_fault_valid) begin
-      fault_out_q <= rd_fault;
-    end else if (wr_fault_valid) begin
-      fault_out_q <= wr_fault;
+    if (berr_valid_q) begin
+      fault_out_q <= berr_q;
     end else if (window_fault_valid) begin
       fault_out_q <= window_fault;
     end

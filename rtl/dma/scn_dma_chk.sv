@@ -56,7 +56,9 @@ module scn_dma_chk
     input logic          [             4:0] lp_write_tags_q,
     input logic          [      NumCtx-1:0] fault_all_stop,
     input logic          [      NumCtx-1:0] burst_issue,
-    input logic          [      NumCtx-1:0] fetch_issue
+    input logic          [      NumCtx-1:0] fetch_issue,
+    input logic                             berr_take_rd,
+    input logic                             berr_take_wr
 );
 
   // --------------------------------------------------------------------------
@@ -174,6 +176,9 @@ module scn_dma_chk
   // --------------------------------------------------------------------------
   a_fault_unit :
   assert property (@(posedge clk) disable iff (!rst_n) dma_fault_valid |-> dma_fault.unit == UNIT_DMA);
+
+  a_berr_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n) !(berr_take_rd && berr_take_wr));
 
   a_no_issue_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,6 +26,7 @@ module scn_dma_rd
     output scn_fetch_rsp_t                   dma_cmd_fetch,
     output logic                             read_bytes_valid,
     output logic           [       CtxW-1:0] read_bytes_ctx,
+    output logic                             fault_pending,
     output logic                             fault_valid,
     output scn_fault_t                       fault,
     input  logic                             fault_ready,
@@ -210,14 +211,12 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   // Beat acceptance
   // --------------------------------------------------------------------------
-  logic       emit_free;
-  logic       fault_needed;
-  logic       beat_fire;
-  logic       fault_valid_q;
-  scn_fault_t fault_q;
+  logic emit_free;
+  logic fault_needed;
+  logic beat_fire;
 
   assign fault_needed = beat_error & ~error_q[tag] & ~stop[entry.ctx];
-  assign beat_take    = emit_free & (~fault_needed | ~fault_valid_q | fault_ready);
+  assign beat_take    = emit_free & (~fault_needed | fault_ready);
   assign carry_update = beat_fire & carry_write;
   assign seam_update  = beat_fire & head_park;
   assign carry_new    = word_data[last_word];
@@ -349,25 +348,14 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   // Bus error report
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_valid_q <= 1'b0;
-    end else if (beat_fire & fault_needed) begin
-      fault_valid_q <= 1'b1;
-    end else if (fault_ready) begin
-      fault_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_fire & fault_needed) begin
-      fault_q.ctx      <= entry.ctx;
-      fault_q.cause    <= (beat.resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
-      fault_q.unit     <= UNIT_DMA;
-      fault_q.desc_idx <= entry.desc_idx;
-      fault_q.addr     <= entry.mem_addr;
-    end
-  end
+  // The report register of scn_dma takes the record in the cycle of the beat
+  assign fault_pending  = beat_valid & fault_needed;
+  assign fault_valid    = fault_pending & emit_free;
+  assign fault.ctx      = entry.ctx;
+  assign fault.cause    = (beat.resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
+  assign fault.unit     = UNIT_DMA;
+  assign fault.desc_idx = entry.desc_idx;
+  assign fault.addr     = entry.mem_addr;
 
   // --------------------------------------------------------------------------
   // Fetch responses and byte counts
@@ -448,7 +436,5 @@ module scn_dma_rd
   assign read_bytes_valid    = read_bytes_valid_q;
   assign error_valid         = beat_fire & beat_error & ~entry.fetch;
   assign error_job           = entry.job;
-  assign fault_valid         = fault_valid_q;
-  assign fault               = fault_q;
 
 endmodule

@@ -49,8 +49,6 @@ module scn_dma_wr_resp
   logic          [      MemIdW+1:0] b_out;
   logic          [             1:0] b_resp;
   logic                             b_fault_needed;
-  logic                             fault_valid_q;
-  scn_fault_t                       fault_q;
   /* verilator lint_off UNUSEDSIGNAL */
   scn_dma_wtag_t                    drop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -75,7 +73,7 @@ module scn_dma_wr_resp
   assign resp_entry     = wtag_q[resp_tag];
   assign drop_entry     = wtag_q[drop_tag];
   assign b_fault_needed = b_resp[1] & ~stop[resp_entry.ctx];
-  assign b_take         = ~b_fault_needed | ~fault_valid_q | fault_ready;
+  assign b_take         = ~b_fault_needed | fault_ready;
   assign resp_event     = resp_valid & b_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,25 +107,14 @@ module scn_dma_wr_resp
   // --------------------------------------------------------------------------
   // Bus error report
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_valid_q <= 1'b0;
-    end else if (resp_event & b_fault_needed) begin
-      fault_valid_q <= 1'b1;
-    end else if (fault_ready) begin
-      fault_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (resp_event & b_fault_needed) begin
-      fault_q.ctx      <= resp_entry.ctx;
-      fault_q.cause    <= (b_resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
-      fault_q.unit     <= UNIT_DMA;
-      fault_q.desc_idx <= resp_entry.desc_idx;
-      fault_q.addr     <= resp_entry.mem_addr;
-    end
-  end
+  // A response with a bus error waits in the skid buffer until the report
+  // register of scn_dma takes its record
+  assign fault_valid    = resp_valid & b_fault_needed;
+  assign fault.ctx      = resp_entry.ctx;
+  assign fault.cause    = (b_resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
+  assign fault.unit     = UNIT_DMA;
+  assign fault.desc_idx = resp_entry.desc_idx;
+  assign fault.addr     = resp_entry.mem_addr;
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -158,7 +145,5 @@ module scn_dma_wr_resp
   assign tag_valid   = wtag_valid_q;
   assign error_valid = resp_event & b_resp[1];
   assign error_job   = resp_entry.job;
-  assign fault_valid = fault_valid_q;
-  assign fault       = fault_q;
 
 endmodule

@@ -268,6 +268,34 @@ module tb_dma;
     end
   end
 
+  // With pair_errors set, a read beat with an error waits until a write
+  // response with an error is due, and that response follows the beat by 0
+  // to 2 cycles, so that the two reports meet in the engine. Either waits at
+  // most 64 cycles for the other.
+  bit pair_errors = 0;
+  longint unsigned r_error_cycle = 0;
+  longint unsigned r_error_held = 0;
+  int unsigned b_error_delay = 0;
+
+  function automatic bit b_error_due();
+    foreach (b_q[i]) begin
+      if (b_q[i].ready_at <= cycle &&
+          mem_err(b_q[i].addr, b_q[i].addr + 64 * b_q[i].beats - 1) != 2'b00) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit r_error_allowed();
+    return !pair_errors || (b_error_due() && !m_axi_bvalid) || (r_error_held > 64);
+  endfunction
+
+  function automatic bit b_error_allowed();
+    return !pair_errors || (cycle == r_error_cycle + b_error_delay) ||
+           (cycle > r_error_cycle + 64);
+  endfunction
+
   // Read data, interleaved across IDs
   int r_pick = -1;
   always @(posedge clk) begin
@@ -290,7 +318,16 @@ module tb_dma;
       if (r_pick < 0 && rd_q.size() > 0 && chance(rvalid_pct)) begin
         int cand[$];
         cand.delete();
-        foreach (rd_q[i]) if (rd_q[i].ready_at <= cycle) cand.push_back(i);
+        foreach (rd_q[i]) begin
+          longint unsigned next;
+          next = rd_q[i].addr + 64 * rd_q[i].sent;
+          if (rd_q[i].ready_at <= cycle &&
+              (mem_err(next, next + 63) == 2'b00 || r_error_allowed())) begin
+            cand.push_back(i);
+          end else if (rd_q[i].ready_at <= cycle) begin
+            r_error_held++;
+          end
+        end
         if (cand.size() > 0) begin
           longint unsigned a;
           r_pick = cand[$urandom_range(cand.size()-1)];
@@ -300,6 +337,11 @@ module tb_dma;
           for (int k = 0; k < 64; k++) m_axi_rdata[k*8+:8] <= mem_read(a + k);
           m_axi_rresp <= mem_err(a, a + 63);
           m_axi_rlast <= (rd_q[r_pick].sent + 1 == rd_q[r_pick].beats);
+          if (mem_err(a, a + 63) != 2'b00) begin
+            r_error_cycle = cycle;
+            r_error_held  = 0;
+            b_error_delay = $urandom_range(2);
+          end
         end
       end
     end
@@ -344,7 +386,13 @@ module tb_dma;
       end else if (!m_axi_bvalid && b_q.size() > 0) begin
         int cand[$];
         cand.delete();
-        foreach (b_q[i]) if (b_q[i].ready_at <= cycle) cand.push_back(i);
+        foreach (b_q[i]) begin
+          if (b_q[i].ready_at <= cycle &&
+              (mem_err(b_q[i].addr, b_q[i].addr + 64 * b_q[i].beats - 1) == 2'b00 ||
+               b_error_allowed())) begin
+            cand.push_back(i);
+          end
+        end
         if (cand.size() > 0) begin
           int i;
           i = cand[$urandom_range(cand.size()-1)];
@@ -972,6 +1020,61 @@ module tb_dma;
     check_fault(2, FAULT_DECERR, 0);
   endtask
 
+  // Both paths offer a bus error report in one cycle
+  int unsigned berr_meets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rd_fault_pending && u_dut.wr_fault_valid) berr_meets++;
+  end
+
+  task automatic scenario_buserr_both();
+    scn_dma_cmd_t j;
+    int unsigned first;
+    int unsigned load_ctx[2] = '{1, 3};
+    int unsigned store_ctx[2] = '{2, 4};
+    scn_fault_cause_e cause[2] = '{FAULT_SLVERR, FAULT_DECERR};
+    // Loads and stores of four contexts meet bus errors together while
+    // context 0 keeps running, and each faulting context must report its own
+    pair_errors = 1;
+    for (int round = 0; round < 16; round++) begin
+      first = faults.size();
+      run_random(6, 1, 2000);
+      for (int k = 0; k < 2; k++) begin
+        make_job(int'(load_ctx[k]), 0, 2048, 2, 1, j, 2048);
+        err_lo.push_back(j.mem_addr + 64 * $urandom_range(8));
+        err_hi.push_back(j.mem_addr + 8192);
+        err_resp.push_back((cause[k] == FAULT_SLVERR) ? 2'b10 : 2'b11);
+        submit(j, 1);
+        make_job(int'(store_ctx[k]), 1, 2048, 2, 1, j, 2048);
+        err_lo.push_back(j.mem_addr + 64 * $urandom_range(8));
+        err_hi.push_back(j.mem_addr + 8192);
+        err_resp.push_back((cause[1-k] == FAULT_SLVERR) ? 2'b10 : 2'b11);
+        submit(j, 1);
+      end
+      batch_end();
+      for (int k = 0; k < 2; k++) begin
+        bit load_seen;
+        bit store_seen;
+        load_seen  = 0;
+        store_seen = 0;
+        for (int unsigned i = first; i < faults.size(); i++) begin
+          if (faults[i].ctx == CtxW'(load_ctx[k]) && faults[i].cause == cause[k]) load_seen = 1;
+          if (faults[i].ctx == CtxW'(store_ctx[k]) && faults[i].cause == cause[1-k]) begin
+            store_seen = 1;
+          end
+          if (faults[i].ctx == '0) fail("bus error reported for context 0");
+        end
+        if (!load_seen) fail($sformatf("round %0d: no load fault of context %0d", round,
+                                       load_ctx[k]));
+        if (!store_seen) fail($sformatf("round %0d: no store fault of context %0d", round,
+                                        store_ctx[k]));
+      end
+    end
+    pair_errors = 0;
+    $display("read and write bus errors offered together in %0d cycles", berr_meets);
+    if (berr_meets == 0) fail("read and write bus errors never met");
+  endtask
+
   task automatic scenario_stop();
     scn_dma_cmd_t j;
     // Stop context 1 in the middle of unaligned loads, then run it again
@@ -1142,6 +1245,7 @@ module tb_dma;
       "basic":  scenario_basic();
       "window": scenario_window();
       "buserr": scenario_buserr();
+      "buserr_both": scenario_buserr_both();
       "stop":   scenario_stop();
       "tbkt":   scenario_tbkt();
       "lpcap":  scenario_lpcap();
