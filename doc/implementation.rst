@@ -844,134 +844,111 @@ was not run.
 
 The ASAP7 flow refuses an inferred memory of more than 4,096 bits, and a
 register bank of that size costs more area and hold repair than a macro.
-Every array over 4,096 bits should therefore sit in ``scn_sram_sp``, which
-maps it to a single-port ``fakeram7`` macro with no write mask. The arrays
-of the design were listed by reading it with ``read_slang`` as
-``scripts/elab.sh`` does, followed by ``proc`` and ``memory_collect``, and
-the register banks that Yosys does not infer as memories were found by
-reading the RTL. The arrays of the quantizer, the DMA engine and the other
-units are listed in the following table. Bits are words times width.
+Every array over 4,096 bits therefore sits in ``scn_sram_sp``, which maps it
+to single-port ``fakeram7`` macros with no write mask, or is named below
+with the reason why it stays in flops.
+
+The arrays were listed by ``scripts/arrays.sh``. It reads the design with
+``read_slang`` as ``scripts/elab.sh`` does (the PE group as a black box and
+``SCN_ASAP7`` undefined, so each wrapper keeps its behavioral array), runs
+``proc``, ``opt_clean`` and ``memory -nomap`` followed by ``stat -width``,
+and dumps every memory and flop cell. Memories are listed by cell. Flops are
+summed by the register that they drive, with the element index of an
+unpacked array dropped, so an array of registers counts as one. The run of
+this revision took 100 s and 3.4 GB. Every memory over 4,096 bits that it
+found is the array of an ``scn_sram_sp`` instance. They are listed in the
+following table, one line for a set of equal instances.
+
+================================================== ============= ============ ==============================
+Instance                                           Words × width Bits         ASAP7 macros
+================================================== ============= ============ ==============================
+``u_spad.g_bank[*].u_bank.u_ram``                  2048 × 128    32 × 262,144 four ``fakeram7_2048x39`` each
+``u_cmd_proc.u_desc_ram``                          64 × 512      32,768       two ``fakeram7_64x256``
+``u_mac_array.u_drain.u_row_ram``                  16 × 2048     32,768       eight ``fakeram7_64x256``
+``u_dma.u_wr.g_buffer[*].u_buffer``                16 × 512      4 × 8,192    two ``fakeram7_64x256`` each
+``u_quantizer.u_row_delay.g_bank[*].u_ram``        10 × 1426     2 × 14,260   six ``fakeram7_64x256`` each
+``u_quantizer.u_prescale.u_value_delay.g_bank[*]`` 6 × 1024      2 × 6,144    four ``fakeram7_64x256`` each
+``u_vector.u_norm.u_layernorm.u_d_delay``          116 × 128     14,848       one ``fakeram7_256x256``
+``u_vector.u_norm.u_softmax.u_e_delay``            92 × 128      11,776       one ``fakeram7_256x256``
+``u_vector.u_norm.u_layernorm.u_x_delay``          67 × 128      8,576        one ``fakeram7_256x256``
+``u_vector.u_job.u_dwconv.u_mac.g_part[*].u_sums`` 8 × 1024      2 × 8,192    four ``fakeram7_64x256`` each
+``u_vector.u_func.g_lane[*].u_gelu.u_x_delay_3``   149 × 32      4 × 4,768    one ``fakeram7_256x256`` each
+``u_vector.u_attn.u_e_delay``                      36 × 128      4,608        one ``fakeram7_64x256``
+``u_vector.u_attn.u_rescaled_delay``               34 × 128      4,352        one ``fakeram7_64x256``
+================================================== ============= ============ ==============================
+
+Three registers of more than 4,096 bits remain in flops. They are listed in
+the following table with the reason.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 12 20 28
+   :widths: 30 10 60
 
-   * - Module
-     - Array
+   * - Register
      - Bits
-     - Where it sits
      - Reason
-   * - ``scn_quant_prescale``
-     - element values of the 20 prescale stages (``value_q``), read at
-       stage 13 by the multipliers and at stage 20 by rows of other formats
-     - 20,480
-     - RAM. Stage 13 comes from ``u_value_delay``, two ``scn_sram_sp``
-       banks of 6 × 1,024 (four ``fakeram7_64x256`` each) and one
-       1,024-bit output register. Stage 20 comes from the row delay below.
-     - A single-port RAM serves one read per cycle, so each of the two
-       taps has a delay line of its own. Rows alternate between the two
-       banks of a delay line, so the write of one advance and the read of
-       the row due next never meet in one bank. The odd depth of 13 takes
-       the output register behind a RAM delay of 12.
-   * - ``scn_quantizer``
-     - row descriptions of the 20 prescale stages (``meta_pre_q``),
-       20 × 402
-     - 8,040
-     - RAM. ``u_row_delay`` holds values and description, two
-       ``scn_sram_sp`` banks of 10 × 1,426 (six ``fakeram7_64x256``
-       each). The valid bit and context of each stage stay in flops.
-     - The busy flags read the context of every stage in each cycle.
-   * - ``scn_dma_wr``
-     - write buffer, four slots of 16 beats
-     - 4 × 8,192
-     - ``scn_sram_sp``, two ``fakeram7_64x256`` per slot
-     - The slot being filled is never the slot being drained.
-   * - ``scn_dma_rd``
-     - carry words (``carry_q``) and seam words (``seam_q``), 32 × 128 each
-     - 4,096 each
-     - flops
-     - Each is at the threshold, not over it. A beat reads two carry words
-       and one seam word in its lookup cycle while the beat before it
-       writes one, so a single-port RAM would need four copies or a
-       second lookup cycle per beat.
-   * - ``scn_dma_rd``
-     - read tag records (``tag_q``), 32 × 117
-     - 3,744
-     - flops
-     - Under the threshold. The free and busy logic reads the context of
-       every tag in each cycle.
-   * - ``scn_cmd_proc``
-     - descriptor RAM
-     - 32,768
-     - ``scn_sram_sp``, two ``fakeram7_64x256``
-     -
-   * - ``scn_spad_bank``
-     - bank array, 32 banks of 2,048 × 128
-     - 32 × 262,144
-     - ``scn_sram_sp``, four ``fakeram7_2048x39`` per bank
-     -
-   * - ``scn_vec_dwconv_mac``
-     - row sums, two parts of 8 × 1,024
-     - 2 × 8,192
-     - ``scn_sram_sp``, four ``fakeram7_64x256`` each
-     -
-   * - ``scn_mac_drain``
-     - drain buffer (``buffer_q``), 32 rows × 32 columns × 32 bits
-     - 32,768
-     - flops
-     - Not changed here. Each column is an array of 1,024 bits, which
-       Yosys collects into one memory. A row is written by the shadow
-       chain and another read by the epilogue in the same cycle, which
-       needs two banks or a register file with separate ports.
-   * - ``scn_cmd_geom``
-     - per-stage records of the geometry check (``carry_q``)
+   * - ``u_cmd_proc.u_decode.u_geom.carry_q``, the records of the seven
+       geometry check stages
      - 7,287
-     - flops
-     - Not changed here. Each stage reads and rewrites its own record, so
-       the stages are pipeline registers rather than one array.
-   * - ``scn_vec_layernorm``
-     - delay lines ``u_d_delay`` and ``u_x_delay``, chunk tags ``tag_q``
-     - 14,976, 8,704 and 9,456
-     - flops
-     - Vector unit, listed only (see below).
-   * - ``scn_vec_softmax``
-     - delay line ``u_e_delay``, chunk tags ``tag_q``
-     - 11,904 and 9,168
-     - flops
-     - Vector unit, listed only.
-   * - ``scn_vec_gelu``
-     - delay line ``u_x_delay_3``, in each of the four function lanes
-     - 4 × 4,800
-     - flops
-     - Vector unit, listed only.
-   * - ``scn_vec_attn``
-     - delay lines ``u_e_delay`` and ``u_rescaled_delay``
-     - 4,736 and 4,480
-     - flops
-     - Vector unit, listed only.
-   * - ``scn_vector``
-     - stage descriptions (``meta_q``)
-     - 4,698
-     - flops
-     - Vector unit, listed only.
-   * - ``scn_stg_conv_rows``
-     - row entries of the im2col slots (``entry_q``)
+     - A pipeline, not an array. A descriptor can enter in every cycle, and
+       each stage reads the fields of its own record and writes the next
+       one in the same cycle, so no record is ever addressed. The largest
+       part is the descriptor carried along, 7 × 512 bits, and a delay
+       line for it would hold 3,584 bits, which the wrapper keeps in flops
+       by its own threshold.
+   * - ``u_operand_stager.u_walkers.u_conv_rows.entry_q``, the window
+       origins of the two im2col slots, 2 × 32 × 72
      - 4,608
-     - flops
-     - Operand stager, listed only.
+     - Read in every cycle by the four walker lanes at rows of their own and
+       by the scale gatherer at eight rows at once. A single-port RAM serves
+       one row per cycle, so the table would need a copy per reader. The
+       table of one slot holds 2,304 bits.
+   * - ``u_vector.meta_q``, the stage descriptions of the vector unit
+     - 4,698
+     - Vector unit, listed only. The stages read their descriptions in
+       parallel.
 
-The vector unit and the operand stager are being changed by their own
-designers, so their arrays are listed and not moved. A delay line with one
-tap can take the two-bank scheme of the quantizer. The chunk tags and stage
-descriptions are read at several stages at once, and they stay in flops
-unless those reads are replaced by fields that travel with the data. The
-port bundle ``host_all_ctx_cfg`` (4,208 bits) is not an array but the eight
-context register sets of ``scn_host_if_ctx``, which every unit reads in
-parallel. The sizes of the lines listed only were read from the Verilator
-model of ``scn_npu_top`` (``verilator --cc -f rtl/scn_npu.f``) and not
-checked further. The quantizer's two delay lines use 10 and 6 of the 64
-words of their macros. Their 20 ``fakeram7_64x256`` macros cover about
-31,100 um² (33.25 by 46.8 um each, from the macro's LEF view), while the
-28,520 flops that they replace come to about 8,300 um² as
-``DFFHQNx1_ASAP7_75t_R`` cells (0.2916 um² each) before their enable
-multiplexers.
+The quantizer's two delay lines use 10 and 6 of the 64 words of their 20
+``fakeram7_64x256`` macros. These cover about 31,100 um² (33.25 by 46.8 um
+each, from the macro's LEF view), while the 28,520 flops that they replace
+come to about 8,300 um² as ``DFFHQNx1_ASAP7_75t_R`` cells (0.2916 um² each)
+before their enable multiplexers. The port bundle ``host_all_ctx_cfg``
+(4,208 bits) is not an array but the eight context register sets of
+``scn_host_if_ctx``, which every unit reads in parallel.
+
+8.1 Drain buffer
+----------------
+
+The drain buffer of the array holds one output block of 32 rows of 32 FP32
+values, which the shadow chain writes one row per cycle while the epilogue
+and save outputs take rows as their ready allows. It now sits in one
+``scn_sram_sp`` of 16 words of 2,048 bits, each word an even row and the
+odd row after it, so a chain pass writes the RAM in every other cycle and
+a read fits in between. The stored rows, the ports and the cycle of every
+output row are those of the flop buffer before it.
+
+A row is read from one of three places, so no output waits on the RAM
+latency. The two pairs at the read position sit in two slots of 2,048
+bits, one for each pair parity. A pair enters its slot from the chain as it
+completes when the slot is free, and otherwise waits in the RAM until the
+reader leaves the pair two places before it. A pair fetched from the RAM is
+read from the RAM output in the cycle that it arrives, and the even row of a
+pair not yet complete comes from its staging register. A pair that missed
+its slot is fetched in the first cycle without a chain write after its slot
+frees, which is at most one cycle late, and the reader needs it two rows
+after the slot frees at the earliest. The checker asserts that a row outside
+the slots is the even row that the chain completes in that cycle.
+
+The buffer holds 6,144 bits of flops besides its output register (staging
+register and slots) in place of 32,768, and the 32-way row multiplexer has
+become a three-way one. The eight ``fakeram7_64x256`` macros use 16 of their
+64 words and cover about 12,450 um², against about 9,550 um² for the
+32,768 flops before their multiplexers. At the reduced size of the flow
+(``ROWS 4``) the RAM holds 4,096 bits and the wrapper keeps it in flops.
+
+The new buffer was compared cycle by cycle with the flop version of the
+previous revision in a scratch testbench that drives both with random
+boundaries, block descriptions, restores and output readies (200,000 cycles
+each at 32, 8, 6 and 4 rows, no difference in any output). The testbench was
+not kept, because it needs the old module as a second version of the unit.
+The ``mac_array`` unit test passes with the new buffer.

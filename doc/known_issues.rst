@@ -224,12 +224,18 @@ its features and no known data corruption or hang.
      - The two RAM delay lines of the prescale stages use 10 and 6 of the 64
        words of their 20 ``fakeram7_64x256`` macros, about 31,100 um² of
        macros for 28,520 bits (implementation document, section 8).
-   * - Flop arrays over 4,096 bits
-     - The drain buffer, the geometry check records of the command
-       processor, six delay lines, two tag arrays and the stage
-       descriptions of the vector unit and the im2col row entries of the
-       stager are still flop arrays of more than 4,096 bits
-       (implementation document, section 8).
+   * - Registers over 4,096 bits in flops
+     - The geometry check records of the command processor (7,287 bits),
+       the im2col row table of the stager (4,608 bits) and the stage
+       descriptions of the vector unit (4,698 bits) stay in flops. The
+       first is a pipeline that takes a descriptor in every cycle, the
+       second has five readers in every cycle, and the third belongs to the
+       vector unit's own changes (implementation document, section 8).
+   * - Drain buffer macros
+     - The drain buffer's eight ``fakeram7_64x256`` macros use 16 of their
+       64 words and cover about 12,450 um², more than the 32,768 flops that
+       they replace (about 9,550 um² before their multiplexers). The
+       shallowest 256-bit macro of the platform has 64 words.
    * - CONV scale gather rate
      - A CONV block needs at least 4 cycles of input-scale reads. It keeps
        up with MXFP4 only when the 32 rows of a tile need at most 8 reads,
