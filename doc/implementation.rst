@@ -316,10 +316,11 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_pe_group``       full (5)     88,353    7,151   756.1     756.1     met
 ``scn_pe``             full (6)     22,449    2,029   700.6     700.6     met
 ``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
+``scn_mac_drain``      full (7)     45,003    6,976   1,348.4   1,857.4   met
 ``scn_quantizer``      full (4)     392,424   57,628  569.9     569.9     met
 ``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
 ``scn_spad`` (2)       NUM_BANKS 4  93,065    5,117   -474.0    781.8     failed
-``scn_dma``            full (3)     253,866   36,697  -105.3    519.1     failed
+``scn_dma``            full (3)     254,315   36,648  -53.3     438.7     failed
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
@@ -338,10 +339,11 @@ measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 lanes (section 5). The new scratchpad has not been synthesized at either
 size.
 
-(3) Measured after the split of ``scn_dma_issue`` and ``scn_dma_wr_resp``
-and before the tag caps were registered (8 ``fakeram7_64x256``, 45,604.8
-um², worst hold slack -13.4 ps). Synthesis and timing took 44 minutes on a
-machine at a load near 18.
+(3) Measured with the tag caps registered and one bus error register
+(8 ``fakeram7_64x256``, 46,148.6 um², worst hold slack -27.8 ps at a write
+buffer macro). The Yosys step took 5 min 10 s. The run before, with the caps
+unregistered and a bus error register in each path, gave 253,866 cells,
+36,697 flops and -105.3 ps (519.1 ps register to register).
 
 (4) Measured before the prescale delay lines moved into RAM. The run of
 the RAM version waited two hours for a synthesis slot of the shared machine and was then withdrawn, so the quantizer of this
@@ -351,6 +353,14 @@ revision has not been synthesized.
 section 4.1.
 
 (6) The unshared PE of the previous revision.
+
+(7) The drain buffer alone at the shipped array size, with its eight
+``fakeram7_64x256`` (section 8.1), measured by ``scripts/flow.sh unit
+scn_mac_drain``. The flops include the macros, and the area is 18,076.0 um².
+The worst path runs from the ready input ``arr_vec_row_ready`` to the enable
+of the output register, and the worst register-to-register path from the
+chain state to a macro address. The worst hold slack (-51.0 ps) is the
+staging register feeding the macro write data without logic.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
@@ -362,16 +372,16 @@ pointer of the stager through the wave sequencer to the pixel row register
 of the scale gatherer (50 cells, 32 of them logic). It meets at 8 by 8 with
 105.3 ps to spare and has not been timed at 32 by 32.
 
-``scn_dma`` missed 2.5 ns by 105.3 ps. Its failing paths all start at the
-input ``host_all_glb_cfg`` (the ``LP_READ_TAGS`` field) with its 750 ps of
-input delay, pass the tag cap compare, the burst arbiter of
-``scn_dma_issue`` and the issued burst record, and end in the slot record
-``slot_q`` of ``scn_dma_wr`` (42 cells). The tag caps are now registered in
-``scn_dma``, so that path starts at a flop. The worst register-to-register
-path, from ``rd_low_used_q`` to the same slot record, has 519.1 ps of slack.
-The version with registered caps passed the ``dma`` unit test and has not
-been synthesized again, and paths from other inputs into the same slot
-record were hidden behind the failing ones in the report. The ``scn_vector``
+``scn_dma`` misses 2.5 ns by 53.3 ps. The run before missed by 105.3 ps on
+paths from the tag cap input ``host_all_glb_cfg``, which is now registered.
+The failing paths of this run start at the token bucket fields of
+``host_all_ctx_cfg`` with their 750 ps of input delay, pass the bucket
+compare of ``scn_dma_tbkt`` and the burst arbiter of ``scn_dma_issue``, and
+end in the slot record ``slot_q`` of ``scn_dma_wr`` (36 cells). Registering
+the bucket settings in ``scn_dma`` as the tag caps are would take the input
+delay off them. The worst register-to-register path, from ``rd_low_used_q``
+to the same slot record, has 438.7 ps of slack, and no path through the bus
+error register is among the 20 worst endpoints. The ``scn_vector``
 row is the run before the changes of section 4.2. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
@@ -379,7 +389,8 @@ then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
 stop input to the tag free output (16 cells), within the 950 ps that the
 unit budgets leave such a path. Its worst register-to-register path runs
 from the beat's tag register to the job word counters of
-``scn_dma_rd_emit`` (32 cells).
+``scn_dma_rd_emit`` (32 cells). That run had the bus error register in the
+read path, before it moved to ``scn_dma``.
 
 ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
 ``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
@@ -951,4 +962,9 @@ previous revision in a scratch testbench that drives both with random
 boundaries, block descriptions, restores and output readies (200,000 cycles
 each at 32, 8, 6 and 4 rows, no difference in any output). The testbench was
 not kept, because it needs the old module as a second version of the unit.
-The ``mac_array`` unit test passes with the new buffer.
+The ``mac_array`` unit test passes with the new buffer, and so do the
+top-level cases ``gemm_single_tile_store``, ``mxfp4_square_64``,
+``utilization_mxfp4_256`` (87.37%, 32,768 array cycles in 37,505), every
+``conv_*`` case and every ``preempt_*`` case but
+``preempt_restore_cost_dr2``, which is a known failure and costs the same
+194 cycles as before (``scripts/run_tests.sh`` with these cases).

@@ -142,9 +142,9 @@ its features and no known data corruption or hang.
        (an output buffer with credits), or clock gates behind a wrapper for
        each stage group, would fix it in the RTL.
    * - Unit synthesis not completed
-     - ``scn_dma`` missed 2.5 ns by 105.3 ps on paths from the tag cap
-       input into the write slot record. The caps are now registered, and
-       that version has not been synthesized. ``scn_quantizer`` with its
+     - ``scn_dma`` misses 2.5 ns by 53.3 ps on paths from the token bucket
+       fields of the context settings into the write slot record, now that
+       the tag caps are registered. ``scn_quantizer`` with its
        RAM delay lines has not been synthesized. ``scn_operand_stager``
        was timed only with an 8 × 8 array (105.3 ps of slack before
        placement). ``scn_ctx_sched`` meets 2.5 ns with 182.3 ps
