@@ -518,8 +518,8 @@ formal       at once                                 three proofs at a time
 test         at once                                 top build on ``JOBS`` cores, unit tests
                                                      ``JOBS`` at a time beside it, then
                                                      ``JOBS`` cases at a time
-coverage     when the unit results and the last     takes over their counts and the cover
-             top-level case of the test stage are   points of the cases
+coverage     when the unit results and the last      takes over their counts and the cover
+             top-level case of the test stage are    points of the cases
              in
 mutants      when the unit results are in and the    ``JOBS / 2`` at a time, beside the cases
              top is built
