@@ -489,8 +489,8 @@ Case                        Shows                                            Fin
                             INT8 sum of 2^24 + odd with a column scale                   column scale
 ``fmt_nvfp4_k16_contexts``  E2M1 with E4M3 scales per 16 at K = 48 and 80,   DR-12,     lone last half with its
                             tiles alternating with INT8, MXFP4 and MXFP8     DR-13      zero half, format and
-                            tiles of two other contexts                                  context switch at a tile
-                                                                                         boundary
+                            tiles of two other contexts                                 context switch at a tile
+                                                                                        boundary
 =========================== ================================================ ========== ===========================
 
 The INT8 accumulator cannot wrap, because K is at most 65,535 and a product
