@@ -321,7 +321,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
 ``scn_spad``           NUM_BANKS 4  83,812    5,153   404.9     1,301.2   met
 ``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
-``scn_dma``            full (3)     251,000   36,724  227.8     587.9     met
+``scn_dma``            full (3)     251,995   36,664  187.0     507.7     met
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
@@ -342,10 +342,10 @@ measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
 at a load near 20). The four-bank run took 4 min 10 s and 0.8 GB.
 
 (3) With the tag caps, the zero-rate flag of each token bucket and the
-priority view of each context registered (8 ``fakeram7_64x256``, 45,289
-um², 16 min 11 s and 1.6 GB on a machine at a load near 20). Two earlier
-runs missed, by 105.3 ps with the tag caps read from the port and by
-20.3 ps with only the caps registered.
+priority view of each context registered, and one bus error register
+(8 ``fakeram7_64x256``, 45,315 um², 9 min 41 s and 1.6 GB on a machine at a
+load near 13). Two earlier runs missed, by 105.3 ps with the tag caps read
+from the port and by 20.3 ps with only the caps registered.
 
 (4) With the prescale delay lines in RAM (20 ``fakeram7_64x256``, 73,178
 um², 9 min 25 s and 1.9 GB on a machine at a load near 20). Before that
@@ -385,7 +385,7 @@ record ``slot_q`` of ``scn_dma_wr``. With the caps registered it missed by
 rate made a bucket unlimited in the same cycle. The zero-rate flag and the
 priority of each context are now registered as well, so a change of either
 takes effect one cycle later, and the worst path starts at
-``m_axi_arready`` with 227.8 ps of slack. The ``scn_vector``
+``m_axi_arready`` with 187.0 ps of slack. The ``scn_vector``
 row is the run before the changes of section 4.2. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
@@ -658,7 +658,7 @@ the unit command that measured it.
        count, the burst arbiter, the issued burst record and the slot
        fields in one cycle. The caps, the zero-rate flags of the token
        buckets and the priority views are now registered in the engine,
-       and it meets 2.5 ns with 227.8 ps (section 4).
+       and it meets 2.5 ns with 187.0 ps (section 4).
    * - ``scn_vector``
      - input ``vec_quant_row_ready`` to ``fraction_s1`` of the GELU
        reciprocals
