@@ -152,7 +152,12 @@ Signal                          Dir   Type                         Meaning
 =============================== ===== ============================ ==================================================
 
 Fetch responses have no ready. The command processor requests a burst only
-when it has a free descriptor slot for every beat. A tile command does not
+when it has a free descriptor slot for every beat. The DMA engine delivers no
+beat of a stopped context, the last beat included, so the command processor
+stops waiting for an outstanding fetch when ``fault_all_stop`` of its context
+rises. Until the burst has drained, the engine's own busy bit holds the
+context reset, and a request still waiting for ``cmd_dma_fetch_ready`` keeps
+the command processor busy. A tile command does not
 change job state. The job state of a context advances when the stager reports
 the commit of its tile. A cancelled tile is issued again at the next grant of
 its context. The scheduler grants a tile only while the stager's pending slot

@@ -14,6 +14,7 @@ module scn_cmd_fetch
     input  logic              [    CtxW-1:0]               host_cmd_doorbell_ctx,
     input  logic              [RingPtrW-1:0]               host_cmd_doorbell_tail,
     input  logic              [  NumCtx-1:0]               host_cmd_ring_reset,
+    input  logic              [  NumCtx-1:0]               fault_all_stop,
     input  logic              [  NumCtx-1:0]               fault_all_clear,
     input  logic              [  NumCtx-1:0]               ctx_fetch_stop,
     input  logic              [  NumCtx-1:0][RingPtrW-1:0] ctx_fetch_retire_ptr,
@@ -246,10 +247,14 @@ module scn_cmd_fetch
             tail_q[c] <= doorbell_tail;
           end
 
+          // The DMA engine discards every beat of a stopped context, the last
+          // one included, so a stop ends the wait here. The engine's busy bit
+          // covers the burst until its data has drained.
           if (issue && arb_index == CtxW'(c)) begin
             head_q[c]        <= (head_q[c] + RingPtrW'(cand_beats_q[c])) & mask;
             outstanding_q[c] <= 1'b1;
-          end else if (rsp_valid_q && rsp_q.ctx == CtxW'(c) && rsp_q.last) begin
+          end else if (fault_all_stop[c] || (rsp_valid_q && rsp_q.ctx == CtxW'(c) && rsp_q.last))
+          begin
             outstanding_q[c] <= 1'b0;
           end
 
@@ -270,9 +275,13 @@ module scn_cmd_fetch
   assign fetch_ctx_land_ptr = land_q;
   assign fetch_ctx_error    = error_q;
 
-  // The registered response stage still counts as an outstanding fetch
+  // A request not yet taken by the engine and the registered response stage
+  // still count as an outstanding fetch
   always_comb begin
     fetch_ctx_busy = outstanding_q;
+    if (cmd_dma_fetch_valid) begin
+      fetch_ctx_busy[cmd_dma_fetch.ctx] = 1'b1;
+    end
     if (rsp_valid_q) begin
       fetch_ctx_busy[rsp_q.ctx] = 1'b1;
     end

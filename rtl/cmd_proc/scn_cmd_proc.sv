@@ -152,6 +152,7 @@ module scn_cmd_proc
       .host_cmd_doorbell_ctx  (host_cmd_doorbell_ctx),
       .host_cmd_doorbell_tail (host_cmd_doorbell_tail),
       .host_cmd_ring_reset    (host_cmd_ring_reset),
+      .fault_all_stop         (fault_all_stop),
       .fault_all_clear        (fault_all_clear),
       .ctx_fetch_stop         (ctx_stop),
       .ctx_fetch_retire_ptr   (cmd_host_retire),

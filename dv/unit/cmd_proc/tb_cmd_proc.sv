@@ -1147,6 +1147,7 @@ module tb_cmd_proc;
   int                    stat_dma;
   int                    stat_faults;
   int                    stat_cancels;
+  int                    stat_fetch_drops;
   int                    stat_retired;
   int                    stat_clears;
 
@@ -1701,7 +1702,10 @@ module tb_cmd_proc;
       i = eligible[$urandom_range(0, eligible.size()-1)];
       c = fetch_q[i].ctx;
       seq = fetch_q[i].seq + fetch_q[i].sent;
-      dma_cmd_fetch_valid = 1'b1;
+      // The DMA engine discards the fetched beats of a stopped context, the
+      // last one included
+      dma_cmd_fetch_valid = !fault_all_stop[c];
+      if (fault_all_stop[c]) stat_fetch_drops++;
       dma_cmd_fetch.ctx = 3'(c);
       dma_cmd_fetch.data = ring_img[c][seq_idx(c, seq)];
       dma_cmd_fetch.error = error_seq[c] >= 0 && seq >= error_seq[c];
@@ -2357,6 +2361,7 @@ module tb_cmd_proc;
     stat_dma = 0;
     stat_faults = 0;
     stat_cancels = 0;
+    stat_fetch_drops = 0;
     stat_retired = 0;
     stat_clears = 0;
     for (int c = 0; c < NumCtx; c++) begin
@@ -3238,6 +3243,29 @@ module tb_cmd_proc;
       stop_cycle[4]     = cycle;
       wait_recovered(4, 5000);
     end
+
+    // Context reset while a fetch burst is outstanding
+    begin
+      desc_t d;
+      int    drops;
+      for (int i = 0; i < 8; i++) begin
+        d = random_dma(1);
+        push_desc(1, d);
+      end
+      drops = stat_fetch_drops;
+      doorbell_all(1);
+      while (!fetch_out[1]) @(negedge clk);
+      fault_all_stop[1]  = 1'b1;
+      stop_cycle[1]      = cycle;
+      epoch_tb[1]        = (epoch_tb[1] + 1) % 16;
+      fault_all_epoch[1] = 4'(epoch_tb[1]);
+      wait_recovered(1, 5000);
+      if (stat_fetch_drops == drops) fail("reset in fetch: no fetched beat was discarded");
+      d = random_dma(1);
+      push_desc(1, d);
+      doorbell_all(1);
+      wait_idle(1, 5000);
+    end
     $display("phase errors done at cycle %0d", cycle);
 
     // Events, fences and the three-job overlap case with slow write-back
@@ -3379,9 +3407,11 @@ module tb_cmd_proc;
       if (cmd_sched_wd_count[c]) fail($sformatf("ctx %0d watchdog counts while idle", c));
     end
     if (stat_cancels == 0 || stat_clears < 20) fail("coverage: too few cancels or clears");
+    if (stat_fetch_drops == 0) fail("coverage: no fetch of a stopped context was discarded");
     if (cost_checked < stat_tiles) fail("tile costs checked for fewer tiles than committed");
     $display("tiles %0d vector %0d dma %0d faults %0d cancels %0d retired %0d clears %0d",
              stat_tiles, stat_vec, stat_dma, stat_faults, stat_cancels, stat_retired, stat_clears);
+    $display("fetch beats discarded %0d", stat_fetch_drops);
     $display("TEST %s PASS", TestName);
     $finish;
   end
