@@ -31,18 +31,20 @@ its features and no known data corruption or hang.
      - In the ``.ci/run`` of the merged tree, ``make coverage`` merged the
        cover points of 87 top-level cases and counted 108 of 136 points hit
        (114 of ``tb_cover`` and 22 ``cover property`` lines of the RTL
-       checkers) with 10 waived. The 18 others are listed in
-       ``dv/known_failing.txt``: a fault by window or malformed descriptor
-       with a tile in the array, a fault of every cause while restoring, an
-       SLVERR while fetching or saving, a DECERR while fetching, a
-       preemption that cancels a restore, both doorbell points at the ring
-       end, both context reset points (their case does not end, see "Reset
-       during fetch and store") and four checker points. The cases written
-       for the fault points do not force the timing of the fault, and
-       ``fault_while_restoring`` passed without hitting a restoring point.
-       ``preempt_alternate_short_dr2`` and ``share_weighted_1124`` gave no
-       counts in that run, because they failed there. The line and branch
-       coverage of top-level cases (``COVERAGE_CASES``) was not run.
+       checkers) with 10 waived. Of the 18 others, the two context reset
+       points were missed because their case, ``reset_ctx_fetch_store``,
+       did not end. It now passes and hits both (verification document,
+       section 7). The remaining 16 are listed in ``dv/known_failing.txt``:
+       a fault by window or malformed descriptor with a tile in the array,
+       a fault of every cause while restoring, an SLVERR while fetching or
+       saving, a DECERR while fetching, a preemption that cancels a
+       restore, both doorbell points at the ring end and four checker
+       points. The cases written for the fault points do not force the
+       timing of the fault, and ``fault_while_restoring`` passed without
+       hitting a restoring point. ``preempt_alternate_short_dr2`` and
+       ``share_weighted_1124`` gave no counts in that run, because they
+       failed there. The line and branch coverage of top-level cases
+       (``COVERAGE_CASES``) was not run.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before
        its interrupt rises, not in the cycle of the fault, so a state can
@@ -73,14 +75,6 @@ its features and no known data corruption or hang.
        own case, ``preempt_restore_cost_dr2``, which is listed in
        ``dv/known_failing.txt``. ``preempt_alternate_short_dr2`` runs the
        same scenario without the bound and passes.
-   * - Reset during fetch and store
-     - ``reset_ctx_fetch_store``, written for the cover point of a context
-       reset with its own bursts open, did not end within the 1,800 s
-       wall-clock limit in the ``.ci/run`` of this tree on a loaded machine,
-       and printed nothing after its start. Whether a reset never completes
-       (a hang) or the case waits on a step that cannot happen is not
-       diagnosed. The case now stops at 200,000 cycles on the testbench
-       watchdog, and it is listed in ``dv/known_failing.txt``.
    * - DWCONV item queue in flops on ASAP7
      - The item queue words sit in 16 ``scn_sram_sp`` instances of 4 × 128
        bits, which the wrapper keeps in flops because each is under its

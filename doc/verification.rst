@@ -551,13 +551,20 @@ Failure                         Change after the run
 ``preempt_alternate_short_dr2`` The restore bound moved into ``preempt_restore_cost_dr2``,
                                 which is listed as known failing, and the case is again
                                 the one that passed before
-``reset_ctx_fetch_store``       Listed as known failing, with a cycle limit of 200,000
+``reset_ctx_fetch_store``       A context reset with a descriptor fetch outstanding never
+                                completed, because the command processor waited for a last
+                                beat that the DMA engine discards for a stopped context.
+                                The fetch now ends when the context stops, and the case
+                                passes and hits ``ctx_reset_fetch_open`` and
+                                ``ctx_reset_writes_open``
 ``share_weighted_1124``         Wall-clock limit on the build with the PE code unfolded;
                                 the code folds again and the limit is 3,600 s
 ``scn_npu_top`` elaboration     A loop through one process of ``scn_vec_job`` that both
                                 fed and read the MX converters; the process is split and
                                 ``make elab`` passes
-18 cover points                 Listed as known failing (known issues)
+18 cover points                 The two context reset points among them are hit by
+                                ``reset_ctx_fetch_store``, and the other 16 are listed as
+                                known failing (known issues)
 =============================== ===========================================================
 
 Every other check passed in that run: lint, formal (six proofs), the 20
@@ -566,8 +573,12 @@ coverage, and the 30 mutant rows (28 killed, M013 equivalent, M038 waived). Afte
 changes above, ``make elab``, ``make lint``, the ``block_acc``,
 ``mac_array``, ``vector`` and ``vector_dwconv`` unit tests and the cases
 ``mxfp4_square_64``, ``fmt_nvfp4`` and ``utilization_mxfp4_256`` were run
-and pass. The whole ``.ci/run`` was not repeated, and its time on an idle
-machine is not known.
+and pass. After the fetch change, the ``cmd_proc`` unit test, which now
+resets a context while its fetch is outstanding, passes. The 16 top-level
+cases whose names begin with ``reset_`` or ``fault_`` and
+``gemm_single_tile_store`` were run on one top build
+(``scripts/run_tests.sh`` with their names), and all 17 pass. The whole
+``.ci/run`` was not repeated, and its time on an idle machine is not known.
 
 8. Formal proofs
 ================
@@ -989,7 +1000,9 @@ Branches of ``rtl/``, unit tests    95.2% (8,809 of 9,251)           ``make cove
 The cover points were counted in one ``.ci/run`` of the merged tree, on a
 machine shared with other builds. ``make coverage`` merged the points of 87
 top-level cases (the three that failed there wrote none) and counted 108 of
-136 points hit and 10 waived. The 18 other points are listed in
+136 points hit and 10 waived. Of the 18 other points,
+``ctx_reset_fetch_open`` and ``ctx_reset_writes_open`` are now hit by
+``reset_ctx_fetch_store`` (section 7), and the other 16 are listed in
 ``dv/known_failing.txt`` and in the known-issues list. The same run
 measured 99.4% of lines (6,959 of 7,002) and 95.4% of branches (9,212 of
 9,654) over the unit tests. The line and branch coverage of top-level cases
