@@ -87,7 +87,7 @@ synth_report() {
   shift
   orfs "$top" run RUN_SCRIPT="$ROOT/syn/timing.tcl" RUN_LOG_NAME_STEM=timing "$@" \
     >"$BUILD/$top/timing.log" 2>&1
-  grep -E '^(scn_cells|scn_flops|scn_macros|worst slack|tns)' "$BUILD/$top/timing.log"
+  grep -E '^(scn_cells|scn_flops|scn_macros|worst slack)' "$BUILD/$top/timing.log"
   grep -E 'Chip area for' "$BUILD/$top/reports/asap7/$top/base/synth_stat.txt" |
     tail -n 1
 }

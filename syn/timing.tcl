@@ -6,8 +6,14 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are still unbuffered here, so only data pins and outputs are timed.
-set endpoints [concat [all_registers -data_pins] [all_outputs]]
+# Resets are still unbuffered here, so the asynchronous set and reset pins
+# are left out and only data pins and outputs are timed.
+set endpoints [all_outputs]
+foreach pin [all_registers -data_pins] {
+  if {![regexp {/(SETN|RESETN)$} [get_full_name $pin]]} {
+    lappend endpoints $pin
+  }
+}
 
 # ----------------------------------------------------------------------------
 # Summary
@@ -16,9 +22,10 @@ set cell_count [llength [get_cells -hierarchical *]]
 puts "scn_cells           $cell_count"
 puts "scn_flops           [llength [all_registers]]"
 puts "scn_macros          [llength [get_cells -hierarchical -filter "ref_name =~ fakeram*"]]"
-report_worst_slack -max -digits 1
-report_worst_slack -min -digits 1
-report_tns -max -digits 1
+foreach {delay label} {max "worst slack max" min "worst slack min"} {
+  set path [lindex [find_timing_paths -path_delay $delay -to $endpoints -group_path_count 1 -sort_by_slack] 0]
+  puts "$label [format %.1f [get_property $path slack]]"
+}
 
 # ----------------------------------------------------------------------------
 # Worst paths
