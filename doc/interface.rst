@@ -1014,24 +1014,24 @@ accumulator bits (INT32 on the INT8 path) of all 32 lanes. The layout is the
 same for every job kind and output format, the S block of an ATTN included.
 
 A switch to a context whose block is restored costs array cycles when the
-outgoing tile is short. The incoming tile is granted one cycle after the
-outgoing tile starts and frees the stager's slot. It passes the command
-processor's tile path in five cycles and enters the stager one cycle later,
-where its restore starts. The stager reads the save area on two scratchpad
-lanes, shifts its rows into the shadow chain and waits out the chain guard
-before the incoming tile's first wavefront. The outgoing tile ends ``T``
-cycles after its first wavefront, and the incoming tile's first wavefront
-follows its end by
+outgoing tile is short. The incoming tile is granted at the earliest one
+cycle after the outgoing tile starts and frees the stager's slot. It passes
+the command processor's tile path in five cycles and enters the stager one
+cycle later, where its restore starts. The stager reads the save area on two
+scratchpad lanes, shifts its rows into the shadow chain and waits out the
+chain guard before the incoming tile's first wavefront. The outgoing tile
+ends ``T`` cycles after its first wavefront, and the incoming tile's first
+wavefront follows its end by at most
 
-``C = max(0, 14 + W / 2 + L + R + G − T)``
+``C = max(0, 14 + W / 2 + L + R + G + D + B + F − T)``
 
-with the terms of the following table. At the shipped sizes ``C = 186 − T``
-for an outgoing tile of ``T`` < 186 array cycles, so a tile of 186 cycles or
-more hides the restore.
+with the terms of the following table. At the shipped sizes and with no
+waits, ``C = 186 − T`` for an outgoing tile of ``T`` < 186 array cycles, so a
+tile of 186 cycles or more hides the restore.
 
-====== ======================================================== ======
+====== ======================================================== ========
 Term   Meaning                                                  Value
-====== ======================================================== ======
+====== ======================================================== ========
 ``T``  array cycles of the outgoing tile (section 6.8)          --
 ``W``  save area in 16-byte scratchpad words (32 rows × 8)      256
 ``L``  scratchpad read latency                                  4
@@ -1039,13 +1039,26 @@ Term   Meaning                                                  Value
 ``G``  guard cycles after a chain pass                          8
 14     grant, tile path and slot (8), walker start (1), buffer  14
        full and pass start (3), first row out (2)
-====== ======================================================== ======
+``D``  cycles by which the incoming tile's grant is later than  measured
+       one cycle after the outgoing tile's start
+``B``  cycles in which a restore read waits for its bank        measured
+``F``  cycles in which the tile path's descriptor read waits    measured
+       for a landing descriptor fetch beat
+====== ======================================================== ========
 
-The formula holds when the incoming context holds the turn as the slot
-frees, its save has been written back, and the restore reads, the tile path
-and the chain meet no other traffic. Each cycle in which a restore read
-waits for its bank or a descriptor fetch takes the tile RAM adds at most one
-cycle, and the first wavefront also waits for the tile's operands.
+The grant is late when the incoming context receives the turn only after
+the slot frees, for example after it passed a turn because its debt had
+reached a whole quantum. The holder then starts a new turn and may keep it
+with credit left while its next tile is not yet ready, because a context
+counts as having work for four cycles after each commit. The turn passes
+only when that ends. ``B`` and ``F`` are counted over the cycles from
+the outgoing tile's first wavefront to the incoming tile's first wavefront.
+A cycle in which both restore lanes wait counts once. Fetch beats have no
+ready, so a landing beat always takes the descriptor RAM from the tile path.
+Each counted cycle delays the first wavefront by at most one cycle. The
+bound assumes that the incoming context's save has been written back, that
+the chain meets no other traffic and that the tile's operands are in the
+stager when its restore is loaded.
 
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag

@@ -38,6 +38,16 @@ Component            Behavior
                      tile that did not carry its block's final K range counts
                      as a save. A commit past the end of the list fails the
                      case.
+``tb_restore_probe`` Bound to the stager's two restore lanes, counts the cycles
+                     in which a restore read waits for its bank (``B`` of the
+                     restore cost, interface specification, section 6.11).
+``tb_grant_probe``   Bound to the scheduler's ``sched_cmd_grant_*`` ports,
+                     records each context's last grant. A restore's late grant
+                     (``D``) is the distance of that grant from the cycle after
+                     the outgoing tile's commit.
+``tb_fetch_probe``   Bound to the tile generator's ``tile_ram_read_req`` and
+                     ``ram_tile_read_gnt``, counts the cycles in which its
+                     descriptor read waits for a landing fetch beat (``F``).
 ``tb_reset_probe``   Bound to the fault unit's ``fault_all_clear``, records the
                      cycle in which a context reset ends.
 ==================== ===============================================================
@@ -306,7 +316,7 @@ Case                             Shows                                          
                                  4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles
 ``preempt_restore_cost_dr2``     The same, with the cost of every switch with   DR-10      ``METRIC restore_cost``
                                  a restore held to its bound (interface                    within its bound
-                                 specification, section 6.11); known failing
+                                 specification, section 6.11)
 ``preempt_reset_before_restore`` A preempted context is reset and runs a new    DR-6       no stale restore
                                  job in the same partition
 ``preempt_fault_before_restore`` A preempted context takes a window fault,      DR-6       fault while saved

@@ -57,6 +57,38 @@ module tb_restore_probe (
 
 endmodule
 
+// Grants of array tiles at the scheduler's boundary (sched_cmd_grant_*)
+module tb_grant_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       grant_valid,
+    input logic [2:0] grant_ctx
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && grant_valid === 1'b1) tb_tile_pkg::tile_grant(int'(grant_ctx));
+  end
+
+endmodule
+
+// Cycles in which the tile generator's descriptor read waits, because a
+// landing fetch beat takes the descriptor RAM (tile_ram_read_req,
+// ram_tile_read_gnt)
+module tb_fetch_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic read_req,
+    input logic read_gnt
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && read_req === 1'b1 && read_gnt !== 1'b1) begin
+      tb_tile_pkg::fetch_waits++;
+    end
+  end
+
+endmodule
+
 bind scn_operand_stager tb_restore_probe u_tb_restore_probe (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -71,6 +103,20 @@ bind scn_operand_stager tb_tile_probe u_tb_tile_probe (
     .commit_ctx  (stg_all_commit_ctx),
     .cancel_valid(stg_all_cancel_valid),
     .cancel_ctx  (stg_all_cancel_ctx)
+);
+
+bind scn_ctx_sched tb_grant_probe u_tb_grant_probe (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .grant_valid(sched_cmd_grant_valid),
+    .grant_ctx  (sched_cmd_grant_ctx)
+);
+
+bind scn_cmd_tile_gen tb_fetch_probe u_tb_fetch_probe (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .read_req(tile_ram_read_req),
+    .read_gnt(ram_tile_read_gnt)
 );
 
 bind scn_fault_ctr tb_reset_probe u_tb_reset_probe (

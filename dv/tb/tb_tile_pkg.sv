@@ -53,8 +53,13 @@ package tb_tile_pkg;
   longint unsigned restore_gaps     [NumCtx] [$];
   int unsigned     restore_after    [NumCtx] [$];
   longint unsigned restore_waited   [NumCtx] [$];
+  longint unsigned restore_late     [NumCtx] [$];
+  longint unsigned restore_fetched  [NumCtx] [$];
+  longint unsigned grant_cycle      [NumCtx];
   longint unsigned restore_waits = 0;
   longint unsigned waits_at_commit = 0;
+  longint unsigned fetch_waits = 0;
+  longint unsigned fetch_at_commit = 0;
 
   // --------------------------------------------------------------------------
   // Events for the cover points
@@ -91,6 +96,9 @@ package tb_tile_pkg;
       restore_gaps[ctx].delete();
       restore_after[ctx].delete();
       restore_waited[ctx].delete();
+      restore_late[ctx].delete();
+      restore_fetched[ctx].delete();
+      grant_cycle[ctx]  = 0;
       tile_cursor[ctx]  = 0;
       commits[ctx]      = 0;
       cancels[ctx]      = 0;
@@ -157,15 +165,23 @@ package tb_tile_pkg;
       restores[ctx]++;
       restore_cycle[ctx] = now_cycle;
     end
-    // Switch cost of a restore, from the end of the outgoing tile to this commit
+    // Switch cost of a restore, from the end of the outgoing tile to this
+    // commit. The grant of this tile is due in the cycle after the outgoing
+    // commit, and each cycle past that is counted as a late grant.
     if (switched_out[ctx] && open_block[ctx]) begin
+      longint unsigned outgoing_start;
       longint unsigned outgoing_end;
+      outgoing_start = runs.size() == 0 ? now_cycle : runs[$].start;
       outgoing_end = runs.size() == 0 ? now_cycle : runs[$].start + runs[$].cycles;
       restore_gaps[ctx].push_back(now_cycle > outgoing_end ? now_cycle - outgoing_end : 0);
       restore_after[ctx].push_back(runs.size() == 0 ? 0 : runs[$].cycles);
       restore_waited[ctx].push_back(restore_waits - waits_at_commit);
+      restore_fetched[ctx].push_back(fetch_waits - fetch_at_commit);
+      restore_late[ctx].push_back(grant_cycle[ctx] > outgoing_start + 1 ?
+                                  grant_cycle[ctx] - outgoing_start - 1 : 0);
     end
     waits_at_commit = restore_waits;
+    fetch_at_commit = fetch_waits;
     switched_out[ctx] = 1'b0;
     last_event.resumed_after_job_end = out_at_job_end[ctx];
     out_at_job_end[ctx] = 1'b0;
@@ -197,6 +213,10 @@ package tb_tile_pkg;
     cancel_ctx_last = ctx;
     cancel_of_restore = last_restore[ctx];
     cancel_sequence++;
+  endfunction
+
+  function automatic void tile_grant(input int unsigned ctx);
+    grant_cycle[ctx] = now_cycle;
   endfunction
 
   function automatic void reset_done(input int unsigned ctx);

@@ -1296,18 +1296,21 @@ module tb_top;
           if (tb_tile_pkg::restore_gaps[first].size() == 0) begin
             fail($sformatf("line %0d: context %0d had no restore to measure", line_number, first));
           end
-          // The bound of each switch is the base less the outgoing tile's array
-          // cycles, plus one cycle for each cycle in which a restore read waited
+          // The bound of each switch is the base plus the late grant cycles,
+          // bank waits and fetch waits, less the outgoing tile's array cycles
           worst = 0;
           over  = -1;
           foreach (tb_tile_pkg::restore_gaps[first][i]) begin
-            allowed = second > tb_tile_pkg::restore_after[first][i] ?
-                second - tb_tile_pkg::restore_after[first][i] : 0;
-            allowed += tb_tile_pkg::restore_waited[first][i];
-            $display("METRIC restore_cost context %0d switch %0d %0d cycles after a %0d-cycle tile, %0d bank waits (bound %0d)",
+            allowed = second + tb_tile_pkg::restore_late[first][i]
+                      + tb_tile_pkg::restore_waited[first][i]
+                      + tb_tile_pkg::restore_fetched[first][i];
+            allowed = allowed > tb_tile_pkg::restore_after[first][i] ?
+                allowed - tb_tile_pkg::restore_after[first][i] : 0;
+            $display("METRIC restore_cost context %0d switch %0d %0d cycles after a %0d-cycle tile, grant %0d late, %0d bank waits, %0d fetch waits (bound %0d)",
                      first, i, tb_tile_pkg::restore_gaps[first][i],
-                     tb_tile_pkg::restore_after[first][i], tb_tile_pkg::restore_waited[first][i],
-                     allowed);
+                     tb_tile_pkg::restore_after[first][i], tb_tile_pkg::restore_late[first][i],
+                     tb_tile_pkg::restore_waited[first][i],
+                     tb_tile_pkg::restore_fetched[first][i], allowed);
             if (tb_tile_pkg::restore_gaps[first][i] > worst) begin
               worst = tb_tile_pkg::restore_gaps[first][i];
             end
