@@ -61,18 +61,6 @@ its features and no known data corruption or hang.
        else in flight, because an expiry during a fetch, burst or tile needs
        a limit below that work's latency, and the model cannot predict how
        much of the work completes.
-   * - Restore cost bound
-     - The interface specification (section 6.11) bounds the cost of a
-       switch with a restore by 186 − T cycles after an outgoing tile of T
-       array cycles, plus one cycle for each cycle in which a restore read
-       waited for a bank. In the ``.ci/run`` of this tree, eight of the nine
-       restores of that scenario met the bound (186 or 187 cycles against
-       187 or 190) and the ninth cost 194 cycles against 190, so a wait that
-       the bound does not count remains (a descriptor fetch beside the
-       restore reads is the likely one, not shown). The check runs in its
-       own case, ``preempt_restore_cost_dr2``, which is listed in
-       ``dv/known_failing.txt``. ``preempt_alternate_short_dr2`` runs the
-       same scenario without the bound and passes.
    * - Reset during fetch and store
      - ``reset_ctx_fetch_store``, written for the cover point of a context
        reset with its own bursts open, did not end within the 1,800 s

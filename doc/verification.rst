@@ -569,6 +569,15 @@ changes above, ``make elab``, ``make lint``, the ``block_acc``,
 and pass. The whole ``.ci/run`` was not repeated, and its time on an idle
 machine is not known.
 
+The restore bound then gained the late grant and the descriptor fetch waits
+(interface specification, section 6.11). The nine ``preempt_*`` cases and
+``share_weighted_1124`` were then run from one top build with ``JOBS=4
+scripts/run_tests.sh`` and all pass. In ``preempt_restore_cost_dr2`` the
+worst of the nine restores costs 194 cycles against its bound of 197, with
+its grant 7 cycles late. The other eight have no late grant, and none of the
+nine has a descriptor fetch wait. The unit tests, lint and the other
+top-level cases were not run after this change.
+
 8. Formal proofs
 ================
 
