@@ -49,9 +49,10 @@ synth:
 pnr:
 	@scripts/flow.sh pnr
 
-# Unit netlists from reset in Icarus, then one top-level case with them
+# Unit netlists from reset in Icarus, then one top-level case with them. The
+# case runs even when a reset check fails, and either failure fails the target.
 gls:
-	@scripts/gls.sh reset && scripts/gls.sh top
+	@status=0; scripts/gls.sh reset || status=1; scripts/gls.sh top || status=1; exit $$status
 
 mutants:
 	@scripts/mutants_run.sh

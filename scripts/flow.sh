@@ -8,6 +8,7 @@
 # scripts/flow.sh unit <top>            one unit to synthesis and timing
 # scripts/flow.sh macro <top>           LEF and Liberty abstract of a unit
 # scripts/flow.sh pnr [<top> ...]       units to routed, DRC and timing
+# scripts/flow.sh canon <top>           front-end output of a unit only
 
 set -euo pipefail
 
@@ -120,6 +121,9 @@ case "${1:-}" in
   macro)
     abstract "$2" >"$BUILD/$2.macro.log" 2>&1
     ;;
+  canon)
+    orfs "$2" do-yosys-canonicalize >"$BUILD/$2.canon.log" 2>&1
+    ;;
   pnr)
     shift
     units=("$@")
@@ -137,7 +141,7 @@ case "${1:-}" in
     exit $status
     ;;
   *)
-    echo "usage: $0 synth | unit <top> | pnr [<top> ...]" >&2
+    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pnr [<top> ...]" >&2
     exit 2
     ;;
 esac

@@ -4,10 +4,12 @@
 # Gate-level reset checks and top-level case
 # ============================================================================
 #
+# scripts/gls.sh netlists    picks the netlists of the present RTL
 # scripts/gls.sh reset       each unit netlist leaves reset with known outputs
 # scripts/gls.sh top [case]  one top-level case with the unit netlists
 # Environment: GLS_BUILDS, the flow build folders searched for netlists
-# (build/syn unless set), GLS_UNITS and GLS_CASE.
+# (build/syn and build/syn_full unless set), GLS_RESET_UNITS, GLS_TOP_UNITS
+# and GLS_CASE.
 
 set -uo pipefail
 
@@ -15,41 +17,86 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 OUT=$ROOT/build/gls
-GLS_BUILDS=${GLS_BUILDS:-$ROOT/build/syn}
+GLS_BUILDS=${GLS_BUILDS:-$ROOT/build/syn $ROOT/build/syn_full}
 GLS_CASE=${GLS_CASE:-gemm_single_tile_store}
-read -r -a UNITS <<<"${GLS_UNITS:-scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_proc}"
-CELLS=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+read -r -a RESET_UNITS <<<"${GLS_RESET_UNITS:-scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_proc \
+  scn_dma scn_spad scn_operand_stager scn_mac_array scn_vector scn_quantizer}"
+read -r -a TOP_UNITS <<<"${GLS_TOP_UNITS:-scn_host_if scn_cmd_proc scn_ctx_sched scn_dma scn_spad \
+  scn_fault_ctr}"
+STDCELL=$FLOW_HOME/platforms/asap7/verilog/stdcell
 RAMS=(dv/models/fakeram7_*.v)
 
-# A layout netlist is taken ahead of a synthesized one. A unit with neither
-# is synthesized into build/syn. Each netlist is copied, so that a flow run
-# in its build folder cannot change it during a simulation build.
+# ----------------------------------------------------------------------------
+# Netlists
+# ----------------------------------------------------------------------------
+# A netlist is taken only when the front-end output of its synthesis
+# (1_1_yosys_canonicalize.rtlil, beside it) equals that of the present RTL at
+# the wanted size. The flow writes that file without paths, so a netlist made
+# in another clone of the same sources passes, and one made from other
+# sources or parameters is refused. The reset check wants each unit at its
+# layout size (the reduced parameters of scripts/flow.sh), the top-level case
+# every unit at full size.
+
+# reference <size> <top>: the present front-end output, made again when a
+# source or flow setting is newer than it
+reference() {
+  local size=$1 top=$2 dir=$OUT/canon/$1 file full=
+  file=$dir/$top/results/asap7/$top/base/1_1_yosys_canonicalize.rtlil
+  if [ -f "$file" ] && [ -z "$(find rtl syn scripts/flow.sh scripts/flist.sh -newer "$file" | head -n 1)" ]; then
+    echo "$file"
+    return 0
+  fi
+  rm -rf "${dir:?}/$top"
+  mkdir -p "$dir"
+  [ "$size" = full ] && full=1
+  BUILD=$dir FULL_SIZE=$full scripts/flow.sh canon "$top" || return 1
+  [ -f "$file" ] && echo "$file"
+}
+
+# netlist <size> <top>: a layout netlist (6_final.v) ahead of a synthesized
+# one (1_2_yosys.v), in the order of GLS_BUILDS. A layout netlist older than
+# the front-end output beside it belongs to an earlier synthesis.
 netlist() {
-  local top=$1 stage build file
-  for stage in 6_final 1_2_yosys; do
-    for build in $GLS_BUILDS; do
-      file=$build/$top/results/asap7/$top/base/$stage.v
-      [ -f "$file" ] && echo "$file" && return 0
+  local size=$1 top=$2 wanted build base stage
+  if ! wanted=$(reference "$size" "$top"); then
+    echo "$top: the front end failed on the present RTL, see $OUT/canon/$size/$top.canon.log" >&2
+    return 1
+  fi
+  for build in $GLS_BUILDS; do
+    base=$build/$top/results/asap7/$top/base
+    for stage in 6_final 1_2_yosys; do
+      [ -f "$base/$stage.v" ] || continue
+      if ! cmp -s "$base/1_1_yosys_canonicalize.rtlil" "$wanted"; then
+        echo "$top: $base/$stage.v refused, not made from the present RTL at $size size" >&2
+      elif [ "$base/1_1_yosys_canonicalize.rtlil" -nt "$base/$stage.v" ]; then
+        echo "$top: $base/$stage.v refused, older than its synthesis" >&2
+      else
+        echo "$base/$stage.v"
+        return 0
+      fi
     done
   done
   return 1
 }
 
+# find_netlists <size> <top ...>: writes $OUT/<size>/netlists.txt with the
+# unit, the copy and the source of each netlist found. Each netlist is
+# copied, so that a flow run in its build folder cannot change it during a
+# simulation build.
 find_netlists() {
-  local top file
-  mkdir -p "$OUT"
-  for top in "${UNITS[@]}"; do
-    if ! file=$(netlist "$top"); then
-      echo "$top: no netlist, synthesizing" >&2
-      mkdir -p "$ROOT/build/syn"
-      BUILD=$ROOT/build/syn scripts/flow.sh unit "$top" >&2 || return 1
-      file=$(GLS_BUILDS=$ROOT/build/syn netlist "$top") || return 1
+  local size=$1 top file dir=$OUT/$1
+  shift
+  mkdir -p "$dir/netlists"
+  : >"$dir/netlists.txt"
+  for top in "$@"; do
+    if file=$(netlist "$size" "$top"); then
+      cp "$file" "$dir/netlists/$top.v"
+      echo "$top $dir/netlists/$top.v $file" >>"$dir/netlists.txt"
+    else
+      echo "$top: no netlist of the present RTL at $size size" >&2
     fi
-    mkdir -p "$OUT/netlists"
-    cp "$file" "$OUT/netlists/$top.v"
-    echo "$top $OUT/netlists/$top.v $file"
-  done >"$OUT/netlists.txt"
-  cat "$OUT/netlists.txt"
+  done
+  cat "$dir/netlists.txt"
 }
 
 # ----------------------------------------------------------------------------
@@ -60,7 +107,8 @@ find_netlists() {
 reset_check() {
   local top=$1 file=$2 source=$3 dir=$OUT/$1
   mkdir -p "$dir"
-  if ! iverilog -g2012 -I dv/gls -s "tb_gls_$top" -o "$dir/sim.vvp" "${CELLS[@]}" "${RAMS[@]}" \
+  if ! iverilog -g2012 -I dv/gls -s "tb_gls_$top" -o "$dir/sim.vvp" \
+    "$STDCELL"/asap7sc7p5t_*_RVT_TT_*.v "$STDCELL/empty.v" "${RAMS[@]}" \
     dv/gls/open_inputs_pull0.vh "$file" dv/gls/open_inputs_end.vh "dv/gls/tb_gls_$top.sv" \
     >"$dir/build.log" 2>&1; then
     echo "FAIL $top: build, see $dir/build.log"
@@ -80,17 +128,33 @@ reset_check() {
 # ----------------------------------------------------------------------------
 # Top-level case in Verilator
 # ----------------------------------------------------------------------------
+# Verilator reads each netlist with its combinational cells and flops
+# rewritten as assignments and processes (scripts/gls_netlist.py), because
+# its front end spends about 3.5 times as long on a netlist of cell
+# instances. The functions come from the platform's cell models, with the
+# specify blocks cut off. Other sequential cells stay instances of
+# dv/gls/asap7_seq_cells.v.
+flatten_netlists() {
+  local top copy source
+  mkdir -p "$OUT/full/flat"
+  while read -r top copy source; do
+    python3 scripts/gls_netlist.py --cells "$STDCELL"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_*.v \
+      --out "$OUT/full/flat/$top.v" "$copy" >&2 || return 1
+  done <"$OUT/full/netlists.txt"
+}
+
 # The file list is the testbench's own, with each netlisted unit's modules
 # and checkers replaced by its netlist. Packages stay, because the rest of
 # the design and the testbench import them.
 netlist_of() {
   local unit
   unit=$(basename "${1#-f }" .f)
-  awk -v u="scn_${unit%_chk}" '$1 == u { print $2 }' "$OUT/netlists.txt"
+  awk -v u="scn_${unit%_chk}" -v d="$OUT/full/flat" '$1 == u { print d "/" u ".v" }' "$OUT/full/netlists.txt"
 }
 
 top_list() {
   local line file
+  flatten_netlists || return 1
   {
     while read -r line; do
       if [ "$line" = "-f rtl/scn_npu.f" ]; then
@@ -106,26 +170,49 @@ top_list() {
         echo "$line"
       fi
     done <dv/tb/tb_top.f
-    printf '%s\n' "${CELLS[@]}" "${RAMS[@]}"
+    printf '%s\n' dv/gls/asap7_seq_cells.v "$STDCELL/empty.v" "${RAMS[@]}"
   } >"$OUT/tb_top_gls.f"
 }
 
 case "${1:-}" in
+  netlists)
+    find_netlists layout "${RESET_UNITS[@]}" >/dev/null
+    find_netlists full "${TOP_UNITS[@]}" >/dev/null
+    echo "layout size:"
+    cat "$OUT/layout/netlists.txt"
+    echo "full size:"
+    cat "$OUT/full/netlists.txt"
+    ;;
   reset)
-    find_netlists || exit 1
+    find_netlists layout "${RESET_UNITS[@]}" >/dev/null
     status=0
-    while read -r top file source; do
-      reset_check "$top" "$file" "$source" || status=1
-    done <"$OUT/netlists.txt"
+    for top in "${RESET_UNITS[@]}"; do
+      read -r _ file source < <(awk -v u="$top" '$1 == u' "$OUT/layout/netlists.txt")
+      if [ -z "${file:-}" ]; then
+        echo "FAIL $top: no netlist of the present RTL at layout size"
+        status=1
+      else
+        reset_check "$top" "$file" "$source" || status=1
+      fi
+      file=
+    done
     exit $status
     ;;
   top)
-    find_netlists || exit 1
-    top_list
-    OUT=$OUT TOP_TB_F=$OUT/tb_top_gls.f scripts/run_tests.sh "${2:-$GLS_CASE}"
+    find_netlists full "${TOP_UNITS[@]}" >/dev/null
+    top_list || exit 1
+    status=0
+    for top in "${TOP_UNITS[@]}"; do
+      if ! awk -v u="$top" '$1 == u { found = 1 } END { exit !found }' "$OUT/full/netlists.txt"; then
+        echo "FAIL $top: no full-size netlist of the present RTL, the case ran with its RTL"
+        status=1
+      fi
+    done
+    OUT=$OUT TOP_TB_F=$OUT/tb_top_gls.f scripts/run_tests.sh "${2:-$GLS_CASE}" || status=1
+    exit $status
     ;;
   *)
-    echo "usage: $0 reset | top [case]" >&2
+    echo "usage: $0 netlists | reset | top [case]" >&2
     exit 2
     ;;
 esac
