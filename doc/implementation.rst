@@ -836,8 +836,9 @@ box and the time is spent in the other units.
 
 ``scn_mac_array`` at four rows with the PE abstract went through synthesis,
 the database step and timing, which shows that the abstract links and is
-timed (section 4). The gate-level test of a synthesized netlist in Icarus
-was not run.
+timed (section 4). No netlist of the array at four rows exists for the
+present RTL, so its reset check from X fails (verification document,
+section 11.2).
 
 8. Arrays over 4,096 bits
 =========================

@@ -189,14 +189,15 @@ its features and no known data corruption or hang.
        requester's ready logic is timed whole only in a build of the top,
        which has not been laid out.
    * - Gate-level simulation
-     - ``make gls`` checks the reset of four unit netlists from X
-       (``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if``,
-       ``scn_cmd_proc``). The other units have no full-size netlist. Icarus
-       ignores the specify blocks of the ASAP7 cell models and no delays are
-       annotated, so the simulations have zero delay. The top-level case
-       runs in Verilator, which has no X, so it checks function only. The
-       target takes any netlist that it finds in the build folders and does
-       not check that it was made from the present RTL.
+     - ``make gls`` fails. The reset check from X passes for the netlists of
+       eight units and fails for ``scn_mac_array`` and ``scn_vector``,
+       which have no netlist of the present RTL at their layout size. The
+       top-level case with the unit netlists has no result (verification
+       document, section 11.3). Icarus ignores the specify blocks of the
+       ASAP7 cell models and no delays are annotated, so the simulations
+       have zero delay. The top-level case runs in Verilator, which has no
+       X, so it checks function only, and it reads the netlists rewritten
+       as assignments by a script of the project.
    * - PE size
      - The target is at most 11,000 cells and 1,000 flops per PE, its share
        of the shared span path included. The best measured figure is 11,044

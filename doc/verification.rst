@@ -1005,92 +1005,221 @@ stage now starts after the last case and merges one small file per case.
 =========================
 
 ``make gls`` runs outside CI. It checks the synthesized or laid-out netlists
-of the units in two steps, both with the ASAP7 cell models of the flow's
-platform (``platforms/asap7/verilog/stdcell``, RVT) and the macro models of
-``dv/models/``. The netlists are found in the flow build folders named in
-``GLS_BUILDS`` (``build/syn`` unless set), a layout netlist (``6_final.v``)
-ahead of a synthesized one (``1_2_yosys.v``). A unit without either is
-synthesized first with ``scripts/flow.sh unit``. Netlists are never
-committed.
+of the units in two steps, the reset check of section 11.2 and the top-level
+case of section 11.3, and it fails when either fails. Both use the ASAP7
+cell models of the flow's platform (``platforms/asap7/verilog/stdcell``,
+RVT) and the macro models of ``dv/models/``. Netlists and PDK files are
+never committed.
 
-11.1 Reset from X
+11.1 Netlist selection
+----------------------
+
+The netlists are taken from the flow build folders named in ``GLS_BUILDS``
+(``build/syn`` and ``build/syn_full`` unless set), in that order, a layout
+netlist (``6_final.v``) ahead of a synthesized one (``1_2_yosys.v``) of the
+same folder. A netlist is taken only when the front-end output of its
+synthesis (``1_1_yosys_canonicalize.rtlil``, which the flow writes beside
+it) is identical to the front-end output of the present RTL at the wanted
+size. ``scripts/gls.sh`` makes that reference with ``scripts/flow.sh canon``
+under ``build/gls/canon``, one Yosys front-end run of a few seconds per
+unit and size, and makes it again whenever a file of ``rtl/`` or ``syn/``
+is newer. The flow writes source locations relative to the clone, so a
+netlist made in another clone of the same sources is taken, and one made
+from other sources, other parameters or other front-end settings (defines,
+the kept hierarchy of the vector unit) is refused with its path and the
+reason. Settings that act after the front end, such as the clock period,
+are not compared. Because the locations include line numbers, an
+edit that moves lines of a unit also refuses its netlist. A layout netlist
+older than the front-end output beside it belongs to an earlier synthesis
+and is refused too.
+
+The reset check wants each unit at its layout size (the reduced parameters
+of ``scripts/flow.sh``, ``FULL_SIZE`` unset), and the top-level case wants
+every unit at full size. ``scripts/gls.sh netlists`` prints the choice for
+both sizes. In the run recorded below, the 4-bank scratchpad netlist was
+refused for the top-level case with ``not made from the present RTL at full
+size`` and taken for the reset check, and the full-size one was taken for
+the top-level case.
+
+11.2 Reset from X
 -----------------
 
 ``scripts/gls.sh reset`` builds one testbench per unit netlist
-(``dv/gls/tb_gls_<unit>.sv``) in Icarus. Every flop starts at X, ``rst_n``
-is asserted at time 0 for eight cycles and released after a falling clock
-edge, and every input other than ``clk`` and ``rst_n`` is left open and
-pulled to 0 (``dv/gls/open_inputs_pull0.vh``). The check fails when any bit
-of a control output is X or Z in the last cycle of reset or in any of the
-16 cycles after it, and when a port width differs from the netlist's. The
-control outputs are the valid, ready, request, interrupt and state outputs
-of each unit. They are listed in the following table.
+(``dv/gls/tb_gls_<unit>.sv``) in Icarus, with the platform's cell models
+unchanged. Every flop starts at X, ``rst_n`` is asserted at time 0 for eight
+cycles and released after a falling clock edge, and every input other than
+``clk`` and ``rst_n`` is left open and pulled to 0
+(``dv/gls/open_inputs_pull0.vh``). The check fails when any bit of a control
+output is X or Z in the last cycle of reset or in any of the 16 cycles after
+it, when a port width differs from the netlist's, and when a unit has no
+netlist of the present RTL at its layout size. The control outputs are the
+valid, ready, request, busy, interrupt and state outputs of each unit. Data
+outputs are qualified by a valid and are not checked. The control outputs
+are listed in the following table.
 
-================= ==============================================================
-Unit              Control outputs
-================= ==============================================================
-``scn_fault_ctr`` ``fault_spad_scrub_valid``, ``fault_all_stop``,
-                  ``fault_all_epoch``, ``fault_all_clear``,
-                  ``fault_host_state``, ``fault_host_busy``,
-                  ``fault_host_overflow``, ``fault_host_irq``
-``scn_ctx_sched`` ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
-                  ``sched_fault_valid``, ``sched_fault_busy_inc``,
-                  ``sched_fault_stall_inc``
-``scn_host_if``   ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
-                  ``s_axil_arready``, ``s_axil_rvalid``, ``irq``,
-                  ``host_cmd_doorbell_valid``, ``host_cmd_ring_reset``,
-                  ``host_fault_reset_req``
-``scn_cmd_proc``  ``cmd_host_tail``, ``cmd_host_head``, ``cmd_host_retire``,
-                  ``cmd_host_done_irq``, ``cmd_dma_fetch_valid``,
-                  ``cmd_dma_job_valid``, ``cmd_sched_tile_ready``,
-                  ``cmd_sched_wd_count``, ``cmd_sched_progress``,
-                  ``cmd_sched_tile_valid``, ``cmd_stg_tile_valid``,
-                  ``cmd_vec_job_valid``, ``cmd_fault_valid``,
-                  ``cmd_fault_busy``
-================= ==============================================================
+====================== =========== ==================================================
+Unit                   Layout size Control outputs
+====================== =========== ==================================================
+``scn_fault_ctr``      full        ``fault_spad_scrub_valid``, ``fault_all_stop``,
+                                   ``fault_all_epoch``, ``fault_all_clear``,
+                                   ``fault_host_state``, ``fault_host_busy``,
+                                   ``fault_host_overflow``, ``fault_host_irq``
+``scn_ctx_sched``      full        ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
+                                   ``sched_fault_valid``, ``sched_fault_busy_inc``,
+                                   ``sched_fault_stall_inc``
+``scn_host_if``        full        ``s_axil_awready``, ``s_axil_wready``,
+                                   ``s_axil_bvalid``, ``s_axil_arready``,
+                                   ``s_axil_rvalid``, ``irq``,
+                                   ``host_cmd_doorbell_valid``,
+                                   ``host_cmd_ring_reset``, ``host_fault_reset_req``
+``scn_cmd_proc``       full        ``cmd_host_tail``, ``cmd_host_head``,
+                                   ``cmd_host_retire``, ``cmd_host_done_irq``,
+                                   ``cmd_dma_fetch_valid``, ``cmd_dma_job_valid``,
+                                   ``cmd_sched_tile_ready``, ``cmd_sched_wd_count``,
+                                   ``cmd_sched_progress``, ``cmd_sched_tile_valid``,
+                                   ``cmd_stg_tile_valid``, ``cmd_vec_job_valid``,
+                                   ``cmd_fault_valid``, ``cmd_fault_busy``
+``scn_dma``            full        ``m_axi_awvalid``, ``m_axi_wvalid``,
+                                   ``m_axi_bready``, ``m_axi_arvalid``,
+                                   ``m_axi_rready``, ``cmd_dma_fetch_ready``,
+                                   ``dma_cmd_fetch_valid``, ``cmd_dma_job_ready``,
+                                   ``dma_cmd_slot_free``, ``dma_cmd_done_valid``,
+                                   ``dma_fault_valid``, ``dma_fault_busy``,
+                                   ``dma_sched_wait``,
+                                   ``dma_fault_read_bytes_valid``,
+                                   ``dma_fault_write_bytes_valid``,
+                                   ``dma_spad_rd_req_valid``,
+                                   ``dma_spad_wr_req_valid``
+``scn_spad``           4 banks     ``spad_stg_req_ready``, ``spad_stg_rdata_valid``,
+                                   ``spad_wb_req_ready``, ``spad_vec_req_ready``,
+                                   ``spad_vec_rdata_valid``,
+                                   ``spad_dma_rd_req_ready``,
+                                   ``spad_dma_rd_rdata_valid``,
+                                   ``spad_dma_wr_req_ready``, ``spad_fault_valid``,
+                                   ``spad_fault_busy``, ``spad_fault_scrub_done``
+``scn_operand_stager`` 8 by 8      ``cmd_stg_tile_ready``, ``stg_all_commit_valid``,
+                                   ``stg_all_cancel_valid``, ``stg_sched_slot_free``,
+                                   ``stg_sched_pending_valid``,
+                                   ``stg_sched_owner_valid``, ``stg_spad_req_valid``,
+                                   ``stg_arr_blk_valid``, ``stg_arr_restore_valid``,
+                                   ``stg_fault_busy``
+``scn_mac_array``      4 rows      ``arr_stg_chain_ready``, ``arr_stg_restore_ready``,
+                                   ``arr_vec_row_valid``, ``arr_quant_save_valid``,
+                                   ``arr_fault_busy``
+``scn_vector``         full        ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
+                                   ``vec_quant_row_valid``, ``vec_spad_req_valid``,
+                                   ``vec_fault_busy``
+``scn_quantizer``      full        ``vec_quant_row_ready``, ``arr_quant_save_ready``,
+                                   ``wb_spad_req_valid``,
+                                   ``quant_cmd_blk_done_valid``,
+                                   ``quant_stg_save_ack_valid``, ``quant_fault_busy``
+====================== =========== ==================================================
 
-The results of ``scripts/gls.sh reset`` are listed in the following table.
-Every unit was built at full size.
+The results of one run of ``scripts/gls.sh reset`` are listed in the
+following table. The run took 4 min 3 s with a peak of 3.0 GB (the Icarus
+build of ``scn_quantizer``). Every netlist was the synthesized one of the
+present RTL. The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``,
+``scn_host_if``, ``scn_cmd_proc`` and ``scn_operand_stager`` were made with
+``BUILD=build/syn scripts/flow.sh unit <unit>`` and the others with the same
+command in another clone of the same sources.
 
-================= ===================================== ====== ===========================
-Unit              Netlist                               Result Run time, peak memory
-================= ===================================== ====== ===========================
-``scn_fault_ctr`` synthesized (``1_2_yosys.v``)         pass   72 s for the first three
-``scn_ctx_sched`` synthesized (``1_2_yosys.v``)         pass   units together
-``scn_host_if``   synthesized (``1_2_yosys.v``)         pass
-``scn_cmd_proc``  synthesized (``1_2_yosys.v``)         pass   6 min 17 s, 2.8 GB
-================= ===================================== ====== ===========================
+====================== ======== ====== ================================
+Unit                   Cells    Result Note
+====================== ======== ====== ================================
+``scn_fault_ctr``      13,919   pass
+``scn_ctx_sched``      26,016   pass
+``scn_host_if``        33,759   pass
+``scn_cmd_proc``       248,252  pass
+``scn_dma``            251,283  pass
+``scn_spad``           83,812   pass
+``scn_operand_stager`` 211,797  pass
+``scn_mac_array``      --       fail   no netlist at 4 rows
+``scn_vector``         --       fail   no netlist, synthesis has not
+                                       completed (implementation
+                                       document, section 4)
+``scn_quantizer``      325,350  pass
+====================== ======== ====== ================================
 
-A copy of the testbench that never asserted ``rst_n`` was run once by hand
-on ``scn_fault_ctr``, and it failed with every control output at X, so the
-check can fail. The netlists of the DMA
-engine, the scratchpad, the stager, the array, the vector unit and the
-quantizer were not checked, because none exists at full size. Icarus
-ignores the specify blocks of the cell models, so the simulation has zero
-delay and checks no timing.
+A copy of the testbench in which ``rst_n`` was never asserted was run by
+hand on ``scn_spad``, and it failed with control outputs unknown in 17 of 17
+cycles, so the check can fail. Icarus ignores the specify blocks of the cell
+models, so the simulation has zero delay and checks no timing.
 
-11.2 Top-level case
+11.3 Top-level case
 -------------------
 
 ``scripts/gls.sh top`` runs one top-level case (``gemm_single_tile_store``
 unless named) through ``scripts/run_tests.sh`` with a file list of its own.
 The list is the testbench's (``dv/tb/tb_top.f``) with the modules of each
-unit that has a netlist replaced by the netlist and the cell and macro
-models, and with that unit's checkers left out, because they bind to
-internal signals. The unit's packages stay, because the testbench and the
-other units import them.
+unit that has a full-size netlist replaced by the netlist, and with that
+unit's checkers left out, because they bind to internal signals. The unit's
+packages stay, because the testbench and the other units import them. The
+step fails when a unit of ``GLS_TOP_UNITS`` (the host interface, command
+processor, scheduler, DMA engine, scratchpad and fault unit unless set) has
+no full-size netlist, and the case then runs with that unit's RTL.
 
-The testbench is built with Verilator, which was found to take the ASAP7
-cell models. Verilator 5.052 compiles their UDP tables and ignores their
-specify blocks, and a flop of the sequential library built alone followed
-its data and reset inputs. Icarus cannot build the testbench, because it
-refuses its concurrent assertions and unpacked structs. Verilator has two
-states, so the top-level case checks function from a random initial state,
-and the check from X is the Icarus step of section 11.1.
+The testbench is built with Verilator, because Icarus refuses its concurrent
+assertions and unpacked structs. Verilator has two states, so the case
+checks function from a random initial state, and the check from X is the
+Icarus step of section 11.2. Verilator does not read the netlists as they
+are. ``scripts/gls_netlist.py`` rewrites each combinational cell instance as
+one assignment per output, with the expression taken from the gate
+primitives of the cell's model in the platform's Verilog, and each flop as
+a process (``DFFASRHQNx1`` with ``SETN`` ahead of ``RESETN``, as in the
+platform's UDP). Latches, clock gates and scan flops would stay instances of
+``dv/gls/asap7_seq_cells.v``, and none of the netlists holds one.
 
-The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` and
-``scn_cmd_proc`` take part, each the synthesized netlist of section 11.1.
-The DMA engine and the scratchpad have no full-size netlist and stay RTL,
-with the rest of the design. The one run was ended during its Verilator pass,
-after 45 minutes at up to 5.1 GB, to free the machine for the checks of the
-merged tree, so the top-level case has no result.
+Verilator's front end is slow on a netlist of cell instances, and that is
+why the earlier run never completed. It read four netlists as cell instances
+and was ended during its Verilator pass. Alone, the ``scn_cmd_proc``
+netlist took 585 s and 3.8 GB in ``verilator --lint-only`` as cell
+instances (the platform's combinational models with the specify blocks cut
+off) and 165 s and 1.7 GB rewritten. The whole Verilator pass of the
+rewritten netlist alone, with the flags of the top build, took 132 s and
+1.5 GB and wrote 131 MB of C++.
+
+The runs of the top-level case are listed in the following table. The
+netlists were selected as in section 11.1 and were the synthesized ones of
+the present RTL, the scratchpad's from a ``FULL_SIZE=1`` build. None of the
+runs reached the simulation, so the top-level case has no result, and no
+netlist can be said to have passed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Netlists in place of RTL
+     - Outcome
+     - Command
+   * - ``scn_host_if``, ``scn_cmd_proc``, ``scn_ctx_sched``, ``scn_dma``,
+       ``scn_spad`` (full size), ``scn_fault_ctr``, read as cell instances
+     - ended by hand after 30 min in the Verilator pass, at 4.6 GB
+     - ``JOBS=4 scripts/gls.sh top`` before the rewrite of the netlists
+   * - the same six, rewritten
+     - ended after 1 min in the Verilator pass, because the machine had
+       less than 1.2 GB free beside a layout run
+     - ``JOBS=4 scripts/gls.sh top``
+   * - the same without ``scn_spad``, rewritten
+     - not started before the end of the session, because the machine
+       did not have 9 GB free
+     - ``GLS_TOP_UNITS="scn_host_if scn_cmd_proc scn_ctx_sched scn_dma
+       scn_fault_ctr" JOBS=4 scripts/gls.sh top``
+
+The six netlists hold about 960,000 cells once the 32 banks of the
+scratchpad and the eight contexts of the host interface and command
+processor are counted. From the ``scn_cmd_proc`` figures above, the
+Verilator pass of the six needs an estimated 8 to 10 GB beside the 2.5 GB of
+the RTL that remains, so the case must run on a machine without a layout
+run beside it.
+
+The rewrite was checked on its own in two ways, both by hand. The unit
+tests ``fault_ctr`` and ``ctx_sched`` were built with the rewritten netlist
+in place of the unit's RTL (the file list of the unit test with the unit's
+``.f`` replaced by the netlist, ``rtl/fault_ctr/scn_fault_ctr_count.sv`` kept
+for the instance that the fault test makes of it, and the checkers left out),
+with the flags of ``scripts/run_tests.sh``, and both passed. In Icarus, the
+netlists of ``scn_fault_ctr``, ``scn_ctx_sched`` and ``scn_host_if`` were
+simulated side by side as written (platform models) and rewritten, with
+random inputs over 3,000 cycles after reset, and no output differed. The
+same comparison found 3 of 8 single-gate changes of the rewritten
+``scn_fault_ctr``, so it is a sanity check and not a proof of equivalence.
