@@ -192,8 +192,9 @@ its features and no known data corruption or hang.
      - ``make gls`` fails. The reset check from X passes for the netlists of
        eight units and fails for ``scn_mac_array`` and ``scn_vector``,
        which have no netlist of the present RTL at their layout size. The
-       top-level case with the unit netlists has no result (verification
-       document, section 11.3). Icarus ignores the specify blocks of the
+       top-level case with the unit netlists has no result, because none
+       of its three builds got through the Verilator pass on a machine
+       shared with layout runs (verification document, section 11.3). Icarus ignores the specify blocks of the
        ASAP7 cell models and no delays are annotated, so the simulations
        have zero delay. The top-level case runs in Verilator, which has no
        X, so it checks function only, and it reads the netlists rewritten

@@ -1180,9 +1180,10 @@ rewritten netlist alone, with the flags of the top build, took 132 s and
 
 The runs of the top-level case are listed in the following table. The
 netlists were selected as in section 11.1 and were the synthesized ones of
-the present RTL, the scratchpad's from a ``FULL_SIZE=1`` build. None of the
-runs reached the simulation, so the top-level case has no result, and no
-netlist can be said to have passed it.
+the present RTL, the scratchpad's from a ``FULL_SIZE=1`` build. Every run had
+``JOBS=4``, ``TOP_OPT`` at ``-O0`` and ``GLS_BUILDS`` naming the build
+folders of both clones. None of the runs reached the simulation, so the
+top-level case has no result, and no netlist can be said to have passed it.
 
 .. list-table::
    :header-rows: 1
@@ -1194,23 +1195,26 @@ netlist can be said to have passed it.
    * - ``scn_host_if``, ``scn_cmd_proc``, ``scn_ctx_sched``, ``scn_dma``,
        ``scn_spad`` (full size), ``scn_fault_ctr``, read as cell instances
      - ended by hand after 30 min in the Verilator pass, at 4.6 GB
-     - ``JOBS=4 scripts/gls.sh top`` before the rewrite of the netlists
+     - a copy of ``scripts/gls.sh top`` before the rewrite, with the same
+       netlists listed by hand
    * - the same six, rewritten
      - ended after 1 min in the Verilator pass, because the machine had
-       less than 1.2 GB free beside a layout run
-     - ``JOBS=4 scripts/gls.sh top``
+       less than 1.2 GB free beside other runs
+     - ``scripts/gls.sh top``
    * - the same without ``scn_spad``, rewritten
-     - not started before the end of the session, because the machine
-       did not have 9 GB free
+     - started when 9 GB were free and ended after 5 min in the Verilator
+       pass, at about 4.7 GB, because the machine had less than 0.7 GB free
+       beside other runs
      - ``GLS_TOP_UNITS="scn_host_if scn_cmd_proc scn_ctx_sched scn_dma
-       scn_fault_ctr" JOBS=4 scripts/gls.sh top``
+       scn_fault_ctr" scripts/gls.sh top``
 
-The six netlists hold about 960,000 cells once the 32 banks of the
-scratchpad and the eight contexts of the host interface and command
-processor are counted. From the ``scn_cmd_proc`` figures above, the
-Verilator pass of the six needs an estimated 8 to 10 GB beside the 2.5 GB of
-the RTL that remains, so the case must run on a machine without a layout
-run beside it.
+The six netlists hold 960,403 cells by the flow's counts of section 11.2
+and of the full-size scratchpad (387,174). The Verilator pass of
+``scn_cmd_proc`` alone grew by about 6 kB per cell, which puts the six
+netlists near 6 GB beside the 2.5 GB of the RTL that remains, before the
+C++ compile. The case therefore needs a machine that keeps well over 10 GB
+free for its whole build. The runs above were ended by a watch on free
+memory, so that the kernel would not end other runs on the machine.
 
 The rewrite was checked on its own in two ways, both by hand. The unit
 tests ``fault_ctr`` and ``ctx_sched`` were built with the rewritten netlist
