@@ -764,6 +764,14 @@ load average of 10 to 35.
        antenna violation
      - ``BUILD=build/syn2 scripts/flow.sh pnr scn_ctx_sched`` on the
        previous revision
+   * - ``scn_ctx_sched``
+     - full, 30%, reset timed
+     - routed in 100 min (peak 9.4 GB). 30,210 cells, 3,438.6 um², 33.6%
+       utilized, every net routed, no antenna violation. Setup slack
+       46.4 ps (slow) and 1,076.0 ps (fast), hold slack 19.5 ps (slow) and
+       -2.4 ps (fast), 2 router DRC violations left, so the unit fails
+     - ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_ctx_sched`` on
+       this revision
    * - ``scn_host_if``
      - full, 30%, reset timed
      - ended after 13 min during global placement to free the machine for
