@@ -166,12 +166,28 @@ class Npu:
         while context.retire != context.tail and context.state == reg.STATE_ACTIVE:
             index = context.retire & (context.entries - 1)
             addr = context.ring_base + index * desc.DESC_BYTES
+            if self._fetch_error(context, index, addr):
+                break
             raw = self.memory.read(addr, desc.DESC_BYTES)
             words = [int.from_bytes(raw[4 * i:4 * i + 4], "little") for i in range(16)]
             self.run_descriptor(context, index, desc.decode(words))
             if context.state != reg.STATE_ACTIVE:
                 break
             context.retire = (context.retire + 1) & context.pointer_mask
+
+    def _fetch_error(self, context, index, addr):
+        """A descriptor read that meets an error range is a bus-error fault of
+        that descriptor. The address is taken as the descriptor's own, which
+        is the burst address when the descriptor starts its fetch burst. The
+        specification names no unit for a fetch error, so the unit field is
+        left out of the comparison."""
+        for low, high, resp in self.error_ranges:
+            if low // 64 * 64 <= addr <= high // 64 * 64 + 63:
+                cause = reg.CAUSE_SLVERR if resp == 2 else reg.CAUSE_DECERR
+                context.record_fault(cause, reg.UNIT_DMA, index, addr)
+                context.fault_cause_mask = ~reg.FAULT_UNIT_FIELD & 0xFFFFFFFF
+                return True
+        return False
 
     def run_descriptor(self, context, index, d):
         detail = desc.check(d, context.granule_mask)

@@ -171,6 +171,13 @@ def check_save_areas(name, builds):
         if save is None:
             raise ValueError(f"{name}: context {ctx} can be saved in mid-block but has no save area")
         last = save + SAVE_BYTES - 1
+        # A save area set outside the partition on purpose must lie wholly
+        # outside, so that its save is a partition fault and writes nothing
+        if getattr(build, "save_outside", False):
+            if any(build.granules >> granule & 1
+                   for granule in range(save >> desc.GRANULE_SHIFT, (last >> desc.GRANULE_SHIFT) + 1)):
+                raise ValueError(f"{name}: save_base of context {ctx} is not outside its partition")
+            continue
         if not desc.range_in_partition(save, last, build.granules):
             raise ValueError(f"{name}: save area of context {ctx} leaves its partition")
         for words in build.ring:
@@ -407,7 +414,10 @@ class Scenario:
             ctx = build.ctx
             self.builds[ctx] = build
             self.rises[ctx] = 0
-            if ctx_spec.get("save_area", True):
+            if "save_base" in ctx_spec:
+                build.save_addr = int(str(ctx_spec["save_base"]), 0)
+                build.save_outside = True
+            elif ctx_spec.get("save_area", True):
                 build.save_addr = build.spad.take(SAVE_BYTES, SAVE_BYTES)
             spad_start = build.spad.next
             build.batch_ends = []
@@ -539,8 +549,10 @@ class Scenario:
         s.read(page + reg.IRQ_STATUS, context.irq_status)
         if context.state == reg.STATE_FAULTED:
             s.read(page + reg.STATUS, reg.STATE_FAULTED, 0x7)
-            s.read(page + reg.FAULT_CAUSE, context.fault_cause)
-            s.read(page + reg.FAULT_ADDR_LO, context.fault_addr & 0xFFFFFFFF)
+            s.read(page + reg.FAULT_CAUSE, context.fault_cause,
+                   getattr(context, "fault_cause_mask", 0xFFFFFFFF))
+            s.read(page + reg.FAULT_ADDR_LO, context.fault_addr & 0xFFFFFFFF,
+                   getattr(context, "fault_addr_mask", 0xFFFFFFFF))
             s.read(page + reg.FAULT_ADDR_HI, context.fault_addr >> 32)
             s.add("DRAIN", f"{context.stream_id:x}", 20_000)
             s.add("TILE_FREE", ctx)
@@ -554,6 +566,35 @@ class Scenario:
         self.rises[ctx] += 1
         if context.state != reg.STATE_FAULTED:
             self.drained[ctx] = self.builds[ctx].batch_ends[self.builds[ctx].batches_run - 1]
+
+    def save_fault(self, ctx, job):
+        """Partition fault of a save into a save area outside the partition.
+        The save is tied to the open block of GEMM number `job`, which is
+        then the oldest descriptor not retired. Which row is written first is
+        free, so the address is compared to the 4 KiB of the save area, and
+        whether later rows set OVERFLOW is free as well."""
+        build = self.builds[ctx]
+        context = self.npu.contexts[ctx]
+        position = self.job_positions[ctx][desc.OP_GEMM][job]
+        index = (position - self.ring_start[ctx]) % (1 << build.ring_log2)
+        context.record_fault(reg.CAUSE_PARTITION, reg.UNIT_SPAD, index, build.save_addr)
+        context.fault_cause_mask = ~reg.FAULT_OVERFLOW & 0xFFFFFFFF
+        context.fault_addr_mask = ~(SAVE_BYTES - 1) & 0xFFFFFFFF
+
+    def overrun(self, ctx, job):
+        """A doorbell that overruns the ring while GEMM number `job` is still
+        in flight. That GEMM is the oldest descriptor not retired, so the
+        tail is taken two entries past a full ring from it, which overruns
+        the ring whatever the model has retired."""
+        s = self.script
+        build = self.builds[ctx]
+        context = self.npu.contexts[ctx]
+        entries = 1 << build.ring_log2
+        pointer = self.job_positions[ctx][desc.OP_GEMM][job] - self.ring_start[ctx]
+        tail = (pointer + entries + 2) & context.pointer_mask
+        s.add("MARK", f"overrun{ctx}")
+        s.add("WN", f"{reg.ctx_page(ctx) + reg.DOORBELL:04x}", f"{tail:08x}")
+        context.record_fault(reg.CAUSE_MALFORMED, reg.UNIT_CMD, pointer % entries, reg.DETAIL_OVERRUN)
 
     def tile_index(self, ctx, job, tile, opcode=desc.OP_GEMM):
         """Index in the context's tile list of tile `tile` of its job number
@@ -588,6 +629,10 @@ class Scenario:
             self.finish(args[0])
         elif op == "reset":
             self.reset(args[0], args[1] if len(args) > 1 else "manager")
+        elif op == "overrun":
+            self.overrun(args[0], args[1])
+        elif op == "save_fault":
+            self.save_fault(args[0], args[1])
         elif op == "reset_done":
             s.add("RESET_DONE", args[0], f"reset{args[0]}")
         elif op == "check_saved":
