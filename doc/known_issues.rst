@@ -30,19 +30,22 @@ its features and no known data corruption or hang.
    * - Cover points not hit
      - In the ``.ci/run`` of the merged tree, ``make coverage`` merged the
        cover points of 87 top-level cases and counted 108 of 136 points hit
-       (114 of ``tb_cover`` and 22 ``cover property`` lines of the RTL
-       checkers) with 10 waived. The 18 others are listed in
-       ``dv/known_failing.txt``: a fault by window or malformed descriptor
-       with a tile in the array, a fault of every cause while restoring, an
-       SLVERR while fetching or saving, a DECERR while fetching, a
-       preemption that cancels a restore, both doorbell points at the ring
-       end, both context reset points (their case does not end, see "Reset
-       during fetch and store") and four checker points. The cases written
-       for the fault points do not force the timing of the fault, and
-       ``fault_while_restoring`` passed without hitting a restoring point.
-       ``preempt_alternate_short_dr2`` and ``share_weighted_1124`` gave no
-       counts in that run, because they failed there. The line and branch
-       coverage of top-level cases (``COVERAGE_CASES``) was not run.
+       with 10 waived. The cases added since then force the timing of the
+       18 points that were missing, and each ran alone on one top build of
+       this tree with ``SEED`` 1 (test plan, section 2.7). Their counts hit
+       14 of those points. Four remain in ``dv/known_failing.txt``. The two
+       context reset points wait for ``reset_ctx_fetch_store`` (see "Reset
+       during fetch and store"). The restore row shifted in the cycle of a
+       drain buffer push (``scn_mac_drain_chk.sv`` line 120) was not seen
+       in any restore, neither after high-priority tiles of 256 array
+       cycles, which hide the restore, nor behind a GELU epilogue that
+       stalls the drain. The grant that fails its granule check
+       (``scn_spad_bank_chk.sv`` line 55) is reached only by
+       ``fault_save_outside_partition``, which fails on its descriptor index
+       (see "Descriptor index of fetch and save faults"), and a failing case
+       writes no counts. For the same reason ``fault_fetch_bus_errors``
+       counts nothing, and ``fault_gated_fetch_open`` hits its two fetch
+       points. The merged count over every case was not taken again.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before
        its interrupt rises, not in the cycle of the fault, so a state can
@@ -51,10 +54,30 @@ its features and no known data corruption or hang.
        takes the array. Opcodes are counted when a descriptor is fetched,
        also when its context faults before running it.
    * - PARTITION faults
-     - Fault cause 2 has no cover point and no case. The descriptor checks
-       report every range outside the partition as MALFORMED, and the case
-       generator refuses a save area outside the partition, so only a
-       hand-written host script could raise it.
+     - Fault cause 2 has no cover point. The descriptor checks report every
+       range outside the partition as MALFORMED, so only a save area outside
+       the partition raises it. ``fault_save_outside_partition`` does so,
+       and it fails on the descriptor index (see "Descriptor index of fetch
+       and save faults").
+   * - Descriptor index of fetch and save faults
+     - ``FAULT_CAUSE`` reports descriptor index 0 for a bus error on a
+       descriptor fetch and for the partition fault of a save. The
+       interface specification (section 6.10) gives the ring index of the
+       faulting descriptor, or of the oldest descriptor not yet retired,
+       which is the same descriptor in both cases. In
+       ``fault_fetch_bus_errors`` a NOP at ring index 0 retires, and the
+       fetch of index 1 at ``0x1000_0040`` then gets SLVERR. The expected
+       ``FAULT_CAUSE`` is ``0x0001_0045`` (unit field masked) and the read
+       returns ``0x0000_0045``. The DECERR context reads ``0x0000_0046``
+       against ``0x0001_0046``. In ``fault_save_outside_partition`` the
+       context's loads at indices 0 to 3 have retired, and the save of the
+       GEMM at index 4 into ``SAVE_BASE`` ``0x82000`` fails its granule
+       check. The expected value is ``0x0004_0052`` (OVERFLOW masked) and
+       the read returns ``0x0000_0152``. With the index masked both cases
+       pass, the address of each syndrome matches, and the other context's
+       output under the failed save is unchanged. Both cases are listed in
+       ``dv/known_failing.txt``. The specification names no unit for a
+       fetch error, and the design reports 4 (DMA engine).
    * - Watchdog cover points
      - The five points of a watchdog fault with work in flight are waived.
        The cases expire the watchdog only on an event wait with nothing

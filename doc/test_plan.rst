@@ -140,6 +140,8 @@ when that context has no save area, when the area leaves the partition or
 when it overlaps a scratchpad range of any of the context's descriptors. A
 save outside the partition would be a partition fault, and one over a
 tensor would overwrite the context's own data.
+A case of the partition fault sets ``save_base`` instead, and the generator
+then refuses an area that touches the context's own partition.
 
 The generator also refuses a case whose doorbell would put more descriptors
 in a ring than it holds, counted from the last point at which the host
@@ -727,6 +729,77 @@ Case                        Shows                                          Cover
                             contexts in turn
 =========================== ============================================== ===========================================
 
+Those cases did not force the timing of the fault, and several of their
+points stayed unhit. The cases of the next table force it. A fault is held
+back by the context's own token bucket. With ``TB_DEPTH`` at 1 KiB and
+``TB_RATE`` at 1 (1/256 byte per cycle), a 1 KiB load takes the bucket below
+zero, so the next burst of the context, a descriptor fetch or the burst of
+the faulting load, waits until the host writes ``TB_RATE`` 0. By the
+settings rule of the interface specification (section 8.1) the burst may
+issue from the eighth cycle after that write's response. In the runs of
+this tree a bus error then raised the interrupt 9 to 12 cycles after the
+response, and a window fault behind a held fetch 36 cycles after it. The
+write follows the commit that the point needs, except for the window fault
+at a restore, where it comes 20 cycles before the end of the high-priority
+tile that the restore follows, because a restore after a tile of 256 array
+cycles is hidden (interface specification, section 6.11). A malformed fault
+at a restore comes from a doorbell that overruns the ring, which raised the
+interrupt 8 cycles after the write. ``IRQ_AFTER`` fails such a case when the
+interrupt rose before the write that releases the fault, and ``EXPECT``
+fails it when the save or restore did not happen.
+
+=================================== ============================================== ===========================================
+Case                                Shows                                          Cover points
+=================================== ============================================== ===========================================
+``fault_fetch_bus_errors``          SLVERR and DECERR on the descriptor fetch of   ``fault_slverr_x_fetching``,
+                                    two contexts, each on the first descriptor of  ``fault_decerr_x_fetching``, not counted
+                                    a doorbell after the ring drained, while a     while the case fails (known issues,
+                                    third context runs a GEMM                      "Descriptor index of fetch and save
+                                                                                   faults")
+``fault_gated_fetch_open``          SLVERR and DECERR of a load whose burst waits  ``fault_slverr_x_fetching``,
+                                    in the bucket together with the fetch of a     ``fault_decerr_x_fetching``
+                                    later doorbell, both released by one write
+``fault_in_array_window_malformed`` Window and malformed faults of two contexts,   ``fault_window_x_tile_in_array``,
+                                    each from a descriptor rung 28 cycles after a  ``fault_malformed_x_tile_in_array``
+                                    tile of its own 64×64×2048 GEMM committed
+``fault_gated_while_saving``        SLVERR and DECERR of a load held in the        ``fault_slverr_x_saving``
+                                    bucket until right after the high-priority
+                                    commit that saves the context in mid-block
+``fault_gated_while_restoring``     Malformed (ring overrun), window (fetch held), ``fault_<cause>_x_restoring`` for
+                                    SLVERR and DECERR (burst held) faults of four  window, malformed, SLVERR and DECERR
+                                    low-priority contexts, each raised as the
+                                    context restores its block after two
+                                    high-priority tiles of 256 array cycles
+``preempt_cancel_after_restore``    A high-priority GEMM rung right after the      ``preempt_cancel_of_restore``
+                                    restore commit of a low-priority context, so
+                                    its next tile, pending in the stager, is
+                                    cancelled
+``ring_end_doorbells``              A 16-entry ring at 200 cycles of read latency  ``doorbell_end_burst_open``,
+                                    (``fixed200``): a doorbell 100 cycles after    ``doorbell_base_burst_after_end``
+                                    the one whose fetch ends at the ring end, and
+                                    one 150 cycles later, while the burst from
+                                    the ring base is open
+``tile_gen_gemm_vector_mix``        A VECTOR job of 1,024 rows and 64 lanes rung   ``scn_cmd_tile_gen_chk.sv`` line 112
+                                    while another context streams 256 GEMM tiles   (array and vector tile in the
+                                    of 16 array cycles                             generator together)
+``spad_scrub_behind_hp_writeback``  A context enabled with 24 granules while a     ``scn_spad_arb_chk.sv`` line 98 (aged
+                                    high-priority GEMM writes back FP32 rows of a  and high-priority requests in one
+                                    512-byte pitch, whose words fall into the same bank)
+                                    eight banks, and the scrub still completes
+``fault_save_outside_partition``    ``SAVE_BASE`` of a low-priority context in the ``scn_spad_bank_chk.sv`` line 55 (a
+                                    partition of another context, preempted in     grant that fails its granule check),
+                                    mid-block. The save is a partition fault, and  not counted while the case fails
+                                    the other context's GEMM output in that area
+                                    is stored afterwards and matches the model
+=================================== ============================================== ===========================================
+
+The model reports a bus error on a descriptor fetch as a fault of the
+fetched descriptor, with the burst address, and leaves the unit field out of
+the comparison, because the interface specification names no unit for it.
+The partition fault of a save is compared with the address masked to the
+4 KiB of the save area and with OVERFLOW masked, because the order of the
+saved rows and whether the later rows are also reported are free.
+
 3. Model checks
 ===============
 
@@ -829,10 +902,10 @@ not run again.
 
 The following gaps remain.
 
-* The counted cover points of section 2.7 have not been judged. The top
-  build with ``tb_cover`` and ``--coverage-user`` ended only minutes before
-  this tree was handed over, so the run of all cases on it, and with it
-  ``make coverage``, had not ended.
+* The counted cover points of section 2.7 were last judged over every case
+  in the ``.ci/run`` of the merged tree (verification document, section
+  10.3). The cases added for the missing points since then ran alone, and
+  the points still missing are listed in the known-issues list.
 
 * The loaded runs of ``iso_hp_mxfp8_64_lp_attn`` are rung at the commit of
   one ATTN context's S tile, but the blocks of the other ATTN contexts fall
