@@ -806,11 +806,11 @@ saved rows and whether the later rows are also reported are free.
 ``dv/model/tests/test_block.py`` checks the block model on its own. It covers
 the descriptor checks with their detail codes (the DR-4 pitches included),
 DMA loads and stores at every memory offset mod 16 with the zero fill of each
-row's last word, the window and overrun syndromes, and the GEMM layouts. It
-also checks the MatMul semantics: every FP32 output of ragged and square MXFP4
-GEMMs lies within ``ceil(K/32) * 2^-24`` of the sum of absolute products of the
-dequantized inputs, against NumPy float64 and onnxruntime. It ends with
-``TEST model_block PASS``.
+row's last word, the window, overrun and fetch-error syndromes, and the GEMM
+layouts. It also checks the MatMul semantics: every FP32 output of ragged and
+square MXFP4 GEMMs lies within ``ceil(K/32) * 2^-24`` of the sum of absolute
+products of the dequantized inputs, against NumPy float64 and onnxruntime. It
+ends with ``TEST model_block PASS``.
 
 ``dv/model/tests/test_jobs.py`` checks the models of every GEMM pairing, of
 CONV, ATTN and VECTOR, and of their descriptor checks. Operands are decoded

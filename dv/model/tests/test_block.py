@@ -236,6 +236,18 @@ def test_faults():
     expect(context.fault_cause & 0xF == reg.CAUSE_MALFORMED and context.fault_addr == reg.DETAIL_OVERRUN,
            "doorbell overrun")
 
+    # Fetch error on the second descriptor, after the first one ran
+    npu, context = npu_with_context(0x3)
+    context.ring_base = 0x100000
+    for index in range(2):
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(desc.nop()))
+    npu.add_memory_error(0x100050, 0x100050, 3)
+    npu.doorbell(0, 2)
+    expect(context.retire == 1 and context.state == reg.STATE_FAULTED, "fetch error did not stop at its descriptor")
+    expect(context.fault_cause & getattr(context, "fault_cause_mask", 0xFFFFFFFF)
+           == reg.fault_cause_word(reg.CAUSE_DECERR, 0, 1) and context.fault_addr == 0x100040,
+           "fetch error syndrome")
+
 
 def main():
     test_checks()
