@@ -994,12 +994,61 @@ top-level cases (the three that failed there wrote none) and counted 108 of
 measured 99.4% of lines (6,959 of 7,002) and 95.4% of branches (9,212 of
 9,654) over the unit tests. The line and branch coverage of top-level cases
 (``COVERAGE_CASES``, about 18 minutes of build on an idle machine) was not
-run.
+run in it.
 
 The extra cost of the cover points in CI was not measured on an idle machine. The top build
 gains the 114 points of ``tb_cover`` and the ``cover property`` lines of
 the checkers, the test stage gains seven short cases, and the coverage
 stage now starts after the last case and merges one small file per case.
+
+The cases added since that run for the missing points (test plan, section
+2.7) ran on one top build of this tree with ``SEED`` 1, first through
+``JOBS=4 scripts/run_tests.sh <cases>`` and then one by one with
+``scripts/run_tests.sh --top <case>`` on the same build after their
+stimulus was retimed. Their ``coverage.dat`` files hit 14 of the 18 missing
+points. The four points still missing, and the two new cases that fail on
+the descriptor index of their fault syndrome, are listed in the
+known-issues list. The merged count over every case was not taken again.
+
+The line and branch coverage of top-level cases was started once, on a
+machine shared with other top builds and layout runs, with the following
+command and ``SEED`` 1.
+
+.. code-block:: sh
+
+   COVERAGE_CASES="mxfp4_square_64 mxfp4_square_out_mxfp8 gemm_single_tile_store
+     dma_unaligned_8k ring_wrap_doorbell fmt_special_elements conv_nvfp4_mixed_stride
+     conv_depthwise_int8 attn_seq32_d64_mxfp8 vec_dwconv_mx_int8 vec_layernorm
+     fault_isolation slverr_isolation fault_decerr_burst wdog_stuck_event
+     reset_mid_traffic reset_ctx_tile_dma preempt_long_mxfp4" \
+     JOBS=4 make coverage
+
+The 18 cases run every opcode (NOP, DMA_LOAD, DMA_STORE, GEMM, CONV, ATTN
+and VECTOR), the window, malformed, SLVERR, DECERR and watchdog faults, saves
+and restores, a block reset and a context reset.
+
+The run gave no top-level figures. Its unit tests ended with 19 passed,
+and the quantizer test failed its vector generation, because the shell of
+the run lacked the Python environment with ml-dtypes. The Verilator pass of
+the coverage build of the top took 144 s, and the C++ compile then held one
+output group (``Vtb_top_vm_classes_Slow_1.cpp``, the constructors of the
+per-instance array code with their line counters) at ``-O1`` for 2 hours
+14 minutes, after which that compile was stopped. Every case then reported
+``NOBUILD``, and the stage merged the unit counts alone, as the following
+table gives. The quantizer has no counts in that merge, so its lines and
+branches are missing from both figures.
+
+====================================== ================================ ==================
+Measure                                Figure                           Command
+====================================== ================================ ==================
+Lines of ``rtl/``, 19 unit tests       99.3% (6,505 of 6,552)           as above
+Branches of ``rtl/``, 19 unit tests    95.2% (8,837 of 9,286)           as above
+Cover points of the 18 cases           none, no case ran                as above
+====================================== ================================ ==================
+
+A later run with ``TOP_OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"``,
+which leaves the constructors unoptimized, and with that Python environment
+active, was not made.
 
 11. Gate-level simulation
 =========================
