@@ -323,7 +323,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
 ``scn_dma``            full (3)     251,995   36,664  187.0     507.7     met
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
-``scn_cmd_proc``       full         248,252   29,415  539.3     539.3     met
+``scn_cmd_proc``       full         248,995   29,415  539.3     539.3     met
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
 ``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
