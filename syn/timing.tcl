@@ -17,14 +17,12 @@ foreach pin [all_registers -data_pins] {
 set endpoints [concat $register_ends [all_outputs]]
 
 # The reset synchronizer of the top drives its whole reset tree through one
-# unbuffered net here, so paths that start at it are left out as well.
-set register_starts {}
-foreach pin [all_registers -clock_pins] {
-  if {![string match "u_rst_sync*" [get_full_name $pin]]} {
-    lappend register_starts $pin
-  }
+# unbuffered net here, whose slew would reach every path that the reset
+# gates, so the synchronizer is not timed in this report.
+set reset_sync [get_cells -quiet u_rst_sync*]
+if {[llength $reset_sync] > 0} {
+  set_disable_timing $reset_sync
 }
-set startpoints [concat $register_starts [all_inputs]]
 
 # ----------------------------------------------------------------------------
 # Summary
@@ -34,25 +32,25 @@ puts "scn_cells           $cell_count"
 puts "scn_flops           [llength [all_registers]]"
 puts "scn_macros          [llength [get_cells -hierarchical -filter "ref_name =~ fakeram*"]]"
 foreach {delay label} {max "worst slack max" min "worst slack min"} {
-  set path [lindex [find_timing_paths -path_delay $delay -from $startpoints -to $endpoints -group_path_count 1 -sort_by_slack] 0]
+  set path [lindex [find_timing_paths -path_delay $delay -to $endpoints -group_path_count 1 -sort_by_slack] 0]
   puts "$label [format %.1f [get_property $path slack]]"
 }
 
 # ----------------------------------------------------------------------------
 # Worst paths
 # ----------------------------------------------------------------------------
-report_checks -path_delay max -corner WC -from $startpoints -to $endpoints -group_path_count 5 \
+report_checks -path_delay max -corner WC -to $endpoints -group_path_count 5 \
   -unique_paths_to_endpoint -fields {fanout slew cap} -digits 1
-report_checks -path_delay max -corner WC -from $register_starts \
+report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
   -to $register_ends -fields {fanout} -digits 1
-report_checks -path_delay min -corner BC -from $startpoints -to $endpoints -digits 1
+report_checks -path_delay min -corner BC -to $endpoints -digits 1
 
 # ----------------------------------------------------------------------------
 # Twenty worst endpoints
 # ----------------------------------------------------------------------------
 puts "scn_worst_paths_begin"
-report_checks -path_delay max -corner WC -from $startpoints -to $endpoints -group_path_count 20 \
+report_checks -path_delay max -corner WC -to $endpoints -group_path_count 20 \
   -endpoint_path_count 1 -format end -digits 1
-report_checks -path_delay max -corner WC -from $startpoints -to $endpoints -group_path_count 20 \
+report_checks -path_delay max -corner WC -to $endpoints -group_path_count 20 \
   -endpoint_path_count 1 -format short -digits 1
 puts "scn_worst_paths_end"
