@@ -47,16 +47,16 @@ module scn_vec_attn
   localparam int unsigned NewMaxStage = 20;
   localparam int unsigned ShiftStage = 21;
   localparam int unsigned ExpInStage = 26;
-  localparam int unsigned RescaleStage = 98;
+  localparam int unsigned RescaleStage = 106;
   localparam int unsigned ExpOutStage = 99;
   localparam int unsigned SumStage = 131;
   localparam int unsigned CarryStage = SumStage - 7;
   localparam int unsigned SOutStage = 136;
 
   // Stages of the PV path
-  localparam int unsigned InverseStage = 60;
-  localparam int unsigned FinalStage = 61;
-  localparam int unsigned PvOutStage = 68;
+  localparam int unsigned InverseStage = 63;
+  localparam int unsigned FinalStage = 64;
+  localparam int unsigned PvOutStage = 71;
 
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
@@ -125,9 +125,13 @@ module scn_vec_attn
   // Serializer
   // ----------------------------------------------------------------------------
 
-  // A row is sent in eight chunks straight from its entry. A PV row enters
-  // only while no S row is in flight, because its shorter path would let it
-  // overtake one. A block start needs a free description entry.
+  // A row is sent in eight chunks straight from its entry, with chunk 0 in
+  // phase 0 so that the row-rate steps of rows in flight fall in fixed
+  // phases of the function engine. A PV row enters only while no S row is
+  // in flight, because its shorter path would let it overtake one, and an S
+  // row only while no LAST row is in flight, because the rescale exp and
+  // the reciprocal of the sum share the engine. A block start needs a free
+  // description entry.
   logic                        serial_valid_q;
   logic                        serial_entry_q;
   logic          [ ChunkW-1:0] serial_chunk_q;
@@ -138,6 +142,10 @@ module scn_vec_attn
   logic                        start;
   logic          [FlightW-1:0] score_flight_q;
   logic                        score_done;
+  logic          [FlightW-1:0] last_flight_q;
+  logic                        start_last;
+  logic                        last_done;
+  logic          [ ChunkW-1:0] phase_q;
   logic                        in_block_q;
   logic                        info_room;
   logic                        info_push;
@@ -152,9 +160,10 @@ module scn_vec_attn
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
   assign start_score = load_row[start_entry].info.attn.op == EPI_ATTN_S;
+  assign start_last  = load_row[start_entry].info.attn.op == EPI_ATTN_LAST;
   assign start_ok    = load_complete[start_entry] && (in_block_q || info_room)
-                    && (start_score || score_flight_q == '0);
-  assign start = advance && (!serial_valid_q || serial_last) && start_ok;
+                    && (start_score ? last_flight_q == '0 : score_flight_q == '0);
+  assign start = advance && phase_q == ChunkW'(Chunks - 1) && start_ok;
   assign info_push = start && !in_block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,8 +173,13 @@ module scn_vec_attn
       serial_chunk_q <= '0;
       in_block_q     <= 1'b0;
       score_flight_q <= '0;
+      last_flight_q  <= '0;
       seq_q          <= '0;
+      phase_q        <= '0;
     end else begin
+      if (advance) begin
+        phase_q <= phase_q + ChunkW'(1);
+      end
       if (start) begin
         serial_valid_q <= 1'b1;
         serial_entry_q <= start_entry;
@@ -180,6 +194,7 @@ module scn_vec_attn
         seq_q <= seq_q + SeqW'(1);
       end
       score_flight_q <= score_flight_q + FlightW'(start && start_score) - FlightW'(score_done);
+      last_flight_q  <= last_flight_q + FlightW'(start && start_last) - FlightW'(last_done);
     end
   end
 
@@ -247,7 +262,7 @@ module scn_vec_attn
   // are between the serializer and the output.
   side_t [SideDepth-1:0] side_q;
   logic  [    Fp32W-1:0] new_max_s20;
-  logic  [    Fp32W-1:0] rescale_s98;
+  logic  [    Fp32W-1:0] rescale_s106;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -259,7 +274,7 @@ module scn_vec_attn
         side_q[tag_q[NewMaxStage].seq].new_max <= new_max_s20;
       end
       if (valid_q[RescaleStage] && tag_q[RescaleStage].chunk == '0 && tag_q[RescaleStage].score) begin
-        side_q[tag_q[RescaleStage].seq].rescale <= rescale_s98;
+        side_q[tag_q[RescaleStage].seq].rescale <= rescale_s106;
       end
     end
   end
@@ -361,12 +376,6 @@ module scn_vec_attn
       .fadd_result_s5(rescale_in_s25)
   );
 
-  scn_vec_exp u_rescale_exp (
-      .clk           (clk),
-      .exp_enable    (advance),
-      .exp_x_s0      (rescale_in_s25),
-      .exp_result_s73(rescale_s98)
-  );
 
   // ----------------------------------------------------------------------------
   // e = exp(x - m_new), or O * c + PV for PV
@@ -450,22 +459,26 @@ module scn_vec_attn
   // Last key tile: y = O * recip(s)
   // ----------------------------------------------------------------------------
 
-  logic [     Fp32W-1:0]            inverse_s60;
+  logic [     Fp32W-1:0]            inverse_s63;
   logic [     Fp32W-1:0]            inverse_q;
   logic [ChunkLanes-1:0][Fp32W-1:0] rescaled_s61;
   logic [ChunkLanes-1:0][Fp32W-1:0] pv_out_s68;
 
-  scn_vec_recip u_inverse (
-      .clk             (clk),
-      .recip_enable    (advance),
-      .recip_x_s0      (serial_values[Fp32W+:Fp32W]),
-      .recip_result_s60(inverse_s60)
+  scn_vec_attn_func u_func (
+      .clk                (clk),
+      .func_enable        (advance),
+      .func_phase         (phase_q),
+      .func_score         (score_flight_q != '0),
+      .func_rescale_in_s25(rescale_in_s25),
+      .func_rescale_s106  (rescale_s106),
+      .func_sum_s0        (serial_values[Fp32W+:Fp32W]),
+      .func_inverse_s63   (inverse_s63)
   );
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[InverseStage] && tag_q[InverseStage].chunk == '0
         && !tag_q[InverseStage].score) begin
-      inverse_q <= inverse_s60;
+      inverse_q <= inverse_s63;
     end
   end
 
@@ -537,6 +550,7 @@ module scn_vec_attn
   assign row_done   = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
   assign info_pop   = advance && row_done && out_tag.last_row;
   assign score_done = advance && row_done && score_out;
+  assign last_done  = advance && row_done && pv_out && out_tag.last;
   assign advance    = !out_valid_q || vec_attn_row_ready;
 
   always_comb begin

@@ -9,29 +9,40 @@ module scn_vec_layernorm
     input logic clk,
     input logic rst_n,
     input logic norm_enable,
+    input logic [2:0] norm_phase,
 
     input scn_vec_chunk_tag_t                  norm_tag_s0,
     input logic               [3:0][Fp32W-1:0] norm_chunk_s0,
 
-    output scn_vec_chunk_tag_t                  norm_tag_s197,
-    output logic               [3:0][Fp32W-1:0] norm_chunk_s197,
+    output scn_vec_chunk_tag_t                  norm_tag_s171,
+    output logic               [3:0][Fp32W-1:0] norm_chunk_s171,
+
+    // Row-rate steps on the shared function engine
+    output logic [Fp32W-1:0] norm_sum_s32,
+    output logic [      5:0] norm_count_s32,
+    input  logic [Fp32W-1:0] norm_mean_s39,
+    output logic [Fp32W-1:0] norm_square_sum_s84,
+    output logic [      5:0] norm_count_s84,
+    output logic [Fp32W-1:0] norm_eps_s91,
+    input  logic [Fp32W-1:0] norm_root_s163,
 
     // Lanes shared with softmax
-    output logic [Fp32W-1:0]            norm_recip_x_s0,
-    input  logic [Fp32W-1:0]            norm_recip_result_s60,
-    output logic [      3:0][Fp32W-1:0] norm_sub_a_s68,
-    output logic [Fp32W-1:0]            norm_sub_b_s68,
-    input  logic [      3:0][Fp32W-1:0] norm_sub_result_s73,
-    output logic [      3:0][Fp32W-1:0] norm_mul_a_s190,
-    output logic [Fp32W-1:0]            norm_mul_b_s190,
-    input  logic [      3:0][Fp32W-1:0] norm_mul_result_s197
+    output logic [      3:0][Fp32W-1:0] norm_sub_a_s40,
+    output logic [Fp32W-1:0]            norm_sub_b_s40,
+    input  logic [      3:0][Fp32W-1:0] norm_sub_result_s45,
+    output logic [      3:0][Fp32W-1:0] norm_mul_a_s164,
+    output logic [Fp32W-1:0]            norm_mul_b_s164,
+    input  logic [      3:0][Fp32W-1:0] norm_mul_result_s171
 );
 
-  localparam int unsigned Latency = 197;
-  localparam int unsigned MeanStage = 67;
-  localparam int unsigned DiffStage = 73;
-  localparam int unsigned VarianceStage = 119;
-  localparam int unsigned RootStage = 189;
+  localparam int unsigned Latency = 171;
+  localparam int unsigned SumStage = 32;
+  localparam int unsigned MeanStage = 39;
+  localparam int unsigned DiffStage = 45;
+  localparam int unsigned SquareSumStage = 84;
+  localparam int unsigned EpsStage = 91;
+  localparam int unsigned RootStage = 163;
+  localparam int unsigned EpsRows = (EpsStage - 1) / 8 + 1;
 
   typedef struct packed {
     logic [2:0] chunk;
@@ -43,18 +54,6 @@ module scn_vec_layernorm
   function automatic logic lane_in_row(input logic [2:0] chunk, input logic [5:0] count,
                                        input logic [1:0] lane);
     return {1'b0, chunk, lane} < count;
-  endfunction
-
-  // Exact FP32 value of a lane count up to 32
-  function automatic logic [Fp32W-1:0] count_to_f32(input logic [5:0] count);
-    logic [Fp32W-1:0] result;
-    result = '0;
-    for (int bit_index = 0; bit_index < 6; bit_index++) begin
-      if (count[bit_index]) begin
-        result = {1'b0, 8'(127 + bit_index), 23'({count, 23'd0} >> bit_index)};
-      end
-    end
-    return result;
   endfunction
 
   // ----------------------------------------------------------------------------
@@ -94,11 +93,6 @@ module scn_vec_layernorm
   logic                        sum_valid;
   logic                        square_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Fp32W-1:0]            sum_s32;
-  logic [Fp32W-1:0]            sum_s60;
-  logic [Fp32W-1:0]            inverse_count_s60;
-  logic [Fp32W-1:0]            inverse_count_s112;
-  logic [Fp32W-1:0]            mean_s67;
   logic [Fp32W-1:0]            mean_q;
 
   always_comb begin
@@ -118,43 +112,14 @@ module scn_vec_layernorm
       .reduce_chunk_index_s0(norm_tag_s0.chunk),
       .reduce_chunk_s0      (x_s0),
       .reduce_result_valid  (sum_valid),
-      .reduce_result        (sum_s32)
+      .reduce_result        (norm_sum_s32)
   );
 
-  assign norm_recip_x_s0   = count_to_f32(norm_tag_s0.count);
-  assign inverse_count_s60 = norm_recip_result_s60;
-
-  scn_vec_delay #(
-      .WIDTH(Fp32W),
-      .DEPTH(28)
-  ) u_sum_delay (
-      .clk         (clk),
-      .delay_enable(norm_enable),
-      .delay_in    (sum_s32),
-      .delay_out   (sum_s60)
-  );
-
-  scn_vec_delay #(
-      .WIDTH(Fp32W),
-      .DEPTH(52)
-  ) u_count_delay (
-      .clk         (clk),
-      .delay_enable(norm_enable),
-      .delay_in    (inverse_count_s60),
-      .delay_out   (inverse_count_s112)
-  );
-
-  scn_vec_fmul u_mean_mul (
-      .clk           (clk),
-      .fmul_enable   (norm_enable),
-      .fmul_a_s0     (sum_s60),
-      .fmul_b_s0     (inverse_count_s60),
-      .fmul_result_s7(mean_s67)
-  );
+  assign norm_count_s32 = tag_q[SumStage].count;
 
   always_ff @(posedge clk) begin
     if (norm_enable && valid_q[MeanStage] && tag_q[MeanStage].chunk == 3'd0) begin
-      mean_q <= mean_s67;
+      mean_q <= norm_mean_s39;
     end
   end
 
@@ -162,11 +127,11 @@ module scn_vec_layernorm
   // d = x - mean and its squares, lanes past the count as +0.0
   // ----------------------------------------------------------------------------
 
-  logic [3:0][Fp32W-1:0] x_s68;
-  logic [3:0][Fp32W-1:0] diff_s73;
-  logic [3:0][Fp32W-1:0] d_s73;
-  logic [3:0][Fp32W-1:0] d_s190;
-  logic [3:0][Fp32W-1:0] square_s80;
+  logic [3:0][Fp32W-1:0] x_s40;
+  logic [3:0][Fp32W-1:0] diff_s45;
+  logic [3:0][Fp32W-1:0] d_s45;
+  logic [3:0][Fp32W-1:0] d_s164;
+  logic [3:0][Fp32W-1:0] square_s52;
 
   scn_vec_delay_ram #(
       .WIDTH(4 * Fp32W),
@@ -176,38 +141,34 @@ module scn_vec_layernorm
       .rst_n       (rst_n),
       .delay_enable(norm_enable),
       .delay_in    (x_s0),
-      .delay_out   (x_s68)
+      .delay_out   (x_s40)
   );
 
-  assign norm_sub_b_s68 = {!mean_q[31], mean_q[30:0]};
+  assign norm_sub_b_s40 = {!mean_q[31], mean_q[30:0]};
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_diff_lane
-    assign norm_sub_a_s68[lane] = x_s68[lane];
-    assign diff_s73[lane] = norm_sub_result_s73[lane];
+    assign norm_sub_a_s40[lane] = x_s40[lane];
+    assign diff_s45[lane] = norm_sub_result_s45[lane];
 
-    assign d_s73[lane] = lane_in_row(
+    assign d_s45[lane] = lane_in_row(
         tag_q[DiffStage].chunk, tag_q[DiffStage].count, 2'(lane)
-    ) ? diff_s73[lane] : '0;
+    ) ? diff_s45[lane] : '0;
 
     scn_vec_fmul u_square (
         .clk           (clk),
         .fmul_enable   (norm_enable),
-        .fmul_a_s0     (d_s73[lane]),
-        .fmul_b_s0     (d_s73[lane]),
-        .fmul_result_s7(square_s80[lane])
+        .fmul_a_s0     (d_s45[lane]),
+        .fmul_b_s0     (d_s45[lane]),
+        .fmul_result_s7(square_s52[lane])
     );
   end
 
   // ----------------------------------------------------------------------------
-  // Variance and 1 / sqrt(variance + eps)
+  // Square sum, eps and 1 / sqrt(variance + eps)
   // ----------------------------------------------------------------------------
 
-  logic [Fp32W-1:0] square_sum_s112;
-  logic [Fp32W-1:0] variance_s119;
-  logic [Fp32W-1:0] eps_s119;
-  logic [Fp32W-1:0] shifted_s124;
-  logic [Fp32W-1:0] root_s189;
-  logic [Fp32W-1:0] root_q;
+  logic [         Fp32W-1:0] root_q;
+  logic [EpsRows-1:0][Fp32W-1:0] eps_q;
 
   scn_vec_reduce #(
       .MAXIMUM(1'b0)
@@ -217,48 +178,29 @@ module scn_vec_layernorm
       .reduce_enable        (norm_enable),
       .reduce_chunk_valid_s0(valid_q[DiffStage+7]),
       .reduce_chunk_index_s0(tag_q[DiffStage+7].chunk),
-      .reduce_chunk_s0      (square_s80),
+      .reduce_chunk_s0      (square_s52),
       .reduce_result_valid  (square_valid),
-      .reduce_result        (square_sum_s112)
+      .reduce_result        (norm_square_sum_s84)
   );
 
-  scn_vec_fmul u_variance_mul (
-      .clk           (clk),
-      .fmul_enable   (norm_enable),
-      .fmul_a_s0     (square_sum_s112),
-      .fmul_b_s0     (inverse_count_s112),
-      .fmul_result_s7(variance_s119)
-  );
+  assign norm_count_s84 = tag_q[SquareSumStage].count;
 
-  // Only the eps add reads eps, so it has a delay line of its own
-  scn_vec_delay #(
-      .WIDTH(Fp32W),
-      .DEPTH(VarianceStage)
-  ) u_eps_delay (
-      .clk         (clk),
-      .delay_enable(norm_enable),
-      .delay_in    (norm_tag_s0.eps),
-      .delay_out   (eps_s119)
-  );
+  // Only the eps add reads eps, so it waits in a line that takes one entry
+  // per row, in the phase of chunk 0
+  always_ff @(posedge clk) begin
+    if (norm_enable && norm_phase == 3'd0) begin
+      eps_q[0] <= norm_tag_s0.eps;
+      for (int row = 1; row < EpsRows; row++) begin
+        eps_q[row] <= eps_q[row-1];
+      end
+    end
+  end
 
-  scn_vec_fadd u_eps_add (
-      .clk           (clk),
-      .fadd_enable   (norm_enable),
-      .fadd_a_s0     (variance_s119),
-      .fadd_b_s0     (eps_s119),
-      .fadd_result_s5(shifted_s124)
-  );
-
-  scn_vec_rsqrt u_rsqrt (
-      .clk             (clk),
-      .rsqrt_enable    (norm_enable),
-      .rsqrt_x_s0      (shifted_s124),
-      .rsqrt_result_s65(root_s189)
-  );
+  assign norm_eps_s91 = eps_q[EpsRows-1];
 
   always_ff @(posedge clk) begin
     if (norm_enable && valid_q[RootStage] && tag_q[RootStage].chunk == 3'd0) begin
-      root_q <= root_s189;
+      root_q <= norm_root_s163;
     end
   end
 
@@ -266,7 +208,7 @@ module scn_vec_layernorm
   // y = d / sqrt(variance + eps)
   // ----------------------------------------------------------------------------
 
-  logic [3:0][Fp32W-1:0] y_s197;
+  logic [3:0][Fp32W-1:0] y_s171;
 
   scn_vec_delay_ram #(
       .WIDTH(4 * Fp32W),
@@ -275,28 +217,28 @@ module scn_vec_layernorm
       .clk         (clk),
       .rst_n       (rst_n),
       .delay_enable(norm_enable),
-      .delay_in    (d_s73),
-      .delay_out   (d_s190)
+      .delay_in    (d_s45),
+      .delay_out   (d_s164)
   );
 
-  assign norm_mul_b_s190 = root_q;
+  assign norm_mul_b_s164 = root_q;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
-    assign norm_mul_a_s190[lane] = d_s190[lane];
-    assign y_s197[lane] = norm_mul_result_s197[lane];
+    assign norm_mul_a_s164[lane] = d_s164[lane];
+    assign y_s171[lane] = norm_mul_result_s171[lane];
 
-    assign norm_chunk_s197[lane] = lane_in_row(
+    assign norm_chunk_s171[lane] = lane_in_row(
         tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
-    ) ? y_s197[lane] : '0;
+    ) ? y_s171[lane] : '0;
   end
 
   always_comb begin
-    norm_tag_s197          = '0;
-    norm_tag_s197.valid    = valid_q[Latency];
-    norm_tag_s197.chunk    = tag_q[Latency].chunk;
-    norm_tag_s197.row      = tag_q[Latency].row;
-    norm_tag_s197.last_row = tag_q[Latency].last_row;
-    norm_tag_s197.count    = tag_q[Latency].count;
+    norm_tag_s171          = '0;
+    norm_tag_s171.valid    = valid_q[Latency];
+    norm_tag_s171.chunk    = tag_q[Latency].chunk;
+    norm_tag_s171.row      = tag_q[Latency].row;
+    norm_tag_s171.last_row = tag_q[Latency].last_row;
+    norm_tag_s171.count    = tag_q[Latency].count;
   end
 
 endmodule

@@ -67,6 +67,7 @@ module scn_vec_norm
   scn_blk_info_t                          info_head;
   logic          [ NumCtx-1:0]            info_busy;
   logic                                   row_done;
+  logic          [ ChunkW-1:0]            phase_q;
 
   assign advance       = !out_valid_q || vec_norm_row_ready;
   assign in_norm       = job_norm_op == VOP_SOFTMAX || job_norm_op == VOP_LAYERNORM;
@@ -75,7 +76,7 @@ module scn_vec_norm
 
   always_comb begin
     if (in_norm) begin
-      norm_job_row_ready = advance && (!serial_valid_q || serial_last)
+      norm_job_row_ready = advance && phase_q == ChunkW'(Chunks - 1)
                         && (flight_q == '0 || flight_softmax_q == in_softmax_op)
                         && (in_block_q || info_room);
     end else begin
@@ -103,6 +104,18 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
   // Serializer
   // ----------------------------------------------------------------------------
+
+  // Chunk 0 of every row enters in phase 0, so the row-rate steps of rows
+  // in flight fall in fixed phases and never meet on the function engine.
+  // A row that follows another starts at once, and one after a gap waits
+  // up to seven cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else if (advance) begin
+      phase_q <= phase_q + ChunkW'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,17 +177,23 @@ module scn_vec_norm
 
   logic               [      3:0][Fp32W-1:0] softmax_sub_a;
   logic               [Fp32W-1:0]            softmax_sub_b;
-  logic               [Fp32W-1:0]            softmax_recip_x;
+  logic               [Fp32W-1:0]            softmax_sum;
   logic               [      3:0][Fp32W-1:0] softmax_mul_a;
   logic               [Fp32W-1:0]            softmax_mul_b;
-  logic               [Fp32W-1:0]            norm_recip_x;
   logic               [      3:0][Fp32W-1:0] norm_sub_a;
   logic               [Fp32W-1:0]            norm_sub_b;
   logic               [      3:0][Fp32W-1:0] norm_mul_a;
   logic               [Fp32W-1:0]            norm_mul_b;
   logic               [      3:0][Fp32W-1:0] sub_result;
-  logic               [Fp32W-1:0]            recip_result;
   logic               [      3:0][Fp32W-1:0] mul_result;
+  logic               [Fp32W-1:0]            inverse;
+  logic               [Fp32W-1:0]            norm_sum;
+  logic               [      5:0]            norm_count_sum;
+  logic               [Fp32W-1:0]            norm_mean;
+  logic               [Fp32W-1:0]            norm_square_sum;
+  logic               [      5:0]            norm_count_square;
+  logic               [Fp32W-1:0]            norm_eps;
+  logic               [Fp32W-1:0]            norm_root;
 
   scn_vec_softmax u_softmax (
       .clk                      (clk),
@@ -182,34 +201,40 @@ module scn_vec_norm
       .softmax_enable           (advance),
       .softmax_tag_s0           (softmax_tag_in),
       .softmax_chunk_s0         (serial_chunk),
-      .softmax_tag_s191         (softmax_tag_out),
-      .softmax_chunk_s191       (softmax_chunk_out),
+      .softmax_tag_s194         (softmax_tag_out),
+      .softmax_chunk_s194       (softmax_chunk_out),
       .softmax_sub_a_s13        (softmax_sub_a),
       .softmax_sub_b_s13        (softmax_sub_b),
       .softmax_sub_result_s18   (sub_result),
-      .softmax_recip_x_s123     (softmax_recip_x),
-      .softmax_recip_result_s183(recip_result),
-      .softmax_mul_a_s184       (softmax_mul_a),
-      .softmax_mul_b_s184       (softmax_mul_b),
-      .softmax_mul_result_s191  (mul_result)
+      .softmax_recip_x_s123     (softmax_sum),
+      .softmax_recip_result_s186(inverse),
+      .softmax_mul_a_s187       (softmax_mul_a),
+      .softmax_mul_b_s187       (softmax_mul_b),
+      .softmax_mul_result_s194  (mul_result)
   );
 
   scn_vec_layernorm u_layernorm (
       .clk                  (clk),
       .rst_n                (rst_n),
       .norm_enable          (advance),
+      .norm_phase           (phase_q),
       .norm_tag_s0          (norm_tag_in),
       .norm_chunk_s0        (serial_chunk),
-      .norm_tag_s197        (norm_tag_out),
-      .norm_chunk_s197      (norm_chunk_out),
-      .norm_recip_x_s0      (norm_recip_x),
-      .norm_recip_result_s60(recip_result),
-      .norm_sub_a_s68       (norm_sub_a),
-      .norm_sub_b_s68       (norm_sub_b),
-      .norm_sub_result_s73  (sub_result),
-      .norm_mul_a_s190      (norm_mul_a),
-      .norm_mul_b_s190      (norm_mul_b),
-      .norm_mul_result_s197 (mul_result)
+      .norm_tag_s171        (norm_tag_out),
+      .norm_chunk_s171      (norm_chunk_out),
+      .norm_sum_s32         (norm_sum),
+      .norm_count_s32       (norm_count_sum),
+      .norm_mean_s39        (norm_mean),
+      .norm_square_sum_s84  (norm_square_sum),
+      .norm_count_s84       (norm_count_square),
+      .norm_eps_s91         (norm_eps),
+      .norm_root_s163       (norm_root),
+      .norm_sub_a_s40       (norm_sub_a),
+      .norm_sub_b_s40       (norm_sub_b),
+      .norm_sub_result_s45  (sub_result),
+      .norm_mul_a_s164      (norm_mul_a),
+      .norm_mul_b_s164      (norm_mul_b),
+      .norm_mul_result_s171 (mul_result)
   );
 
   // ----------------------------------------------------------------------------
@@ -217,8 +242,9 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
 
   // Rows of the other operation enter only once the pipelines are empty, so
-  // the subtract, reciprocal and output multiply serve whichever operation
-  // holds rows, selected by the operation of the rows in flight
+  // the subtract lanes, output multiply lanes and function engine serve
+  // whichever operation holds rows, selected by the operation of the rows
+  // in flight
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shared_lane
     scn_vec_fadd u_sub (
         .clk           (clk),
@@ -237,11 +263,20 @@ module scn_vec_norm
     );
   end
 
-  scn_vec_recip u_recip (
-      .clk             (clk),
-      .recip_enable    (advance),
-      .recip_x_s0      (flight_softmax_q ? softmax_recip_x : norm_recip_x),
-      .recip_result_s60(recip_result)
+  scn_vec_norm_func u_func (
+      .clk                (clk),
+      .func_enable        (advance),
+      .func_phase         (phase_q),
+      .func_softmax       (flight_softmax_q),
+      .func_sum_s123      (softmax_sum),
+      .func_inverse_s186  (inverse),
+      .func_sum_s32       (norm_sum),
+      .func_count_s32     (norm_count_sum),
+      .func_mean_s39      (norm_mean),
+      .func_square_sum_s84(norm_square_sum),
+      .func_count_s84     (norm_count_square),
+      .func_eps_s91       (norm_eps),
+      .func_root_s163     (norm_root)
   );
 
   // ----------------------------------------------------------------------------

@@ -27,7 +27,10 @@ module scn_vec_norm_chk
     input logic               norm_sum_valid,
     input logic               norm_sum_expected,
     input logic               norm_square_valid,
-    input logic               norm_square_expected
+    input logic               norm_square_expected,
+    input logic               serial_valid_q,
+    input logic         [2:0] serial_chunk_q,
+    input logic         [2:0] phase_q
 );
 
   // ----------------------------------------------------------------------------
@@ -63,6 +66,11 @@ module scn_vec_norm_chk
   a_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) flight_q <= 6'd27)
   else $error("%m: %0d rows in flight", flight_q);
+
+  // The function engine relies on chunk 0 of every row entering in phase 0
+  a_row_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) serial_valid_q |-> serial_chunk_q == phase_q)
+  else $error("%m: chunk %0d entered in phase %0d", serial_chunk_q, phase_q);
 
   a_info_for_row :
   assert property (@(posedge clk) disable iff (!rst_n) row_done |-> info_head_used)
@@ -114,5 +122,8 @@ bind scn_vec_norm scn_vec_norm_chk u_scn_vec_norm_chk (
     .norm_sum_valid      (u_layernorm.sum_valid),
     .norm_sum_expected   (u_layernorm.valid_q[32] && u_layernorm.tag_q[32].chunk == 3'd0),
     .norm_square_valid   (u_layernorm.square_valid),
-    .norm_square_expected(u_layernorm.valid_q[112] && u_layernorm.tag_q[112].chunk == 3'd0)
+    .norm_square_expected(u_layernorm.valid_q[84] && u_layernorm.tag_q[84].chunk == 3'd0),
+    .serial_valid_q      (serial_valid_q),
+    .serial_chunk_q      (serial_chunk_q),
+    .phase_q             (phase_q)
 );

@@ -16,24 +16,24 @@ module scn_vec_softmax
     /* verilator lint_on UNUSEDSIGNAL */
     input logic               [3:0][Fp32W-1:0] softmax_chunk_s0,
 
-    output scn_vec_chunk_tag_t                  softmax_tag_s191,
-    output logic               [3:0][Fp32W-1:0] softmax_chunk_s191,
+    output scn_vec_chunk_tag_t                  softmax_tag_s194,
+    output logic               [3:0][Fp32W-1:0] softmax_chunk_s194,
 
     // Lanes shared with layer normalization
     output logic [      3:0][Fp32W-1:0] softmax_sub_a_s13,
     output logic [Fp32W-1:0]            softmax_sub_b_s13,
     input  logic [      3:0][Fp32W-1:0] softmax_sub_result_s18,
     output logic [Fp32W-1:0]            softmax_recip_x_s123,
-    input  logic [Fp32W-1:0]            softmax_recip_result_s183,
-    output logic [      3:0][Fp32W-1:0] softmax_mul_a_s184,
-    output logic [Fp32W-1:0]            softmax_mul_b_s184,
-    input  logic [      3:0][Fp32W-1:0] softmax_mul_result_s191
+    input  logic [Fp32W-1:0]            softmax_recip_result_s186,
+    output logic [      3:0][Fp32W-1:0] softmax_mul_a_s187,
+    output logic [Fp32W-1:0]            softmax_mul_b_s187,
+    input  logic [      3:0][Fp32W-1:0] softmax_mul_result_s194
 );
 
-  localparam int unsigned Latency = 191;
+  localparam int unsigned Latency = 194;
   localparam int unsigned MaxStage = 12;
   localparam int unsigned ExpOutStage = 91;
-  localparam int unsigned RecipOutStage = 183;
+  localparam int unsigned RecipOutStage = 186;
   localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
 
   typedef struct packed {
@@ -122,7 +122,7 @@ module scn_vec_softmax
   logic [3:0][Fp32W-1:0] shifted_s18;
   logic [3:0][Fp32W-1:0] exp_s91;
   logic [3:0][Fp32W-1:0] e_s91;
-  logic [3:0][Fp32W-1:0] e_s184;
+  logic [3:0][Fp32W-1:0] e_s187;
 
   scn_vec_delay #(
       .WIDTH(4 * Fp32W),
@@ -157,7 +157,7 @@ module scn_vec_softmax
   // ----------------------------------------------------------------------------
 
   logic [Fp32W-1:0] sum_s123;
-  logic [Fp32W-1:0] inverse_s183;
+  logic [Fp32W-1:0] inverse_s186;
   logic [Fp32W-1:0] inverse_q;
 
   scn_vec_reduce #(
@@ -174,11 +174,11 @@ module scn_vec_softmax
   );
 
   assign softmax_recip_x_s123 = sum_s123;
-  assign inverse_s183         = softmax_recip_result_s183;
+  assign inverse_s186         = softmax_recip_result_s186;
 
   always_ff @(posedge clk) begin
     if (softmax_enable && valid_q[RecipOutStage] && tag_q[RecipOutStage].chunk == 3'd0) begin
-      inverse_q <= inverse_s183;
+      inverse_q <= inverse_s186;
     end
   end
 
@@ -186,7 +186,7 @@ module scn_vec_softmax
   // y = e * (1 / sum)
   // ----------------------------------------------------------------------------
 
-  logic [3:0][Fp32W-1:0] y_s191;
+  logic [3:0][Fp32W-1:0] y_s194;
 
   scn_vec_delay_ram #(
       .WIDTH(4 * Fp32W),
@@ -196,27 +196,27 @@ module scn_vec_softmax
       .rst_n       (rst_n),
       .delay_enable(softmax_enable),
       .delay_in    (e_s91),
-      .delay_out   (e_s184)
+      .delay_out   (e_s187)
   );
 
-  assign softmax_mul_b_s184 = inverse_q;
+  assign softmax_mul_b_s187 = inverse_q;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
-    assign softmax_mul_a_s184[lane] = e_s184[lane];
-    assign y_s191[lane] = softmax_mul_result_s191[lane];
+    assign softmax_mul_a_s187[lane] = e_s187[lane];
+    assign y_s194[lane] = softmax_mul_result_s194[lane];
 
-    assign softmax_chunk_s191[lane] = lane_in_row(
+    assign softmax_chunk_s194[lane] = lane_in_row(
         tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
-    ) ? y_s191[lane] : '0;
+    ) ? y_s194[lane] : '0;
   end
 
   always_comb begin
-    softmax_tag_s191          = '0;
-    softmax_tag_s191.valid    = valid_q[Latency];
-    softmax_tag_s191.chunk    = tag_q[Latency].chunk;
-    softmax_tag_s191.row      = tag_q[Latency].row;
-    softmax_tag_s191.last_row = tag_q[Latency].last_row;
-    softmax_tag_s191.count    = tag_q[Latency].count;
+    softmax_tag_s194          = '0;
+    softmax_tag_s194.valid    = valid_q[Latency];
+    softmax_tag_s194.chunk    = tag_q[Latency].chunk;
+    softmax_tag_s194.row      = tag_q[Latency].row;
+    softmax_tag_s194.last_row = tag_q[Latency].last_row;
+    softmax_tag_s194.count    = tag_q[Latency].count;
   end
 
 endmodule

@@ -8,6 +8,7 @@ to an exact real number, computed here with integer arithmetic only."""
 import argparse
 import decimal
 import math
+import struct
 import sys
 from fractions import Fraction
 
@@ -238,6 +239,25 @@ TABLES = {
 }
 
 
+def build_recip_count_table():
+    """recip_f32 of every lane count a 6-bit field can hold, as the layer
+    normalization takes it. Imported here, because numerics reads this
+    module when it loads."""
+    from .numerics import recip_f32
+
+    table = []
+    for count in range(64):
+        bits = struct.unpack("<I", struct.pack("<f", float(count)))[0]
+        table.append(int(recip_f32(bits)))
+    return table
+
+
+def output_tables():
+    tables = dict(TABLES)
+    tables["RECIP_COUNT_TABLE"] = build_recip_count_table()
+    return tables
+
+
 # ----------------------------------------------------------------------------
 # Output
 # ----------------------------------------------------------------------------
@@ -252,7 +272,7 @@ def format_sv_package(package_name):
     ]
     for name, bits in CONSTANTS.items():
         lines.append(f"  localparam logic [31:0] {name} = 32'h{bits:08X};")
-    for name, table in TABLES.items():
+    for name, table in output_tables().items():
         lines.append("")
         lines.append(f"  localparam int unsigned {name}_SIZE = {len(table)};")
         lines.append(f"  localparam logic [31:0] {name}[{name}_SIZE] = '{{")
@@ -270,7 +290,7 @@ def format_listing():
     for name, bits in CONSTANTS.items():
         value = float(_bits_to_fraction(bits))
         lines.append(f"{name:<18} 0x{bits:08X}  {value!r}")
-    for name, table in TABLES.items():
+    for name, table in output_tables().items():
         lines.append("")
         lines.append(name)
         for index, bits in enumerate(table):

@@ -68,7 +68,8 @@ module tb_vector;
   // ----------------------------------------------------------------------------
 
   localparam int unsigned NumFunctions = 4;
-  localparam int unsigned FunctionLatency[NumFunctions] = '{73, 60, 179, 65};
+  localparam int unsigned LaneFunctions = 3;
+  localparam int unsigned FunctionLatency[LaneFunctions] = '{73, 60, 179};
   localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu", "rsqrt"};
 
   logic [Fp32W-1:0] function_x[NumFunctions];
@@ -77,6 +78,7 @@ module tb_vector;
   logic [Fp32W-1:0] function_expect_q[NumFunctions][$];
   int unsigned function_checked;
   int unsigned function_checked_each[NumFunctions];
+  int unsigned steps_checked_each[3];
 
   scn_vec_exp u_exp (
       .clk           (clk),
@@ -100,26 +102,160 @@ module tb_vector;
       .gelu_result_s179(function_y[2])
   );
 
-  scn_vec_rsqrt u_rsqrt (
-      .clk             (clk),
-      .rsqrt_enable    (1'b1),
-      .rsqrt_x_s0      (function_x[3]),
-      .rsqrt_result_s65(function_y[3])
+  // ----------------------------------------------------------------------------
+  // Row-rate function steps
+  // ----------------------------------------------------------------------------
+
+  // Each set of steps has a multiplier and an adder of its own here and takes
+  // one input every eight cycles, in the phase the design gives it
+  localparam int unsigned NumSteps = 3;
+  localparam int unsigned StepsFunction[NumSteps] = '{0, 1, 3};
+  localparam int unsigned StepsStart[NumSteps] = '{25 % 8, 123 % 8, 96 % 8};
+  localparam int unsigned StepsLatency[NumSteps] = '{81, 63, 67};
+
+  logic [2:0] steps_phase = '0;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_x;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_y;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_mul_a;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_mul_b;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_add_a;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_add_b;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_mul_y;
+  logic [NumSteps-1:0][Fp32W-1:0] steps_add_y;
+  logic [Fp32W-1:0] steps_input_q[NumSteps][$];
+  logic [Fp32W-1:0] steps_expect_q[NumSteps][$];
+
+  always @(posedge clk) steps_phase <= steps_phase + 3'd1;
+
+  for (genvar index = 0; index < NumSteps; index++) begin : g_steps
+    scn_vec_fmul u_mul (
+        .clk           (clk),
+        .fmul_enable   (1'b1),
+        .fmul_a_s0     (steps_mul_a[index]),
+        .fmul_b_s0     (steps_mul_b[index]),
+        .fmul_result_s7(steps_mul_y[index])
+    );
+
+    scn_vec_fadd u_add (
+        .clk           (clk),
+        .fadd_enable   (1'b1),
+        .fadd_a_s0     (steps_add_a[index]),
+        .fadd_b_s0     (steps_add_b[index]),
+        .fadd_result_s5(steps_add_y[index])
+    );
+  end
+
+  scn_vec_exp_steps #(
+      .START(StepsStart[0])
+  ) u_exp_steps (
+      .clk         (clk),
+      .steps_enable(1'b1),
+      .steps_phase (steps_phase),
+      .steps_x     (steps_x[0]),
+      .steps_result(steps_y[0]),
+      .steps_mul_a (steps_mul_a[0]),
+      .steps_mul_b (steps_mul_b[0]),
+      .steps_add_a (steps_add_a[0]),
+      .steps_add_b (steps_add_b[0]),
+      .fmul_result (steps_mul_y[0]),
+      .fadd_result (steps_add_y[0])
   );
 
-  // Every lane takes one input per cycle and is checked its latency later
-  task automatic run_functions();
-    int unsigned count[NumFunctions];
+  scn_vec_recip_steps #(
+      .START(StepsStart[1])
+  ) u_recip_steps (
+      .clk         (clk),
+      .steps_enable(1'b1),
+      .steps_phase (steps_phase),
+      .steps_x     (steps_x[1]),
+      .steps_result(steps_y[1]),
+      .steps_mul_a (steps_mul_a[1]),
+      .steps_mul_b (steps_mul_b[1]),
+      .steps_add_a (steps_add_a[1]),
+      .steps_add_b (steps_add_b[1]),
+      .fmul_result (steps_mul_y[1]),
+      .fadd_result (steps_add_y[1])
+  );
+
+  scn_vec_rsqrt_steps #(
+      .START(StepsStart[2])
+  ) u_rsqrt_steps (
+      .clk         (clk),
+      .steps_enable(1'b1),
+      .steps_phase (steps_phase),
+      .steps_x     (steps_x[2]),
+      .steps_result(steps_y[2]),
+      .steps_mul_a (steps_mul_a[2]),
+      .steps_mul_b (steps_mul_b[2]),
+      .steps_add_a (steps_add_a[2]),
+      .steps_add_b (steps_add_b[2]),
+      .fmul_result (steps_mul_y[2]),
+      .fadd_result (steps_add_y[2])
+  );
+
+  // An input is presented in its phase and held for the other seven cycles,
+  // which carry random values on the shared units, and its result is read
+  // in the cycle it first appears
+  task automatic run_steps();
+    int unsigned count[NumSteps];
     int unsigned longest;
-    logic [Fp32W-1:0] sent[NumFunctions][$];
+    logic [Fp32W-1:0] sent[NumSteps][$];
+    int unsigned start_cycle[NumSteps][$];
     longest = 0;
-    for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+    for (int index = 0; index < NumSteps; index++) begin
+      count[index] = steps_input_q[index].size();
+      if (count[index] > longest) longest = count[index];
+    end
+    for (int cycle = 0; cycle < 8 * longest + 200; cycle++) begin
+      @(negedge clk);
+      for (int index = 0; index < NumSteps; index++) begin
+        if (start_cycle[index].size() > 0
+            && cycle == start_cycle[index][0] + StepsLatency[index]) begin
+          automatic logic [Fp32W-1:0] expect_y = steps_expect_q[index].pop_front();
+          automatic logic [Fp32W-1:0] input_x = sent[index].pop_front();
+          void'(start_cycle[index].pop_front());
+          if (steps_y[index] !== expect_y) begin
+            fail($sformatf(
+                 "%s steps(%h) gave %h expected %h",
+                 FunctionName[StepsFunction[index]],
+                 input_x,
+                 steps_y[index],
+                 expect_y
+                 ));
+          end
+          function_checked++;
+          function_checked_each[StepsFunction[index]]++;
+          steps_checked_each[index]++;
+        end
+        if (steps_phase == 3'(StepsStart[index]) && steps_input_q[index].size() > 0) begin
+          steps_x[index] = steps_input_q[index].pop_front();
+          sent[index].push_back(steps_x[index]);
+          start_cycle[index].push_back(cycle);
+        end else begin
+          steps_x[index] = $urandom;
+        end
+      end
+    end
+    for (int index = 0; index < NumSteps; index++) begin
+      if (start_cycle[index].size() != 0) fail("row-rate steps left unchecked");
+    end
+  endtask
+
+
+  // Every lane takes one input per cycle and is checked its latency later.
+  // The rsqrt has no lane of its own and is checked by its row-rate steps.
+  task automatic run_functions();
+    int unsigned count[LaneFunctions];
+    int unsigned longest;
+    logic [Fp32W-1:0] sent[LaneFunctions][$];
+    longest = 0;
+    for (int function_index = 0; function_index < LaneFunctions; function_index++) begin
       count[function_index] = function_input_q[function_index].size();
       if (count[function_index] > longest) longest = count[function_index];
     end
     for (int cycle = 0; cycle < longest + 200; cycle++) begin
       @(negedge clk);
-      for (int function_index = 0; function_index < NumFunctions; function_index++) begin
+      for (int function_index = 0; function_index < LaneFunctions; function_index++) begin
         if (cycle >= FunctionLatency[function_index]
             && cycle - FunctionLatency[function_index] < count[function_index]) begin
           automatic logic [Fp32W-1:0] expect_y = function_expect_q[function_index].pop_front();
@@ -466,6 +602,8 @@ module tb_vector;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       function_x[function_index] = '0;
     end
+    steps_checked_each = '{default: 0};
+    steps_x = '0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", path)) fail("no +vectors file given");
     file = $fopen(path, "r");
@@ -486,7 +624,14 @@ module tb_vector;
         "P": begin
           if (function_input_q[0].size() + function_input_q[1].size()
               + function_input_q[2].size() + function_input_q[3].size() > 0) begin
+            for (int index = 0; index < NumSteps; index++) begin
+              steps_input_q[index]  = function_input_q[StepsFunction[index]];
+              steps_expect_q[index] = function_expect_q[StepsFunction[index]];
+            end
+            function_input_q[3].delete();
+            function_expect_q[3].delete();
             run_functions();
+            run_steps();
           end
           void'($fscanf(file, "%h %h", ready_percent, out_ready_percent));
         end
@@ -645,6 +790,11 @@ module tb_vector;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       if (function_checked_each[function_index] == 0) begin
         fail($sformatf("no %s values checked", FunctionName[function_index]));
+      end
+    end
+    for (int index = 0; index < NumSteps; index++) begin
+      if (steps_checked_each[index] == 0) begin
+        fail($sformatf("no %s steps values checked", FunctionName[StepsFunction[index]]));
       end
     end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
