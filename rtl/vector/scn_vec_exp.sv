@@ -55,7 +55,10 @@ module scn_vec_exp
   logic [Fp32W-1:0] biased_k_s12;
   logic [Fp32W-1:0] kf_s17;
 
-  scn_vec_fmul u_t_mul (
+  scn_vec_fmul #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_INV_STEP)
+  ) u_t_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (x_reduced_s0),
@@ -63,7 +66,10 @@ module scn_vec_exp
       .fmul_result_s7(t_s7)
   );
 
-  scn_vec_fadd u_round_add (
+  scn_vec_fadd #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_ROUND_MAGIC)
+  ) u_round_add (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (t_s7),
@@ -71,7 +77,10 @@ module scn_vec_exp
       .fadd_result_s5(biased_k_s12)
   );
 
-  scn_vec_fadd u_round_sub (
+  scn_vec_fadd #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_ROUND_MAGIC ^ 32'h8000_0000)
+  ) u_round_sub (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (biased_k_s12),
@@ -118,7 +127,10 @@ module scn_vec_exp
   logic [Fp32W-1:0] r_high_s29;
   logic [Fp32W-1:0] r_s34;
 
-  scn_vec_fmul u_high_mul (
+  scn_vec_fmul #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_STEP_HI)
+  ) u_high_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (kf_s17),
@@ -126,7 +138,10 @@ module scn_vec_exp
       .fmul_result_s7(high_part_s24)
   );
 
-  scn_vec_fmul u_low_mul (
+  scn_vec_fmul #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_STEP_LO)
+  ) u_low_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (kf_s17),
@@ -182,7 +197,10 @@ module scn_vec_exp
   logic [Fp32W-1:0] r_s53;
   logic [Fp32W-1:0] p_s58;
 
-  scn_vec_fmul u_c3_mul (
+  scn_vec_fmul #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_C3)
+  ) u_c3_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (r_s34),
@@ -198,7 +216,10 @@ module scn_vec_exp
       .fmul_result_s7(square_s41)
   );
 
-  scn_vec_fadd u_c2_add (
+  scn_vec_fadd #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (EXP_C2)
+  ) u_c2_add (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (cubic_s41),

@@ -5,7 +5,11 @@
 
 module scn_vec_fadd
   import scn_pkg::*;
-(
+#(
+    // A constant operand B is folded into the order and align stages
+    parameter bit               B_CONSTANT = 1'b0,
+    parameter logic [Fp32W-1:0] B_VALUE    = '0
+) (
     input  logic             clk,
     input  logic             fadd_enable,
     input  logic [Fp32W-1:0] fadd_a_s0,
@@ -26,6 +30,7 @@ module scn_vec_fadd
   // Stage 1: order by magnitude
   // ----------------------------------------------------------------------------
 
+  logic [Fp32W-1:0] b_operand;
   logic             a_nan;
   logic             b_nan;
   logic             a_inf;
@@ -34,13 +39,14 @@ module scn_vec_fadd
   logic [Fp32W-1:0] greater;
   logic [Fp32W-1:0] lesser;
 
+  assign b_operand = B_CONSTANT ? B_VALUE : fadd_b_s0;
   assign a_nan   = fadd_a_s0[30:23] == 8'hFF && fadd_a_s0[22:0] != '0;
-  assign b_nan   = fadd_b_s0[30:23] == 8'hFF && fadd_b_s0[22:0] != '0;
+  assign b_nan   = b_operand[30:23] == 8'hFF && b_operand[22:0] != '0;
   assign a_inf   = fadd_a_s0[30:0] == 31'h7F80_0000;
-  assign b_inf   = fadd_b_s0[30:0] == 31'h7F80_0000;
-  assign swap    = fadd_b_s0[30:0] > fadd_a_s0[30:0];
-  assign greater = swap ? fadd_b_s0 : fadd_a_s0;
-  assign lesser  = swap ? fadd_a_s0 : fadd_b_s0;
+  assign b_inf   = b_operand[30:0] == 31'h7F80_0000;
+  assign swap    = b_operand[30:0] > fadd_a_s0[30:0];
+  assign greater = swap ? b_operand : fadd_a_s0;
+  assign lesser  = swap ? fadd_a_s0 : b_operand;
 
   special_t             special_s1;
   logic     [Fp32W-1:0] greater_s1;
@@ -48,10 +54,10 @@ module scn_vec_fadd
 
   always_ff @(posedge clk) begin
     if (fadd_enable) begin
-      special_s1.nan <= a_nan || b_nan || (a_inf && b_inf && fadd_a_s0[31] != fadd_b_s0[31]);
+      special_s1.nan <= a_nan || b_nan || (a_inf && b_inf && fadd_a_s0[31] != b_operand[31]);
       special_s1.infinite <= a_inf || b_inf;
       special_s1.sign <= greater[31];
-      special_s1.neg_zero <= fadd_a_s0 == 32'h8000_0000 && fadd_b_s0 == 32'h8000_0000;
+      special_s1.neg_zero <= fadd_a_s0 == 32'h8000_0000 && b_operand == 32'h8000_0000;
       greater_s1 <= greater;
       lesser_s1 <= lesser;
     end

@@ -5,7 +5,11 @@
 
 module scn_vec_fmul
   import scn_pkg::*;
-(
+#(
+    // A constant operand B is folded into the partial products
+    parameter bit               B_CONSTANT = 1'b0,
+    parameter logic [Fp32W-1:0] B_VALUE    = '0
+) (
     input  logic             clk,
     input  logic             fmul_enable,
     input  logic [Fp32W-1:0] fmul_a_s0,
@@ -29,6 +33,7 @@ module scn_vec_fmul
   // Stage 1: partial products
   // ----------------------------------------------------------------------------
 
+  logic [Fp32W-1:0] b_operand;
   logic [ 7:0] a_biased;
   logic [ 7:0] b_biased;
   logic [23:0] a_sig;
@@ -40,16 +45,17 @@ module scn_vec_fmul
   logic        a_zero;
   logic        b_zero;
 
+  assign b_operand = B_CONSTANT ? B_VALUE : fmul_b_s0;
   assign a_biased = fmul_a_s0[30:23];
-  assign b_biased = fmul_b_s0[30:23];
+  assign b_biased = b_operand[30:23];
   assign a_sig    = {a_biased != 8'd0, fmul_a_s0[22:0]};
-  assign b_sig    = {b_biased != 8'd0, fmul_b_s0[22:0]};
+  assign b_sig    = {b_biased != 8'd0, b_operand[22:0]};
   assign a_nan    = a_biased == 8'hFF && fmul_a_s0[22:0] != '0;
-  assign b_nan    = b_biased == 8'hFF && fmul_b_s0[22:0] != '0;
+  assign b_nan    = b_biased == 8'hFF && b_operand[22:0] != '0;
   assign a_inf    = a_biased == 8'hFF && fmul_a_s0[22:0] == '0;
-  assign b_inf    = b_biased == 8'hFF && fmul_b_s0[22:0] == '0;
+  assign b_inf    = b_biased == 8'hFF && b_operand[22:0] == '0;
   assign a_zero   = fmul_a_s0[30:0] == '0;
-  assign b_zero   = fmul_b_s0[30:0] == '0;
+  assign b_zero   = b_operand[30:0] == '0;
 
   flags_t        flags_s1;
   logic   [31:0] pp_low_low_s1;
@@ -60,7 +66,7 @@ module scn_vec_fmul
   // The exponent is that of product bit 0
   always_ff @(posedge clk) begin
     if (fmul_enable) begin
-      flags_s1.sign <= fmul_a_s0[31] ^ fmul_b_s0[31];
+      flags_s1.sign <= fmul_a_s0[31] ^ b_operand[31];
       flags_s1.nan <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
       flags_s1.infinite <= a_inf || b_inf;
       flags_s1.zero <= a_zero || b_zero;

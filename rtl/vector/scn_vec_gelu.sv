@@ -77,7 +77,10 @@ module scn_vec_gelu
       .fmul_result_s7(cube_s14)
   );
 
-  scn_vec_fmul u_a_mul (
+  scn_vec_fmul #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (GELU_A)
+  ) u_a_mul (
       .clk           (clk),
       .fmul_enable   (gelu_enable),
       .fmul_a_s0     (cube_s14),
@@ -93,7 +96,10 @@ module scn_vec_gelu
       .fadd_result_s5(u_s26)
   );
 
-  scn_vec_fmul u_b_mul (
+  scn_vec_fmul #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (GELU_B)
+  ) u_b_mul (
       .clk           (clk),
       .fmul_enable   (gelu_enable),
       .fmul_a_s0     (u_s26),

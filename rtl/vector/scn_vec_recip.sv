@@ -161,7 +161,10 @@ module scn_vec_recip
       .delay_out   (u_s38)
   );
 
-  scn_vec_fadd u_h1_add (
+  scn_vec_fadd #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (MINUS_ONE)
+  ) u_h1_add (
       .clk           (clk),
       .fadd_enable   (recip_enable),
       .fadd_a_s0     (u_s9),
@@ -177,7 +180,10 @@ module scn_vec_recip
       .fmul_result_s7(h2_s21)
   );
 
-  scn_vec_fadd u_h3_add (
+  scn_vec_fadd #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (ONE)
+  ) u_h3_add (
       .clk           (clk),
       .fadd_enable   (recip_enable),
       .fadd_a_s0     (h2_s21),
@@ -193,7 +199,10 @@ module scn_vec_recip
       .fmul_result_s7(h4_s33)
   );
 
-  scn_vec_fadd u_h5_add (
+  scn_vec_fadd #(
+      .B_CONSTANT(1'b1),
+      .B_VALUE   (MINUS_ONE)
+  ) u_h5_add (
       .clk           (clk),
       .fadd_enable   (recip_enable),
       .fadd_a_s0     (h4_s33),
