@@ -54,13 +54,17 @@ module scn_vector
     $error("scn_vector: the lane count must match the row width");
   end
 
+  // The block description of a row waits in a RAM line. The stages keep
+  // only the fields that are read on the way.
   typedef struct packed {
-    scn_blk_info_t info;
-    logic [4:0]    row;
-    logic          last_row;
-    logic          slot;
-    logic          need_scale;
-    logic          need_bias;
+    logic [CtxW-1:0] ctx;
+    logic            int_acc;
+    logic            relu;
+    logic [4:0]      row;
+    logic            last_row;
+    logic            slot;
+    logic            need_scale;
+    logic            need_bias;
   } vec_meta_t;
 
   // ----------------------------------------------------------------------------
@@ -312,16 +316,18 @@ module scn_vector
   // Stage controls
   // ----------------------------------------------------------------------------
 
-  // The stage metadata is one packed shift register. An unpacked array of
-  // this width is inferred as a RAM, which the flow refuses outside the RAM
-  // wrapper.
-  logic      [Stages:1] valid_q;
-  vec_meta_t [Stages:1] meta_q;
-  vec_meta_t            meta_s0;
-  logic                 func_row_ready;
+  // The stage metadata is one packed shift register, so that synthesis keeps
+  // it in flops
+  logic          [Stages:1] valid_q;
+  vec_meta_t     [Stages:1] meta_q;
+  vec_meta_t                meta_s0;
+  scn_blk_info_t            info_s18;
+  logic                     func_row_ready;
 
   always_comb begin
-    meta_s0.info       = row_s0.info;
+    meta_s0.ctx        = row_s0.info.ctx;
+    meta_s0.int_acc    = row_s0.info.int_acc;
+    meta_s0.relu       = row_s0.info.relu;
     meta_s0.row        = row_s0.row;
     meta_s0.last_row   = row_s0.last_row;
     meta_s0.slot       = block_start_s0 ? next_slot_q : block_slot_q;
@@ -348,6 +354,17 @@ module scn_vector
       end
     end
   end
+
+  scn_vec_delay_ram #(
+      .WIDTH($bits(scn_blk_info_t)),
+      .DEPTH(Stages)
+  ) u_info_delay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .delay_enable(advance),
+      .delay_in    (row_s0.info),
+      .delay_out   (info_s18)
+  );
 
   logic [1:0] scale_ready;
   logic [1:0] bias_ready;
@@ -499,7 +516,7 @@ module scn_vector
         .clk                (clk),
         .vec_conv_enable    (advance),
         .vec_conv_value_s1  (value_s1[lane]),
-        .vec_conv_int_s1    (meta_q[1].info.int_acc),
+        .vec_conv_int_s1    (meta_q[1].int_acc),
         .vec_conv_scale_s6  (scale_s6),
         .vec_conv_result_s13(converted_s13[lane])
     );
@@ -509,7 +526,7 @@ module scn_vector
         .vec_add_enable    (advance),
         .vec_add_value_s13 (converted_s13[lane]),
         .vec_add_bias_s13  (bias_s13),
-        .vec_add_relu_s13  (meta_q[BiasStage].info.relu),
+        .vec_add_relu_s13  (meta_q[BiasStage].relu),
         .vec_add_result_s18(result_s18[lane])
     );
   end
@@ -524,7 +541,7 @@ module scn_vector
   logic                      func_out_ready;
   scn_acc_row_t              func_out_row;
 
-  assign func_row.info     = meta_q[Stages].info;
+  assign func_row.info     = info_s18;
   assign func_row.row      = meta_q[Stages].row;
   assign func_row.last_row = meta_q[Stages].last_row;
   assign func_row.data     = result_s18;
@@ -666,7 +683,7 @@ module scn_vector
     end
     for (int stage = 1; stage <= Stages; stage++) begin
       if (valid_q[stage]) begin
-        busy_d[meta_q[stage].info.ctx] = 1'b1;
+        busy_d[meta_q[stage].ctx] = 1'b1;
       end
     end
   end
