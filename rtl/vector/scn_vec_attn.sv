@@ -91,6 +91,7 @@ module scn_vec_attn
   // ----------------------------------------------------------------------------
 
   logic                                                          advance;
+  logic                                                          out_valid_q;
   logic                                                          load_pop;
   logic                                                          load_head;
   logic         [       1:0]                                     load_complete;
@@ -280,6 +281,28 @@ module scn_vec_attn
   end
 
   // ----------------------------------------------------------------------------
+  // Stage enables, one copy per group
+  // ----------------------------------------------------------------------------
+
+  localparam int unsigned Groups = 3 + 2 * ChunkLanes;
+  localparam int unsigned GroupRow = 0;
+  localparam int unsigned GroupLine = 1;
+  localparam int unsigned GroupEngine = 2;
+  localparam int unsigned GroupLane = 3;
+  localparam int unsigned GroupExp = 3 + ChunkLanes;
+
+  logic [Groups-1:0] group_advance;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_advance
+    scn_vec_advance u_advance (
+        .advance_out_valid(out_valid_q),
+        .advance_out_ready(vec_attn_row_ready),
+        .advance_hold     (1'b0),
+        .advance_enable   (group_advance[group])
+    );
+  end
+
+  // ----------------------------------------------------------------------------
   // Scale: x = S * score_scale, or O * c for PV
   // ----------------------------------------------------------------------------
 
@@ -295,7 +318,7 @@ module scn_vec_attn
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_scale
     scn_vec_fmul u_scale (
         .clk           (clk),
-        .fmul_enable   (advance),
+        .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (tag_s0.score ? data_s0[lane] : output_s0[lane]),
         .fmul_b_s0     (multiplier_s0),
         .fmul_result_s7(product_s7[lane])
@@ -311,7 +334,7 @@ module scn_vec_attn
       .DEPTH(ShiftStage - ScaledStage)
   ) u_product_delay (
       .clk         (clk),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (product_s7),
       .delay_out   (product_s21)
   );
@@ -321,7 +344,7 @@ module scn_vec_attn
       .DEPTH(ShiftStage)
   ) u_pv_delay (
       .clk         (clk),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (data_s0),
       .delay_out   (pv_s21)
   );
@@ -344,7 +367,7 @@ module scn_vec_attn
   ) u_tile_max (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .reduce_enable        (advance),
+      .reduce_enable        (group_advance[GroupRow]),
       .reduce_chunk_valid_s0(valid_q[ScaledStage] && tag_q[ScaledStage].score),
       .reduce_chunk_index_s0(tag_q[ScaledStage].chunk),
       .reduce_chunk_s0      (max_in_s7),
@@ -355,7 +378,7 @@ module scn_vec_attn
   // The running maximum is the lower-lane operand of the node
   scn_vec_fmax u_new_max (
       .clk           (clk),
-      .fmax_enable   (advance),
+      .fmax_enable   (group_advance[GroupRow]),
       .fmax_a_s0     (side_q[tag_q[TileMaxStage].seq].old_max),
       .fmax_b_s0     (tile_max_s19),
       .fmax_result_s1(new_max_s20)
@@ -370,7 +393,7 @@ module scn_vec_attn
 
   scn_vec_fadd u_rescale_sub (
       .clk           (clk),
-      .fadd_enable   (advance),
+      .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (side_q[tag_q[NewMaxStage].seq].old_max),
       .fadd_b_s0     (negate(new_max_s20)),
       .fadd_result_s5(rescale_in_s25)
@@ -389,7 +412,7 @@ module scn_vec_attn
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shift
     scn_vec_fadd u_shift (
         .clk           (clk),
-        .fadd_enable   (advance),
+        .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (product_s21[lane]),
         .fadd_b_s0     (tag_q[ShiftStage].score ? negate(new_max_q) : pv_s21[lane]),
         .fadd_result_s5(shifted_s26[lane])
@@ -397,7 +420,7 @@ module scn_vec_attn
 
     scn_vec_exp u_exp (
         .clk           (clk),
-        .exp_enable    (advance),
+        .exp_enable    (group_advance[GroupExp+lane]),
         .exp_x_s0      (shifted_s26[lane]),
         .exp_result_s73(exp_s99[lane])
     );
@@ -413,7 +436,7 @@ module scn_vec_attn
   ) u_e_delay (
       .clk         (clk),
       .rst_n       (rst_n),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (e_s99),
       .delay_out   (e_s136)
   );
@@ -431,7 +454,7 @@ module scn_vec_attn
   ) u_tile_sum (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .reduce_enable        (advance),
+      .reduce_enable        (group_advance[GroupRow]),
       .reduce_chunk_valid_s0(valid_q[ExpOutStage] && tag_q[ExpOutStage].score),
       .reduce_chunk_index_s0(tag_q[ExpOutStage].chunk),
       .reduce_chunk_s0      (e_s99),
@@ -441,7 +464,7 @@ module scn_vec_attn
 
   scn_vec_fmul u_carry (
       .clk           (clk),
-      .fmul_enable   (advance),
+      .fmul_enable   (group_advance[GroupRow]),
       .fmul_a_s0     (side_q[tag_q[CarryStage].seq].old_sum),
       .fmul_b_s0     (side_q[tag_q[CarryStage].seq].rescale),
       .fmul_result_s7(carried_s131)
@@ -449,7 +472,7 @@ module scn_vec_attn
 
   scn_vec_fadd u_new_sum (
       .clk           (clk),
-      .fadd_enable   (advance),
+      .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (carried_s131),
       .fadd_b_s0     (tile_sum_s131),
       .fadd_result_s5(new_sum_s136)
@@ -466,7 +489,7 @@ module scn_vec_attn
 
   scn_vec_attn_func u_func (
       .clk                (clk),
-      .func_enable        (advance),
+      .func_enable        (group_advance[GroupEngine]),
       .func_phase         (phase_q),
       .func_score         (score_flight_q != '0),
       .func_rescale_in_s25(rescale_in_s25),
@@ -488,7 +511,7 @@ module scn_vec_attn
   ) u_rescaled_delay (
       .clk         (clk),
       .rst_n       (rst_n),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (shifted_s26),
       .delay_out   (rescaled_s61)
   );
@@ -497,7 +520,7 @@ module scn_vec_attn
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_final
     scn_vec_fmul u_final (
         .clk           (clk),
-        .fmul_enable   (advance),
+        .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (rescaled_s61[lane]),
         .fmul_b_s0     (tag_q[FinalStage].last ? inverse_q : FpOne),
         .fmul_result_s7(pv_out_s68[lane])
@@ -537,7 +560,6 @@ module scn_vec_attn
   logic         [       LANES-1:0][Fp32W-1:0] collect_q;
   logic         [       LANES-1:0][Fp32W-1:0] collect_row;
   logic         [SpadWordBits-1:0]            values_q;
-  logic                                       out_valid_q;
   scn_acc_row_t                               out_row_q;
   logic         [SpadWordBits-1:0]            out_values_q;
 

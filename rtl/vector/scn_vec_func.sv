@@ -170,10 +170,19 @@ module scn_vec_func
   );
 
   for (genvar lane = 0; lane < FuncLanes; lane++) begin : g_lane
+    logic lane_advance;
+
+    scn_vec_advance u_advance (
+        .advance_out_valid(out_valid_q),
+        .advance_out_ready(vec_quant_row_ready),
+        .advance_hold     (1'b0),
+        .advance_enable   (lane_advance)
+    );
+
     scn_vec_gelu u_gelu (
         .clk             (clk),
         .rst_n           (rst_n),
-        .gelu_enable     (advance),
+        .gelu_enable     (lane_advance),
         .gelu_x_s0       (lane_x[lane]),
         .gelu_result_s179(lane_y[lane])
     );

@@ -195,10 +195,30 @@ module scn_vec_norm
   logic               [Fp32W-1:0]            norm_eps;
   logic               [Fp32W-1:0]            norm_root;
 
+  // Stage enables, one copy per group
+  localparam int unsigned Groups = 4 + 2 * ChunkLanes;
+  localparam int unsigned GroupSoftmax = 0;
+  localparam int unsigned GroupLayernorm = 1;
+  localparam int unsigned GroupEngine = 2;
+  localparam int unsigned GroupLane = 3;
+  localparam int unsigned GroupExp = 3 + ChunkLanes;
+
+  logic [Groups-1:0] group_advance;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_advance
+    scn_vec_advance u_advance (
+        .advance_out_valid(out_valid_q),
+        .advance_out_ready(vec_norm_row_ready),
+        .advance_hold     (1'b0),
+        .advance_enable   (group_advance[group])
+    );
+  end
+
   scn_vec_softmax u_softmax (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .softmax_enable           (advance),
+      .softmax_enable           (group_advance[GroupSoftmax]),
+      .softmax_exp_enable       (group_advance[GroupExp+:ChunkLanes]),
       .softmax_tag_s0           (softmax_tag_in),
       .softmax_chunk_s0         (serial_chunk),
       .softmax_tag_s194         (softmax_tag_out),
@@ -216,7 +236,7 @@ module scn_vec_norm
   scn_vec_layernorm u_layernorm (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .norm_enable          (advance),
+      .norm_enable          (group_advance[GroupLayernorm]),
       .norm_phase           (phase_q),
       .norm_tag_s0          (norm_tag_in),
       .norm_chunk_s0        (serial_chunk),
@@ -248,7 +268,7 @@ module scn_vec_norm
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shared_lane
     scn_vec_fadd u_sub (
         .clk           (clk),
-        .fadd_enable   (advance),
+        .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (flight_softmax_q ? softmax_sub_a[lane] : norm_sub_a[lane]),
         .fadd_b_s0     (flight_softmax_q ? softmax_sub_b : norm_sub_b),
         .fadd_result_s5(sub_result[lane])
@@ -256,7 +276,7 @@ module scn_vec_norm
 
     scn_vec_fmul u_mul (
         .clk           (clk),
-        .fmul_enable   (advance),
+        .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (flight_softmax_q ? softmax_mul_a[lane] : norm_mul_a[lane]),
         .fmul_b_s0     (flight_softmax_q ? softmax_mul_b : norm_mul_b),
         .fmul_result_s7(mul_result[lane])
@@ -265,7 +285,7 @@ module scn_vec_norm
 
   scn_vec_norm_func u_func (
       .clk                (clk),
-      .func_enable        (advance),
+      .func_enable        (group_advance[GroupEngine]),
       .func_phase         (phase_q),
       .func_softmax       (flight_softmax_q),
       .func_sum_s123      (softmax_sum),

@@ -9,6 +9,8 @@ module scn_vec_softmax
     input logic clk,
     input logic rst_n,
     input logic softmax_enable,
+    // The same enable, one copy per exp lane
+    input logic [3:0] softmax_exp_enable,
 
     // eps belongs to layer normalization
     /* verilator lint_off UNUSEDSIGNAL */
@@ -142,7 +144,7 @@ module scn_vec_softmax
 
     scn_vec_exp u_exp (
         .clk           (clk),
-        .exp_enable    (softmax_enable),
+        .exp_enable    (softmax_exp_enable[lane]),
         .exp_x_s0      (shifted_s18[lane]),
         .exp_result_s73(exp_s91[lane])
     );

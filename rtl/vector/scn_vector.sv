@@ -503,6 +503,20 @@ module scn_vector
     end
   end
 
+  // Stage enables, one copy per group of four lanes
+  localparam int unsigned LaneGroups = LANES / 4;
+
+  logic [LaneGroups-1:0] group_advance;
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_advance
+    scn_vec_advance u_advance (
+        .advance_out_valid(valid_q[Stages]),
+        .advance_out_ready(func_row_ready),
+        .advance_hold     (wait_scale || wait_bias),
+        .advance_enable   (group_advance[group])
+    );
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [Fp32W-1:0] scale_s6;
     logic [Fp32W-1:0] bias_s13;
@@ -514,7 +528,7 @@ module scn_vector
 
     scn_vec_convert u_convert (
         .clk                (clk),
-        .vec_conv_enable    (advance),
+        .vec_conv_enable    (group_advance[lane/4]),
         .vec_conv_value_s1  (value_s1[lane]),
         .vec_conv_int_s1    (meta_q[1].int_acc),
         .vec_conv_scale_s6  (scale_s6),
@@ -523,7 +537,7 @@ module scn_vector
 
     scn_vec_add u_add (
         .clk               (clk),
-        .vec_add_enable    (advance),
+        .vec_add_enable    (group_advance[lane/4]),
         .vec_add_value_s13 (converted_s13[lane]),
         .vec_add_bias_s13  (bias_s13),
         .vec_add_relu_s13  (meta_q[BiasStage].relu),

@@ -1,4 +1,5 @@
 rtl/vector/scn_vec_table_pkg.sv
+rtl/vector/scn_vec_advance.sv
 rtl/vector/scn_vec_delay.sv
 rtl/vector/scn_vec_delay_ram.sv
 rtl/vector/scn_vec_fmul.sv
