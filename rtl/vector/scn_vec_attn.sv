@@ -91,7 +91,11 @@ module scn_vec_attn
   // ----------------------------------------------------------------------------
 
   logic                                                          advance;
-  logic                                                          out_valid_q;
+  logic                                                          advance_next;
+  logic                                                          out_push;
+  logic                                                          out_pop;
+  logic                                                          out_full;
+  logic         [       1:0]                                     out_count;
   logic                                                          load_pop;
   logic                                                          load_head;
   logic         [       1:0]                                     load_complete;
@@ -161,7 +165,7 @@ module scn_vec_attn
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
   assign start_score = load_row[start_entry].info.attn.op == EPI_ATTN_S;
-  assign start_last  = load_row[start_entry].info.attn.op == EPI_ATTN_LAST;
+  assign start_last = load_row[start_entry].info.attn.op == EPI_ATTN_LAST;
   assign start_ok    = load_complete[start_entry] && (in_block_q || info_room)
                     && (start_score ? last_flight_q == '0 : score_flight_q == '0);
   assign start = advance && phase_q == ChunkW'(Chunks - 1) && start_ok;
@@ -295,8 +299,8 @@ module scn_vec_attn
 
   for (genvar group = 0; group < Groups; group++) begin : g_advance
     scn_vec_advance u_advance (
-        .advance_out_valid(out_valid_q),
-        .advance_out_ready(vec_attn_row_ready),
+        .advance_out_valid(out_full),
+        .advance_out_ready(out_pop),
         .advance_hold     (1'b0),
         .advance_enable   (group_advance[group])
     );
@@ -316,7 +320,9 @@ module scn_vec_attn
                                       : serial_values[2*Fp32W+:Fp32W];
 
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_scale
-    scn_vec_fmul u_scale (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+    ) u_scale (
         .clk           (clk),
         .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (tag_s0.score ? data_s0[lane] : output_s0[lane]),
@@ -330,6 +336,7 @@ module scn_vec_attn
   end
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(ShiftStage - ScaledStage)
   ) u_product_delay (
@@ -340,6 +347,7 @@ module scn_vec_attn
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(ShiftStage)
   ) u_pv_delay (
@@ -376,7 +384,9 @@ module scn_vec_attn
   );
 
   // The running maximum is the lower-lane operand of the node
-  scn_vec_fmax u_new_max (
+  scn_vec_fmax #(
+      .AHEAD(1'b1)
+  ) u_new_max (
       .clk           (clk),
       .fmax_enable   (group_advance[GroupRow]),
       .fmax_a_s0     (side_q[tag_q[TileMaxStage].seq].old_max),
@@ -391,7 +401,9 @@ module scn_vec_attn
     end
   end
 
-  scn_vec_fadd u_rescale_sub (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+  ) u_rescale_sub (
       .clk           (clk),
       .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (side_q[tag_q[NewMaxStage].seq].old_max),
@@ -410,7 +422,9 @@ module scn_vec_attn
   logic [ChunkLanes-1:0][Fp32W-1:0] e_s136;
 
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shift
-    scn_vec_fadd u_shift (
+    scn_vec_fadd #(
+        .AHEAD(1'b1)
+    ) u_shift (
         .clk           (clk),
         .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (product_s21[lane]),
@@ -431,6 +445,7 @@ module scn_vec_attn
   end
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(SOutStage - ExpOutStage)
   ) u_e_delay (
@@ -462,7 +477,9 @@ module scn_vec_attn
       .reduce_result        (tile_sum_s131)
   );
 
-  scn_vec_fmul u_carry (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+  ) u_carry (
       .clk           (clk),
       .fmul_enable   (group_advance[GroupRow]),
       .fmul_a_s0     (side_q[tag_q[CarryStage].seq].old_sum),
@@ -470,7 +487,9 @@ module scn_vec_attn
       .fmul_result_s7(carried_s131)
   );
 
-  scn_vec_fadd u_new_sum (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+  ) u_new_sum (
       .clk           (clk),
       .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (carried_s131),
@@ -506,6 +525,7 @@ module scn_vec_attn
   end
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(FinalStage - ExpInStage)
   ) u_rescaled_delay (
@@ -518,7 +538,9 @@ module scn_vec_attn
 
   // A PV row that is not the last one multiplies by one, which is exact
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_final
-    scn_vec_fmul u_final (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+    ) u_final (
         .clk           (clk),
         .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (rescaled_s61[lane]),
@@ -548,32 +570,51 @@ module scn_vec_attn
   // Collector and output
   // ----------------------------------------------------------------------------
 
-  logic                                       score_out;
-  logic                                       pv_out;
-  logic                                       chunk_out;
+  logic                               score_out;
+  logic                               pv_out;
+  logic                               chunk_out;
   // The collector needs only the position of the chunk
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t                                       out_tag;
+  tag_t                               out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [  ChunkLanes-1:0][Fp32W-1:0] out_chunk;
-  logic                                       row_done;
-  logic         [       LANES-1:0][Fp32W-1:0] collect_q;
-  logic         [       LANES-1:0][Fp32W-1:0] collect_row;
-  logic         [SpadWordBits-1:0]            values_q;
-  scn_acc_row_t                               out_row_q;
-  logic         [SpadWordBits-1:0]            out_values_q;
+  logic [  ChunkLanes-1:0][Fp32W-1:0] out_chunk;
+  logic                               row_done;
+  logic [       LANES-1:0][Fp32W-1:0] collect_q;
+  logic [       LANES-1:0][Fp32W-1:0] collect_row;
+  logic [SpadWordBits-1:0]            values_q;
+  typedef struct packed {
+    scn_acc_row_t            row;
+    logic [SpadWordBits-1:0] values;
+  } out_row_t;
+
+  out_row_t       out_row;
+  out_row_t       out_head;
+  out_row_t [1:0] out_entry;
 
   // Only one path has a chunk at its output in any cycle
-  assign score_out  = valid_q[SOutStage] && tag_q[SOutStage].score;
-  assign pv_out     = valid_q[PvOutStage] && !tag_q[PvOutStage].score;
-  assign chunk_out  = score_out || pv_out;
-  assign out_tag    = score_out ? tag_q[SOutStage] : tag_q[PvOutStage];
-  assign out_chunk  = score_out ? e_s136 : pv_out_s68;
-  assign row_done   = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
-  assign info_pop   = advance && row_done && out_tag.last_row;
-  assign score_done = advance && row_done && score_out;
-  assign last_done  = advance && row_done && pv_out && out_tag.last;
-  assign advance    = !out_valid_q || vec_attn_row_ready;
+  assign score_out    = valid_q[SOutStage] && tag_q[SOutStage].score;
+  assign pv_out       = valid_q[PvOutStage] && !tag_q[PvOutStage].score;
+  assign chunk_out    = score_out || pv_out;
+  assign out_tag      = score_out ? tag_q[SOutStage] : tag_q[PvOutStage];
+  assign out_chunk    = score_out ? e_s136 : pv_out_s68;
+  assign row_done     = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
+  assign info_pop     = advance && row_done && out_tag.last_row;
+  assign score_done   = advance && row_done && score_out;
+  assign last_done    = advance && row_done && pv_out && out_tag.last;
+
+  // The stages advance on a registered enable. A row that leaves goes into
+  // a two-row buffer, and the enable of the next cycle is set while the
+  // buffer keeps a free row after this cycle.
+  assign out_full     = out_count == 2'd2 || (out_count == 2'd1 && out_push);
+  assign advance_next = !out_full || out_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= advance_next;
+    end
+  end
 
   always_comb begin
     collect_row = collect_q;
@@ -597,27 +638,33 @@ module scn_vec_attn
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= row_done;
-    end
+  always_comb begin
+    out_row.row.info     = info_head;
+    out_row.row.row      = out_tag.row;
+    out_row.row.last_row = out_tag.last_row;
+    out_row.row.data     = collect_row;
+    out_row.values       = score_out ? values_q : '0;
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && row_done) begin
-      out_row_q.info     <= info_head;
-      out_row_q.row      <= out_tag.row;
-      out_row_q.last_row <= out_tag.last_row;
-      out_row_q.data     <= collect_row;
-      out_values_q       <= score_out ? values_q : '0;
-    end
-  end
+  assign out_push = advance && row_done;
 
-  assign attn_vec_row_valid = out_valid_q;
-  assign attn_vec_row       = out_row_q;
-  assign attn_vec_values    = out_values_q;
+  scn_vec_out_buffer #(
+      .WIDTH($bits(out_row_t))
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .buffer_push     (out_push),
+      .buffer_push_data(out_row),
+      .buffer_out_valid(attn_vec_row_valid),
+      .buffer_out_ready(vec_attn_row_ready),
+      .buffer_out_data (out_head),
+      .buffer_pop      (out_pop),
+      .buffer_count    (out_count),
+      .buffer_entry    (out_entry)
+  );
+
+  assign attn_vec_row    = out_head.row;
+  assign attn_vec_values = out_head.values;
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -625,8 +672,10 @@ module scn_vec_attn
 
   always_comb begin
     attn_vec_busy = load_busy | info_busy;
-    if (out_valid_q) begin
-      attn_vec_busy[out_row_q.info.ctx] = 1'b1;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (out_count > 2'(entry)) begin
+        attn_vec_busy[out_entry[entry].row.info.ctx] = 1'b1;
+      end
     end
   end
 

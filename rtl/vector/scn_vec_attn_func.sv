@@ -20,6 +20,9 @@ module scn_vec_attn_func
     output logic [Fp32W-1:0] func_inverse_s63
 );
 
+  // The enable arrives one cycle early, and every module below registers a
+  // copy of its own
+
   // Stages are counted from chunk 0 of a row, which enters in phase 0
   localparam int unsigned RescaleStart = 25;
   localparam int unsigned InverseStart = 0;
@@ -35,7 +38,10 @@ module scn_vec_attn_func
   logic [Fp32W-1:0] mul_result;
   logic [Fp32W-1:0] add_result;
 
-  scn_vec_fmul u_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_mul (
       .clk           (clk),
       .fmul_enable   (func_enable),
       .fmul_a_s0     (mul_a),
@@ -43,7 +49,10 @@ module scn_vec_attn_func
       .fmul_result_s7(mul_result)
   );
 
-  scn_vec_fadd u_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_add (
       .clk           (clk),
       .fadd_enable   (func_enable),
       .fadd_a_s0     (add_a),
@@ -67,33 +76,33 @@ module scn_vec_attn_func
   scn_vec_exp_steps #(
       .START(RescaleStart % 8)
   ) u_exp (
-      .clk          (clk),
-      .steps_enable (func_enable),
-      .steps_phase  (func_phase),
-      .steps_x      (func_rescale_in_s25),
-      .steps_result (func_rescale_s106),
-      .steps_mul_a  (exp_mul_a),
-      .steps_mul_b  (exp_mul_b),
-      .steps_add_a  (exp_add_a),
-      .steps_add_b  (exp_add_b),
-      .fmul_result  (mul_result),
-      .fadd_result  (add_result)
+      .clk         (clk),
+      .steps_enable(func_enable),
+      .steps_phase (func_phase),
+      .steps_x     (func_rescale_in_s25),
+      .steps_result(func_rescale_s106),
+      .steps_mul_a (exp_mul_a),
+      .steps_mul_b (exp_mul_b),
+      .steps_add_a (exp_add_a),
+      .steps_add_b (exp_add_b),
+      .fmul_result (mul_result),
+      .fadd_result (add_result)
   );
 
   scn_vec_recip_steps #(
       .START(InverseStart % 8)
   ) u_recip (
-      .clk          (clk),
-      .steps_enable (func_enable),
-      .steps_phase  (func_phase),
-      .steps_x      (func_sum_s0),
-      .steps_result (func_inverse_s63),
-      .steps_mul_a  (recip_mul_a),
-      .steps_mul_b  (recip_mul_b),
-      .steps_add_a  (recip_add_a),
-      .steps_add_b  (recip_add_b),
-      .fmul_result  (mul_result),
-      .fadd_result  (add_result)
+      .clk         (clk),
+      .steps_enable(func_enable),
+      .steps_phase (func_phase),
+      .steps_x     (func_sum_s0),
+      .steps_result(func_inverse_s63),
+      .steps_mul_a (recip_mul_a),
+      .steps_mul_b (recip_mul_b),
+      .steps_add_a (recip_add_a),
+      .steps_add_b (recip_add_b),
+      .fmul_result (mul_result),
+      .fadd_result (add_result)
   );
 
   // ----------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 // ============================================================================
 
 module scn_vec_delay #(
+    parameter bit AHEAD = 1'b0,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 1
 ) (
@@ -12,6 +13,24 @@ module scn_vec_delay #(
     input  logic [WIDTH-1:0] delay_in,
     output logic [WIDTH-1:0] delay_out
 );
+
+  // With AHEAD the enable arrives one cycle early and is registered here, so
+  // the stage enables of this module hang on a flop of its own rather than
+  // on a net that crosses the kept module boundaries of the pipeline. The
+  // flop takes the enable in every cycle, reset included.
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= delay_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = delay_enable;
+  end
 
   if (DEPTH < 1) begin : g_depth_check
     $error("scn_vec_delay: DEPTH must be at least 1");
@@ -26,7 +45,7 @@ module scn_vec_delay #(
   logic [DEPTH-1:0][WIDTH-1:0] stage_q;
 
   always_ff @(posedge clk) begin
-    if (delay_enable) begin
+    if (stage_enable) begin
       stage_q[0] <= delay_in;
       for (int stage = 1; stage < DEPTH; stage++) begin
         stage_q[stage] <= stage_q[stage-1];

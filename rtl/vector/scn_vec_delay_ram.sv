@@ -4,6 +4,7 @@
 // ============================================================================
 
 module scn_vec_delay_ram #(
+    parameter bit AHEAD = 1'b0,
     parameter int unsigned WIDTH = 128,
     parameter int unsigned DEPTH = 64
 ) (
@@ -13,6 +14,24 @@ module scn_vec_delay_ram #(
     input  logic [WIDTH-1:0] delay_in,
     output logic [WIDTH-1:0] delay_out
 );
+
+  // With AHEAD the enable arrives one cycle early and is registered here, so
+  // the stage enables of this module hang on a flop of its own rather than
+  // on a net that crosses the kept module boundaries of the pipeline. The
+  // flop takes the enable in every cycle, reset included.
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= delay_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = delay_enable;
+  end
 
   // The RAM's read register is the last stage, so DEPTH - 1 words hold the
   // rest of the line
@@ -31,7 +50,7 @@ module scn_vec_delay_ram #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ptr_q <= '0;
-    end else if (delay_enable) begin
+    end else if (stage_enable) begin
       ptr_q <= (ptr_q == PtrW'(Words - 1)) ? '0 : ptr_q + PtrW'(1);
     end
   end
@@ -42,7 +61,7 @@ module scn_vec_delay_ram #(
   ) u_line (
       .clk  (clk),
       .rst_n(rst_n),
-      .ce   (delay_enable),
+      .ce   (stage_enable),
       .we   (1'b1),
       .addr (ptr_q),
       .wdata(delay_in),

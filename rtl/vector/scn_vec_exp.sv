@@ -13,6 +13,16 @@ module scn_vec_exp
     output logic [Fp32W-1:0] exp_result_s73
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= exp_enable;
+  end
+
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
   localparam logic [Fp32W-1:0] PosInf = 32'h7F80_0000;
   localparam logic [22:0] MagicMantissa = 23'h40_0000;
@@ -38,6 +48,7 @@ module scn_vec_exp
   assign x_reduced_s0     = (special_s0.nan || special_s0.over || special_s0.under) ? '0 : exp_x_s0;
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH($bits(special_t)),
       .DEPTH(72)
   ) u_special_delay (
@@ -56,6 +67,7 @@ module scn_vec_exp
   logic [Fp32W-1:0] kf_s17;
 
   scn_vec_fmul #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_INV_STEP)
   ) u_t_mul (
@@ -67,6 +79,7 @@ module scn_vec_exp
   );
 
   scn_vec_fadd #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_ROUND_MAGIC)
   ) u_round_add (
@@ -78,6 +91,7 @@ module scn_vec_exp
   );
 
   scn_vec_fadd #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_ROUND_MAGIC ^ 32'h8000_0000)
   ) u_round_sub (
@@ -97,6 +111,7 @@ module scn_vec_exp
   assign k_s12 = $signed(14'(biased_k_s12[22:0] - MagicMantissa));
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(5),
       .DEPTH(45)
   ) u_index_delay (
@@ -107,6 +122,7 @@ module scn_vec_exp
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(10),
       .DEPTH(58)
   ) u_power_delay (
@@ -128,6 +144,7 @@ module scn_vec_exp
   logic [Fp32W-1:0] r_s34;
 
   scn_vec_fmul #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_STEP_HI)
   ) u_high_mul (
@@ -139,6 +156,7 @@ module scn_vec_exp
   );
 
   scn_vec_fmul #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_STEP_LO)
   ) u_low_mul (
@@ -150,6 +168,7 @@ module scn_vec_exp
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(24)
   ) u_x_delay (
@@ -160,6 +179,7 @@ module scn_vec_exp
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(5)
   ) u_low_delay (
@@ -169,7 +189,10 @@ module scn_vec_exp
       .delay_out   (low_part_s29)
   );
 
-  scn_vec_fadd u_high_sub (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_high_sub (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (x_reduced_s24),
@@ -177,7 +200,10 @@ module scn_vec_exp
       .fadd_result_s5(r_high_s29)
   );
 
-  scn_vec_fadd u_low_sub (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_low_sub (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (r_high_s29),
@@ -198,6 +224,7 @@ module scn_vec_exp
   logic [Fp32W-1:0] p_s58;
 
   scn_vec_fmul #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_C3)
   ) u_c3_mul (
@@ -208,7 +235,10 @@ module scn_vec_exp
       .fmul_result_s7(cubic_s41)
   );
 
-  scn_vec_fmul u_square_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_square_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (r_s34),
@@ -217,6 +247,7 @@ module scn_vec_exp
   );
 
   scn_vec_fadd #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (EXP_C2)
   ) u_c2_add (
@@ -228,6 +259,7 @@ module scn_vec_exp
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(5)
   ) u_square_delay (
@@ -237,7 +269,10 @@ module scn_vec_exp
       .delay_out   (square_s46)
   );
 
-  scn_vec_fmul u_upper_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_upper_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (quadratic_s46),
@@ -246,6 +281,7 @@ module scn_vec_exp
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(19)
   ) u_r_delay (
@@ -255,7 +291,10 @@ module scn_vec_exp
       .delay_out   (r_s53)
   );
 
-  scn_vec_fadd u_p_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_p_add (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (upper_s53),
@@ -277,12 +316,15 @@ module scn_vec_exp
   logic [Fp32W-2:0] scaled_s72;
 
   always_ff @(posedge clk) begin
-    if (exp_enable) begin
+    if (enable_q) begin
       table_s58 <= EXP_TABLE[index_s57];
     end
   end
 
-  scn_vec_fmul u_table_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_table_mul (
       .clk           (clk),
       .fmul_enable   (exp_enable),
       .fmul_a_s0     (table_s58),
@@ -291,6 +333,7 @@ module scn_vec_exp
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(7)
   ) u_table_delay (
@@ -300,7 +343,10 @@ module scn_vec_exp
       .delay_out   (table_s65)
   );
 
-  scn_vec_fadd u_table_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_table_add (
       .clk           (clk),
       .fadd_enable   (exp_enable),
       .fadd_a_s0     (table_s65),
@@ -308,7 +354,10 @@ module scn_vec_exp
       .fadd_result_s5(y_s70)
   );
 
-  scn_vec_ldexp u_ldexp (
+  scn_vec_ldexp #(
+      .AHEAD(1'b1)
+
+  ) u_ldexp (
       .clk               (clk),
       .ldexp_enable      (exp_enable),
       .ldexp_magnitude_s0(y_s70[30:0]),
@@ -321,7 +370,7 @@ module scn_vec_exp
   // ----------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
-    if (exp_enable) begin
+    if (enable_q) begin
       if (special_s72.nan) begin
         exp_result_s73 <= CanonicalNan;
       end else if (special_s72.over) begin

@@ -26,6 +26,16 @@ module scn_vec_exp_steps
     input  logic [Fp32W-1:0] fadd_result
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= steps_enable;
+  end
+
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
   localparam logic [Fp32W-1:0] PosInf = 32'h7F80_0000;
   localparam logic [Fp32W-1:0] SignBit = 32'h8000_0000;
@@ -58,7 +68,7 @@ module scn_vec_exp_steps
   logic     [2:0][Fp32W-1:0] x_q;
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(0)) begin
+    if (enable_q && steps_phase == at(0)) begin
       special_q[0] <= special;
       x_q[0]       <= x_reduced;
       for (int row = 1; row < 10; row++) begin
@@ -76,21 +86,21 @@ module scn_vec_exp_steps
 
   // The sum t + 1.5 * 2^23 lies in [2^23, 2^24), so its mantissa field holds
   // k + 2^22
-  logic signed [      13:0]            k;
-  logic        [       5:0][      4:0] index_q;
-  logic        [       8:0][      9:0] power_q;
-  logic        [ Fp32W-1:0]            kf_q;
-  logic        [ Fp32W-1:0]            low_q;
-  logic        [       2:0][Fp32W-1:0] r_q;
-  logic        [ Fp32W-1:0]            square_q;
-  logic        [ Fp32W-1:0]            p_q;
-  logic        [       1:0][Fp32W-1:0] table_q;
-  logic        [ Fp32W-1:0]            product_q;
+  logic signed [     13:0]            k;
+  logic        [      5:0][      4:0] index_q;
+  logic        [      8:0][      9:0] power_q;
+  logic        [Fp32W-1:0]            kf_q;
+  logic        [Fp32W-1:0]            low_q;
+  logic        [      2:0][Fp32W-1:0] r_q;
+  logic        [Fp32W-1:0]            square_q;
+  logic        [Fp32W-1:0]            p_q;
+  logic        [      1:0][Fp32W-1:0] table_q;
+  logic        [Fp32W-1:0]            product_q;
 
   assign k = $signed(14'(fadd_result[22:0] - MagicMantissa));
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(12)) begin
+    if (enable_q && steps_phase == at(12)) begin
       index_q[0] <= k[4:0];
       power_q[0] <= 10'(k >>> 5);
       for (int row = 1; row < 6; row++) begin
@@ -100,29 +110,29 @@ module scn_vec_exp_steps
         power_q[row] <= power_q[row-1];
       end
     end
-    if (steps_enable && steps_phase == at(17)) begin
+    if (enable_q && steps_phase == at(17)) begin
       kf_q <= fadd_result;
     end
-    if (steps_enable && steps_phase == at(25)) begin
+    if (enable_q && steps_phase == at(25)) begin
       low_q <= fmul_result;
     end
-    if (steps_enable && steps_phase == at(34)) begin
+    if (enable_q && steps_phase == at(34)) begin
       r_q[0] <= fadd_result;
       for (int row = 1; row < 3; row++) begin
         r_q[row] <= r_q[row-1];
       end
     end
-    if (steps_enable && steps_phase == at(43)) begin
+    if (enable_q && steps_phase == at(43)) begin
       square_q <= fmul_result;
     end
-    if (steps_enable && steps_phase == at(59)) begin
+    if (enable_q && steps_phase == at(59)) begin
       p_q <= fadd_result;
     end
-    if (steps_enable && steps_phase == at(60)) begin
+    if (enable_q && steps_phase == at(60)) begin
       table_q[0] <= EXP_TABLE[index_q[5]];
       table_q[1] <= table_q[0];
     end
-    if (steps_enable && steps_phase == at(68)) begin
+    if (enable_q && steps_phase == at(68)) begin
       product_q <= fmul_result;
     end
   end
@@ -137,27 +147,39 @@ module scn_vec_exp_steps
     steps_mul_a = x_reduced;
     steps_mul_b = EXP_INV_STEP;
     unique case (steps_phase)
-      at(17): begin
+      at(
+          17
+      ): begin
         steps_mul_a = fadd_result;
         steps_mul_b = EXP_STEP_HI;
       end
-      at(18): begin
+      at(
+          18
+      ): begin
         steps_mul_a = kf_q;
         steps_mul_b = EXP_STEP_LO;
       end
-      at(35): begin
+      at(
+          35
+      ): begin
         steps_mul_a = r_q[0];
         steps_mul_b = EXP_C3;
       end
-      at(36): begin
+      at(
+          36
+      ): begin
         steps_mul_a = r_q[0];
         steps_mul_b = r_q[0];
       end
-      at(47): begin
+      at(
+          47
+      ): begin
         steps_mul_a = fadd_result;
         steps_mul_b = square_q;
       end
-      at(61): begin
+      at(
+          61
+      ): begin
         steps_mul_a = table_q[0];
         steps_mul_b = p_q;
       end
@@ -170,21 +192,29 @@ module scn_vec_exp_steps
     steps_add_a = fmul_result;
     steps_add_b = EXP_ROUND_MAGIC;
     unique case (steps_phase)
-      at(12): begin
+      at(
+          12
+      ): begin
         steps_add_a = fadd_result;
         steps_add_b = EXP_ROUND_MAGIC ^ SignBit;
       end
-      at(24): begin
+      at(
+          24
+      ): begin
         steps_add_a = x_q[2];
         steps_add_b = fmul_result ^ SignBit;
       end
-      at(29): begin
+      at(
+          29
+      ): begin
         steps_add_a = fadd_result;
         steps_add_b = low_q ^ SignBit;
       end
       at(42): steps_add_b = EXP_C2;
       at(54): steps_add_b = r_q[2];
-      at(73): begin
+      at(
+          73
+      ): begin
         steps_add_a = table_q[1];
         steps_add_b = product_q;
       end
@@ -199,7 +229,10 @@ module scn_vec_exp_steps
 
   logic [Fp32W-2:0] scaled;
 
-  scn_vec_ldexp u_ldexp (
+  scn_vec_ldexp #(
+      .AHEAD(1'b1)
+
+  ) u_ldexp (
       .clk               (clk),
       .ldexp_enable      (steps_enable),
       .ldexp_magnitude_s0(fadd_result[30:0]),
@@ -208,7 +241,7 @@ module scn_vec_exp_steps
   );
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(80)) begin
+    if (enable_q && steps_phase == at(80)) begin
       if (special_q[9].nan) begin
         steps_result <= CanonicalNan;
       end else if (special_q[9].over) begin

@@ -6,6 +6,7 @@
 module scn_vec_fadd
   import scn_pkg::*;
 #(
+    parameter bit               AHEAD      = 1'b0,
     // A constant operand B is folded into the order and align stages
     parameter bit               B_CONSTANT = 1'b0,
     parameter logic [Fp32W-1:0] B_VALUE    = '0
@@ -16,6 +17,24 @@ module scn_vec_fadd
     input  logic [Fp32W-1:0] fadd_b_s0,
     output logic [Fp32W-1:0] fadd_result_s5
 );
+
+  // With AHEAD the enable arrives one cycle early and is registered here, so
+  // the stage enables of this module hang on a flop of its own rather than
+  // on a net that crosses the kept module boundaries of the pipeline. The
+  // flop takes the enable in every cycle, reset included.
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= fadd_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = fadd_enable;
+  end
 
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
@@ -53,7 +72,7 @@ module scn_vec_fadd
   logic     [Fp32W-1:0] lesser_s1;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s1.nan <= a_nan || b_nan || (a_inf && b_inf && fadd_a_s0[31] != b_operand[31]);
       special_s1.infinite <= a_inf || b_inf;
       special_s1.sign <= greater[31];
@@ -86,7 +105,7 @@ module scn_vec_fadd
   logic     [26:0] lesser_sig_s2;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s2     <= special_s1;
       exp_s2         <= greater_exp;
       subtract_s2    <= greater_s1[31] != lesser_s1[31];
@@ -104,7 +123,7 @@ module scn_vec_fadd
   logic     [27:0] sum_s3;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s3 <= special_s2;
       exp_s3 <= exp_s2;
       sum_s3     <= subtract_s2 ? {1'b0, greater_sig_s2} - {1'b0, lesser_sig_s2}
@@ -149,7 +168,7 @@ module scn_vec_fadd
   logic            zero_s4;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s4    <= special_s3;
       normalized_s4 <= normalized;
       exp_s4        <= exp_normalized;
@@ -194,7 +213,7 @@ module scn_vec_fadd
   end
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       fadd_result_s5 <= result;
     end
   end

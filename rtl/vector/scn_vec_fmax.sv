@@ -5,13 +5,33 @@
 
 module scn_vec_fmax
   import scn_pkg::*;
-(
+#(
+    parameter bit AHEAD = 1'b0
+) (
     input  logic             clk,
     input  logic             fmax_enable,
     input  logic [Fp32W-1:0] fmax_a_s0,
     input  logic [Fp32W-1:0] fmax_b_s0,
     output logic [Fp32W-1:0] fmax_result_s1
 );
+
+  // With AHEAD the enable arrives one cycle early and is registered here, so
+  // the stage enables of this module hang on a flop of its own rather than
+  // on a net that crosses the kept module boundaries of the pipeline. The
+  // flop takes the enable in every cycle, reset included.
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= fmax_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = fmax_enable;
+  end
 
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
@@ -31,7 +51,7 @@ module scn_vec_fmax
   assign b_greater = b_key > a_key && (fmax_a_s0[30:0] != '0 || fmax_b_s0[30:0] != '0);
 
   always_ff @(posedge clk) begin
-    if (fmax_enable) begin
+    if (stage_enable) begin
       if (a_nan || b_nan) begin
         fmax_result_s1 <= CanonicalNan;
       end else if (b_greater) begin

@@ -6,6 +6,7 @@
 module scn_vec_fmul
   import scn_pkg::*;
 #(
+    parameter bit               AHEAD      = 1'b0,
     // A constant operand B is folded into the partial products
     parameter bit               B_CONSTANT = 1'b0,
     parameter logic [Fp32W-1:0] B_VALUE    = '0
@@ -16,6 +17,24 @@ module scn_vec_fmul
     input  logic [Fp32W-1:0] fmul_b_s0,
     output logic [Fp32W-1:0] fmul_result_s7
 );
+
+  // With AHEAD the enable arrives one cycle early and is registered here, so
+  // the stage enables of this module hang on a flop of its own rather than
+  // on a net that crosses the kept module boundaries of the pipeline. The
+  // flop takes the enable in every cycle, reset included.
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= fmul_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = fmul_enable;
+  end
 
   localparam int unsigned ProdW = 48;
   localparam int unsigned ProdLzW = 6;
@@ -34,16 +53,16 @@ module scn_vec_fmul
   // ----------------------------------------------------------------------------
 
   logic [Fp32W-1:0] b_operand;
-  logic [ 7:0] a_biased;
-  logic [ 7:0] b_biased;
-  logic [23:0] a_sig;
-  logic [23:0] b_sig;
-  logic        a_nan;
-  logic        b_nan;
-  logic        a_inf;
-  logic        b_inf;
-  logic        a_zero;
-  logic        b_zero;
+  logic [      7:0] a_biased;
+  logic [      7:0] b_biased;
+  logic [     23:0] a_sig;
+  logic [     23:0] b_sig;
+  logic             a_nan;
+  logic             b_nan;
+  logic             a_inf;
+  logic             b_inf;
+  logic             a_zero;
+  logic             b_zero;
 
   assign b_operand = B_CONSTANT ? B_VALUE : fmul_b_s0;
   assign a_biased = fmul_a_s0[30:23];
@@ -65,7 +84,7 @@ module scn_vec_fmul
 
   // The exponent is that of product bit 0
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s1.sign <= fmul_a_s0[31] ^ b_operand[31];
       flags_s1.nan <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
       flags_s1.infinite <= a_inf || b_inf;
@@ -92,7 +111,7 @@ module scn_vec_fmul
   logic   [15:0] pp_high_high_s2;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s2        <= flags_s1;
       pp_middle_s2    <= {1'b0, pp_high_low_s1} + {1'b0, pp_low_high_s1};
       pp_low_low_s2   <= pp_low_low_s1;
@@ -105,7 +124,7 @@ module scn_vec_fmul
   logic   [15:0] high_partial_s3;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s3        <= flags_s2;
       low_s3          <= {1'b0, pp_low_low_s2} + {1'b0, pp_middle_s2[15:0], 16'd0};
       high_partial_s3 <= pp_high_high_s2 + {7'd0, pp_middle_s2[24:16]};
@@ -116,7 +135,7 @@ module scn_vec_fmul
   logic   [ProdW-1:0] product_s4;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s4   <= flags_s3;
       product_s4 <= {high_partial_s3 + 16'(low_s3[32]), low_s3[31:0]};
     end
@@ -141,7 +160,7 @@ module scn_vec_fmul
   logic   [ProdW-1:0] product_s5;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s5      <= flags_s4;
       // The exponent becomes that of the leading one
       flags_s5.exp  <= flags_s4.exp + 11'sd47 - $signed({5'd0, product_lz});
@@ -170,7 +189,7 @@ module scn_vec_fmul
   logic          subnormal_s6;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s6     <= flags_s5;
       mant_s6      <= denorm[ProdW+25-:24];
       guard_s6     <= denorm[ProdW+1];
@@ -209,7 +228,7 @@ module scn_vec_fmul
   end
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       fmul_result_s7 <= result;
     end
   end

@@ -47,7 +47,11 @@ module scn_vec_func
   // GELU rows go through the lanes in eight chunks. Other rows pass in one
   // cycle, but only while no GELU row is in flight, so rows leave in order.
   logic                          advance;
-  logic                          out_valid_q;
+  logic                          advance_next;
+  logic                          out_push;
+  logic                          out_pop;
+  logic                          out_full;
+  logic          [          1:0] out_count;
   logic                          in_gelu;
   logic                          in_take;
   logic                          serial_valid_q;
@@ -63,7 +67,19 @@ module scn_vec_func
   scn_blk_info_t                 info_head;
   logic          [   NumCtx-1:0] info_busy;
 
-  assign advance     = !out_valid_q || vec_quant_row_ready;
+  // The stages advance on a registered enable. A row that leaves goes into
+  // a two-row buffer, and the enable of the next cycle is set while the
+  // buffer keeps a free row after this cycle.
+  assign out_full     = out_count == 2'd2 || (out_count == 2'd1 && out_push);
+  assign advance_next = !out_full || out_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= advance_next;
+    end
+  end
   assign in_gelu     = vec_func_row.info.gelu;
   assign serial_last = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
   assign lanes_empty = !serial_valid_q && chunk_valid_q == '0;
@@ -160,11 +176,12 @@ module scn_vec_func
   end
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH($bits(chunk_tag_t)),
       .DEPTH(GeluLatency)
   ) u_tag_delay (
       .clk         (clk),
-      .delay_enable(advance),
+      .delay_enable(advance_next),
       .delay_in    (tag_in),
       .delay_out   (tag_out)
   );
@@ -173,8 +190,8 @@ module scn_vec_func
     logic lane_advance;
 
     scn_vec_advance u_advance (
-        .advance_out_valid(out_valid_q),
-        .advance_out_ready(vec_quant_row_ready),
+        .advance_out_valid(out_full),
+        .advance_out_ready(out_pop),
         .advance_hold     (1'b0),
         .advance_enable   (lane_advance)
     );
@@ -196,7 +213,8 @@ module scn_vec_func
   logic         [LANES-1:0][Fp32W-1:0] collect_row;
   logic                                chunk_out;
   logic                                row_done;
-  scn_acc_row_t                        out_row_q;
+  scn_acc_row_t                        out_row;
+  scn_acc_row_t [      1:0]            out_entry;
 
   assign chunk_out = chunk_valid_q[GeluLatency];
   assign row_done  = chunk_out && tag_out.chunk == ChunkW'(Chunks - 1);
@@ -215,27 +233,32 @@ module scn_vec_func
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= row_done || (in_take && !in_gelu);
+  always_comb begin
+    out_row = vec_func_row;
+    if (row_done) begin
+      out_row.info     = info_head;
+      out_row.row      = tag_out.row;
+      out_row.last_row = tag_out.last_row;
+      out_row.data     = collect_row;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && row_done) begin
-      out_row_q.info     <= info_head;
-      out_row_q.row      <= tag_out.row;
-      out_row_q.last_row <= tag_out.last_row;
-      out_row_q.data     <= collect_row;
-    end else if (advance && in_take && !in_gelu) begin
-      out_row_q <= vec_func_row;
-    end
-  end
+  assign out_push = advance && (row_done || (in_take && !in_gelu));
 
-  assign vec_quant_row_valid = out_valid_q;
-  assign vec_quant_row       = out_row_q;
+  scn_vec_out_buffer #(
+      .WIDTH($bits(scn_acc_row_t))
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .buffer_push     (out_push),
+      .buffer_push_data(out_row),
+      .buffer_out_valid(vec_quant_row_valid),
+      .buffer_out_ready(vec_quant_row_ready),
+      .buffer_out_data (vec_quant_row),
+      .buffer_pop      (out_pop),
+      .buffer_count    (out_count),
+      .buffer_entry    (out_entry)
+  );
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -243,8 +266,10 @@ module scn_vec_func
 
   always_comb begin
     func_vec_busy = info_busy;
-    if (out_valid_q) begin
-      func_vec_busy[out_row_q.info.ctx] = 1'b1;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (out_count > 2'(entry)) begin
+        func_vec_busy[out_entry[entry].info.ctx] = 1'b1;
+      end
     end
     if (serial_valid_q) begin
       func_vec_busy[serial_row_q.info.ctx] = 1'b1;

@@ -14,6 +14,16 @@ module scn_vec_gelu
     output logic [Fp32W-1:0] gelu_result_s179
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= gelu_enable;
+  end
+
   localparam logic [Fp32W-1:0] NegInf = 32'hFF80_0000;
   localparam logic [Fp32W-1:0] MinusZero = 32'h8000_0000;
 
@@ -31,6 +41,7 @@ module scn_vec_gelu
   logic [Fp32W-1:0] z_s33;
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(7)
   ) u_x_delay_1 (
@@ -41,6 +52,7 @@ module scn_vec_gelu
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(14)
   ) u_x_delay_2 (
@@ -51,6 +63,7 @@ module scn_vec_gelu
   );
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(150)
   ) u_x_delay_3 (
@@ -61,7 +74,10 @@ module scn_vec_gelu
       .delay_out   (x_s171)
   );
 
-  scn_vec_fmul u_square_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_square_mul (
       .clk           (clk),
       .fmul_enable   (gelu_enable),
       .fmul_a_s0     (gelu_x_s0),
@@ -69,7 +85,10 @@ module scn_vec_gelu
       .fmul_result_s7(square_s7)
   );
 
-  scn_vec_fmul u_cube_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_cube_mul (
       .clk           (clk),
       .fmul_enable   (gelu_enable),
       .fmul_a_s0     (square_s7),
@@ -78,6 +97,7 @@ module scn_vec_gelu
   );
 
   scn_vec_fmul #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (GELU_A)
   ) u_a_mul (
@@ -88,7 +108,10 @@ module scn_vec_gelu
       .fmul_result_s7(t_s21)
   );
 
-  scn_vec_fadd u_u_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_u_add (
       .clk           (clk),
       .fadd_enable   (gelu_enable),
       .fadd_a_s0     (x_s21),
@@ -97,6 +120,7 @@ module scn_vec_gelu
   );
 
   scn_vec_fmul #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (GELU_B)
   ) u_b_mul (
@@ -124,7 +148,10 @@ module scn_vec_gelu
       .exp_result_s73(e_s106)
   );
 
-  scn_vec_fadd u_d_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_d_add (
       .clk           (clk),
       .fadd_enable   (gelu_enable),
       .fadd_a_s0     (ONE),
@@ -139,7 +166,10 @@ module scn_vec_gelu
       .recip_result_s60(r_s171)
   );
 
-  scn_vec_fmul u_y_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_y_mul (
       .clk           (clk),
       .fmul_enable   (gelu_enable),
       .fmul_a_s0     (x_s171),
@@ -148,6 +178,7 @@ module scn_vec_gelu
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(1),
       .DEPTH(7)
   ) u_neg_inf_delay (
@@ -159,7 +190,7 @@ module scn_vec_gelu
 
   // The steps give NaN for -Inf, which is defined to give -0.0
   always_ff @(posedge clk) begin
-    if (gelu_enable) begin
+    if (enable_q) begin
       gelu_result_s179 <= neg_inf_s178 ? MinusZero : y_s178;
     end
   end

@@ -35,6 +35,16 @@ module scn_vec_layernorm
     input  logic [      3:0][Fp32W-1:0] norm_mul_result_s171
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= norm_enable;
+  end
+
   localparam int unsigned Latency = 171;
   localparam int unsigned SumStage = 32;
   localparam int unsigned MeanStage = 39;
@@ -66,13 +76,13 @@ module scn_vec_layernorm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-    end else if (norm_enable) begin
+    end else if (enable_q) begin
       valid_q <= {valid_q[Latency-1:1], norm_tag_s0.valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (norm_enable) begin
+    if (enable_q) begin
       tag_q[1].chunk    <= norm_tag_s0.chunk;
       tag_q[1].row      <= norm_tag_s0.row;
       tag_q[1].last_row <= norm_tag_s0.last_row;
@@ -118,7 +128,7 @@ module scn_vec_layernorm
   assign norm_count_s32 = tag_q[SumStage].count;
 
   always_ff @(posedge clk) begin
-    if (norm_enable && valid_q[MeanStage] && tag_q[MeanStage].chunk == 3'd0) begin
+    if (enable_q && valid_q[MeanStage] && tag_q[MeanStage].chunk == 3'd0) begin
       mean_q <= norm_mean_s39;
     end
   end
@@ -134,6 +144,7 @@ module scn_vec_layernorm
   logic [3:0][Fp32W-1:0] square_s52;
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(4 * Fp32W),
       .DEPTH(MeanStage + 1)
   ) u_x_delay (
@@ -154,7 +165,10 @@ module scn_vec_layernorm
         tag_q[DiffStage].chunk, tag_q[DiffStage].count, 2'(lane)
     ) ? diff_s45[lane] : '0;
 
-    scn_vec_fmul u_square (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+
+    ) u_square (
         .clk           (clk),
         .fmul_enable   (norm_enable),
         .fmul_a_s0     (d_s45[lane]),
@@ -167,7 +181,7 @@ module scn_vec_layernorm
   // Square sum, eps and 1 / sqrt(variance + eps)
   // ----------------------------------------------------------------------------
 
-  logic [         Fp32W-1:0] root_q;
+  logic [  Fp32W-1:0]            root_q;
   logic [EpsRows-1:0][Fp32W-1:0] eps_q;
 
   scn_vec_reduce #(
@@ -188,7 +202,7 @@ module scn_vec_layernorm
   // Only the eps add reads eps, so it waits in a line that takes one entry
   // per row, in the phase of chunk 0
   always_ff @(posedge clk) begin
-    if (norm_enable && norm_phase == 3'd0) begin
+    if (enable_q && norm_phase == 3'd0) begin
       eps_q[0] <= norm_tag_s0.eps;
       for (int row = 1; row < EpsRows; row++) begin
         eps_q[row] <= eps_q[row-1];
@@ -199,7 +213,7 @@ module scn_vec_layernorm
   assign norm_eps_s91 = eps_q[EpsRows-1];
 
   always_ff @(posedge clk) begin
-    if (norm_enable && valid_q[RootStage] && tag_q[RootStage].chunk == 3'd0) begin
+    if (enable_q && valid_q[RootStage] && tag_q[RootStage].chunk == 3'd0) begin
       root_q <= norm_root_s163;
     end
   end
@@ -211,6 +225,7 @@ module scn_vec_layernorm
   logic [3:0][Fp32W-1:0] y_s171;
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(4 * Fp32W),
       .DEPTH(RootStage + 1 - DiffStage)
   ) u_d_delay (

@@ -5,13 +5,33 @@
 
 module scn_vec_ldexp
   import scn_pkg::*;
-(
+#(
+    parameter bit AHEAD = 1'b0
+) (
     input  logic                    clk,
     input  logic                    ldexp_enable,
     input  logic        [Fp32W-2:0] ldexp_magnitude_s0,
     input  logic signed [      9:0] ldexp_power_s0,
     output logic        [Fp32W-2:0] ldexp_magnitude_s2
 );
+
+  // With AHEAD the enable arrives one cycle early and is registered here, so
+  // the stage enables of this module hang on a flop of its own rather than
+  // on a net that crosses the kept module boundaries of the pipeline. The
+  // flop takes the enable in every cycle, reset included.
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= ldexp_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = ldexp_enable;
+  end
 
   // The magnitude is normal or zero
 
@@ -24,7 +44,7 @@ module scn_vec_ldexp
   logic               zero_s1;
 
   always_ff @(posedge clk) begin
-    if (ldexp_enable) begin
+    if (stage_enable) begin
       exp_s1  <= $signed({3'd0, ldexp_magnitude_s0[30:23]}) + 11'(ldexp_power_s0);
       sig_s1  <= {1'b1, ldexp_magnitude_s0[22:0]};
       zero_s1 <= ldexp_magnitude_s0[30:23] == 8'd0;
@@ -64,7 +84,7 @@ module scn_vec_ldexp
   end
 
   always_ff @(posedge clk) begin
-    if (ldexp_enable) begin
+    if (stage_enable) begin
       ldexp_magnitude_s2 <= result;
     end
   end

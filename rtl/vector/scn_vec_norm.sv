@@ -45,7 +45,11 @@ module scn_vec_norm
   // of the other operation, or one that passes through, waits until the
   // rows in flight have left, so rows leave in order.
   logic                                   advance;
-  logic                                   out_valid_q;
+  logic                                   advance_next;
+  logic                                   out_push;
+  logic                                   out_pop;
+  logic                                   out_full;
+  logic          [        1:0]            out_count;
   logic                                   in_norm;
   logic                                   in_softmax_op;
   logic                                   in_take;
@@ -69,7 +73,19 @@ module scn_vec_norm
   logic                                   row_done;
   logic          [ ChunkW-1:0]            phase_q;
 
-  assign advance       = !out_valid_q || vec_norm_row_ready;
+  // The stages advance on a registered enable. A row that leaves goes into
+  // a two-row buffer, and the enable of the next cycle is set while the
+  // buffer keeps a free row after this cycle.
+  assign out_full     = out_count == 2'd2 || (out_count == 2'd1 && out_push);
+  assign advance_next = !out_full || out_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= advance_next;
+    end
+  end
   assign in_norm       = job_norm_op == VOP_SOFTMAX || job_norm_op == VOP_LAYERNORM;
   assign in_softmax_op = job_norm_op == VOP_SOFTMAX;
   assign serial_last   = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
@@ -207,8 +223,8 @@ module scn_vec_norm
 
   for (genvar group = 0; group < Groups; group++) begin : g_advance
     scn_vec_advance u_advance (
-        .advance_out_valid(out_valid_q),
-        .advance_out_ready(vec_norm_row_ready),
+        .advance_out_valid(out_full),
+        .advance_out_ready(out_pop),
         .advance_hold     (1'b0),
         .advance_enable   (group_advance[group])
     );
@@ -234,27 +250,27 @@ module scn_vec_norm
   );
 
   scn_vec_layernorm u_layernorm (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .norm_enable          (group_advance[GroupLayernorm]),
-      .norm_phase           (phase_q),
-      .norm_tag_s0          (norm_tag_in),
-      .norm_chunk_s0        (serial_chunk),
-      .norm_tag_s171        (norm_tag_out),
-      .norm_chunk_s171      (norm_chunk_out),
-      .norm_sum_s32         (norm_sum),
-      .norm_count_s32       (norm_count_sum),
-      .norm_mean_s39        (norm_mean),
-      .norm_square_sum_s84  (norm_square_sum),
-      .norm_count_s84       (norm_count_square),
-      .norm_eps_s91         (norm_eps),
-      .norm_root_s163       (norm_root),
-      .norm_sub_a_s40       (norm_sub_a),
-      .norm_sub_b_s40       (norm_sub_b),
-      .norm_sub_result_s45  (sub_result),
-      .norm_mul_a_s164      (norm_mul_a),
-      .norm_mul_b_s164      (norm_mul_b),
-      .norm_mul_result_s171 (mul_result)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .norm_enable         (group_advance[GroupLayernorm]),
+      .norm_phase          (phase_q),
+      .norm_tag_s0         (norm_tag_in),
+      .norm_chunk_s0       (serial_chunk),
+      .norm_tag_s171       (norm_tag_out),
+      .norm_chunk_s171     (norm_chunk_out),
+      .norm_sum_s32        (norm_sum),
+      .norm_count_s32      (norm_count_sum),
+      .norm_mean_s39       (norm_mean),
+      .norm_square_sum_s84 (norm_square_sum),
+      .norm_count_s84      (norm_count_square),
+      .norm_eps_s91        (norm_eps),
+      .norm_root_s163      (norm_root),
+      .norm_sub_a_s40      (norm_sub_a),
+      .norm_sub_b_s40      (norm_sub_b),
+      .norm_sub_result_s45 (sub_result),
+      .norm_mul_a_s164     (norm_mul_a),
+      .norm_mul_b_s164     (norm_mul_b),
+      .norm_mul_result_s171(mul_result)
   );
 
   // ----------------------------------------------------------------------------
@@ -266,7 +282,9 @@ module scn_vec_norm
   // whichever operation holds rows, selected by the operation of the rows
   // in flight
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shared_lane
-    scn_vec_fadd u_sub (
+    scn_vec_fadd #(
+        .AHEAD(1'b1)
+    ) u_sub (
         .clk           (clk),
         .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (flight_softmax_q ? softmax_sub_a[lane] : norm_sub_a[lane]),
@@ -274,7 +292,9 @@ module scn_vec_norm
         .fadd_result_s5(sub_result[lane])
     );
 
-    scn_vec_fmul u_mul (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+    ) u_mul (
         .clk           (clk),
         .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (flight_softmax_q ? softmax_mul_a[lane] : norm_mul_a[lane]),
@@ -329,7 +349,8 @@ module scn_vec_norm
   logic               [      3:0][Fp32W-1:0] out_chunk;
   logic               [LANES-1:0][Fp32W-1:0] collect_q;
   logic               [LANES-1:0][Fp32W-1:0] collect_row;
-  scn_acc_row_t                              out_row_q;
+  scn_acc_row_t                              out_row;
+  scn_acc_row_t       [      1:0]            out_entry;
 
   // Only one pipeline holds rows at a time
   assign out_tag   = softmax_tag_out.valid ? softmax_tag_out : norm_tag_out;
@@ -350,27 +371,32 @@ module scn_vec_norm
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= row_done || (in_take && !in_norm);
+  always_comb begin
+    out_row = job_norm_row;
+    if (row_done) begin
+      out_row.info     = info_head;
+      out_row.row      = out_tag.row;
+      out_row.last_row = out_tag.last_row;
+      out_row.data     = collect_row;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && row_done) begin
-      out_row_q.info     <= info_head;
-      out_row_q.row      <= out_tag.row;
-      out_row_q.last_row <= out_tag.last_row;
-      out_row_q.data     <= collect_row;
-    end else if (advance && in_take && !in_norm) begin
-      out_row_q <= job_norm_row;
-    end
-  end
+  assign out_push = advance && (row_done || (in_take && !in_norm));
 
-  assign norm_vec_row_valid = out_valid_q;
-  assign norm_vec_row       = out_row_q;
+  scn_vec_out_buffer #(
+      .WIDTH($bits(scn_acc_row_t))
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .buffer_push     (out_push),
+      .buffer_push_data(out_row),
+      .buffer_out_valid(norm_vec_row_valid),
+      .buffer_out_ready(vec_norm_row_ready),
+      .buffer_out_data (norm_vec_row),
+      .buffer_pop      (out_pop),
+      .buffer_count    (out_count),
+      .buffer_entry    (out_entry)
+  );
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -378,8 +404,10 @@ module scn_vec_norm
 
   always_comb begin
     norm_vec_busy = info_busy;
-    if (out_valid_q) begin
-      norm_vec_busy[out_row_q.info.ctx] = 1'b1;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (out_count > 2'(entry)) begin
+        norm_vec_busy[out_entry[entry].info.ctx] = 1'b1;
+      end
     end
   end
 

@@ -26,6 +26,9 @@ module scn_vec_norm_func
     output logic [Fp32W-1:0] func_root_s163
 );
 
+  // The enable arrives one cycle early, and every module below registers a
+  // copy of its own
+
   // Stages are counted from chunk 0 of a row, which enters in phase 0
   localparam int unsigned RecipStart = 123;
   localparam int unsigned RootStart = 96;
@@ -44,7 +47,10 @@ module scn_vec_norm_func
   logic [Fp32W-1:0] mul_result;
   logic [Fp32W-1:0] add_result;
 
-  scn_vec_fmul u_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_mul (
       .clk           (clk),
       .fmul_enable   (func_enable),
       .fmul_a_s0     (mul_a),
@@ -52,7 +58,10 @@ module scn_vec_norm_func
       .fmul_result_s7(mul_result)
   );
 
-  scn_vec_fadd u_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_add (
       .clk           (clk),
       .fadd_enable   (func_enable),
       .fadd_a_s0     (add_a),
@@ -76,34 +85,34 @@ module scn_vec_norm_func
   scn_vec_recip_steps #(
       .START(RecipStart % 8)
   ) u_recip (
-      .clk          (clk),
-      .steps_enable (func_enable),
-      .steps_phase  (func_phase),
-      .steps_x      (func_sum_s123),
-      .steps_result (func_inverse_s186),
-      .steps_mul_a  (recip_mul_a),
-      .steps_mul_b  (recip_mul_b),
-      .steps_add_a  (recip_add_a),
-      .steps_add_b  (recip_add_b),
-      .fmul_result  (mul_result),
-      .fadd_result  (add_result)
+      .clk         (clk),
+      .steps_enable(func_enable),
+      .steps_phase (func_phase),
+      .steps_x     (func_sum_s123),
+      .steps_result(func_inverse_s186),
+      .steps_mul_a (recip_mul_a),
+      .steps_mul_b (recip_mul_b),
+      .steps_add_a (recip_add_a),
+      .steps_add_b (recip_add_b),
+      .fmul_result (mul_result),
+      .fadd_result (add_result)
   );
 
   // The eps add of stage 91 gives the rsqrt input of stage 96
   scn_vec_rsqrt_steps #(
       .START(RootStart % 8)
   ) u_rsqrt (
-      .clk          (clk),
-      .steps_enable (func_enable),
-      .steps_phase  (func_phase),
-      .steps_x      (add_result),
-      .steps_result (func_root_s163),
-      .steps_mul_a  (root_mul_a),
-      .steps_mul_b  (root_mul_b),
-      .steps_add_a  (root_add_a),
-      .steps_add_b  (root_add_b),
-      .fmul_result  (mul_result),
-      .fadd_result  (add_result)
+      .clk         (clk),
+      .steps_enable(func_enable),
+      .steps_phase (func_phase),
+      .steps_x     (add_result),
+      .steps_result(func_root_s163),
+      .steps_mul_a (root_mul_a),
+      .steps_mul_b (root_mul_b),
+      .steps_add_a (root_add_a),
+      .steps_add_b (root_add_b),
+      .fmul_result (mul_result),
+      .fadd_result (add_result)
   );
 
   // ----------------------------------------------------------------------------

@@ -13,6 +13,16 @@ module scn_vec_recip
     output logic [Fp32W-1:0] recip_result_s60
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= recip_enable;
+  end
+
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
   typedef struct packed {
@@ -50,7 +60,7 @@ module scn_vec_recip
 
   // A subnormal input's leading one becomes the hidden bit
   always_ff @(posedge clk) begin
-    if (recip_enable) begin
+    if (enable_q) begin
       special_s1 <= special_s0;
       if (recip_x_s0[30:23] == 8'd0) begin
         fraction_s1 <= 23'(recip_x_s0[22:0] << (mantissa_lz + 5'd1));
@@ -63,6 +73,7 @@ module scn_vec_recip
   end
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH($bits(special_t)),
       .DEPTH(58)
   ) u_special_delay (
@@ -102,7 +113,7 @@ module scn_vec_recip
   logic [Fp32W-1:0] remainder_s2;
 
   always_ff @(posedge clk) begin
-    if (recip_enable) begin
+    if (enable_q) begin
       table_s2     <= RECIP_TABLE[fraction_s1[22:17]];
       remainder_s2 <= remainder;
     end
@@ -123,7 +134,10 @@ module scn_vec_recip
   logic [Fp32W-1:0] h5_s38;
   logic [Fp32W-1:0] h_s45;
 
-  scn_vec_fmul u_u_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_u_mul (
       .clk           (clk),
       .fmul_enable   (recip_enable),
       .fmul_a_s0     (remainder_s2),
@@ -132,6 +146,7 @@ module scn_vec_recip
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(5)
   ) u_u_delay_1 (
@@ -142,6 +157,7 @@ module scn_vec_recip
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(12)
   ) u_u_delay_2 (
@@ -152,6 +168,7 @@ module scn_vec_recip
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(12)
   ) u_u_delay_3 (
@@ -162,6 +179,7 @@ module scn_vec_recip
   );
 
   scn_vec_fadd #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (MINUS_ONE)
   ) u_h1_add (
@@ -172,7 +190,10 @@ module scn_vec_recip
       .fadd_result_s5(h1_s14)
   );
 
-  scn_vec_fmul u_h2_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_h2_mul (
       .clk           (clk),
       .fmul_enable   (recip_enable),
       .fmul_a_s0     (h1_s14),
@@ -181,6 +202,7 @@ module scn_vec_recip
   );
 
   scn_vec_fadd #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (ONE)
   ) u_h3_add (
@@ -191,7 +213,10 @@ module scn_vec_recip
       .fadd_result_s5(h3_s26)
   );
 
-  scn_vec_fmul u_h4_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_h4_mul (
       .clk           (clk),
       .fmul_enable   (recip_enable),
       .fmul_a_s0     (h3_s26),
@@ -200,6 +225,7 @@ module scn_vec_recip
   );
 
   scn_vec_fadd #(
+      .AHEAD(1'b1),
       .B_CONSTANT(1'b1),
       .B_VALUE   (MINUS_ONE)
   ) u_h5_add (
@@ -210,7 +236,10 @@ module scn_vec_recip
       .fadd_result_s5(h5_s38)
   );
 
-  scn_vec_fmul u_h_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_h_mul (
       .clk           (clk),
       .fmul_enable   (recip_enable),
       .fmul_a_s0     (h5_s38),
@@ -233,6 +262,7 @@ module scn_vec_recip
   logic [Fp32W-2:0] scaled_s59;
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(43)
   ) u_table_delay_1 (
@@ -243,6 +273,7 @@ module scn_vec_recip
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(Fp32W),
       .DEPTH(7)
   ) u_table_delay_2 (
@@ -253,6 +284,7 @@ module scn_vec_recip
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(10),
       .DEPTH(56)
   ) u_exponent_delay (
@@ -262,7 +294,10 @@ module scn_vec_recip
       .delay_out   (exponent_s57)
   );
 
-  scn_vec_fmul u_y_mul (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+
+  ) u_y_mul (
       .clk           (clk),
       .fmul_enable   (recip_enable),
       .fmul_a_s0     (table_s45),
@@ -270,7 +305,10 @@ module scn_vec_recip
       .fmul_result_s7(product_s52)
   );
 
-  scn_vec_fadd u_y_add (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+
+  ) u_y_add (
       .clk           (clk),
       .fadd_enable   (recip_enable),
       .fadd_a_s0     (table_s52),
@@ -278,7 +316,10 @@ module scn_vec_recip
       .fadd_result_s5(y_s57)
   );
 
-  scn_vec_ldexp u_ldexp (
+  scn_vec_ldexp #(
+      .AHEAD(1'b1)
+
+  ) u_ldexp (
       .clk               (clk),
       .ldexp_enable      (recip_enable),
       .ldexp_magnitude_s0(y_s57[30:0]),
@@ -291,7 +332,7 @@ module scn_vec_recip
   // ----------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
-    if (recip_enable) begin
+    if (enable_q) begin
       if (special_s59.nan) begin
         recip_result_s60 <= CanonicalNan;
       end else if (special_s59.zero) begin

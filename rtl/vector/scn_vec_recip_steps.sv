@@ -26,6 +26,16 @@ module scn_vec_recip_steps
     input  logic [Fp32W-1:0] fadd_result
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= steps_enable;
+  end
+
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
   // Phase of a step that falls Offset cycles after the input
@@ -63,12 +73,12 @@ module scn_vec_recip_steps
 
   // Row values wait in lines that shift once per row, so each holds one
   // entry per row in flight
-  logic     [22:0]                   fraction_q;
-  special_t [ 7:0]                   special_q;
-  logic     [ 7:0][             9:0] exponent_q;
+  logic     [22:0]      fraction_q;
+  special_t [ 7:0]      special_q;
+  logic     [ 7:0][9:0] exponent_q;
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(0)) begin
+    if (enable_q && steps_phase == at(0)) begin
       special_q[0] <= special;
       if (steps_x[30:23] == 8'd0) begin
         fraction_q    <= 23'(steps_x[22:0] << (mantissa_lz + 5'd1));
@@ -88,10 +98,10 @@ module scn_vec_recip_steps
   // Table point and remainder d = M - (1 + i/64)
   // ----------------------------------------------------------------------------
 
-  logic [            4:0] remainder_lz;
-  logic [      Fp32W-1:0] remainder;
-  logic [      Fp32W-1:0] remainder_q;
-  logic [6:0][Fp32W-1:0] table_q;
+  logic [      4:0]            remainder_lz;
+  logic [Fp32W-1:0]            remainder;
+  logic [Fp32W-1:0]            remainder_q;
+  logic [      6:0][Fp32W-1:0] table_q;
 
   always_comb begin
     remainder_lz = 5'd17;
@@ -112,7 +122,7 @@ module scn_vec_recip_steps
   end
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(1)) begin
+    if (enable_q && steps_phase == at(1)) begin
       table_q[0]  <= RECIP_TABLE[fraction_q[22:17]];
       remainder_q <= remainder;
       for (int row = 1; row < 7; row++) begin
@@ -125,21 +135,21 @@ module scn_vec_recip_steps
   // h = u(-1 + u(1 + u(-1 + u))), u = d * R
   // ----------------------------------------------------------------------------
 
-  logic [3:0][Fp32W-1:0] u_q;
-  logic [      Fp32W-1:0] h3_q;
-  logic [      Fp32W-1:0] h_q;
+  logic [      3:0][Fp32W-1:0] u_q;
+  logic [Fp32W-1:0]            h3_q;
+  logic [Fp32W-1:0]            h_q;
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(9)) begin
+    if (enable_q && steps_phase == at(9)) begin
       u_q[0] <= fmul_result;
       for (int row = 1; row < 4; row++) begin
         u_q[row] <= u_q[row-1];
       end
     end
-    if (steps_enable && steps_phase == at(26)) begin
+    if (enable_q && steps_phase == at(26)) begin
       h3_q <= fadd_result;
     end
-    if (steps_enable && steps_phase == at(46)) begin
+    if (enable_q && steps_phase == at(46)) begin
       h_q <= fmul_result;
     end
   end
@@ -154,19 +164,27 @@ module scn_vec_recip_steps
     steps_mul_a = remainder_q;
     steps_mul_b = table_q[0];
     unique case (steps_phase)
-      at(14): begin
+      at(
+          14
+      ): begin
         steps_mul_a = fadd_result;
         steps_mul_b = u_q[0];
       end
-      at(27): begin
+      at(
+          27
+      ): begin
         steps_mul_a = h3_q;
         steps_mul_b = u_q[2];
       end
-      at(39): begin
+      at(
+          39
+      ): begin
         steps_mul_a = fadd_result;
         steps_mul_b = u_q[3];
       end
-      at(48): begin
+      at(
+          48
+      ): begin
         steps_mul_a = table_q[5];
         steps_mul_b = h_q;
       end
@@ -180,7 +198,9 @@ module scn_vec_recip_steps
     steps_add_b = MINUS_ONE;
     unique case (steps_phase)
       at(21): steps_add_b = ONE;
-      at(55): begin
+      at(
+          55
+      ): begin
         steps_add_a = table_q[6];
         steps_add_b = fmul_result;
       end
@@ -195,7 +215,10 @@ module scn_vec_recip_steps
 
   logic [Fp32W-2:0] scaled;
 
-  scn_vec_ldexp u_ldexp (
+  scn_vec_ldexp #(
+      .AHEAD(1'b1)
+
+  ) u_ldexp (
       .clk               (clk),
       .ldexp_enable      (steps_enable),
       .ldexp_magnitude_s0(fadd_result[30:0]),
@@ -204,7 +227,7 @@ module scn_vec_recip_steps
   );
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(62)) begin
+    if (enable_q && steps_phase == at(62)) begin
       if (special_q[7].nan) begin
         steps_result <= CanonicalNan;
       end else if (special_q[7].zero) begin

@@ -23,6 +23,16 @@ module scn_vec_reduce
     output logic [Fp32W-1:0] reduce_result
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= reduce_enable;
+  end
+
   localparam int unsigned NodeLatency = MAXIMUM ? 1 : 5;
 
   typedef struct packed {
@@ -44,7 +54,9 @@ module scn_vec_reduce
 
   for (genvar node = 0; node < Nodes; node++) begin : g_node
     if (MAXIMUM) begin : g_max
-      scn_vec_fmax u_fmax (
+      scn_vec_fmax #(
+          .AHEAD(1'b1)
+      ) u_fmax (
           .clk           (clk),
           .fmax_enable   (reduce_enable),
           .fmax_a_s0     (node_a[node]),
@@ -52,7 +64,9 @@ module scn_vec_reduce
           .fmax_result_s1(node_y[node])
       );
     end else begin : g_sum
-      scn_vec_fadd u_fadd (
+      scn_vec_fadd #(
+          .AHEAD(1'b1)
+      ) u_fadd (
           .clk           (clk),
           .fadd_enable   (reduce_enable),
           .fadd_a_s0     (node_a[node]),
@@ -64,7 +78,7 @@ module scn_vec_reduce
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         node_tag_q[node] <= '0;
-      end else if (reduce_enable) begin
+      end else if (enable_q) begin
         node_tag_q[node][1] <= node_tag_in[node];
         for (int stage = 2; stage <= NodeLatency; stage++) begin
           node_tag_q[node][stage] <= node_tag_q[node][stage-1];
@@ -118,7 +132,7 @@ module scn_vec_reduce
   assign level_5_tag = node_tag_q[5][NodeLatency];
 
   always_ff @(posedge clk) begin
-    if (reduce_enable) begin
+    if (enable_q) begin
       if (quad_tag.valid && !quad_tag.index[0]) begin
         hold_3_q <= node_y[2];
       end

@@ -26,6 +26,16 @@ module scn_vec_rsqrt_steps
     input  logic [Fp32W-1:0] fadd_result
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= steps_enable;
+  end
+
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
   function automatic logic [2:0] at(input int unsigned offset);
@@ -60,11 +70,11 @@ module scn_vec_rsqrt_steps
     end
   end
 
-  logic     [22:0]       fraction_q;
-  logic                  parity_q;
-  special_t [ 8:0]       special_q;
-  logic     [ 8:0][ 7:0] half_exponent_q;
-  logic     [ 8:0]       exponent;
+  logic     [22:0]      fraction_q;
+  logic                 parity_q;
+  special_t [ 8:0]      special_q;
+  logic     [ 8:0][7:0] half_exponent_q;
+  logic     [ 8:0]      exponent;
 
   always_comb begin
     if (steps_x[30:23] == 8'd0) begin
@@ -76,7 +86,7 @@ module scn_vec_rsqrt_steps
 
   // floor(E / 2) of E in [-149, 127] fits eight bits
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(0)) begin
+    if (enable_q && steps_phase == at(0)) begin
       special_q[0]       <= special;
       half_exponent_q[0] <= exponent[8:1];
       parity_q           <= exponent[0];
@@ -96,11 +106,11 @@ module scn_vec_rsqrt_steps
   // Table points and remainder d = M - (1 + i/64)
   // ----------------------------------------------------------------------------
 
-  logic [            4:0] remainder_lz;
-  logic [      Fp32W-1:0] remainder;
-  logic [      Fp32W-1:0] remainder_q;
-  logic [      Fp32W-1:0] recip_table_q;
-  logic [7:0][Fp32W-1:0] root_table_q;
+  logic [      4:0]            remainder_lz;
+  logic [Fp32W-1:0]            remainder;
+  logic [Fp32W-1:0]            remainder_q;
+  logic [Fp32W-1:0]            recip_table_q;
+  logic [      7:0][Fp32W-1:0] root_table_q;
 
   always_comb begin
     remainder_lz = 5'd17;
@@ -122,7 +132,7 @@ module scn_vec_rsqrt_steps
 
   // The odd-exponent half of the root table follows the even half
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(1)) begin
+    if (enable_q && steps_phase == at(1)) begin
       recip_table_q   <= RECIP_TABLE[fraction_q[22:17]];
       root_table_q[0] <= RSQRT_TABLE[{parity_q, fraction_q[22:17]}];
       remainder_q     <= remainder;
@@ -136,17 +146,17 @@ module scn_vec_rsqrt_steps
   // h = v(C1 + v(C2 + v(C3 + v C4))), v = d * R
   // ----------------------------------------------------------------------------
 
-  logic [4:0][Fp32W-1:0] v_q;
-  logic [      Fp32W-1:0] h4_q;
+  logic [      4:0][Fp32W-1:0] v_q;
+  logic [Fp32W-1:0]            h4_q;
 
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(9)) begin
+    if (enable_q && steps_phase == at(9)) begin
       v_q[0] <= fmul_result;
       for (int row = 1; row < 5; row++) begin
         v_q[row] <= v_q[row-1];
       end
     end
-    if (steps_enable && steps_phase == at(33)) begin
+    if (enable_q && steps_phase == at(33)) begin
       h4_q <= fadd_result;
     end
   end
@@ -160,23 +170,33 @@ module scn_vec_rsqrt_steps
     steps_mul_a = remainder_q;
     steps_mul_b = recip_table_q;
     unique case (steps_phase)
-      at(9): begin
+      at(
+          9
+      ): begin
         steps_mul_a = fmul_result;
         steps_mul_b = RSQRT_C4;
       end
-      at(21): begin
+      at(
+          21
+      ): begin
         steps_mul_a = fadd_result;
         steps_mul_b = v_q[1];
       end
-      at(35): begin
+      at(
+          35
+      ): begin
         steps_mul_a = h4_q;
         steps_mul_b = v_q[3];
       end
-      at(47): begin
+      at(
+          47
+      ): begin
         steps_mul_a = fadd_result;
         steps_mul_b = v_q[4];
       end
-      at(54): begin
+      at(
+          54
+      ): begin
         steps_mul_a = root_table_q[6];
         steps_mul_b = fmul_result;
       end
@@ -191,7 +211,9 @@ module scn_vec_rsqrt_steps
     unique case (steps_phase)
       at(28): steps_add_b = RSQRT_C2;
       at(42): steps_add_b = RSQRT_C1;
-      at(61): begin
+      at(
+          61
+      ): begin
         steps_add_a = root_table_q[7];
         steps_add_b = fmul_result;
       end
@@ -207,7 +229,7 @@ module scn_vec_rsqrt_steps
   // y lies in (0.5, 1] and the input exponent in [-149, 127], so the result
   // stays normal and the scaling is an exact exponent subtract
   always_ff @(posedge clk) begin
-    if (steps_enable && steps_phase == at(66)) begin
+    if (enable_q && steps_phase == at(66)) begin
       if (special_q[8].nan || (special_q[8].sign && !special_q[8].zero)) begin
         steps_result <= CanonicalNan;
       end else if (special_q[8].zero) begin

@@ -32,6 +32,16 @@ module scn_vec_softmax
     input  logic [      3:0][Fp32W-1:0] softmax_mul_result_s194
 );
 
+  // The enable arrives one cycle early. Each module registers its own copy
+  // for its stages and hands the early enable on, so no enable net crosses
+  // the kept module boundaries of the pipeline. The copy takes the enable in
+  // every cycle, reset included.
+  logic enable_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= softmax_enable;
+  end
+
   localparam int unsigned Latency = 194;
   localparam int unsigned MaxStage = 12;
   localparam int unsigned ExpOutStage = 91;
@@ -60,13 +70,13 @@ module scn_vec_softmax
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-    end else if (softmax_enable) begin
+    end else if (enable_q) begin
       valid_q <= {valid_q[Latency-1:1], softmax_tag_s0.valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (softmax_enable) begin
+    if (enable_q) begin
       tag_q[1].chunk    <= softmax_tag_s0.chunk;
       tag_q[1].row      <= softmax_tag_s0.row;
       tag_q[1].last_row <= softmax_tag_s0.last_row;
@@ -111,7 +121,7 @@ module scn_vec_softmax
   );
 
   always_ff @(posedge clk) begin
-    if (softmax_enable && valid_q[MaxStage] && tag_q[MaxStage].chunk == 3'd0) begin
+    if (enable_q && valid_q[MaxStage] && tag_q[MaxStage].chunk == 3'd0) begin
       max_q <= max_result;
     end
   end
@@ -127,6 +137,7 @@ module scn_vec_softmax
   logic [3:0][Fp32W-1:0] e_s187;
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(4 * Fp32W),
       .DEPTH(MaxStage + 1)
   ) u_x_delay (
@@ -179,7 +190,7 @@ module scn_vec_softmax
   assign inverse_s186         = softmax_recip_result_s186;
 
   always_ff @(posedge clk) begin
-    if (softmax_enable && valid_q[RecipOutStage] && tag_q[RecipOutStage].chunk == 3'd0) begin
+    if (enable_q && valid_q[RecipOutStage] && tag_q[RecipOutStage].chunk == 3'd0) begin
       inverse_q <= inverse_s186;
     end
   end
@@ -191,6 +202,7 @@ module scn_vec_softmax
   logic [3:0][Fp32W-1:0] y_s194;
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(4 * Fp32W),
       .DEPTH(RecipOutStage + 1 - ExpOutStage)
   ) u_e_delay (

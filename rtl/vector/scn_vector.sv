@@ -503,23 +503,27 @@ module scn_vector
     end
   end
 
-  // Stage enables, one copy per group of four lanes
-  localparam int unsigned LaneGroups = LANES / 4;
-
-  logic [LaneGroups-1:0] group_advance;
-
-  for (genvar group = 0; group < LaneGroups; group++) begin : g_advance
-    scn_vec_advance u_advance (
-        .advance_out_valid(valid_q[Stages]),
-        .advance_out_ready(func_row_ready),
-        .advance_hold     (wait_scale || wait_bias),
-        .advance_enable   (group_advance[group])
-    );
-  end
-
+  // Each lane module takes its stage enable from an instance of its own, so
+  // no enable net crosses the kept boundaries of all 64 lane modules
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [Fp32W-1:0] scale_s6;
     logic [Fp32W-1:0] bias_s13;
+    logic             convert_advance;
+    logic             add_advance;
+
+    scn_vec_advance u_convert_advance (
+        .advance_out_valid(valid_q[Stages]),
+        .advance_out_ready(func_row_ready),
+        .advance_hold     (wait_scale || wait_bias),
+        .advance_enable   (convert_advance)
+    );
+
+    scn_vec_advance u_add_advance (
+        .advance_out_valid(valid_q[Stages]),
+        .advance_out_ready(func_row_ready),
+        .advance_hold     (wait_scale || wait_bias),
+        .advance_enable   (add_advance)
+    );
 
     // Without a column scale the lane multiplies by one, which is exact
     assign scale_s6 = meta_q[ScaleStage].need_scale ? table_scale[lane] : FpOne;
@@ -528,7 +532,7 @@ module scn_vector
 
     scn_vec_convert u_convert (
         .clk                (clk),
-        .vec_conv_enable    (group_advance[lane/4]),
+        .vec_conv_enable    (convert_advance),
         .vec_conv_value_s1  (value_s1[lane]),
         .vec_conv_int_s1    (meta_q[1].int_acc),
         .vec_conv_scale_s6  (scale_s6),
@@ -537,7 +541,7 @@ module scn_vector
 
     scn_vec_add u_add (
         .clk               (clk),
-        .vec_add_enable    (group_advance[lane/4]),
+        .vec_add_enable    (add_advance),
         .vec_add_value_s13 (converted_s13[lane]),
         .vec_add_bias_s13  (bias_s13),
         .vec_add_relu_s13  (meta_q[BiasStage].relu),

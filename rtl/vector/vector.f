@@ -1,5 +1,6 @@
 rtl/vector/scn_vec_table_pkg.sv
 rtl/vector/scn_vec_advance.sv
+rtl/vector/scn_vec_out_buffer.sv
 rtl/vector/scn_vec_delay.sv
 rtl/vector/scn_vec_delay_ram.sv
 rtl/vector/scn_vec_fmul.sv
