@@ -18,10 +18,8 @@ module scn_vec_fmul
     output logic [Fp32W-1:0] fmul_result_s7
 );
 
-  // With AHEAD the enable arrives one cycle early and is registered here, so
-  // the stage enables of this module hang on a flop of its own rather than
-  // on a net that crosses the kept module boundaries of the pipeline. The
-  // flop takes the enable in every cycle, reset included.
+  // With AHEAD the enable comes a cycle early, and this module keeps its
+  // own copy
   logic stage_enable;
 
   if (AHEAD) begin : g_ahead

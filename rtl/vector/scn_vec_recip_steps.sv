@@ -26,10 +26,8 @@ module scn_vec_recip_steps
     input  logic [Fp32W-1:0] fadd_result
 );
 
-  // The enable arrives one cycle early. Each module registers its own copy
-  // for its stages and hands the early enable on, so no enable net crosses
-  // the kept module boundaries of the pipeline. The copy takes the enable in
-  // every cycle, reset included.
+  // The enable comes a cycle early. This module keeps its own copy and
+  // hands the early one on.
   logic enable_q;
 
   always_ff @(posedge clk) begin
