@@ -290,18 +290,39 @@ module scn_vec_job
   logic [       LANES-1:0][       Fp32W-1:0] dw_row_data;
 
   assign row_ready = active_q && (dwconv_q ? dw_row_valid
-                               : (mx_in ? scale_valid_q == '1 : 1'b1)
+                               : (mx_in ? scale_valid_q == '1 && scale_ready_q : 1'b1)
                                  && (out_row_q >= rows_read
                                      || (word_valid_q[out_slot]
                                          | ~((RD_LANES)'((1 << row_words) - 1))) == '1));
   assign row_take = row_ready && vec_job_row_ready;
 
+  // The scale byte of the row presented next is registered, because the
+  // byte select fed all 32 converters. A tile therefore waits one cycle
+  // more for its first MX row once its scale run is in.
+  logic [4:0] scale_row;
+  logic [7:0] row_scale_q;
+  logic       scale_ready_q;
+
+  assign scale_row  = 5'(row_take ? out_row_q + RowW'(1) : out_row_q);
+  assign scale_word = scale_q[scale_row[4]];
+  assign row_scale  = scale_word[8*scale_row[3:0]+:8];
+
+  always_ff @(posedge clk) begin
+    row_scale_q <= row_scale;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_ready_q <= 1'b0;
+    end else begin
+      scale_ready_q <= scale_valid_q == '1;
+    end
+  end
+
   // One conversion serves the tile row and the DWCONV pixel
   always_comb begin
-    scale_word = scale_q[out_row_q[4]];
-    row_scale  = scale_word[8*out_row_q[3:0]+:8];
-    raw_words  = dwconv_q ? dw_words : slot_q[out_slot];
-    raw_scale  = dwconv_q ? dw_scale : row_scale;
+    raw_words = dwconv_q ? dw_words : slot_q[out_slot];
+    raw_scale = dwconv_q ? dw_scale : row_scale_q;
     for (int lane = 0; lane < LANES; lane++) begin
       if (cmd_q.in_fmt == InMxfp8E4 || cmd_q.in_fmt == InMxfp8E5) begin
         codes[lane] = raw_words[lane/SpadWordB][8*(lane%SpadWordB)+:8];
