@@ -524,6 +524,22 @@ Array rows enter through a two-entry skid buffer and output rows leave
 through another, so ``arr_vec_row_ready`` and ``vec_quant_row_valid`` come
 from registers and no port reaches the stage enables of the pipelines. Each
 buffer adds one cycle to the latency of a row.
+
+Synthesis keeps every module, and no buffer is placed on a net across a
+kept boundary, so the stage enables are distributed in the RTL. The GELU
+stage, the SOFTMAX and LAYERNORM path and the attention epilogue each
+advance on a registered enable and leave through a two-row buffer
+(``scn_vec_out_buffer``). The enable of the next cycle is set while the
+buffer keeps a free row after the current cycle, so a stall from
+downstream stops the stages one cycle later and the row that leaves in
+that cycle waits in the buffer. Every module of these pipelines registers
+its own copy of the next-cycle enable, the multiply, add, maximum,
+power-of-two and delay modules when built with ``AHEAD`` set, and hands
+the early enable on to the modules inside it. These copies are not reset,
+because each takes the enable in every cycle and the enable is defined from
+the first clock edge of reset on. The 18 stages of the tile
+path keep an enable of the same cycle, which each of the 64 lane modules
+takes from an ``scn_vec_advance`` instance of its own.
 Rows of a block with GELU then pass four GELU lanes in eight chunks of four
 lanes, so each such row takes eight cycles. Other rows pass this stage in one
 cycle, but only while no GELU row is in flight, so rows leave in order. The
@@ -623,21 +639,43 @@ the tree order of the numerics chapter. A result that every lane of a row
 needs (the maximum, the reciprocal of the sum, the mean and the reciprocal
 standard deviation) is held in one register from chunk 0 to chunk 7 of its
 row. Rows of the other operation enter only when the pipelines are empty,
-so the four subtract lanes, the four output multiply lanes and the
-reciprocal (of the sum or of the count) are one set of units, whose operands
-are chosen by the operation of the rows in flight. The LAYERNORM row leaves
-as ``d × rsqrt(variance + eps)``, and the
-epilogue applies gamma and beta as its elementwise scale and bias, read from
-``param_a_addr`` and ``param_b_addr``. SOFTMAX rows leave the epilogue
-unchanged. Rows of another operation wait until the rows in flight have left,
-so rows stay in order. The following table gives the stages from chunk 0 to
-the last result chunk.
+so the four subtract lanes, the four output multiply lanes and the function
+engine are one set of units, whose operands are chosen by the operation of
+the rows in flight. The LAYERNORM row leaves as ``d × rsqrt(variance +
+eps)``, and the epilogue applies gamma and beta as its elementwise scale and
+bias, read from ``param_a_addr`` and ``param_b_addr``. SOFTMAX rows leave the
+epilogue unchanged. Rows of another operation wait until the rows in flight
+have left, so rows stay in order.
+
+The values computed once per row are formed by ``scn_vec_norm_func``, one
+FP32 multiplier and one FP32 adder that step through each function over many
+cycles. Chunk 0 of every row enters in phase 0 of a count of eight enabled
+cycles, so a row that follows another starts at once and a row after a gap
+waits up to seven cycles. Every step of a row then falls in a fixed phase,
+and the steps are placed so that no two of one operation share a phase.
+Rows are eight cycles apart, so the steps of different rows never meet on
+the multiplier or the adder. A value that a later step reads waits in a line
+that shifts once per row and holds one entry per row in flight. The
+reciprocal of the lane count comes from ``RECIP_COUNT_TABLE``, which holds
+``recip(count)`` of the numerics chapter for every count. The steps of the
+engine are listed in the following table, by stage from chunk 0.
+
+==================== =========== =========== ==========================================
+Operation            Multiplies  Adds        Steps
+==================== =========== =========== ==========================================
+SOFTMAX              5           4           recip of the sum, input at stage 123,
+                                             result at 186
+LAYERNORM            8           5           mean at 32, variance at 84, eps add at
+                                             91, rsqrt from 96, result at 163
+==================== =========== =========== ==========================================
+
+The following table gives the stages from chunk 0 to the last result chunk.
 
 ===================== ====== ============================================
 Pipeline              Stages Steps
 ===================== ====== ============================================
-``scn_vec_softmax``   191    maximum, subtract, exp, sum, recip, multiply
-``scn_vec_layernorm`` 197    sum, mean, subtract, square, sum, variance,
+``scn_vec_softmax``   194    maximum, subtract, exp, sum, recip, multiply
+``scn_vec_layernorm`` 171    sum, mean, subtract, square, sum, variance,
                              eps add, rsqrt, multiply
 ===================== ====== ============================================
 
@@ -662,15 +700,25 @@ pipeline. A PV row multiplies the output row by the rescale factor and adds
 the PV row on the same multiplier and adder. A LAST row then multiplies by
 the reciprocal of the running sum, and a PV row multiplies by one, which is
 exact. The PV path is shorter, so a PV row enters only while no S row is in
-flight. The following table gives the stages from chunk 0 to the last result
-chunk.
+flight.
+
+The rescale factor of an S row (input at stage 25, result at 106, with 7
+multiplies and 7 adds) and the reciprocal of a LAST row (input at stage 0,
+result at 63, with 5 multiplies and 4 adds) are formed by
+``scn_vec_attn_func``, a function engine like that of the SOFTMAX and
+LAYERNORM path, with chunk 0 of every row in phase 0. The two functions use
+the same phases, so an S row enters only while no LAST row is in flight.
+The first S row after a LAST tile therefore waits until the LAST rows have
+left, which is 79 cycles after the start of the last of them when the
+output is not held. The following table gives the stages from chunk 0 to
+the last result chunk.
 
 ===================== ====== ==============================================
 Path                  Stages Steps
 ===================== ====== ==============================================
 S                     136    scale, tile maximum, running maximum, subtract,
                              exp, tile sum, rescale and sum update
-PV and LAST           68     rescale, add, recip of the sum, multiply
+PV and LAST           71     rescale, add, recip of the sum, multiply
 ===================== ====== ==============================================
 
 Finished attention rows rejoin the output at a block boundary, so attention
@@ -694,9 +742,23 @@ Block              Stages Built from
 ``scn_vec_ldexp``  2      exponent add, subnormal rounding
 ``scn_vec_exp``    73     7 multiplies and 7 adds
 ``scn_vec_recip``  60     5 multiplies and 4 adds
-``scn_vec_rsqrt``  65     6 multiplies, 4 adds and an exponent subtract
 ``scn_vec_gelu``   179    5 multiplies, 2 adds, one exp and one recip
 ================== ====== ==================================================
+
+A multiply or add with a constant operand takes the constant as a
+parameter (``B_CONSTANT`` and ``B_VALUE``), so synthesis folds it into the
+partial products or the alignment. The row-rate functions are step
+sequences on a shared multiplier and adder, listed in the following table.
+Each takes one input every eight cycles in the phase given by its parameter
+``START`` and holds its result for eight cycles.
+
+========================= ======= ==================================================
+Steps                     Latency Steps on the shared units
+========================= ======= ==================================================
+``scn_vec_exp_steps``     81      7 multiplies and 7 adds
+``scn_vec_recip_steps``   63      5 multiplies and 4 adds
+``scn_vec_rsqrt_steps``   67      6 multiplies, 4 adds and an exponent subtract
+========================= ======= ==================================================
 
 The quantizer first takes every row through a 20-stage prescale group that
 output format 5 needs. The row and its description wait out these stages in
@@ -753,11 +815,11 @@ section 3.3.
 ========================= ============== ========= =================================
 Line                      Depth × width  Words     ASAP7 macro
 ========================= ============== ========= =================================
-SOFTMAX ``e`` values      93 × 128       92        ``fakeram7_256x256``
-LAYERNORM input           68 × 128       67        ``fakeram7_256x256``
-LAYERNORM ``d`` values    117 × 128      116       ``fakeram7_256x256``
+SOFTMAX ``e`` values      96 × 128       95        ``fakeram7_256x256``
+LAYERNORM input           40 × 128       39        ``fakeram7_64x256``
+LAYERNORM ``d`` values    119 × 128      118       ``fakeram7_256x256``
 Attention ``e`` values    37 × 128       36        ``fakeram7_64x256``
-Attention PV values       35 × 128       34        ``fakeram7_64x256``
+Attention PV values       38 × 128       37        ``fakeram7_64x256``
 GELU input, per lane      150 × 32       149       ``fakeram7_256x256``, four
 ========================= ============== ========= =================================
 

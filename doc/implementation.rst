@@ -317,7 +317,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_pe``             full (6)     22,449    2,029   700.6     700.6     met
 ``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
 ``scn_quantizer``      full (4)     392,424   57,628  569.9     569.9     met
-``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
+``scn_vector`` (7)     full         2,318,744 292,036 43.2      43.2      met
 ``scn_spad`` (2)       NUM_BANKS 4  93,065    5,117   -474.0    781.8     failed
 ``scn_dma``            full (3)     253,866   36,697  -105.3    519.1     failed
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
@@ -352,6 +352,10 @@ section 4.1.
 
 (6) The unshared PE of the previous revision.
 
+(7) State C of section 4.2, which also gives the baseline (2,932,759 cells,
+402,983 flops, -1,299.4 ps). The timing is met, and the cell and flop
+targets of the unit are not.
+
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers (77,088 cells in ``scn_quant_prescale``)
 and delay every row and its description by 20 stages. Its worst path runs
@@ -371,8 +375,7 @@ input delay, pass the tag cap compare, the burst arbiter of
 path, from ``rd_low_used_q`` to the same slot record, has 519.1 ps of slack.
 The version with registered caps passed the ``dma`` unit test and has not
 been synthesized again, and paths from other inputs into the same slot
-record were hidden behind the failing ones in the report. The ``scn_vector``
-row is the run before the changes of section 4.2. The read path
+record were hidden behind the failing ones in the report. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
 17 min wall, 7 min CPU). Its worst path is combinational from the context
@@ -448,36 +451,116 @@ all ended in the chunk sums of the frame adder with 701 to 779 ps of slack.
 4.2 Vector unit
 ---------------
 
-The vector unit was synthesized with ``scripts/flow.sh unit scn_vector``
-and timed at the slow corner against 2,500 ps, first on the revision before
-the changes of this section, built with the flat script and every module
-kept (section 3.2). Its netlist holds 2,932,759 cells, 402,983 flops and
-eight macros (``scn_cells``, ``scn_flops`` and ``scn_macros`` of
-``syn/timing.tcl``). Its cells and flops by module, from
-``reports/asap7/scn_vector/base/synth_stat.txt`` of that run with every
-instance counted, are listed in the following table.
+The vector unit is synthesized with ``scripts/flow.sh unit scn_vector`` and
+timed at the slow corner against 2,500 ps. The flow builds it with the flat
+script and every module kept (section 3.2). Four states of the unit were
+measured:
 
-============================ ====== ========= ======= ======================================
-Module                       Count  Cells     Flops   Largest parts
-============================ ====== ========= ======= ======================================
-``scn_vec_norm``             1      794,152   129,726 four exp lanes, two delay lines of
-                                                      11,904 and 14,976 bits, two recips,
-                                                      rsqrt, 191 and 197 tag stages
-``scn_vec_func``             1      711,075   98,219  four GELU lanes, each with an exp, a
-                                                      recip and a 4,800-bit input delay
-``scn_vec_attn``             1      599,932   83,373  four exp lanes, the rescale exp, the
-                                                      recip of the sum
-``scn_vec_job``              1      409,246   46,760  DWCONV lanes (364,405 cells), 32 MX
-                                                      conversions in one module
-``scn_vec_convert``          32     275,584   24,128  INT32 by FP32 scale multiply
-``scn_vec_add``              32     77,824    7,968   bias add
-``scn_vector``, own logic    1      32,722    5,769   stage metadata, read lane selection
-Others                       --     32,224    7,032   prefetch, input skid buffer
-Total                        --     2,932,759 402,975
-============================ ====== ========= ======= ======================================
+- the baseline, before any change of this section;
+- state A, with the changes of the list below up to the constant
+  operands;
+- state B, state A with the block descriptions of the tile path in a RAM
+  line and the stage enables distributed as described below;
+- state C, state B with the scale byte of the next MX tile row registered.
 
-The cells are those of a few building blocks used many times, listed in the
-following table with their cells and flops per instance.
+The figures of each run are listed in the following table. Cells, flops
+and macros are ``scn_cells``, ``scn_flops`` and ``scn_macros`` of
+``syn/timing.tcl``, the area is that of ``synth_stat.txt``, and the wall
+time and peak memory are those of ``/usr/bin/time -v`` around the whole
+``flow.sh`` command on the shared machine. Slack is in picoseconds, and
+hold slack is taken before clock tree synthesis. ``scn_flops`` counts the
+macros as sequential cells, and the flops by module further below do not.
+
+=============== ========= ======= ====== ========== ========= ======= ========= =======
+Run             Cells     Flops   Macros Area (um²) Worst     Worst   Wall time Peak
+                                                    setup     hold    (min:s)   memory
+=============== ========= ======= ====== ========== ========= ======= ========= =======
+Baseline        2,932,759 402,983 8      --         -1,299.4  -27.9   --        --
+State A         2,327,900 291,836 17     346,773    -1,836.2  -51.5   25:10     11.3 GB
+State B         2,317,462 292,027 18     346,251    -108.8    -51.9   20:56     11.0 GB
+State C         2,318,744 292,036 18     346,400    43.2      -51.9   20:21     11.0 GB
+Target          1,000,000 120,000 --     --         0         --      --        --
+=============== ========= ======= ====== ========== ========= ======= ========= =======
+
+The baseline's worst register-to-register slack was -720.2 ps, and its worst
+path started at the input ``vec_quant_row_ready``. Every failing path of
+state A starts at a register. The worst, at -1,836.2 ps, runs from the
+output stream select ``select_attn_q`` through the advance of the GELU stage
+to the stage registers of the exp lanes inside the four GELU lanes. That
+advance is driven by one ``BUFx2`` in ``scn_vec_func`` and reaches 1,158
+pins (769 fF) in the kept modules below it, which takes 2,495 ps. The
+twenty worst endpoints of state A all lie on that net. Its failing hold
+path ends at the input pins of a delay-line macro of the attention epilogue.
+
+In state B the GELU advance was gone from the failing paths. Every failing
+path started at the row counter of the tile reader (``out_row_q``),
+selected the scale byte of the row, and reached the 32 MX converters on one
+net of 192 pins (919 ps), before it passed the SOFTMAX and LAYERNORM stage
+as a row that does not stop there and ended in that stage's output buffer.
+The worst slack was -108.8 ps and the setup TNS -54,346 ps, against
+-118,724,800 ps in state A.
+
+State C meets 2,500 ps at the slow corner with 43.2 ps to spare and a setup
+TNS of zero. Its worst paths keep the 192-pin net of the scale byte, now
+driven by the DWCONV select of the registered byte (925 ps), and end in the
+same output buffer. The failing hold path ends at the input pins of the
+macro of the description line (-51.9 ps), a flop-to-macro path without
+logic under an ideal clock, like the hold paths of the other units. The
+twenty worst endpoints of state C are listed in the following table
+(``syn/timing.tcl``, between ``scn_worst_paths_begin`` and
+``scn_worst_paths_end`` of ``timing.log``).
+
+======== ================== =====================================
+Slack    Start              End
+======== ================== =====================================
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[914]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[274]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[498]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[530]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[562]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[594]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[626]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[658]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[754]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[882]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[306]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[338]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[370]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[402]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[434]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[466]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[690]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[722]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[786]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[818]``
+======== ================== =====================================
+
+Cells and flops by module, summed over every instance from
+``reports/asap7/scn_vector/base/synth_stat.txt`` of each run, are listed in
+the following table.
+
+============================ ====== ========= ======= ========= ======= ========= =======
+Module                       Count  Baseline          State A           State C
+                                    cells     flops   cells     flops   cells     flops
+============================ ====== ========= ======= ========= ======= ========= =======
+``scn_vec_func``             1      711,075   98,219  611,319   78,359  613,130   79,860
+``scn_vec_norm``             1      794,152   129,726 418,118   55,463  420,262   56,894
+``scn_vec_attn``             1      599,932   83,373  440,801   60,918  448,266   62,626
+``scn_vec_job``              1      409,246   46,760  418,165   46,760  413,838   46,769
+``scn_vec_convert``          32     275,584   24,128  273,600   24,128  273,600   24,128
+``scn_vec_add``              32     77,824    7,968   77,056    7,968   75,040    7,968
+``scn_vector``, own logic    1      32,722    5,769   32,940    5,801   18,570    1,346
+Others                       --     32,224    7,032   55,901    12,422  56,038    12,427
+Total                        --     2,932,759 402,975 2,327,900 291,819 2,318,744 292,018
+============================ ====== ========= ======= ========= ======= ========= =======
+
+The baseline was built from a few blocks used many times. Their figures per
+instance in the baseline are listed in the following table. In state A a
+multiply with a constant operand takes 2,798 to 4,666 cells and an add
+2,037 to 2,088, against 6,065 and 2,352 for the general ones. The function
+engines take 17,584 cells and 1,908 flops (``scn_vec_norm_func``) and
+16,186 cells and 1,948 flops (``scn_vec_attn_func``), and an exp lane
+60,897 cells and 7,850 flops.
 
 ===================== ========= ========= ======= ===============================
 Block                 Instances Cells     Flops   Share of the unit
@@ -490,7 +573,7 @@ Block                 Instances Cells     Flops   Share of the unit
                                                   once per row
 ===================== ========= ========= ======= ===============================
 
-Every path that fails comes from a stage enable. Each pipeline of the unit
+In the baseline every failing path came from a stage enable. Each pipeline of the unit
 (tile path, softmax and layer normalization, GELU, attention) stalls as a
 whole, so its advance signal enables every stage register behind it. The
 worst path runs from the input ``vec_quant_row_ready`` through the merge
@@ -526,34 +609,58 @@ Slack    Start                   End
 -1,236.5 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[7]``
 ======== ======================= ===================================================
 
-The changes of this section are the following:
+The changes of this section are the following, in the order they were
+made. The first four came before state A.
 
 - The MX conversion is a module of its own per lane (section 3.2).
 - Every delay line over 4,096 bits is a ``scn_vec_delay_ram`` over
   ``scn_sram_sp`` (architecture document, section 3.4). ``scn_vec_delay``
   refuses more than 4,096 bits at elaboration.
-- Softmax and layer normalization share their subtract lanes, output
-  multiply lanes and reciprocal, and their tag stages carry no ``eps``.
+- Softmax and layer normalization share their subtract lanes and output
+  multiply lanes, and their tag stages carry no ``eps``.
 - Array rows and output rows pass a skid buffer each, so no input port
   reaches a stage enable.
+- The functions taken once per row (the reciprocal of the softmax sum, the
+  layer normalization mean, variance, eps add and rsqrt, the attention
+  rescale exp and the reciprocal of the running sum) run as step sequences
+  on two function engines of one multiplier and one adder each
+  (``scn_vec_norm_func`` and ``scn_vec_attn_func``). Rows enter on a common
+  phase of eight cycles. The reciprocal of the lane count is a table. The
+  25 multiply and 20 add pipelines of one exp, two reciprocals, one rsqrt
+  and the mean, variance and eps steps, with their delay lines, became two
+  of each, and the LAYERNORM path shortened from 197 to 171 stages.
+- Multiplies and adds with a constant operand take it as a parameter, so it
+  is folded in synthesis.
+- The block descriptions of the 18 tile-path stages wait in a RAM line,
+  and the stages keep 14 bits each (section 8). (State B.)
+- The GELU stage, the SOFTMAX and LAYERNORM path and the attention epilogue
+  advance on a registered enable, leave through a two-row buffer, and
+  every module in them registers its own copy of the next-cycle enable.
+  Each lane module of the tile path takes its enable from a gate of its
+  own (architecture document, section 3.3). (State B.)
+- The tile reader registers the scale byte of the MX row it presents
+  next, and its first MX row waits one cycle more after the scale run.
+  (State C.)
 
-Before mapping, the flop bits of the unit fall from 399,968 to 322,788 with
-these changes, counted by Yosys after ``read_slang`` with the flow's
-options, ``proc`` and ``stat -width`` on ``$dff`` cells (module memories
-excluded). The run of ``scripts/flow.sh unit scn_vector`` on the changed
-unit is given below.
+Each change kept every result bit-exact. The ``vector`` and
+``vector_dwconv`` unit tests (``scripts/run_tests.sh vector
+vector_dwconv``) passed after each change. The ``vector`` test also checks
+the exp, reciprocal and rsqrt step sequences at the row rate, each on a
+multiplier and adder of its own, against the reference model for every
+function input it uses, special values included. ``scripts/lint.sh``
+passed on state B. The top-level cases were run with ``JOBS=4
+scripts/run_tests.sh <cases>`` on every ``vec_*`` and ``attn_*`` case, ``iso_hp_mxfp8_64_lp_attn``,
+``preempt_attn_split_s``, ``conv_e5m2_dilated_gelu`` and
+``conv_int8_stride2_gelu``. All 19 passed on state A (10 minutes of wall
+time with the top build). The same cases on state C waited for a top-level build slot of
+the shared machine and had not run when this was written.
 
-The ``vector`` and ``vector_dwconv`` unit tests (``scripts/run_tests.sh
-vector vector_dwconv``) pass after each change, and ``scripts/lint.sh``
-passes on the changed unit. ``scripts/flow.sh unit scn_vector`` was run on
-the changed unit with the normal script (``SCN_SHARE`` unset). It got
-through both coarse runs, ``share`` included, and reached ABC after about
-10 minutes. It had mapped 25
-modules (the baseline run mapped 58) when it was stopped after 21 minutes
-to close the session, so the cells, flops, slack and worst paths of the
-changed unit are not known. The top-level ``vec_*`` and ``attn_*`` cases
-were not run on the changed unit, because no top-level build slot came
-free in time.
+The row latency seen at the ports changes with these changes, and the
+interface specification states no vector unit latency, so it is not
+affected. A SOFTMAX row takes 3 cycles more, a LAYERNORM row 26 fewer, and
+a PV or LAST row 3 more. A row of either path that follows a gap waits up
+to seven cycles for its phase, and the first S row after a LAST tile waits
+for the LAST rows to leave.
 
 4.3 Host interface and command processor
 ----------------------------------------
@@ -929,39 +1036,57 @@ units are listed in the following table. Bits are words times width.
      - flops
      - Not changed here. Each stage reads and rewrites its own record, so
        the stages are pipeline registers rather than one array.
-   * - ``scn_vec_layernorm``
-     - delay lines ``u_d_delay`` and ``u_x_delay``, chunk tags ``tag_q``
-     - 14,976, 8,704 and 9,456
-     - flops
-     - Vector unit, listed only (see below).
    * - ``scn_vec_softmax``
-     - delay line ``u_e_delay``, chunk tags ``tag_q``
-     - 11,904 and 9,168
-     - flops
-     - Vector unit, listed only.
+     - delay line ``u_e_delay``, 95 words of 128 bits (depth 96)
+     - 12,160
+     - RAM. ``scn_vec_delay_ram``, one ``fakeram7_256x256``
+     -
+   * - ``scn_vec_layernorm``
+     - delay lines ``u_x_delay`` and ``u_d_delay``, 39 and 118 words of
+       128 bits
+     - 4,992 and 15,104
+     - RAM. ``scn_vec_delay_ram``, one ``fakeram7_64x256`` and one
+       ``fakeram7_256x256``
+     -
    * - ``scn_vec_gelu``
-     - delay line ``u_x_delay_3``, in each of the four function lanes
-     - 4 × 4,800
-     - flops
-     - Vector unit, listed only.
+     - delay line ``u_x_delay_3``, 149 words of 32 bits, in each of the four
+       function lanes
+     - 4 × 4,768
+     - RAM. ``scn_vec_delay_ram``, one ``fakeram7_256x256`` per lane
+     -
    * - ``scn_vec_attn``
-     - delay lines ``u_e_delay`` and ``u_rescaled_delay``
-     - 4,736 and 4,480
-     - flops
-     - Vector unit, listed only.
+     - delay lines ``u_e_delay`` and ``u_rescaled_delay``, 36 and 37 words
+       of 128 bits
+     - 4,608 and 4,736
+     - RAM. ``scn_vec_delay_ram``, one ``fakeram7_64x256`` each
+     -
    * - ``scn_vector``
-     - stage descriptions (``meta_q``)
-     - 4,698
+     - block descriptions of the 18 epilogue stages, 17 words of 252 bits
+     - 4,284
+     - RAM. ``u_info_delay``, a ``scn_vec_delay_ram`` of 17 words and one
+       ``fakeram7_64x256``. The stages keep 14 bits each in flops.
+     - Only the last stage reads the whole description. The stages read the
+       context (busy), the accumulator kind, ReLU, the slot and the need
+       flags, which stay in flops.
+   * - ``scn_vec_attn``
+     - row values of S rows in flight (``side_q``), 32 × 128
+     - 4,096
      - flops
-     - Vector unit, listed only.
+     - At the threshold, not over it. Three stages write and four read
+       their entries in one cycle.
+   * - ``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_attn``
+     - chunk tags ``tag_q``, 194 × 15, 171 × 15 and 136 × 22
+     - 2,910, 2,565 and 2,992
+     - flops
+     - Under the threshold. Each pipeline reads its tags at a dozen stages.
    * - ``scn_stg_conv_rows``
      - row entries of the im2col slots (``entry_q``)
      - 4,608
      - flops
      - Operand stager, listed only.
 
-The vector unit and the operand stager are being changed by their own
-designers, so their arrays are listed and not moved. A delay line with one
+The operand stager is being changed by its own designer, so its array is
+listed and not moved. A delay line with one
 tap can take the two-bank scheme of the quantizer. The chunk tags and stage
 descriptions are read at several stages at once, and they stay in flops
 unless those reads are replaced by fields that travel with the data. The

@@ -114,33 +114,27 @@ its features and no known data corruption or hang.
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
    * - Vector unit size
-     - ``scripts/flow.sh unit scn_vector`` gave 2,932,759 cells and 402,983
-       flops before the sharing and delay-line changes, against a target of
-       at most 1,000,000 cells and 120,000 flops (implementation document,
-       section 4.2). The changes cut the flop bits before mapping to
-       322,788. Most of the rest is lane-rate function hardware: 13 exp and
-       7 recip pipelines built from 207 FP32 multipliers and 234 adders.
-       The exp lanes of softmax, GELU and attention never serve one row,
-       but they sit in three pipelines that stall on their own, so they
-       are not shared. The reciprocals of a row sum, the rsqrt of the
-       variance and the rescale exp are still full-rate pipelines that take
-       one input per row. Both need a function engine shared by the
-       pipelines, with rows started on a common phase of eight cycles so
-       that one multiplier and one adder can serve each row-rate function.
-       The changed unit was not synthesized to the end and its top-level
-       ``vec_*`` and ``attn_*`` cases were not run (implementation
-       document, section 4.2).
-   * - Vector unit timing
-     - The unit misses 2.5 ns before the changes with a worst setup slack of
-       -1,299.4 ps (register to register -720.2 ps, hold -27.9 ps). Every
-       failing path ends at a stage register through the advance of a
-       pipeline that stalls as a whole. The advance crosses the kept
-       module boundaries of the function lanes, where ABC inserts no
-       buffers, so one buffer drives 638 pins. The skid buffers now keep
-       the ports off these nets, which removes the 750 ps input delay from
-       the worst path, but the fanout remains. Pipelines that never stall
-       (an output buffer with credits), or clock gates behind a wrapper for
-       each stage group, would fix it in the RTL.
+     - ``scripts/flow.sh unit scn_vector`` gave 2,318,744 cells and 292,036 flops
+       (state C of the implementation document, section 4.2), against a
+       target of at most 1,000,000 cells and 120,000 flops. The baseline
+       had 2,932,759 cells and 402,983 flops. The row-rate functions now run
+       on two shared engines, but the lane-rate function hardware remains:
+       12 exp lanes (four each in softmax, attention and the GELU lanes),
+       four GELU reciprocals and the multiply and add lanes of the tile
+       path and DWCONV. In state A an exp lane took 60,897 cells and 7,850
+       flops and a GELU lane 146,005 cells and 18,084 flops. The exp lanes of softmax, attention and GELU never serve one
+       row, but the three pipelines can hold rows of different contexts at
+       once, so sharing them would need the pipelines to take turns and
+       would break the bound of eight cycles per row when they alternate.
+   * - Vector unit hold and margin
+     - ``scripts/flow.sh unit scn_vector`` meets 2.5 ns at the slow corner
+       with 43.2 ps of setup slack (state C of the implementation document,
+       section 4.2). The worst hold slack before clock tree synthesis is
+       -51.9 ps, on the path from the input skid buffer into the macro of
+       the description line. The worst setup paths still cross one net of
+       192 pins, the scale byte of an MX tile row broadcast to the 32 MX
+       converters of the tile reader (925 ps). The unit has not been placed
+       and routed.
    * - Unit synthesis not completed
      - ``scn_dma`` missed 2.5 ns by 105.3 ps on paths from the tag cap
        input into the write slot record. The caps are now registered, and
