@@ -114,15 +114,16 @@ its features and no known data corruption or hang.
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
    * - Vector unit size
-     - ``scripts/flow.sh unit scn_vector`` gave 2,318,744 cells and 292,036 flops
-       (state C of the implementation document, section 4.2), against a
-       target of at most 1,000,000 cells and 120,000 flops. The baseline
-       had 2,932,759 cells and 402,983 flops. The row-rate functions now run
-       on two shared engines, but the lane-rate function hardware remains:
-       12 exp lanes (four each in softmax, attention and the GELU lanes),
-       four GELU reciprocals and the multiply and add lanes of the tile
-       path and DWCONV. In state A an exp lane took 60,897 cells and 7,850
-       flops and a GELU lane 146,005 cells and 18,084 flops. The exp lanes of softmax, attention and GELU never serve one
+     - ``scripts/flow.sh unit scn_vector`` gave 2,318,744 cells and
+       292,036 flops (state C of the implementation document, section 4.2),
+       against a target of at most 1,000,000 cells and 120,000 flops. The
+       baseline had 2,932,759 cells and 402,983 flops. The row-rate
+       functions now run on two shared engines, but the lane-rate function
+       hardware remains: 12 exp lanes (four each in softmax, attention and
+       the GELU lanes), four GELU reciprocals and the multiply and add lanes
+       of the tile path and DWCONV. In state A an exp lane took 60,897
+       cells and 7,850 flops and a GELU lane 146,005 cells and 18,084
+       flops. The exp lanes of softmax, attention and GELU never serve one
        row, but the three pipelines can hold rows of different contexts at
        once, so sharing them would need the pipelines to take turns and
        would break the bound of eight cycles per row when they alternate.
