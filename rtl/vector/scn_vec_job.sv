@@ -289,6 +289,10 @@ module scn_vec_job
   logic                                      dw_row_valid;
   logic [       LANES-1:0][       Fp32W-1:0] dw_row_data;
 
+  logic [             4:0]                   scale_row;
+  logic [             7:0]                   row_scale_q;
+  logic                                      scale_ready_q;
+
   assign row_ready = active_q && (dwconv_q ? dw_row_valid
                                : (mx_in ? scale_valid_q == '1 && scale_ready_q : 1'b1)
                                  && (out_row_q >= rows_read
@@ -299,13 +303,9 @@ module scn_vec_job
   // The scale byte of the row presented next is registered, because the
   // byte select fed all 32 converters. A tile therefore waits one cycle
   // more for its first MX row once its scale run is in.
-  logic [4:0] scale_row;
-  logic [7:0] row_scale_q;
-  logic       scale_ready_q;
-
-  assign scale_row  = 5'(row_take ? out_row_q + RowW'(1) : out_row_q);
+  assign scale_row = 5'(row_take ? out_row_q + RowW'(1) : out_row_q);
   assign scale_word = scale_q[scale_row[4]];
-  assign row_scale  = scale_word[8*scale_row[3:0]+:8];
+  assign row_scale = scale_word[8*scale_row[3:0]+:8];
 
   always_ff @(posedge clk) begin
     row_scale_q <= row_scale;
