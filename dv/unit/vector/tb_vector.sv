@@ -193,9 +193,9 @@ module tb_vector;
       .fadd_result (steps_add_y[2])
   );
 
-  // An input is presented in its phase and held for the other seven cycles,
-  // which carry random values on the shared units, and its result is read
-  // in the cycle it first appears
+  // An input is presented in its phase, and the other seven cycles carry
+  // random inputs that the steps must ignore. Each result is read in the
+  // cycle it first appears.
   task automatic run_steps();
     int unsigned count[NumSteps];
     int unsigned longest;
