@@ -649,7 +649,9 @@ the exp, reciprocal and rsqrt step sequences at the row rate, each on a
 multiplier and adder of its own, against the reference model for every
 function input it uses, special values included. ``scripts/lint.sh``
 passed on the final tree, which differs from state C only in the place of
-one declaration and a bound checker of the output buffers. The top-level cases were run with ``JOBS=4
+one declaration and a bound checker of the output buffers. The three mutants drawn
+on the vector unit were run again on it (``scripts/mutants_run.sh M017
+M037 M038``), with the outcomes that the verification document lists. The top-level cases were run with ``JOBS=4
 scripts/run_tests.sh <cases>`` on every ``vec_*`` and ``attn_*`` case, ``iso_hp_mxfp8_64_lp_attn``,
 ``preempt_attn_split_s``, ``conv_e5m2_dilated_gelu`` and
 ``conv_int8_stride2_gelu``. All 19 passed on state A (10 minutes of wall
