@@ -655,7 +655,7 @@ M037 M038``), with the outcomes that the verification document lists. The top-le
 scripts/run_tests.sh <cases>`` on every ``vec_*`` and ``attn_*`` case, ``iso_hp_mxfp8_64_lp_attn``,
 ``preempt_attn_split_s``, ``conv_e5m2_dilated_gelu`` and
 ``conv_int8_stride2_gelu``. All 19 passed on state A (10 minutes of wall
-time with the top build). All 19 passed again on the final tree (11 minutes of wall
+time with the top build). All 19 passed again on the final tree (7 minutes of wall
 time with the top build).
 
 The row latency seen at the ports changes with these changes, and the
