@@ -318,7 +318,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
 ``scn_mac_drain``      full (8)     45,003    6,976   1,348.4   1,857.4   met
 ``scn_quantizer``      full (4)     325,350   34,136  651.6     651.6     met
-``scn_vector``         full         2,932,759 402,983 -1,299.4  -720.2    failed
+``scn_vector`` (9)     full         2,318,744 292,036 43.2      43.2      met
 ``scn_spad``           NUM_BANKS 4  83,812    5,153   404.9     1,301.2   met
 ``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
 ``scn_dma``            full (3)     251,995   36,664  187.0     507.7     met
@@ -368,6 +368,10 @@ of the output register, and the worst register-to-register path from the
 chain state to a macro address. The worst hold slack (-51.0 ps) is the
 staging register feeding the macro write data without logic.
 
+(9) State C of section 4.2, which also gives the baseline (2,932,759 cells,
+402,983 flops, -1,299.4 ps). The timing is met, and the cell and flop
+targets of the unit are not.
+
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
 by 20 stages. Its worst path runs from the write-back skid register
@@ -385,8 +389,7 @@ record ``slot_q`` of ``scn_dma_wr``. With the caps registered it missed by
 rate made a bucket unlimited in the same cycle. The zero-rate flag and the
 priority of each context are now registered as well, so a change of either
 takes effect one cycle later, and the worst path starts at
-``m_axi_arready`` with 187.0 ps of slack. The ``scn_vector``
-row is the run before the changes of section 4.2. The read path
+``m_axi_arready`` with 187.0 ps of slack. The read path
 ``scn_dma_rd``, which holds the tag table, realignment and seam merge, was
 then synthesized alone with ``scripts/flow.sh unit scn_dma_rd`` (Yosys
 17 min wall, 7 min CPU). Its worst path is combinational from the context
@@ -470,36 +473,116 @@ all ended in the chunk sums of the frame adder with 701 to 779 ps of slack.
 4.2 Vector unit
 ---------------
 
-The vector unit was synthesized with ``scripts/flow.sh unit scn_vector``
-and timed at the slow corner against 2,500 ps, first on the revision before
-the changes of this section, built with the flat script and every module
-kept (section 3.2). Its netlist holds 2,932,759 cells, 402,983 flops and
-eight macros (``scn_cells``, ``scn_flops`` and ``scn_macros`` of
-``syn/timing.tcl``). Its cells and flops by module, from
-``reports/asap7/scn_vector/base/synth_stat.txt`` of that run with every
-instance counted, are listed in the following table.
+The vector unit is synthesized with ``scripts/flow.sh unit scn_vector`` and
+timed at the slow corner against 2,500 ps. The flow builds it with the flat
+script and every module kept (section 3.2). Four states of the unit were
+measured:
 
-============================ ====== ========= ======= ======================================
-Module                       Count  Cells     Flops   Largest parts
-============================ ====== ========= ======= ======================================
-``scn_vec_norm``             1      794,152   129,726 four exp lanes, two delay lines of
-                                                      11,904 and 14,976 bits, two recips,
-                                                      rsqrt, 191 and 197 tag stages
-``scn_vec_func``             1      711,075   98,219  four GELU lanes, each with an exp, a
-                                                      recip and a 4,800-bit input delay
-``scn_vec_attn``             1      599,932   83,373  four exp lanes, the rescale exp, the
-                                                      recip of the sum
-``scn_vec_job``              1      409,246   46,760  DWCONV lanes (364,405 cells), 32 MX
-                                                      conversions in one module
-``scn_vec_convert``          32     275,584   24,128  INT32 by FP32 scale multiply
-``scn_vec_add``              32     77,824    7,968   bias add
-``scn_vector``, own logic    1      32,722    5,769   stage metadata, read lane selection
-Others                       --     32,224    7,032   prefetch, input skid buffer
-Total                        --     2,932,759 402,975
-============================ ====== ========= ======= ======================================
+- the baseline, before any change of this section;
+- state A, with the changes of the list below up to the constant
+  operands;
+- state B, state A with the block descriptions of the tile path in a RAM
+  line and the stage enables distributed as described below;
+- state C, state B with the scale byte of the next MX tile row registered.
 
-The cells are those of a few building blocks used many times, listed in the
-following table with their cells and flops per instance.
+The figures of each run are listed in the following table. Cells, flops
+and macros are ``scn_cells``, ``scn_flops`` and ``scn_macros`` of
+``syn/timing.tcl``, the area is that of ``synth_stat.txt``, and the wall
+time and peak memory are those of ``/usr/bin/time -v`` around the whole
+``flow.sh`` command on the shared machine. Slack is in picoseconds, and
+hold slack is taken before clock tree synthesis. ``scn_flops`` counts the
+macros as sequential cells, and the flops by module further below do not.
+
+=============== ========= ======= ====== ========== ========= ======= ========= =======
+Run             Cells     Flops   Macros Area (um²) Worst     Worst   Wall time Peak
+                                                    setup     hold    (min:s)   memory
+=============== ========= ======= ====== ========== ========= ======= ========= =======
+Baseline        2,932,759 402,983 8      --         -1,299.4  -27.9   --        --
+State A         2,327,900 291,836 17     346,773    -1,836.2  -51.5   25:10     11.3 GB
+State B         2,317,462 292,027 18     346,251    -108.8    -51.9   20:56     11.0 GB
+State C         2,318,744 292,036 18     346,400    43.2      -51.9   20:21     11.0 GB
+Target          1,000,000 120,000 --     --         0         --      --        --
+=============== ========= ======= ====== ========== ========= ======= ========= =======
+
+The baseline's worst register-to-register slack was -720.2 ps, and its worst
+path started at the input ``vec_quant_row_ready``. Every failing path of
+state A starts at a register. The worst, at -1,836.2 ps, runs from the
+output stream select ``select_attn_q`` through the advance of the GELU stage
+to the stage registers of the exp lanes inside the four GELU lanes. That
+advance is driven by one ``BUFx2`` in ``scn_vec_func`` and reaches 1,158
+pins (769 fF) in the kept modules below it, which takes 2,495 ps. The
+twenty worst endpoints of state A all lie on that net. Its failing hold
+path ends at the input pins of a delay-line macro of the attention epilogue.
+
+In state B the GELU advance was gone from the failing paths. Every failing
+path started at the row counter of the tile reader (``out_row_q``),
+selected the scale byte of the row, and reached the 32 MX converters on one
+net of 192 pins (919 ps), before it passed the SOFTMAX and LAYERNORM stage
+as a row that does not stop there and ended in that stage's output buffer.
+The worst slack was -108.8 ps and the setup TNS -54,346 ps, against
+-118,724,800 ps in state A.
+
+State C meets 2,500 ps at the slow corner with 43.2 ps to spare and a setup
+TNS of zero. Its worst paths keep the 192-pin net of the scale byte, now
+driven by the DWCONV select of the registered byte (925 ps), and end in the
+same output buffer. The failing hold path ends at the input pins of the
+macro of the description line (-51.9 ps), a flop-to-macro path without
+logic under an ideal clock, like the hold paths of the other units. The
+twenty worst endpoints of state C are listed in the following table
+(``syn/timing.tcl``, between ``scn_worst_paths_begin`` and
+``scn_worst_paths_end`` of ``timing.log``).
+
+======== ================== =====================================
+Slack    Start              End
+======== ================== =====================================
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[914]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[274]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[498]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[530]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[562]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[594]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[626]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[658]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[754]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[882]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[306]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[338]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[370]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[402]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[434]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[466]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[690]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[722]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[786]``
+43.2     ``u_job/dwconv_q`` ``u_norm/u_out/buffer_out_data[818]``
+======== ================== =====================================
+
+Cells and flops by module, summed over every instance from
+``reports/asap7/scn_vector/base/synth_stat.txt`` of each run, are listed in
+the following table.
+
+============================ ====== ========= ======= ========= ======= ========= =======
+Module                       Count  Baseline          State A           State C
+                                    cells     flops   cells     flops   cells     flops
+============================ ====== ========= ======= ========= ======= ========= =======
+``scn_vec_func``             1      711,075   98,219  611,319   78,359  613,130   79,860
+``scn_vec_norm``             1      794,152   129,726 418,118   55,463  420,262   56,894
+``scn_vec_attn``             1      599,932   83,373  440,801   60,918  448,266   62,626
+``scn_vec_job``              1      409,246   46,760  418,165   46,760  413,838   46,769
+``scn_vec_convert``          32     275,584   24,128  273,600   24,128  273,600   24,128
+``scn_vec_add``              32     77,824    7,968   77,056    7,968   75,040    7,968
+``scn_vector``, own logic    1      32,722    5,769   32,940    5,801   18,570    1,346
+Others                       --     32,224    7,032   55,901    12,422  56,038    12,427
+Total                        --     2,932,759 402,975 2,327,900 291,819 2,318,744 292,018
+============================ ====== ========= ======= ========= ======= ========= =======
+
+The baseline was built from a few blocks used many times. Their figures per
+instance in the baseline are listed in the following table. In state A a
+multiply with a constant operand takes 2,798 to 4,666 cells and an add
+2,037 to 2,088, against 6,065 and 2,352 for the general ones. The function
+engines take 17,584 cells and 1,908 flops (``scn_vec_norm_func``) and
+16,186 cells and 1,948 flops (``scn_vec_attn_func``), and an exp lane
+60,897 cells and 7,850 flops.
 
 ===================== ========= ========= ======= ===============================
 Block                 Instances Cells     Flops   Share of the unit
@@ -512,7 +595,7 @@ Block                 Instances Cells     Flops   Share of the unit
                                                   once per row
 ===================== ========= ========= ======= ===============================
 
-Every path that fails comes from a stage enable. Each pipeline of the unit
+In the baseline every failing path came from a stage enable. Each pipeline of the unit
 (tile path, softmax and layer normalization, GELU, attention) stalls as a
 whole, so its advance signal enables every stage register behind it. The
 worst path runs from the input ``vec_quant_row_ready`` through the merge
@@ -548,34 +631,61 @@ Slack    Start                   End
 -1,236.5 ``vec_quant_row_ready`` ``u_func/g_lane[1].u_gelu/u_recip/fraction_s1[7]``
 ======== ======================= ===================================================
 
-The changes of this section are the following:
+The changes of this section are the following, in the order they were
+made. The first four came before state A.
 
 - The MX conversion is a module of its own per lane (section 3.2).
 - Every delay line over 4,096 bits is a ``scn_vec_delay_ram`` over
   ``scn_sram_sp`` (architecture document, section 3.4). ``scn_vec_delay``
   refuses more than 4,096 bits at elaboration.
-- Softmax and layer normalization share their subtract lanes, output
-  multiply lanes and reciprocal, and their tag stages carry no ``eps``.
+- Softmax and layer normalization share their subtract lanes and output
+  multiply lanes, and their tag stages carry no ``eps``.
 - Array rows and output rows pass a skid buffer each, so no input port
   reaches a stage enable.
+- The functions taken once per row (the reciprocal of the softmax sum, the
+  layer normalization mean, variance, eps add and rsqrt, the attention
+  rescale exp and the reciprocal of the running sum) run as step sequences
+  on two function engines of one multiplier and one adder each
+  (``scn_vec_norm_func`` and ``scn_vec_attn_func``). Rows enter on a common
+  phase of eight cycles. The reciprocal of the lane count is a table. The
+  25 multiply and 20 add pipelines of one exp, two reciprocals, one rsqrt
+  and the mean, variance and eps steps, with their delay lines, became two
+  of each, and the LAYERNORM path shortened from 197 to 171 stages.
+- Multiplies and adds with a constant operand take it as a parameter, so it
+  is folded in synthesis.
+- The block descriptions of the 18 tile-path stages wait in a RAM line,
+  and the stages keep 14 bits each (section 8). (State B.)
+- The GELU stage, the SOFTMAX and LAYERNORM path and the attention epilogue
+  advance on a registered enable, leave through a two-row buffer, and
+  every module in them registers its own copy of the next-cycle enable.
+  Each lane module of the tile path takes its enable from a gate of its
+  own (architecture document, section 3.3). (State B.)
+- The tile reader registers the scale byte of the MX row it presents
+  next, and its first MX row waits one cycle more after the scale run.
+  (State C.)
 
-Before mapping, the flop bits of the unit fall from 399,968 to 322,788 with
-these changes, counted by Yosys after ``read_slang`` with the flow's
-options, ``proc`` and ``stat -width`` on ``$dff`` cells (module memories
-excluded). The run of ``scripts/flow.sh unit scn_vector`` on the changed
-unit is given below.
+Each change kept every result bit-exact. The ``vector`` and
+``vector_dwconv`` unit tests (``scripts/run_tests.sh vector
+vector_dwconv``) passed after each change. The ``vector`` test also checks
+the exp, reciprocal and rsqrt step sequences at the row rate, each on a
+multiplier and adder of its own, against the reference model for every
+function input it uses, special values included. ``scripts/lint.sh``
+passed on the final tree, which differs from state C only in the place of
+one declaration and a bound checker of the output buffers. The three mutants drawn
+on the vector unit were run again on it (``scripts/mutants_run.sh M017
+M037 M038``), with the outcomes that the verification document lists. The top-level cases were run with ``JOBS=4
+scripts/run_tests.sh <cases>`` on every ``vec_*`` and ``attn_*`` case, ``iso_hp_mxfp8_64_lp_attn``,
+``preempt_attn_split_s``, ``conv_e5m2_dilated_gelu`` and
+``conv_int8_stride2_gelu``. All 19 passed on state A (10 minutes of wall
+time with the top build). All 19 passed again on the final tree (7 minutes of wall
+time with the top build).
 
-The ``vector`` and ``vector_dwconv`` unit tests (``scripts/run_tests.sh
-vector vector_dwconv``) pass after each change, and ``scripts/lint.sh``
-passes on the changed unit. ``scripts/flow.sh unit scn_vector`` was run on
-the changed unit with the normal script (``SCN_SHARE`` unset). It got
-through both coarse runs, ``share`` included, and reached ABC after about
-10 minutes. It had mapped 25
-modules (the baseline run mapped 58) when it was stopped after 21 minutes
-to close the session, so the cells, flops, slack and worst paths of the
-changed unit are not known. The top-level ``vec_*`` and ``attn_*`` cases
-were not run on the changed unit, because no top-level build slot came
-free in time.
+The row latency seen at the ports changes with these changes, and the
+interface specification states no vector unit latency, so it is not
+affected. A SOFTMAX row takes 3 cycles more, a LAYERNORM row 26 fewer, and
+a PV or LAST row 3 more. A row of either path that follows a gap waits up
+to seven cycles for its phase, and the first S row after a LAST tile waits
+for the LAST rows to leave.
 
 4.3 Host interface and command processor
 ----------------------------------------
@@ -947,8 +1057,10 @@ the following table with the reason.
        table of one slot holds 2,304 bits.
    * - ``u_vector.meta_q``, the stage descriptions of the vector unit
      - 4,698
-     - Vector unit, listed only. The stages read their descriptions in
-       parallel.
+     - Listed before the vector unit's changes of section 4.2, which put
+       its six delay lines and the block descriptions of its epilogue rows
+       behind ``scn_vec_delay_ram`` and leave 14 bits per stage in flops.
+       The listing was not run again after them.
 
 The quantizer's two delay lines use 10 and 6 of the 64 words of their 20
 ``fakeram7_64x256`` macros. These cover about 31,100 um² (33.25 by 46.8 um

@@ -47,16 +47,16 @@ module scn_vec_attn
   localparam int unsigned NewMaxStage = 20;
   localparam int unsigned ShiftStage = 21;
   localparam int unsigned ExpInStage = 26;
-  localparam int unsigned RescaleStage = 98;
+  localparam int unsigned RescaleStage = 106;
   localparam int unsigned ExpOutStage = 99;
   localparam int unsigned SumStage = 131;
   localparam int unsigned CarryStage = SumStage - 7;
   localparam int unsigned SOutStage = 136;
 
   // Stages of the PV path
-  localparam int unsigned InverseStage = 60;
-  localparam int unsigned FinalStage = 61;
-  localparam int unsigned PvOutStage = 68;
+  localparam int unsigned InverseStage = 63;
+  localparam int unsigned FinalStage = 64;
+  localparam int unsigned PvOutStage = 71;
 
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
@@ -91,6 +91,11 @@ module scn_vec_attn
   // ----------------------------------------------------------------------------
 
   logic                                                          advance;
+  logic                                                          advance_next;
+  logic                                                          out_push;
+  logic                                                          out_pop;
+  logic                                                          out_full;
+  logic         [       1:0]                                     out_count;
   logic                                                          load_pop;
   logic                                                          load_head;
   logic         [       1:0]                                     load_complete;
@@ -125,9 +130,13 @@ module scn_vec_attn
   // Serializer
   // ----------------------------------------------------------------------------
 
-  // A row is sent in eight chunks straight from its entry. A PV row enters
-  // only while no S row is in flight, because its shorter path would let it
-  // overtake one. A block start needs a free description entry.
+  // A row is sent in eight chunks straight from its entry, with chunk 0 in
+  // phase 0 so that the row-rate steps of rows in flight fall in fixed
+  // phases of the function engine. A PV row enters only while no S row is
+  // in flight, because its shorter path would let it overtake one, and an S
+  // row only while no LAST row is in flight, because the rescale exp and
+  // the reciprocal of the sum share the engine. A block start needs a free
+  // description entry.
   logic                        serial_valid_q;
   logic                        serial_entry_q;
   logic          [ ChunkW-1:0] serial_chunk_q;
@@ -138,6 +147,10 @@ module scn_vec_attn
   logic                        start;
   logic          [FlightW-1:0] score_flight_q;
   logic                        score_done;
+  logic          [FlightW-1:0] last_flight_q;
+  logic                        start_last;
+  logic                        last_done;
+  logic          [ ChunkW-1:0] phase_q;
   logic                        in_block_q;
   logic                        info_room;
   logic                        info_push;
@@ -152,9 +165,10 @@ module scn_vec_attn
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
   assign start_score = load_row[start_entry].info.attn.op == EPI_ATTN_S;
+  assign start_last = load_row[start_entry].info.attn.op == EPI_ATTN_LAST;
   assign start_ok    = load_complete[start_entry] && (in_block_q || info_room)
-                    && (start_score || score_flight_q == '0);
-  assign start = advance && (!serial_valid_q || serial_last) && start_ok;
+                    && (start_score ? last_flight_q == '0 : score_flight_q == '0);
+  assign start = advance && phase_q == ChunkW'(Chunks - 1) && start_ok;
   assign info_push = start && !in_block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,8 +178,13 @@ module scn_vec_attn
       serial_chunk_q <= '0;
       in_block_q     <= 1'b0;
       score_flight_q <= '0;
+      last_flight_q  <= '0;
       seq_q          <= '0;
+      phase_q        <= '0;
     end else begin
+      if (advance) begin
+        phase_q <= phase_q + ChunkW'(1);
+      end
       if (start) begin
         serial_valid_q <= 1'b1;
         serial_entry_q <= start_entry;
@@ -180,6 +199,7 @@ module scn_vec_attn
         seq_q <= seq_q + SeqW'(1);
       end
       score_flight_q <= score_flight_q + FlightW'(start && start_score) - FlightW'(score_done);
+      last_flight_q  <= last_flight_q + FlightW'(start && start_last) - FlightW'(last_done);
     end
   end
 
@@ -247,7 +267,7 @@ module scn_vec_attn
   // are between the serializer and the output.
   side_t [SideDepth-1:0] side_q;
   logic  [    Fp32W-1:0] new_max_s20;
-  logic  [    Fp32W-1:0] rescale_s98;
+  logic  [    Fp32W-1:0] rescale_s106;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -259,9 +279,31 @@ module scn_vec_attn
         side_q[tag_q[NewMaxStage].seq].new_max <= new_max_s20;
       end
       if (valid_q[RescaleStage] && tag_q[RescaleStage].chunk == '0 && tag_q[RescaleStage].score) begin
-        side_q[tag_q[RescaleStage].seq].rescale <= rescale_s98;
+        side_q[tag_q[RescaleStage].seq].rescale <= rescale_s106;
       end
     end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage enables, one copy per group
+  // ----------------------------------------------------------------------------
+
+  localparam int unsigned Groups = 3 + 2 * ChunkLanes;
+  localparam int unsigned GroupRow = 0;
+  localparam int unsigned GroupLine = 1;
+  localparam int unsigned GroupEngine = 2;
+  localparam int unsigned GroupLane = 3;
+  localparam int unsigned GroupExp = 3 + ChunkLanes;
+
+  logic [Groups-1:0] group_advance;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_advance
+    scn_vec_advance u_advance (
+        .advance_out_valid(out_full),
+        .advance_out_ready(out_pop),
+        .advance_hold     (1'b0),
+        .advance_enable   (group_advance[group])
+    );
   end
 
   // ----------------------------------------------------------------------------
@@ -278,9 +320,11 @@ module scn_vec_attn
                                       : serial_values[2*Fp32W+:Fp32W];
 
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_scale
-    scn_vec_fmul u_scale (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+    ) u_scale (
         .clk           (clk),
-        .fmul_enable   (advance),
+        .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (tag_s0.score ? data_s0[lane] : output_s0[lane]),
         .fmul_b_s0     (multiplier_s0),
         .fmul_result_s7(product_s7[lane])
@@ -292,21 +336,23 @@ module scn_vec_attn
   end
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(ShiftStage - ScaledStage)
   ) u_product_delay (
       .clk         (clk),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (product_s7),
       .delay_out   (product_s21)
   );
 
   scn_vec_delay #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(ShiftStage)
   ) u_pv_delay (
       .clk         (clk),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (data_s0),
       .delay_out   (pv_s21)
   );
@@ -329,7 +375,7 @@ module scn_vec_attn
   ) u_tile_max (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .reduce_enable        (advance),
+      .reduce_enable        (group_advance[GroupRow]),
       .reduce_chunk_valid_s0(valid_q[ScaledStage] && tag_q[ScaledStage].score),
       .reduce_chunk_index_s0(tag_q[ScaledStage].chunk),
       .reduce_chunk_s0      (max_in_s7),
@@ -338,9 +384,11 @@ module scn_vec_attn
   );
 
   // The running maximum is the lower-lane operand of the node
-  scn_vec_fmax u_new_max (
+  scn_vec_fmax #(
+      .AHEAD(1'b1)
+  ) u_new_max (
       .clk           (clk),
-      .fmax_enable   (advance),
+      .fmax_enable   (group_advance[GroupRow]),
       .fmax_a_s0     (side_q[tag_q[TileMaxStage].seq].old_max),
       .fmax_b_s0     (tile_max_s19),
       .fmax_result_s1(new_max_s20)
@@ -353,20 +401,16 @@ module scn_vec_attn
     end
   end
 
-  scn_vec_fadd u_rescale_sub (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+  ) u_rescale_sub (
       .clk           (clk),
-      .fadd_enable   (advance),
+      .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (side_q[tag_q[NewMaxStage].seq].old_max),
       .fadd_b_s0     (negate(new_max_s20)),
       .fadd_result_s5(rescale_in_s25)
   );
 
-  scn_vec_exp u_rescale_exp (
-      .clk           (clk),
-      .exp_enable    (advance),
-      .exp_x_s0      (rescale_in_s25),
-      .exp_result_s73(rescale_s98)
-  );
 
   // ----------------------------------------------------------------------------
   // e = exp(x - m_new), or O * c + PV for PV
@@ -378,9 +422,11 @@ module scn_vec_attn
   logic [ChunkLanes-1:0][Fp32W-1:0] e_s136;
 
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shift
-    scn_vec_fadd u_shift (
+    scn_vec_fadd #(
+        .AHEAD(1'b1)
+    ) u_shift (
         .clk           (clk),
-        .fadd_enable   (advance),
+        .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (product_s21[lane]),
         .fadd_b_s0     (tag_q[ShiftStage].score ? negate(new_max_q) : pv_s21[lane]),
         .fadd_result_s5(shifted_s26[lane])
@@ -388,7 +434,7 @@ module scn_vec_attn
 
     scn_vec_exp u_exp (
         .clk           (clk),
-        .exp_enable    (advance),
+        .exp_enable    (group_advance[GroupExp+lane]),
         .exp_x_s0      (shifted_s26[lane]),
         .exp_result_s73(exp_s99[lane])
     );
@@ -399,12 +445,13 @@ module scn_vec_attn
   end
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(SOutStage - ExpOutStage)
   ) u_e_delay (
       .clk         (clk),
       .rst_n       (rst_n),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (e_s99),
       .delay_out   (e_s136)
   );
@@ -422,7 +469,7 @@ module scn_vec_attn
   ) u_tile_sum (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .reduce_enable        (advance),
+      .reduce_enable        (group_advance[GroupRow]),
       .reduce_chunk_valid_s0(valid_q[ExpOutStage] && tag_q[ExpOutStage].score),
       .reduce_chunk_index_s0(tag_q[ExpOutStage].chunk),
       .reduce_chunk_s0      (e_s99),
@@ -430,17 +477,21 @@ module scn_vec_attn
       .reduce_result        (tile_sum_s131)
   );
 
-  scn_vec_fmul u_carry (
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+  ) u_carry (
       .clk           (clk),
-      .fmul_enable   (advance),
+      .fmul_enable   (group_advance[GroupRow]),
       .fmul_a_s0     (side_q[tag_q[CarryStage].seq].old_sum),
       .fmul_b_s0     (side_q[tag_q[CarryStage].seq].rescale),
       .fmul_result_s7(carried_s131)
   );
 
-  scn_vec_fadd u_new_sum (
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+  ) u_new_sum (
       .clk           (clk),
-      .fadd_enable   (advance),
+      .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (carried_s131),
       .fadd_b_s0     (tile_sum_s131),
       .fadd_result_s5(new_sum_s136)
@@ -450,41 +501,48 @@ module scn_vec_attn
   // Last key tile: y = O * recip(s)
   // ----------------------------------------------------------------------------
 
-  logic [     Fp32W-1:0]            inverse_s60;
+  logic [     Fp32W-1:0]            inverse_s63;
   logic [     Fp32W-1:0]            inverse_q;
   logic [ChunkLanes-1:0][Fp32W-1:0] rescaled_s61;
   logic [ChunkLanes-1:0][Fp32W-1:0] pv_out_s68;
 
-  scn_vec_recip u_inverse (
-      .clk             (clk),
-      .recip_enable    (advance),
-      .recip_x_s0      (serial_values[Fp32W+:Fp32W]),
-      .recip_result_s60(inverse_s60)
+  scn_vec_attn_func u_func (
+      .clk                (clk),
+      .func_enable        (group_advance[GroupEngine]),
+      .func_phase         (phase_q),
+      .func_score         (score_flight_q != '0),
+      .func_rescale_in_s25(rescale_in_s25),
+      .func_rescale_s106  (rescale_s106),
+      .func_sum_s0        (serial_values[Fp32W+:Fp32W]),
+      .func_inverse_s63   (inverse_s63)
   );
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[InverseStage] && tag_q[InverseStage].chunk == '0
         && !tag_q[InverseStage].score) begin
-      inverse_q <= inverse_s60;
+      inverse_q <= inverse_s63;
     end
   end
 
   scn_vec_delay_ram #(
+      .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
       .DEPTH(FinalStage - ExpInStage)
   ) u_rescaled_delay (
       .clk         (clk),
       .rst_n       (rst_n),
-      .delay_enable(advance),
+      .delay_enable(group_advance[GroupLine]),
       .delay_in    (shifted_s26),
       .delay_out   (rescaled_s61)
   );
 
   // A PV row that is not the last one multiplies by one, which is exact
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_final
-    scn_vec_fmul u_final (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+    ) u_final (
         .clk           (clk),
-        .fmul_enable   (advance),
+        .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (rescaled_s61[lane]),
         .fmul_b_s0     (tag_q[FinalStage].last ? inverse_q : FpOne),
         .fmul_result_s7(pv_out_s68[lane])
@@ -512,32 +570,51 @@ module scn_vec_attn
   // Collector and output
   // ----------------------------------------------------------------------------
 
-  logic                                       score_out;
-  logic                                       pv_out;
-  logic                                       chunk_out;
+  logic                               score_out;
+  logic                               pv_out;
+  logic                               chunk_out;
   // The collector needs only the position of the chunk
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t                                       out_tag;
+  tag_t                               out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [  ChunkLanes-1:0][Fp32W-1:0] out_chunk;
-  logic                                       row_done;
-  logic         [       LANES-1:0][Fp32W-1:0] collect_q;
-  logic         [       LANES-1:0][Fp32W-1:0] collect_row;
-  logic         [SpadWordBits-1:0]            values_q;
-  logic                                       out_valid_q;
-  scn_acc_row_t                               out_row_q;
-  logic         [SpadWordBits-1:0]            out_values_q;
+  logic [  ChunkLanes-1:0][Fp32W-1:0] out_chunk;
+  logic                               row_done;
+  logic [       LANES-1:0][Fp32W-1:0] collect_q;
+  logic [       LANES-1:0][Fp32W-1:0] collect_row;
+  logic [SpadWordBits-1:0]            values_q;
+  typedef struct packed {
+    scn_acc_row_t            row;
+    logic [SpadWordBits-1:0] values;
+  } out_row_t;
+
+  out_row_t       out_row;
+  out_row_t       out_head;
+  out_row_t [1:0] out_entry;
 
   // Only one path has a chunk at its output in any cycle
-  assign score_out  = valid_q[SOutStage] && tag_q[SOutStage].score;
-  assign pv_out     = valid_q[PvOutStage] && !tag_q[PvOutStage].score;
-  assign chunk_out  = score_out || pv_out;
-  assign out_tag    = score_out ? tag_q[SOutStage] : tag_q[PvOutStage];
-  assign out_chunk  = score_out ? e_s136 : pv_out_s68;
-  assign row_done   = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
-  assign info_pop   = advance && row_done && out_tag.last_row;
-  assign score_done = advance && row_done && score_out;
-  assign advance    = !out_valid_q || vec_attn_row_ready;
+  assign score_out    = valid_q[SOutStage] && tag_q[SOutStage].score;
+  assign pv_out       = valid_q[PvOutStage] && !tag_q[PvOutStage].score;
+  assign chunk_out    = score_out || pv_out;
+  assign out_tag      = score_out ? tag_q[SOutStage] : tag_q[PvOutStage];
+  assign out_chunk    = score_out ? e_s136 : pv_out_s68;
+  assign row_done     = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
+  assign info_pop     = advance && row_done && out_tag.last_row;
+  assign score_done   = advance && row_done && score_out;
+  assign last_done    = advance && row_done && pv_out && out_tag.last;
+
+  // The stages advance on a registered enable. A row that leaves goes into
+  // a two-row buffer, and the enable of the next cycle is set while the
+  // buffer keeps a free row after this cycle.
+  assign out_full     = out_count == 2'd2 || (out_count == 2'd1 && out_push);
+  assign advance_next = !out_full || out_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= advance_next;
+    end
+  end
 
   always_comb begin
     collect_row = collect_q;
@@ -561,27 +638,33 @@ module scn_vec_attn
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= row_done;
-    end
+  always_comb begin
+    out_row.row.info     = info_head;
+    out_row.row.row      = out_tag.row;
+    out_row.row.last_row = out_tag.last_row;
+    out_row.row.data     = collect_row;
+    out_row.values       = score_out ? values_q : '0;
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && row_done) begin
-      out_row_q.info     <= info_head;
-      out_row_q.row      <= out_tag.row;
-      out_row_q.last_row <= out_tag.last_row;
-      out_row_q.data     <= collect_row;
-      out_values_q       <= score_out ? values_q : '0;
-    end
-  end
+  assign out_push = advance && row_done;
 
-  assign attn_vec_row_valid = out_valid_q;
-  assign attn_vec_row       = out_row_q;
-  assign attn_vec_values    = out_values_q;
+  scn_vec_out_buffer #(
+      .WIDTH($bits(out_row_t))
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .buffer_push     (out_push),
+      .buffer_push_data(out_row),
+      .buffer_out_valid(attn_vec_row_valid),
+      .buffer_out_ready(vec_attn_row_ready),
+      .buffer_out_data (out_head),
+      .buffer_pop      (out_pop),
+      .buffer_count    (out_count),
+      .buffer_entry    (out_entry)
+  );
+
+  assign attn_vec_row    = out_head.row;
+  assign attn_vec_values = out_head.values;
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -589,8 +672,10 @@ module scn_vec_attn
 
   always_comb begin
     attn_vec_busy = load_busy | info_busy;
-    if (out_valid_q) begin
-      attn_vec_busy[out_row_q.info.ctx] = 1'b1;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (out_count > 2'(entry)) begin
+        attn_vec_busy[out_entry[entry].row.info.ctx] = 1'b1;
+      end
     end
   end
 

@@ -5,13 +5,34 @@
 
 module scn_vec_fadd
   import scn_pkg::*;
-(
+#(
+    parameter bit               AHEAD      = 1'b0,
+    // A constant operand B is folded into the order and align stages
+    parameter bit               B_CONSTANT = 1'b0,
+    parameter logic [Fp32W-1:0] B_VALUE    = '0
+) (
     input  logic             clk,
     input  logic             fadd_enable,
     input  logic [Fp32W-1:0] fadd_a_s0,
     input  logic [Fp32W-1:0] fadd_b_s0,
     output logic [Fp32W-1:0] fadd_result_s5
 );
+
+  // With AHEAD the enable comes a cycle early, and this module keeps its
+  // own copy
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= fadd_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = fadd_enable;
+  end
 
   localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
 
@@ -26,6 +47,7 @@ module scn_vec_fadd
   // Stage 1: order by magnitude
   // ----------------------------------------------------------------------------
 
+  logic [Fp32W-1:0] b_operand;
   logic             a_nan;
   logic             b_nan;
   logic             a_inf;
@@ -34,24 +56,25 @@ module scn_vec_fadd
   logic [Fp32W-1:0] greater;
   logic [Fp32W-1:0] lesser;
 
+  assign b_operand = B_CONSTANT ? B_VALUE : fadd_b_s0;
   assign a_nan   = fadd_a_s0[30:23] == 8'hFF && fadd_a_s0[22:0] != '0;
-  assign b_nan   = fadd_b_s0[30:23] == 8'hFF && fadd_b_s0[22:0] != '0;
+  assign b_nan   = b_operand[30:23] == 8'hFF && b_operand[22:0] != '0;
   assign a_inf   = fadd_a_s0[30:0] == 31'h7F80_0000;
-  assign b_inf   = fadd_b_s0[30:0] == 31'h7F80_0000;
-  assign swap    = fadd_b_s0[30:0] > fadd_a_s0[30:0];
-  assign greater = swap ? fadd_b_s0 : fadd_a_s0;
-  assign lesser  = swap ? fadd_a_s0 : fadd_b_s0;
+  assign b_inf   = b_operand[30:0] == 31'h7F80_0000;
+  assign swap    = b_operand[30:0] > fadd_a_s0[30:0];
+  assign greater = swap ? b_operand : fadd_a_s0;
+  assign lesser  = swap ? fadd_a_s0 : b_operand;
 
   special_t             special_s1;
   logic     [Fp32W-1:0] greater_s1;
   logic     [Fp32W-1:0] lesser_s1;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
-      special_s1.nan <= a_nan || b_nan || (a_inf && b_inf && fadd_a_s0[31] != fadd_b_s0[31]);
+    if (stage_enable) begin
+      special_s1.nan <= a_nan || b_nan || (a_inf && b_inf && fadd_a_s0[31] != b_operand[31]);
       special_s1.infinite <= a_inf || b_inf;
       special_s1.sign <= greater[31];
-      special_s1.neg_zero <= fadd_a_s0 == 32'h8000_0000 && fadd_b_s0 == 32'h8000_0000;
+      special_s1.neg_zero <= fadd_a_s0 == 32'h8000_0000 && b_operand == 32'h8000_0000;
       greater_s1 <= greater;
       lesser_s1 <= lesser;
     end
@@ -80,7 +103,7 @@ module scn_vec_fadd
   logic     [26:0] lesser_sig_s2;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s2     <= special_s1;
       exp_s2         <= greater_exp;
       subtract_s2    <= greater_s1[31] != lesser_s1[31];
@@ -98,7 +121,7 @@ module scn_vec_fadd
   logic     [27:0] sum_s3;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s3 <= special_s2;
       exp_s3 <= exp_s2;
       sum_s3     <= subtract_s2 ? {1'b0, greater_sig_s2} - {1'b0, lesser_sig_s2}
@@ -143,7 +166,7 @@ module scn_vec_fadd
   logic            zero_s4;
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       special_s4    <= special_s3;
       normalized_s4 <= normalized;
       exp_s4        <= exp_normalized;
@@ -188,7 +211,7 @@ module scn_vec_fadd
   end
 
   always_ff @(posedge clk) begin
-    if (fadd_enable) begin
+    if (stage_enable) begin
       fadd_result_s5 <= result;
     end
   end

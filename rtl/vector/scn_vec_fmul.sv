@@ -5,13 +5,34 @@
 
 module scn_vec_fmul
   import scn_pkg::*;
-(
+#(
+    parameter bit               AHEAD      = 1'b0,
+    // A constant operand B is folded into the partial products
+    parameter bit               B_CONSTANT = 1'b0,
+    parameter logic [Fp32W-1:0] B_VALUE    = '0
+) (
     input  logic             clk,
     input  logic             fmul_enable,
     input  logic [Fp32W-1:0] fmul_a_s0,
     input  logic [Fp32W-1:0] fmul_b_s0,
     output logic [Fp32W-1:0] fmul_result_s7
 );
+
+  // With AHEAD the enable comes a cycle early, and this module keeps its
+  // own copy
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= fmul_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = fmul_enable;
+  end
 
   localparam int unsigned ProdW = 48;
   localparam int unsigned ProdLzW = 6;
@@ -29,27 +50,29 @@ module scn_vec_fmul
   // Stage 1: partial products
   // ----------------------------------------------------------------------------
 
-  logic [ 7:0] a_biased;
-  logic [ 7:0] b_biased;
-  logic [23:0] a_sig;
-  logic [23:0] b_sig;
-  logic        a_nan;
-  logic        b_nan;
-  logic        a_inf;
-  logic        b_inf;
-  logic        a_zero;
-  logic        b_zero;
+  logic [Fp32W-1:0] b_operand;
+  logic [      7:0] a_biased;
+  logic [      7:0] b_biased;
+  logic [     23:0] a_sig;
+  logic [     23:0] b_sig;
+  logic             a_nan;
+  logic             b_nan;
+  logic             a_inf;
+  logic             b_inf;
+  logic             a_zero;
+  logic             b_zero;
 
+  assign b_operand = B_CONSTANT ? B_VALUE : fmul_b_s0;
   assign a_biased = fmul_a_s0[30:23];
-  assign b_biased = fmul_b_s0[30:23];
+  assign b_biased = b_operand[30:23];
   assign a_sig    = {a_biased != 8'd0, fmul_a_s0[22:0]};
-  assign b_sig    = {b_biased != 8'd0, fmul_b_s0[22:0]};
+  assign b_sig    = {b_biased != 8'd0, b_operand[22:0]};
   assign a_nan    = a_biased == 8'hFF && fmul_a_s0[22:0] != '0;
-  assign b_nan    = b_biased == 8'hFF && fmul_b_s0[22:0] != '0;
+  assign b_nan    = b_biased == 8'hFF && b_operand[22:0] != '0;
   assign a_inf    = a_biased == 8'hFF && fmul_a_s0[22:0] == '0;
-  assign b_inf    = b_biased == 8'hFF && fmul_b_s0[22:0] == '0;
+  assign b_inf    = b_biased == 8'hFF && b_operand[22:0] == '0;
   assign a_zero   = fmul_a_s0[30:0] == '0;
-  assign b_zero   = fmul_b_s0[30:0] == '0;
+  assign b_zero   = b_operand[30:0] == '0;
 
   flags_t        flags_s1;
   logic   [31:0] pp_low_low_s1;
@@ -59,8 +82,8 @@ module scn_vec_fmul
 
   // The exponent is that of product bit 0
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
-      flags_s1.sign <= fmul_a_s0[31] ^ fmul_b_s0[31];
+    if (stage_enable) begin
+      flags_s1.sign <= fmul_a_s0[31] ^ b_operand[31];
       flags_s1.nan <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
       flags_s1.infinite <= a_inf || b_inf;
       flags_s1.zero <= a_zero || b_zero;
@@ -86,7 +109,7 @@ module scn_vec_fmul
   logic   [15:0] pp_high_high_s2;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s2        <= flags_s1;
       pp_middle_s2    <= {1'b0, pp_high_low_s1} + {1'b0, pp_low_high_s1};
       pp_low_low_s2   <= pp_low_low_s1;
@@ -99,7 +122,7 @@ module scn_vec_fmul
   logic   [15:0] high_partial_s3;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s3        <= flags_s2;
       low_s3          <= {1'b0, pp_low_low_s2} + {1'b0, pp_middle_s2[15:0], 16'd0};
       high_partial_s3 <= pp_high_high_s2 + {7'd0, pp_middle_s2[24:16]};
@@ -110,7 +133,7 @@ module scn_vec_fmul
   logic   [ProdW-1:0] product_s4;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s4   <= flags_s3;
       product_s4 <= {high_partial_s3 + 16'(low_s3[32]), low_s3[31:0]};
     end
@@ -135,7 +158,7 @@ module scn_vec_fmul
   logic   [ProdW-1:0] product_s5;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s5      <= flags_s4;
       // The exponent becomes that of the leading one
       flags_s5.exp  <= flags_s4.exp + 11'sd47 - $signed({5'd0, product_lz});
@@ -164,7 +187,7 @@ module scn_vec_fmul
   logic          subnormal_s6;
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       flags_s6     <= flags_s5;
       mant_s6      <= denorm[ProdW+25-:24];
       guard_s6     <= denorm[ProdW+1];
@@ -203,7 +226,7 @@ module scn_vec_fmul
   end
 
   always_ff @(posedge clk) begin
-    if (fmul_enable) begin
+    if (stage_enable) begin
       fmul_result_s7 <= result;
     end
   end

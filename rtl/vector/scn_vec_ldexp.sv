@@ -5,13 +5,31 @@
 
 module scn_vec_ldexp
   import scn_pkg::*;
-(
+#(
+    parameter bit AHEAD = 1'b0
+) (
     input  logic                    clk,
     input  logic                    ldexp_enable,
     input  logic        [Fp32W-2:0] ldexp_magnitude_s0,
     input  logic signed [      9:0] ldexp_power_s0,
     output logic        [Fp32W-2:0] ldexp_magnitude_s2
 );
+
+  // With AHEAD the enable comes a cycle early, and this module keeps its
+  // own copy
+  logic stage_enable;
+
+  if (AHEAD) begin : g_ahead
+    logic enable_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= ldexp_enable;
+    end
+
+    assign stage_enable = enable_q;
+  end else begin : g_now
+    assign stage_enable = ldexp_enable;
+  end
 
   // The magnitude is normal or zero
 
@@ -24,7 +42,7 @@ module scn_vec_ldexp
   logic               zero_s1;
 
   always_ff @(posedge clk) begin
-    if (ldexp_enable) begin
+    if (stage_enable) begin
       exp_s1  <= $signed({3'd0, ldexp_magnitude_s0[30:23]}) + 11'(ldexp_power_s0);
       sig_s1  <= {1'b1, ldexp_magnitude_s0[22:0]};
       zero_s1 <= ldexp_magnitude_s0[30:23] == 8'd0;
@@ -64,7 +82,7 @@ module scn_vec_ldexp
   end
 
   always_ff @(posedge clk) begin
-    if (ldexp_enable) begin
+    if (stage_enable) begin
       ldexp_magnitude_s2 <= result;
     end
   end

@@ -45,7 +45,11 @@ module scn_vec_norm
   // of the other operation, or one that passes through, waits until the
   // rows in flight have left, so rows leave in order.
   logic                                   advance;
-  logic                                   out_valid_q;
+  logic                                   advance_next;
+  logic                                   out_push;
+  logic                                   out_pop;
+  logic                                   out_full;
+  logic          [        1:0]            out_count;
   logic                                   in_norm;
   logic                                   in_softmax_op;
   logic                                   in_take;
@@ -67,15 +71,28 @@ module scn_vec_norm
   scn_blk_info_t                          info_head;
   logic          [ NumCtx-1:0]            info_busy;
   logic                                   row_done;
+  logic          [ ChunkW-1:0]            phase_q;
 
-  assign advance       = !out_valid_q || vec_norm_row_ready;
+  // The stages advance on a registered enable. A row that leaves goes into
+  // a two-row buffer, and the enable of the next cycle is set while the
+  // buffer keeps a free row after this cycle.
+  assign out_full     = out_count == 2'd2 || (out_count == 2'd1 && out_push);
+  assign advance_next = !out_full || out_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= advance_next;
+    end
+  end
   assign in_norm       = job_norm_op == VOP_SOFTMAX || job_norm_op == VOP_LAYERNORM;
   assign in_softmax_op = job_norm_op == VOP_SOFTMAX;
   assign serial_last   = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
 
   always_comb begin
     if (in_norm) begin
-      norm_job_row_ready = advance && (!serial_valid_q || serial_last)
+      norm_job_row_ready = advance && phase_q == ChunkW'(Chunks - 1)
                         && (flight_q == '0 || flight_softmax_q == in_softmax_op)
                         && (in_block_q || info_room);
     end else begin
@@ -103,6 +120,18 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
   // Serializer
   // ----------------------------------------------------------------------------
+
+  // Chunk 0 of every row enters in phase 0, so the row-rate steps of rows
+  // in flight fall in fixed phases and never meet on the function engine.
+  // A row that follows another starts at once, and one after a gap waits
+  // up to seven cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else if (advance) begin
+      phase_q <= phase_q + ChunkW'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,52 +193,84 @@ module scn_vec_norm
 
   logic               [      3:0][Fp32W-1:0] softmax_sub_a;
   logic               [Fp32W-1:0]            softmax_sub_b;
-  logic               [Fp32W-1:0]            softmax_recip_x;
+  logic               [Fp32W-1:0]            softmax_sum;
   logic               [      3:0][Fp32W-1:0] softmax_mul_a;
   logic               [Fp32W-1:0]            softmax_mul_b;
-  logic               [Fp32W-1:0]            norm_recip_x;
   logic               [      3:0][Fp32W-1:0] norm_sub_a;
   logic               [Fp32W-1:0]            norm_sub_b;
   logic               [      3:0][Fp32W-1:0] norm_mul_a;
   logic               [Fp32W-1:0]            norm_mul_b;
   logic               [      3:0][Fp32W-1:0] sub_result;
-  logic               [Fp32W-1:0]            recip_result;
   logic               [      3:0][Fp32W-1:0] mul_result;
+  logic               [Fp32W-1:0]            inverse;
+  logic               [Fp32W-1:0]            norm_sum;
+  logic               [      5:0]            norm_count_sum;
+  logic               [Fp32W-1:0]            norm_mean;
+  logic               [Fp32W-1:0]            norm_square_sum;
+  logic               [      5:0]            norm_count_square;
+  logic               [Fp32W-1:0]            norm_eps;
+  logic               [Fp32W-1:0]            norm_root;
+
+  // Stage enables, one copy per group
+  localparam int unsigned Groups = 4 + 2 * ChunkLanes;
+  localparam int unsigned GroupSoftmax = 0;
+  localparam int unsigned GroupLayernorm = 1;
+  localparam int unsigned GroupEngine = 2;
+  localparam int unsigned GroupLane = 3;
+  localparam int unsigned GroupExp = 3 + ChunkLanes;
+
+  logic [Groups-1:0] group_advance;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_advance
+    scn_vec_advance u_advance (
+        .advance_out_valid(out_full),
+        .advance_out_ready(out_pop),
+        .advance_hold     (1'b0),
+        .advance_enable   (group_advance[group])
+    );
+  end
 
   scn_vec_softmax u_softmax (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .softmax_enable           (advance),
+      .softmax_enable           (group_advance[GroupSoftmax]),
+      .softmax_exp_enable       (group_advance[GroupExp+:ChunkLanes]),
       .softmax_tag_s0           (softmax_tag_in),
       .softmax_chunk_s0         (serial_chunk),
-      .softmax_tag_s191         (softmax_tag_out),
-      .softmax_chunk_s191       (softmax_chunk_out),
+      .softmax_tag_s194         (softmax_tag_out),
+      .softmax_chunk_s194       (softmax_chunk_out),
       .softmax_sub_a_s13        (softmax_sub_a),
       .softmax_sub_b_s13        (softmax_sub_b),
       .softmax_sub_result_s18   (sub_result),
-      .softmax_recip_x_s123     (softmax_recip_x),
-      .softmax_recip_result_s183(recip_result),
-      .softmax_mul_a_s184       (softmax_mul_a),
-      .softmax_mul_b_s184       (softmax_mul_b),
-      .softmax_mul_result_s191  (mul_result)
+      .softmax_recip_x_s123     (softmax_sum),
+      .softmax_recip_result_s186(inverse),
+      .softmax_mul_a_s187       (softmax_mul_a),
+      .softmax_mul_b_s187       (softmax_mul_b),
+      .softmax_mul_result_s194  (mul_result)
   );
 
   scn_vec_layernorm u_layernorm (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .norm_enable          (advance),
-      .norm_tag_s0          (norm_tag_in),
-      .norm_chunk_s0        (serial_chunk),
-      .norm_tag_s197        (norm_tag_out),
-      .norm_chunk_s197      (norm_chunk_out),
-      .norm_recip_x_s0      (norm_recip_x),
-      .norm_recip_result_s60(recip_result),
-      .norm_sub_a_s68       (norm_sub_a),
-      .norm_sub_b_s68       (norm_sub_b),
-      .norm_sub_result_s73  (sub_result),
-      .norm_mul_a_s190      (norm_mul_a),
-      .norm_mul_b_s190      (norm_mul_b),
-      .norm_mul_result_s197 (mul_result)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .norm_enable         (group_advance[GroupLayernorm]),
+      .norm_phase          (phase_q),
+      .norm_tag_s0         (norm_tag_in),
+      .norm_chunk_s0       (serial_chunk),
+      .norm_tag_s171       (norm_tag_out),
+      .norm_chunk_s171     (norm_chunk_out),
+      .norm_sum_s32        (norm_sum),
+      .norm_count_s32      (norm_count_sum),
+      .norm_mean_s39       (norm_mean),
+      .norm_square_sum_s84 (norm_square_sum),
+      .norm_count_s84      (norm_count_square),
+      .norm_eps_s91        (norm_eps),
+      .norm_root_s163      (norm_root),
+      .norm_sub_a_s40      (norm_sub_a),
+      .norm_sub_b_s40      (norm_sub_b),
+      .norm_sub_result_s45 (sub_result),
+      .norm_mul_a_s164     (norm_mul_a),
+      .norm_mul_b_s164     (norm_mul_b),
+      .norm_mul_result_s171(mul_result)
   );
 
   // ----------------------------------------------------------------------------
@@ -217,31 +278,45 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
 
   // Rows of the other operation enter only once the pipelines are empty, so
-  // the subtract, reciprocal and output multiply serve whichever operation
-  // holds rows, selected by the operation of the rows in flight
+  // the subtract lanes, output multiply lanes and function engine serve
+  // whichever operation holds rows, selected by the operation of the rows
+  // in flight
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shared_lane
-    scn_vec_fadd u_sub (
+    scn_vec_fadd #(
+        .AHEAD(1'b1)
+    ) u_sub (
         .clk           (clk),
-        .fadd_enable   (advance),
+        .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (flight_softmax_q ? softmax_sub_a[lane] : norm_sub_a[lane]),
         .fadd_b_s0     (flight_softmax_q ? softmax_sub_b : norm_sub_b),
         .fadd_result_s5(sub_result[lane])
     );
 
-    scn_vec_fmul u_mul (
+    scn_vec_fmul #(
+        .AHEAD(1'b1)
+    ) u_mul (
         .clk           (clk),
-        .fmul_enable   (advance),
+        .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (flight_softmax_q ? softmax_mul_a[lane] : norm_mul_a[lane]),
         .fmul_b_s0     (flight_softmax_q ? softmax_mul_b : norm_mul_b),
         .fmul_result_s7(mul_result[lane])
     );
   end
 
-  scn_vec_recip u_recip (
-      .clk             (clk),
-      .recip_enable    (advance),
-      .recip_x_s0      (flight_softmax_q ? softmax_recip_x : norm_recip_x),
-      .recip_result_s60(recip_result)
+  scn_vec_norm_func u_func (
+      .clk                (clk),
+      .func_enable        (group_advance[GroupEngine]),
+      .func_phase         (phase_q),
+      .func_softmax       (flight_softmax_q),
+      .func_sum_s123      (softmax_sum),
+      .func_inverse_s186  (inverse),
+      .func_sum_s32       (norm_sum),
+      .func_count_s32     (norm_count_sum),
+      .func_mean_s39      (norm_mean),
+      .func_square_sum_s84(norm_square_sum),
+      .func_count_s84     (norm_count_square),
+      .func_eps_s91       (norm_eps),
+      .func_root_s163     (norm_root)
   );
 
   // ----------------------------------------------------------------------------
@@ -274,7 +349,8 @@ module scn_vec_norm
   logic               [      3:0][Fp32W-1:0] out_chunk;
   logic               [LANES-1:0][Fp32W-1:0] collect_q;
   logic               [LANES-1:0][Fp32W-1:0] collect_row;
-  scn_acc_row_t                              out_row_q;
+  scn_acc_row_t                              out_row;
+  scn_acc_row_t       [      1:0]            out_entry;
 
   // Only one pipeline holds rows at a time
   assign out_tag   = softmax_tag_out.valid ? softmax_tag_out : norm_tag_out;
@@ -295,27 +371,32 @@ module scn_vec_norm
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= row_done || (in_take && !in_norm);
+  always_comb begin
+    out_row = job_norm_row;
+    if (row_done) begin
+      out_row.info     = info_head;
+      out_row.row      = out_tag.row;
+      out_row.last_row = out_tag.last_row;
+      out_row.data     = collect_row;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && row_done) begin
-      out_row_q.info     <= info_head;
-      out_row_q.row      <= out_tag.row;
-      out_row_q.last_row <= out_tag.last_row;
-      out_row_q.data     <= collect_row;
-    end else if (advance && in_take && !in_norm) begin
-      out_row_q <= job_norm_row;
-    end
-  end
+  assign out_push = advance && (row_done || (in_take && !in_norm));
 
-  assign norm_vec_row_valid = out_valid_q;
-  assign norm_vec_row       = out_row_q;
+  scn_vec_out_buffer #(
+      .WIDTH($bits(scn_acc_row_t))
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .buffer_push     (out_push),
+      .buffer_push_data(out_row),
+      .buffer_out_valid(norm_vec_row_valid),
+      .buffer_out_ready(vec_norm_row_ready),
+      .buffer_out_data (norm_vec_row),
+      .buffer_pop      (out_pop),
+      .buffer_count    (out_count),
+      .buffer_entry    (out_entry)
+  );
 
   // ----------------------------------------------------------------------------
   // Busy
@@ -323,8 +404,10 @@ module scn_vec_norm
 
   always_comb begin
     norm_vec_busy = info_busy;
-    if (out_valid_q) begin
-      norm_vec_busy[out_row_q.info.ctx] = 1'b1;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (out_count > 2'(entry)) begin
+        norm_vec_busy[out_entry[entry].info.ctx] = 1'b1;
+      end
     end
   end
 
