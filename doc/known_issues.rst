@@ -130,6 +130,17 @@ its features and no known data corruption or hang.
        row, but the three pipelines can hold rows of different contexts at
        once, so sharing them would need the pipelines to take turns and
        would break the bound of eight cycles per row when they alternate.
+   * - Vector enable copies not reset
+     - Each function module of the vector pipelines (``scn_vec_fmul``,
+       ``scn_vec_fadd``, ``scn_vec_exp`` and the others) keeps a registered
+       copy of its stage enable, which takes the enable one cycle early.
+       These copies have no reset, because the datapath modules have no
+       reset port. A copy is loaded in every cycle from an enable that the
+       reset pipeline state defines, so it is known after the first clock
+       edge in reset, but it is control state without a reset. The
+       phase alignment of rows to eight cycles and the rule that the first
+       S row after a LAST tile waits for the LAST rows (architecture
+       document, section 3.3) have had no design review.
    * - Vector unit hold and margin
      - ``scripts/flow.sh unit scn_vector`` meets 2.5 ns at the slow corner
        with 43.2 ps of setup slack (state C of the implementation document,
