@@ -165,22 +165,27 @@ its features and no known data corruption or hang.
        ``scripts/flow.sh unit scn_pe_group``), which this machine cannot
        lay out flat.
    * - Units past 40,000 cells in ``make pnr``
-     - ``scn_cmd_proc`` (248,252 cells), ``scn_dma`` (252,095),
-       ``scn_quantizer`` (392,424) and ``scn_vector`` (2,987,971) have no
-       reduced size in ``scripts/flow.sh``, so ``make pnr`` would lay them out
-       at full size, which this machine cannot do (60,000 cells take about
-       18 GB). None of them was laid out.
-   * - Unit layouts not completed
-     - No unit has been routed to the end. ``scn_fault_ctr`` failed twice:
-       its pins did not fit the die at 30% utilization, and at 20% the
-       detailed router was ended by the out-of-memory killer at 8.0 GB with
-       4,438 violations after its first iteration. Its best figures are
-       those after global routing (978.6 ps setup, 0.5 ps hold, worst over
-       both corners). The ``scn_ctx_sched`` run on the previous constraint
-       file left two ``deficit_q`` endpoints at -4.0 ps after the repair of
-       global routing and was still routing. The ``scn_host_if`` layout was
-       ended during placement. Commands and figures are in the
-       implementation document, section 6.1.
+     - ``scn_cmd_proc`` (248,995 cells), ``scn_dma`` (251,995),
+       ``scn_quantizer`` (325,350), ``scn_vector`` (2,318,744) and, even at
+       their reduced sizes, ``scn_spad`` (83,812 at four banks) and
+       ``scn_operand_stager`` (203,516 at 8 by 8) are past the 40,000 cells
+       to which this machine lays out a unit in reasonable time. The first
+       four have no reduced size in ``scripts/flow.sh``, because their size
+       follows the 32 lanes and eight contexts that the block is built for.
+       None of them was laid out.
+   * - Unit layouts not clean
+     - No unit layout is clean. ``scn_ctx_sched`` was routed to the end
+       with every net routed and setup met at both corners (46.4 ps at the
+       slow corner), but with -2.4 ps of hold slack at the fast corner and
+       2 router DRC violations. ``scn_fault_ctr`` failed three times: its
+       pins did not fit the die at 30% utilization, and at 20% the
+       out-of-memory killer ended detailed routing twice (at 8.0 GB after
+       its first iteration with 4,438 violations, and at 7.2 GB at 60% of
+       its first iteration with 1,690). Its die is sized by its 6,837 pins,
+       and its best figures are those after global routing (978.6 ps setup,
+       0.5 ps hold, worst over both corners). The ``scn_host_if`` layout
+       was still running when this revision was recorded. Commands and
+       figures are in the implementation document, section 6.1.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section
