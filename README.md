@@ -112,16 +112,26 @@ one flow configuration (`syn/config.mk`) and one constraint file
 (`syn/constraint.sdc`). `make synth` synthesizes and times the full
 `scn_npu_top` with the PE group (`scn_pe_group`) taken as an abstract.
 `make pnr` places and routes each unit, with `scn_spad` at 4 banks,
-`scn_mac_array` at 4 rows and `scn_operand_stager` at 8 by 8
-(`scripts/flow.sh`), and `scripts/pnr_report.py` fails a unit with negative
-setup or hold slack at the slow or fast corner, a router DRC violation or an
-unrouted net. `make gls` checks in Icarus that each unit netlist leaves reset
+`scn_mac_array` at 4 rows and `scn_operand_stager` at 8 by 8 to keep them
+small, and every other unit at its shipped size, because its size follows
+the 32 lanes and eight contexts of the block (`scripts/flow.sh`).
+`scripts/pnr_report.py` fails a unit with negative setup or hold slack at
+the slow or fast corner, a router DRC violation or an unrouted net. `make gls` checks in Icarus that each unit netlist leaves reset
 with its control outputs known, then runs `gemm_single_tile_store` with the
 unit netlists in place of their RTL. `make pe-chk` runs one top-level case
 with the PE checkers bound. Which of these runs have completed, and with
 what result, is recorded in the implementation and verification documents.
-No whole-design synthesis and no layout has completed yet (see the known
-issues).
+`make synth` has written a netlist of the whole design and its timing
+report, and one unit layout (`scn_ctx_sched`) has been routed to the end, but
+not cleanly (see the known issues).
+
+## Release
+
+This revision is not release 1.0. Of the release criteria, these are unmet
+(known issues): no unit layout is clean, the gate-level top-level case has
+no result, the whole design misses 2.5 ns before placement, the vector unit
+is past its cell and flop targets, and the descriptor index of fetch-error
+and save faults differs from the interface specification.
 
 ## Measured results
 
