@@ -905,8 +905,8 @@ of slack after synthesis with ideal clocks, section 5).
 --------
 
 The array holds 1,024 PEs in 128 groups of eight. The PE figures and the
-totals that follow from them are listed in the following table. No
-whole-design figure was measured in this revision (section 7.2).
+totals that follow from them are listed in the following table, with the
+whole design of section 7.2.
 
 ============================== ============ =========== ==========================================
 Item                           Cells        Flops       Measured by
@@ -918,7 +918,8 @@ revision, one instance
 PEs of that revision (1,024)   22,987,776   2,077,696   the row above times 1,024
 ``scn_mac_array`` at 4 rows    28,557       6,043       ``synth`` with ``SCN_ABSTRACTS=scn_pe``
 with 128 PE macros                                      and ``SCN_PARAMS="ROWS 4"`` (section 4)
-``scn_npu_top``                not known    not known   ``scripts/flow.sh synth``, stopped
+``scn_npu_top``, each PE      4,676,649    605,461     ``scripts/flow.sh synth`` (section 7.2)
+group one cell
 ============================== ============ =========== ==========================================
 
 At 22,449 cells per PE the array alone was about 23 million cells, and at
@@ -934,50 +935,53 @@ the group has not been cut.
 7.2 Synthesis run
 -----------------
 
-``scn_npu_top`` was synthesized at full size with the PE as a black box,
-hierarchy kept and instance caching on, by the steps of ``scripts/flow.sh
-synth`` run one at a time, with its address space and run time capped:
+``scripts/flow.sh synth`` ran to a written netlist of ``scn_npu_top`` at full
+size, with the PE group taken as its abstract (``scripts/flow.sh macro
+scn_pe_group``, cut from the group after pin placement). The run read the
+tree before the vector unit's changes of section 4.2, the single bus error
+register and the fetch wait fix of the command processor, and after every
+other change of this revision. Its steps are listed in the following table,
+as wall time on a machine at a load of 10 to 20.
 
-``prlimit --as=9000000000 -- timeout 6500`` on the flow's Yosys steps with
-``SCN_BLACKBOXES=scn_pe``, followed by its database and timing steps with
-``SCN_ABSTRACTS=scn_pe``
+============================== ============ ============
+Step                           Wall time    Peak memory
+============================== ============ ============
+Abstract of the PE group       about 6 min  1.0 GB
+Yosys frontend                 21 s         0.4 GB
+Yosys synthesis                61 min 16 s  3.8 GB
+Database                       4 min 10 s   11.2 GB
+Timing (``syn/timing.tcl``)    about 25 min about 15 GB
+============================== ============ ============
 
-The frontend step elaborated the whole design in 1 min 58 s with a peak of
-362 MB. Yosys was run with time stamps on its log headers for this run
-only (``YOSYS_FLAGS="-v 3 -t"``). The times of its first coarse run are
-listed in the following table, as wall time on the loaded machine and CPU
-time sampled once a minute.
+The netlist holds 4,676,649 cells, counting each of the 128 PE groups and
+183 RAM macros (128 ``fakeram7_2048x39``, 48 ``fakeram7_64x256`` and 7
+``fakeram7_256x256``) as one, and 605,461 registers as the timer counts
+them, and covers 2,499,245 um²
+of cells and macros, of which 1,350,000 um² are the PE groups. The cells of
+each unit, read from the Yosys statistics of the run, are those of its unit
+build within 1% (section 4), and the vector unit, whose statistics the
+report lists per derived module, holds the rest, about 2.63 million cells
+and 325,000 registers.
 
-========================================== ============ ============
-Passes                                     Wall time    CPU time
-========================================== ============ ============
-``proc`` to the end of the first ``opt``   31 min       about 5 min
-``fsm``, ``opt``, ``wreduce``, ``alumacc`` 4 min        about 4 min
-``share`` (SAT-based resource sharing)     45 min       about 16 min
-``opt`` and ``memory``                     3 min        --
-First coarse run in all                    83 min 25 s  27 min 7 s
-========================================== ============ ============
+The first timing report of the netlist was dominated by the reset. The
+reset synchronizer drives 113,995 pins through one unbuffered inverter,
+whose 294 ns arrival and 653 ns slew reached every path that the reset
+gates. Buffer trees are built only after placement, so ``syn/timing.tcl``
+now disables the timing of the synchronizer and leaves the asynchronous
+set and reset pins out of its endpoints. With that, the worst setup slack
+at the slow corner is -723.8 ps and the worst hold slack before clock tree
+synthesis -51.9 ps. The worst paths all lie inside the vector unit: the
+advance of the GELU stages of the old vector unit drives 922 pins from one
+buffer (1,631 ps on that net), which is the stall fanout that the changes
+of section 4.2 remove (the changed unit meets 2.5 ns alone, with 43.2 ps).
+No path between two units is among the 20 worst endpoints. The top has not
+been synthesized again with the changed vector unit.
 
-The resource sharing pass is the longest pass of the design. The
-hierarchical script of the flow runs the coarse passes a second time and
-gives ``SYNTH_ARGS`` to that run only, so ``-noshare`` in ``SYNTH_ARGS``
-keeps the repeat out of the second run but cannot shorten the first. The vector unit
-run spent at least 40 minutes in the same pass, which points to the vector
-unit as the source of most of it. The memory of the Yosys process stayed
-under 401 MB throughout.
-
-The time stamps (Yosys ``-t``) also prefix the text that the flow's script
-captures from Yosys commands with ``tee -s``. The area conversion after the
-first coarse run (``convert_liberty_areas`` of the flow's synthesis
-preamble, which runs because ``SYNTH_MINIMUM_KEEP_SIZE`` defaults to 0)
-reads module names back from that text, and it stopped the run with
-``module not found`` after 83 min 25 s. ``syn/config.mk`` now sets
-``YOSYS_FLAGS`` to the flow's ``-v 3`` and ``-d``, which overrides a setting
-in the environment, and ``-d`` prints the time of every pass when Yosys
-exits. The second coarse run, the fine passes, ABC and the database and
-timing steps were not reached. The cells, flops, macros and slack of the top
-are not known, and no result of this run counts as a pass. The top has not
-been run again with the mended configuration.
+An earlier run, on the previous revision, stopped after 83 minutes in its
+first coarse pass because Yosys time stamps garbled the module names that
+the flow reads back, and the first run of this revision stopped at the
+flow's memory check on the 32,768-bit flop array of the drain buffer,
+which now sits in RAM (section 8.1).
 
 A top with a reduced array was not built. The vector unit and quantizer
 refuse a lane count other than 32 and the tile reader of the vector unit
