@@ -271,6 +271,10 @@ grant, in grant order per lane, so requesters need no tags. The lane groups are 
 (``StgRdLanes`` read lanes), ``wb`` (``WbWrLanes`` write lanes), ``vec``
 (``VecRdLanes`` read lanes), ``dma_rd`` and ``dma_wr``. The scratchpad
 reports a failed granule check on ``spad_fault_valid`` and ``spad_fault``.
+A lane request carries no descriptor index, so the report holds the ring
+index of the oldest unretired descriptor of its context, taken from the
+input ``cmd_spad_retire_idx[c]`` (``RingIdxW``, driven by
+``cmd_sched_retire_idx``) in the cycle the report is registered.
 It also takes a scrub request from the fault unit (``fault_spad_scrub_valid``,
 ``fault_spad_scrub_ctx``, ``fault_spad_scrub_mask``) and answers with the
 pulse ``spad_fault_scrub_done``.
@@ -377,7 +381,12 @@ is not stopped offers its fault record to one bus error register in
 ``scn_dma``, which passes it to the fault port in the next cycle. A read beat
 is never held for it. A write response with an error waits in its skid
 buffer while a read beat with an error waits in the read path, so the read
-path reports first when both meet. The scratchpad grants each lane request in the cycle it is presented
+path reports first when both meet. A descriptor fetch burst reads one
+descriptor per beat and never crosses the ring end. Its read tag holds the
+ring index of the first descriptor, which is bits 17:6 of the fetch address
+minus those of the ring base, modulo 4096. A bus error on a fetch beat
+reports that index plus the beat's offset in the burst, and a window fault
+of a fetch reports the first index. The scratchpad grants each lane request in the cycle it is presented
 and returns read data exactly ``SpadRdLatency`` (4) cycles after the grant.
 The ready is one pairwise order over all lanes instead of an arbiter per
 bank. A lane is ready when no other lane that goes ahead of it requests the

@@ -464,6 +464,7 @@ module scn_npu_top
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .host_all_ctx_cfg       (host_all_ctx_cfg),
+      .cmd_spad_retire_idx    (cmd_sched_retire_idx),
       .stg_spad_req_valid     (stg_spad_req_valid),
       .stg_spad_req           (stg_spad_req),
       .spad_stg_req_ready     (spad_stg_req_ready),

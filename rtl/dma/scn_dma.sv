@@ -246,6 +246,7 @@ module scn_dma
   logic          [NumCtx-1:0][  MemAddrW-1:0] fetch_addr;
   logic          [NumCtx-1:0][BeatCountW-1:0] fetch_beats;
   logic          [NumCtx-1:0]                 fetch_last_ctx;
+  logic          [NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx;
   logic          [NumCtx-1:0]                 fetch_busy;
   logic          [NumCtx-1:0]                 fetch_issue;
   logic          [NumCtx-1:0]                 fetch_fault;
@@ -268,6 +269,7 @@ module scn_dma
       .fetch_addr         (fetch_addr),
       .fetch_beats        (fetch_beats),
       .fetch_last         (fetch_last_ctx),
+      .fetch_desc_idx     (fetch_desc_idx),
       .fetch_busy         (fetch_busy)
   );
 
@@ -358,6 +360,7 @@ module scn_dma
       .fetch_addr      (fetch_addr),
       .fetch_beats     (fetch_beats),
       .fetch_last      (fetch_last_ctx),
+      .fetch_desc_idx  (fetch_desc_idx),
       .head_valid      (head_valid),
       .head            (head),
       .rd_ok_high      (rd_ok_high),
@@ -425,6 +428,7 @@ module scn_dma
       .fetch_pending     (fetch_pending),
       .fetch_window_ok   (fetch_window_ok),
       .fetch_addr        (fetch_addr),
+      .fetch_desc_idx    (fetch_desc_idx),
       .window_fault_ready(window_fault_ready),
       .window_fault_valid(window_fault_valid),
       .window_fault      (window_fault),

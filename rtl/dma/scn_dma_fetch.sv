@@ -24,6 +24,7 @@ module scn_dma_fetch
     output logic           [NumCtx-1:0][  MemAddrW-1:0] fetch_addr,
     output logic           [NumCtx-1:0][BeatCountW-1:0] fetch_beats,
     output logic           [NumCtx-1:0]                 fetch_last,
+    output logic           [NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx,
     output logic           [NumCtx-1:0]                 fetch_busy
 );
 
@@ -144,6 +145,16 @@ module scn_dma_fetch
                          (fetch_left_q[c] != '0);
       fetch_last[c] = (fetch_left_q[c] == fetch_beats_q[c]);
       fetch_busy[c] = fetch_valid_q[c] | (fetch_in_valid_q & (fetch_in_q.ctx == CtxW'(c)));
+    end
+  end
+
+  // Ring index of the next descriptor to fetch
+  // The ring base is 64-byte aligned and a ring holds at most 4096 descriptors,
+  // so the index is the difference of address bits 17:6, taken modulo 4096.
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      fetch_desc_idx[c] = fetch_addr_q[c][BeatOffW+:RingIdxW] -
+                          host_all_ctx_cfg[c].ring_base[BeatOffW+:RingIdxW];
     end
   end
 

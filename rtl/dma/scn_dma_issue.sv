@@ -19,6 +19,7 @@ module scn_dma_issue
     input  logic           [   NumCtx-1:0][  MemAddrW-1:0] fetch_addr,
     input  logic           [   NumCtx-1:0][BeatCountW-1:0] fetch_beats,
     input  logic           [   NumCtx-1:0]                 fetch_last,
+    input  logic           [   NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx,
     input  logic           [   NumCtx-1:0]                 head_valid,
     input  scn_dma_burst_t [   NumCtx-1:0]                 head,
     // Tag room
@@ -179,6 +180,7 @@ module scn_dma_issue
     if (issue_fetch) begin
       rd_alloc_entry.fetch      = 1'b1;
       rd_alloc_entry.fetch_last = grant_fetch_last;
+      rd_alloc_entry.desc_idx   = fetch_desc_idx[fetch_grant_index];
       rd_alloc_entry.mem_addr   = fetch_addr[fetch_grant_index];
       rd_alloc_entry.beats      = fetch_beats[fetch_grant_index];
       rd_alloc_entry.last_end   = BeatEndW'(64);

@@ -354,7 +354,8 @@ module scn_dma_rd
   assign fault.ctx      = entry.ctx;
   assign fault.cause    = (beat.resp == AxiRespDecErr) ? FAULT_DECERR : FAULT_SLVERR;
   assign fault.unit     = UNIT_DMA;
-  assign fault.desc_idx = entry.desc_idx;
+  // A fetch burst holds one descriptor per beat and never wraps the ring
+  assign fault.desc_idx = entry.fetch ? entry.desc_idx + RingIdxW'(beat_index) : entry.desc_idx;
   assign fault.addr     = entry.mem_addr;
 
   // --------------------------------------------------------------------------

@@ -18,6 +18,7 @@ module scn_dma_wfault
     input  logic       [NumCtx-1:0]               fetch_pending,
     input  logic       [NumCtx-1:0]               fetch_window_ok,
     input  logic       [NumCtx-1:0][MemAddrW-1:0] fetch_addr,
+    input  logic       [NumCtx-1:0][RingIdxW-1:0] fetch_desc_idx,
     input  logic                                  window_fault_ready,
     output logic                                  window_fault_valid,
     output scn_fault_t                            window_fault,
@@ -81,7 +82,8 @@ module scn_dma_wfault
       window_fault_q.ctx <= fault_pick_ctx;
       window_fault_q.cause <= FAULT_WINDOW;
       window_fault_q.unit <= UNIT_DMA;
-      window_fault_q.desc_idx <= fault_pick_fetch ? '0 : head_desc_idx[fault_pick_ctx];
+      window_fault_q.desc_idx <= fault_pick_fetch ? fetch_desc_idx[fault_pick_ctx] :
+                                                    head_desc_idx[fault_pick_ctx];
       window_fault_q.addr     <= fault_pick_fetch ? fetch_addr[fault_pick_ctx] :
                                                     head_mem_addr[fault_pick_ctx];
     end

@@ -19,7 +19,8 @@ module scn_spad
     input logic rst_n,
 
     // Configuration
-    input scn_ctx_cfg_t [NumCtx-1:0] host_all_ctx_cfg,
+    input scn_ctx_cfg_t [NumCtx-1:0]               host_all_ctx_cfg,
+    input logic         [NumCtx-1:0][RingIdxW-1:0] cmd_spad_retire_idx,
 
     // Stager read lanes
     input  logic          [STG_LANES-1:0]                   stg_spad_req_valid,
@@ -330,14 +331,15 @@ module scn_spad
   scn_spad_fault #(
       .NUM_LANES(NumLanes)
   ) u_fault (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lane_fault_fail_s0(lane_fail_s0),
-      .lane_fault_ctx_s0 (lane_ctx_s0),
-      .lane_fault_word_s0(lane_word_addr_s0),
-      .fault_busy_pending(fault_busy_pending),
-      .spad_fault_valid  (spad_fault_valid),
-      .spad_fault        (spad_fault)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lane_fault_fail_s0 (lane_fail_s0),
+      .lane_fault_ctx_s0  (lane_ctx_s0),
+      .lane_fault_word_s0 (lane_word_addr_s0),
+      .cmd_spad_retire_idx(cmd_spad_retire_idx),
+      .fault_busy_pending (fault_busy_pending),
+      .spad_fault_valid   (spad_fault_valid),
+      .spad_fault         (spad_fault)
   );
 
   // ----------------------------------------------------------------------------

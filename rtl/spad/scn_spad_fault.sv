@@ -13,6 +13,7 @@ module scn_spad_fault
     input  logic       [NUM_LANES-1:0]                    lane_fault_fail_s0,
     input  logic       [NUM_LANES-1:0][         CtxW-1:0] lane_fault_ctx_s0,
     input  logic       [NUM_LANES-1:0][SpadWordAddrW-1:0] lane_fault_word_s0,
+    input  logic       [   NumCtx-1:0][     RingIdxW-1:0] cmd_spad_retire_idx,
     output logic       [   NumCtx-1:0]                    fault_busy_pending,
     output logic                                          spad_fault_valid,
     output scn_fault_t                                    spad_fault
@@ -102,6 +103,9 @@ module scn_spad_fault
   // Report register
   // ----------------------------------------------------------------------------
 
+  // No lane request names its descriptor, so every partition fault reports the
+  // oldest descriptor of the context that has not retired.
+
   logic       fault_valid_q;
   scn_fault_t fault_q;
   scn_fault_t fault_d;
@@ -111,7 +115,7 @@ module scn_spad_fault
     fault_d.ctx      = report_ctx;
     fault_d.cause    = FAULT_PARTITION;
     fault_d.unit     = UNIT_SPAD;
-    fault_d.desc_idx = '0;
+    fault_d.desc_idx = cmd_spad_retire_idx[report_ctx];
     fault_d.addr     = MemAddrW'({pending_word_q[report_ctx], 4'b0000});
   end
 

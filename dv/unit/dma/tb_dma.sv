@@ -658,6 +658,7 @@ module tb_dma;
   bit fetch_last_expect[NumCtx][$];
   scn_fetch_req_t fetch_pending[$];
   int fetch_beats_seen;
+  bit fetch_error_ok[NumCtx];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -686,8 +687,8 @@ module tb_dma;
       if (fetch_expect[c].size() == 0) fail("unexpected fetch beat");
       a = fetch_expect[c].pop_front();
       if (dma_cmd_fetch.last != fetch_last_expect[c].pop_front()) fail("fetch last flag");
-      if (dma_cmd_fetch.error) fail("fetch error flag");
-      for (int k = 0; k < 64; k++) begin
+      if (dma_cmd_fetch.error && !fetch_error_ok[c]) fail("fetch error flag");
+      for (int k = 0; k < 64 && !dma_cmd_fetch.error; k++) begin
         if (dma_cmd_fetch.data[k*8+:8] !== mem_read(a + k)) fail($sformatf("fetch data at %h", a));
       end
       fetch_beats_seen++;
@@ -805,6 +806,8 @@ module tb_dma;
       host_all_ctx_cfg[c].window[2].read_en = 1'b1;
       host_all_ctx_cfg[c].window[2].base_page = PageW'((base + RingBase) >> 12);
       host_all_ctx_cfg[c].window[2].limit_page = PageW'((base + RingBase + 65535) >> 12);
+      host_all_ctx_cfg[c].ring_base = MemAddrW'(base + RingBase);
+      host_all_ctx_cfg[c].ring_log2 = 4'd12;
       stream_ctx[int'(host_all_ctx_cfg[c].stream_id)] = c;
     end
   endtask
@@ -986,6 +989,57 @@ module tb_dma;
       end
     end
     if (!seen) fail($sformatf("no fault of cause %0d for context %0d", cause, c));
+  endtask
+
+  function automatic longint unsigned ring_addr(input int c, input int index);
+    return CtxMemBase + c * CtxMemSpan + RingBase + 64 * index;
+  endfunction
+
+  task automatic check_fault_desc(input int c, input scn_fault_cause_e cause, input int index);
+    bit seen;
+    seen = 0;
+    foreach (faults[i]) begin
+      if (faults[i].ctx == CtxW'(c) && faults[i].cause == cause) begin
+        if (faults[i].desc_idx != RingIdxW'(index)) begin
+          fail($sformatf("context %0d fault cause %0d descriptor index %0d, expected %0d", c,
+                         cause, faults[i].desc_idx, index));
+        end
+        seen = 1;
+      end
+    end
+    if (!seen) fail($sformatf("no fault of cause %0d for context %0d", cause, c));
+  endtask
+
+  task automatic scenario_fetch_fault();
+    scn_fetch_req_t f;
+    // SLVERR on the third beat of the second burst of a fetch split at a page
+    run_random(20, 2, 2000);
+    fetch_error_ok[3] = 1;
+    err_lo.push_back(ring_addr(3, 66));
+    err_hi.push_back(ring_addr(3, 66));
+    err_resp.push_back(2'b10);
+    add_fetch(3, 8, 60);
+    wait_fault(3);
+    // DECERR on the first beat of a fetch
+    fetch_error_ok[4] = 1;
+    err_lo.push_back(ring_addr(4, 10));
+    err_hi.push_back(ring_addr(4, 10));
+    err_resp.push_back(2'b11);
+    add_fetch(4, 5, 10);
+    wait_fault(4);
+    // A ring index past the read window of the ring
+    f.ctx   = 3'd2;
+    f.addr  = MemAddrW'(ring_addr(2, 2000));
+    f.beats = 5'd4;
+    fetch_pending.push_back(f);
+    wait_fault(2);
+    batch_end();
+    check_fault_desc(3, FAULT_SLVERR, 66);
+    check_fault_desc(4, FAULT_DECERR, 10);
+    check_fault_desc(2, FAULT_WINDOW, 2000);
+    check_fault(2, FAULT_WINDOW, ring_addr(2, 2000));
+    run_random(10, 2, 1000);
+    batch_end();
   endtask
 
   task automatic scenario_buserr();
@@ -1245,6 +1299,7 @@ module tb_dma;
       "basic":  scenario_basic();
       "window": scenario_window();
       "buserr": scenario_buserr();
+      "fetch_fault": scenario_fetch_fault();
       "buserr_both": scenario_buserr_both();
       "stop":   scenario_stop();
       "tbkt":   scenario_tbkt();

@@ -87,6 +87,7 @@ module tb_spad;
   logic [CtxW-1:0] scrub_ctx;
   logic [NumGranules-1:0] scrub_mask;
   logic scrub_done;
+  logic [NumCtx-1:0][RingIdxW-1:0] retire_idx;
 
   scn_spad #(
       .AGE_LIMIT(AgeLimit)
@@ -94,6 +95,7 @@ module tb_spad;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .host_all_ctx_cfg       (ctx_cfg),
+      .cmd_spad_retire_idx    (retire_idx),
       .stg_spad_req_valid     (lane_valid[0+:StgRdLanes]),
       .stg_spad_req           (lane_req[0+:StgRdLanes]),
       .spad_stg_req_ready     (stg_ready),
@@ -166,6 +168,8 @@ module tb_spad;
   int errors;
   int hot_bank_lanes[HotLanes];
   int seed;
+  // Retire index driven at each of the last two clock edges, newest first
+  logic [NumCtx-1:0][RingIdxW-1:0] retire_hist[2];
 
   task automatic fail(input string reason);
     $display("TEST spad FAIL: %s (cycle %0d)", reason, cycle);
@@ -267,6 +271,11 @@ module tb_spad;
     recent_writes[0].delete();
     lane_valid <= next_valid;
     lane_req   <= next_req;
+
+    // New retire index of every context each cycle
+    retire_hist[1] = retire_hist[0];
+    for (int c = 0; c < NumCtx; c++) retire_hist[0][c] = RingIdxW'($urandom);
+    retire_idx <= retire_hist[0];
   end
 
   task automatic check_cycle();
@@ -298,6 +307,12 @@ module tb_spad;
       hit = 0;
       faults_seen++;
       if (fault.cause != FAULT_PARTITION || fault.unit != UNIT_SPAD) fail("fault cause or unit");
+      // No request names a descriptor, so the report carries the oldest
+      // unretired one, taken in the cycle the report was registered
+      if (fault.desc_idx != retire_hist[1][c]) begin
+        fail($sformatf("fault of ctx %0d descriptor index %0d, expected %0d", c, fault.desc_idx,
+                       retire_hist[1][c]));
+      end
       // The report was chosen two cycles ago, so requests of the last cycle
       // may already be the next pending fault of the context
       foreach (fail_words[c][i]) begin
