@@ -34,18 +34,19 @@ its features and no known data corruption or hang.
        18 points that were missing, and each ran alone on one top build of
        this tree with ``SEED`` 1 (test plan, section 2.7). Their counts hit
        14 of those points, and ``reset_ctx_fetch_store`` now hits the two
-       context reset points. Two remain in ``dv/known_failing.txt``. The
-       restore row shifted in the cycle of a
+       context reset points. The grant that fails its granule check
+       (``scn_spad_bank_chk.sv`` line 55) is reached only by
+       ``fault_save_outside_partition``, which hits it 16 times on a top
+       build of this tree with ``SEED`` 1
+       (``JOBS=4 scripts/run_tests.sh`` with the fault, reset and
+       ``gemm_single_tile_store`` cases), and in the same run
+       ``fault_fetch_bus_errors`` hits its two fetch points. One remains in
+       ``dv/known_failing.txt``. The restore row shifted in the cycle of a
        drain buffer push (``scn_mac_drain_chk.sv`` line 126) was not seen
        in any restore, neither after high-priority tiles of 256 array
        cycles, which hide the restore, nor behind a GELU epilogue that
-       stalls the drain. The grant that fails its granule check
-       (``scn_spad_bank_chk.sv`` line 55) is reached only by
-       ``fault_save_outside_partition``, which fails on its descriptor index
-       (see "Descriptor index of fetch and save faults"), and a failing case
-       writes no counts. For the same reason ``fault_fetch_bus_errors``
-       counts nothing, and ``fault_gated_fetch_open`` hits its two fetch
-       points. The merged count over every case was not taken again.
+       stalls the drain. The merged count over every case was not taken
+       again.
    * - Top-level line and branch coverage
      - The one run of ``make coverage`` with 18 short top-level cases in
        ``COVERAGE_CASES`` gave no top-level figures. The C++ compile of the
@@ -65,28 +66,20 @@ its features and no known data corruption or hang.
    * - PARTITION faults
      - Fault cause 2 has no cover point. The descriptor checks report every
        range outside the partition as MALFORMED, so only a save area outside
-       the partition raises it. ``fault_save_outside_partition`` does so,
-       and it fails on the descriptor index (see "Descriptor index of fetch
-       and save faults").
-   * - Descriptor index of fetch and save faults
-     - ``FAULT_CAUSE`` reports descriptor index 0 for a bus error on a
-       descriptor fetch and for the partition fault of a save. The
-       interface specification (section 6.10) gives the ring index of the
-       faulting descriptor, or of the oldest descriptor not yet retired,
-       which is the same descriptor in both cases. In
-       ``fault_fetch_bus_errors`` a NOP at ring index 0 retires, and the
-       fetch of index 1 at ``0x1000_0040`` then gets SLVERR. The expected
-       ``FAULT_CAUSE`` is ``0x0001_0045`` (unit field masked) and the read
-       returns ``0x0000_0045``. The DECERR context reads ``0x0000_0046``
-       against ``0x0001_0046``. In ``fault_save_outside_partition`` the
-       context's loads at indices 0 to 3 have retired, and the save of the
-       GEMM at index 4 into ``SAVE_BASE`` ``0x82000`` fails its granule
-       check. The expected value is ``0x0004_0052`` (OVERFLOW masked) and
-       the read returns ``0x0000_0152``. With the index masked both cases
-       pass, the address of each syndrome matches, and the other context's
-       output under the failed save is unchanged. Both cases are listed in
-       ``dv/known_failing.txt``. The specification names no unit for a
-       fetch error, and the design reports 4 (DMA engine).
+       the partition raises it, as ``fault_save_outside_partition`` does.
+   * - Unit of a fetch error
+     - The interface specification names no unit for a bus error on a
+       descriptor fetch, and the design reports 4 (DMA engine).
+   * - Descriptor index of a partition fault
+     - No scratchpad request carries its descriptor, so every partition
+       fault reports the oldest unretired descriptor of its context, taken
+       in the cycle the scratchpad registers the report. A DMA or vector
+       request outside the partition therefore names the oldest unretired
+       descriptor of the context, which can be older than the descriptor
+       that issued the request. A descriptor that retires between the
+       failed check and the report moves the index on. The descriptor
+       checks report every range outside the partition as MALFORMED, so
+       only a save is known to reach this path.
    * - Watchdog cover points
      - The five points of a watchdog fault with work in flight are waived.
        The cases expire the watchdog only on an event wait with nothing

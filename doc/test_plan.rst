@@ -762,10 +762,9 @@ fails it when the save or restore did not happen.
 Case                                Shows                                          Cover points
 =================================== ============================================== ===========================================
 ``fault_fetch_bus_errors``          SLVERR and DECERR on the descriptor fetch of   ``fault_slverr_x_fetching``,
-                                    two contexts, each on the first descriptor of  ``fault_decerr_x_fetching``, not counted
-                                    a doorbell after the ring drained, while a     while the case fails (known issues,
-                                    third context runs a GEMM                      "Descriptor index of fetch and save
-                                                                                   faults")
+                                    two contexts, each on the first descriptor of  ``fault_decerr_x_fetching``
+                                    a doorbell after the ring drained, while a
+                                    third context runs a GEMM
 ``fault_gated_fetch_open``          SLVERR and DECERR of a load whose burst waits  ``fault_slverr_x_fetching``,
                                     in the bucket together with the fetch of a     ``fault_decerr_x_fetching``
                                     later doorbell, both released by one write
@@ -797,8 +796,8 @@ Case                                Shows                                       
                                     512-byte pitch, whose words fall into the same bank)
                                     eight banks, and the scrub still completes
 ``fault_save_outside_partition``    ``SAVE_BASE`` of a low-priority context in the ``scn_spad_bank_chk.sv`` line 55 (a
-                                    partition of another context, preempted in     grant that fails its granule check),
-                                    mid-block. The save is a partition fault, and  not counted while the case fails
+                                    partition of another context, preempted in     grant that fails its granule check)
+                                    mid-block. The save is a partition fault, and
                                     the other context's GEMM output in that area
                                     is stored afterwards and matches the model
 =================================== ============================================== ===========================================

@@ -1029,9 +1029,7 @@ The cases added since that run for the missing points (test plan, section
 ``JOBS=4 scripts/run_tests.sh <cases>`` and then one by one with
 ``scripts/run_tests.sh --top <case>`` on the same build after their
 stimulus was retimed. Their ``coverage.dat`` files hit 14 of the 18 missing
-points. The four points still missing, and the two new cases that fail on
-the descriptor index of their fault syndrome, are listed in the
-known-issues list. The merged count over every case was not taken again.
+points. The points still missing are listed in the known-issues list. The merged count over every case was not taken again.
 
 The line and branch coverage of top-level cases was started once, on a
 machine shared with other top builds and layout runs, with the following
