@@ -129,9 +129,8 @@ not cleanly (see the known issues).
 
 This revision is not release 1.0. Of the release criteria, these are unmet
 (known issues): no unit layout is clean, the gate-level top-level case has
-no result, the whole design misses 2.5 ns before placement, the vector unit
-is past its cell and flop targets, and the descriptor index of fetch-error
-and save faults differs from the interface specification.
+no result, the whole design misses 2.5 ns before placement, and the vector
+unit is past its cell and flop targets.
 
 ## Measured results
 
