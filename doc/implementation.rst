@@ -884,6 +884,15 @@ load average of 10 to 35.
        this revision
    * - ``scn_host_if``
      - full, 30%, reset timed
+     - ended after 26 min at the start of detailed routing, to free the
+       machine for the checks of this revision. After global routing
+       47,211 instances, 5,099.0 um², 36.6% utilized, worst setup slack
+       328.8 ps and hold slack 0.1 ps over both corners, no antenna
+       violation
+     - ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_host_if`` on
+       this revision
+   * - ``scn_host_if``
+     - full, 30%, reset timed
      - ended after 13 min during global placement to free the machine for
        the checks of the merged tree, so no figure exists
      - ``BUILD=build/syn scripts/flow.sh pnr scn_host_if``

@@ -177,7 +177,8 @@ its features and no known data corruption or hang.
        its first iteration with 1,690). Its die is sized by its 6,837 pins,
        and its best figures are those after global routing (978.6 ps setup,
        0.5 ps hold, worst over both corners). The ``scn_host_if`` layout
-       was still running when this revision was recorded. Commands and
+       was ended at the start of detailed routing (328.8 ps setup and
+       0.1 ps hold after global routing). Commands and
        figures are in the implementation document, section 6.1.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
