@@ -54,3 +54,21 @@ report_checks -path_delay max -corner WC -to $endpoints -group_path_count 20 \
 report_checks -path_delay max -corner WC -to $endpoints -group_path_count 20 \
   -endpoint_path_count 1 -format short -digits 1
 puts "scn_worst_paths_end"
+
+# ----------------------------------------------------------------------------
+# Worst path into each unit of the top
+# ----------------------------------------------------------------------------
+if {[llength $reset_sync] > 0} {
+  set unit_ends [dict create]
+  foreach pin $register_ends {
+    dict lappend unit_ends [lindex [split [get_full_name $pin] /] 0] $pin
+  }
+  dict for {unit pins} $unit_ends {
+    set path [lindex [find_timing_paths -path_delay max -to $pins -group_path_count 1 -sort_by_slack] 0]
+    if {$path eq ""} {
+      continue
+    }
+    puts [format "scn_unit %-20s %10.1f  from %s" $unit [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]]]
+  }
+}
