@@ -983,8 +983,33 @@ synthesis -51.9 ps. The worst paths all lie inside the vector unit: the
 advance of the GELU stages of the old vector unit drives 922 pins from one
 buffer (1,631 ps on that net), which is the stall fanout that the changes
 of section 4.2 remove (the changed unit meets 2.5 ns alone, with 43.2 ps).
-No path between two units is among the 20 worst endpoints. The top has not
-been synthesized again with the changed vector unit.
+The 20 worst endpoints all lie on that net, so the report shows no other
+path. The worst path into each unit was then taken by the last section of
+``syn/timing.tcl`` in a second timing run of the same netlist, and is listed
+in the following table. The run stopped on a unit without a timed path
+(the reset synchronizer) before it reached ``u_spad`` and ``u_vector``, and
+the script now skips such a unit.
+
+==================== ========== ==============================================
+Endpoints in         Slack (ps) Start of the worst path
+==================== ========== ==============================================
+``u_cmd_proc``       607.7      ``u_cmd_proc/u_decode/u_geom/carry``
+``u_ctx_sched``      60.2       ``u_ctx_sched/deficit_q``
+``u_dma``            121.1      input ``m_axi_arready``
+``u_fault_ctr``      1,704.3    ``u_ctx_sched/sched_fault_busy_inc``
+``u_host_if``        1,147.2    ``u_host_if/u_axi.axi_reg_wr_addr``
+``u_mac_array``      907.3      ``u_quantizer/u_wb/skid_valid_q``
+``u_operand_stager`` 352.9      ``u_operand_stager/u_slots/pend_ptr_q``
+``u_quantizer``      592.9      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
+==================== ========== ==============================================
+
+Three of the worst paths cross a unit boundary (scheduler to fault unit,
+quantizer to array, vector unit to quantizer), and each meets 2.5 ns. The
+scheduler's ``deficit_q`` path has 60.2 ps here against 182.3 ps in its unit
+build, because its inputs come from flops of the other units rather than
+from ports with 750 ps of input delay. The top has not been synthesized
+again with the changed vector unit, and the paths into the scratchpad and
+the vector unit of this netlist were not listed.
 
 An earlier run, on the previous revision, stopped after 83 minutes in its
 first coarse pass because Yosys time stamps garbled the module names that
