@@ -1005,9 +1005,9 @@ Endpoints in         Slack (ps) Start of the worst path
 
 Three of the worst paths cross a unit boundary (scheduler to fault unit,
 quantizer to array, vector unit to quantizer), and each meets 2.5 ns. The
-scheduler's ``deficit_q`` path has 60.2 ps here against 182.3 ps in its unit
-build, because its inputs come from flops of the other units rather than
-from ports with 750 ps of input delay. The top has not been synthesized
+scheduler's ``deficit_q`` path, which lies inside the unit, has 60.2 ps here
+against 182.3 ps in its unit build. The two runs map the unit separately,
+and the difference was not analysed. The top has not been synthesized
 again with the changed vector unit, and the paths into the scratchpad and
 the vector unit of this netlist were not listed.
 
