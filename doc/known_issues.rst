@@ -42,7 +42,7 @@ its features and no known data corruption or hang.
        ``gemm_single_tile_store`` cases), and in the same run
        ``fault_fetch_bus_errors`` hits its two fetch points. One remains in
        ``dv/known_failing.txt``. The restore row shifted in the cycle of a
-       drain buffer push (``scn_mac_drain_chk.sv`` line 126) was not seen
+       drain buffer push (``scn_mac_drain_chk.sv`` line 124) was not seen
        in any restore, neither after high-priority tiles of 256 array
        cycles, which hide the restore, nor behind a GELU epilogue that
        stalls the drain. The merged count over every case was not taken
