@@ -138,17 +138,17 @@ The following results were measured with the make target named in each row.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
-| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,490 cycles) | `make test`, case `utilization_mxfp4_256` |
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,505 cycles) | `make test`, case `utilization_mxfp4_256` |
 | Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level; 0.41 points in the scheduler unit test | `scripts/run_tests.sh` (behind `make test`), case `share_weighted_1124` and unit test `ctx_sched` |
 | High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 104.2% (MXFP8) and 107.7% (MXFP4); with low-priority ATTN at most 502 cycles and 106.6% | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
-| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.4% and 95.4% | `make coverage` |
-| Cover points of the test plan over the top-level cases | every point hit or waived with a reason | 108 of 136 hit, 10 waived, 18 missed (known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.5% | `make coverage` |
+| Cover points of the test plan over the top-level cases | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 missed (known issues) | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
-| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,460 cycles/s before the PE groups, not measured on an idle machine since (known issues) | binary of `make test`, run alone |
+| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,770 cycles/s (2,400 cycles in 1.38 s), measured beside seven other cases, not alone on an idle machine | binary of `make test` |
 
 Every top-level case and the known failures are listed in
 [doc/test_plan.rst](doc/test_plan.rst) and
