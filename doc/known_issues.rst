@@ -198,19 +198,6 @@ its features and no known data corruption or hang.
        have zero delay. The top-level case runs in Verilator, which has no
        X, so it checks function only, and it reads the netlists rewritten
        as assignments by a script of the project.
-   * - Top-level simulation time
-     - The PE groups made the top build's simulation code per instance
-       again, because Verilator kept the argument of a function called in a
-       continuous assignment of ``scn_block_acc`` as a member of every PE.
-       Its text grew from 6.5 MB to 13.4 MB, and ``share_weighted_1124``
-       passed its 1,800 s wall-clock limit in the ``.ci/run`` of that tree
-       on a loaded machine. The significand is now formed outside the
-       function, the text is 8.3 MB, and ``mxfp4_square_64`` took 8.0 s and
-       ``utilization_mxfp4_256`` 154 s of CPU on the loaded machine (5 s and
-       74 s of wall time on an idle machine before the PE groups). The
-       speed on an idle machine and the CI time of this tree were not
-       measured, so the default ``TEST_TIMEOUT`` is raised to 3,600 s. The
-       README row on simulation speed is the figure before the PE groups.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
