@@ -94,16 +94,6 @@ its features and no known data corruption or hang.
        depth. Rows past ``m_valid`` in the last group of a ragged tile still
        take issue slots as padded items, which costs at most one cycle per
        kernel position.
-   * - Top-level cases of the last changes
-     - Every top-level case ran in the ``.ci/run`` of the merged tree before
-       its last two changes (the significand outside the function, and the
-       restore bound in a case of its own). All passed except
-       ``preempt_alternate_short_dr2`` with the restore bound (now
-       ``preempt_restore_cost_dr2``), ``reset_ctx_fetch_store`` and
-       ``share_weighted_1124`` (wall-clock limit, see "Top-level simulation
-       time"). After those changes, the ``block_acc`` and ``mac_array`` unit
-       tests and ``mxfp4_square_64``, ``fmt_nvfp4`` and
-       ``utilization_mxfp4_256`` were run and pass.
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep the
@@ -143,20 +133,18 @@ its features and no known data corruption or hang.
        192 pins, the scale byte of an MX tile row broadcast to the 32 MX
        converters of the tile reader (925 ps). The unit has not been placed
        and routed.
-   * - Synthesis and layout of the whole design
-     - ``make synth`` of the full design, with the PE as an abstract, spent
-       83 minutes in its first coarse pass on a loaded machine (45 of them
-       in ``SHARE``) and then stopped because Yosys time stamps (``-t``)
-       garbled the module names that the flow reads back. The configuration
-       now sets ``YOSYS_FLAGS`` itself, but the top has not been run again,
-       so its cells, flops and slack are unknown. That run took the unshared
-       PE as its abstract, and the abstract of the PE group
-       (``scripts/flow.sh macro scn_pe_group``) has not been cut. The
-       reduced-array fallback does not elaborate, because the vector unit
-       and the quantizer require 32 rows and lanes. The array alone is
-       about 11 million cells (128 groups of 85,577 cells,
-       ``scripts/flow.sh unit scn_pe_group``), which this machine cannot
-       lay out flat.
+   * - Whole design timing
+     - ``make synth`` wrote the netlist of the full design with the PE group
+       as an abstract (4,676,649 cells) and timed it at the slow corner. The
+       worst setup slack is -723.8 ps, on the GELU stage advance of the
+       vector unit before its changes, which drove 922 pins from one buffer
+       (implementation document, section 7.2). The changed vector unit
+       meets 2.5 ns alone, but the top was not synthesized again with it.
+       The timing is that of a netlist before placement, with an ideal
+       clock and the reset synchronizer not timed, because buffer trees are
+       built only after placement. The array alone is about 11 million
+       cells (128 groups of 85,577), which this machine cannot lay out
+       flat.
    * - Units past 40,000 cells in ``make pnr``
      - ``scn_cmd_proc`` (248,995 cells), ``scn_dma`` (251,995),
        ``scn_quantizer`` (325,350), ``scn_vector`` (2,318,744) and, even at
@@ -185,8 +173,11 @@ its features and no known data corruption or hang.
        against the port budgets of the microarchitecture document (section
        4.1). The scratchpad grant is combinational in the request cycle, so
        the path from a requester's flop through the bank arbitration to the
-       requester's ready logic is timed whole only in a build of the top,
-       which has not been laid out.
+       requester's ready logic is timed whole only in a build of the top.
+       The synthesized top lists the worst path into eight of its units,
+       three of which cross a unit boundary and meet 2.5 ns, but the paths
+       into the scratchpad and the vector unit were not listed
+       (implementation document, section 7.2).
    * - Gate-level simulation
      - ``make gls`` fails. The reset check from X passes for the netlists of
        eight units and fails for ``scn_mac_array`` and ``scn_vector``,
