@@ -47,15 +47,6 @@ its features and no known data corruption or hang.
        cycles, which hide the restore, nor behind a GELU epilogue that
        stalls the drain. The merged count over every case was not taken
        again.
-   * - Top-level line and branch coverage
-     - The one run of ``make coverage`` with 18 short top-level cases in
-       ``COVERAGE_CASES`` gave no top-level figures. The C++ compile of the
-       coverage build of the top spent 2 hours 14 minutes at ``-O1`` on the
-       output group of the per-instance constructors and was stopped, so
-       every case reported ``NOBUILD`` (verification document, section
-       10.3). The quantizer unit test of that run failed its vector
-       generation, because the run lacked the Python environment with
-       ml-dtypes.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before
        its interrupt rises, not in the cycle of the fault, so a state can

@@ -1031,45 +1031,43 @@ The cases added since that run for the missing points (test plan, section
 stimulus was retimed. Their ``coverage.dat`` files hit 14 of the 18 missing
 points. The points still missing are listed in the known-issues list. The merged count over every case was not taken again.
 
-The line and branch coverage of top-level cases was started once, on a
-machine shared with other top builds and layout runs, with the following
-command and ``SEED`` 1.
+The line and branch coverage of top-level cases was measured with the
+following command and ``SEED`` 1, with the reference model's Python
+environment on the path and the top compiled without optimization.
 
 .. code-block:: sh
 
+   TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
    COVERAGE_CASES="mxfp4_square_64 mxfp4_square_out_mxfp8 gemm_single_tile_store
      dma_unaligned_8k ring_wrap_doorbell fmt_special_elements conv_nvfp4_mixed_stride
      conv_depthwise_int8 attn_seq32_d64_mxfp8 vec_dwconv_mx_int8 vec_layernorm
      fault_isolation slverr_isolation fault_decerr_burst wdog_stuck_event
      reset_mid_traffic reset_ctx_tile_dma preempt_long_mxfp4" \
-     JOBS=4 make coverage
+     JOBS=6 make coverage
 
 The 18 cases run every opcode (NOP, DMA_LOAD, DMA_STORE, GEMM, CONV, ATTN
 and VECTOR), the window, malformed, SLVERR, DECERR and watchdog faults, saves
-and restores, a block reset and a context reset.
+and restores, a block reset and a context reset. The run took 8 min 4 s of
+wall time and 2.8 GB. Every unit test and all 18 cases passed, and the
+merged figures are listed in the following table beside those of the unit
+tests alone from the check run of the same tree. The branch count of the
+top build is larger, because Verilator counts the branches of the top's
+instances of a module where the unit tests build fewer of them.
 
-The run gave no top-level figures. Its unit tests ended with 19 passed,
-and the quantizer test failed its vector generation, because the shell of
-the run lacked the Python environment with ml-dtypes. The Verilator pass of
-the coverage build of the top took 144 s, and the C++ compile then held one
-output group (``Vtb_top_vm_classes_Slow_1.cpp``, the constructors of the
-per-instance array code with their line counters) at ``-O1`` for 2 hours
-14 minutes, after which that compile was stopped. Every case then reported
-``NOBUILD``, and the stage merged the unit counts alone, as the following
-table gives. The quantizer has no counts in that merge, so its lines and
-branches are missing from both figures.
-
-====================================== ================================ ==================
+====================================== ================================ ===========================
 Measure                                Figure                           Command
-====================================== ================================ ==================
-Lines of ``rtl/``, 19 unit tests       99.3% (6,505 of 6,552)           as above
-Branches of ``rtl/``, 19 unit tests    95.2% (8,837 of 9,286)           as above
-Cover points of the 18 cases           none, no case ran                as above
-====================================== ================================ ==================
+====================================== ================================ ===========================
+Lines of ``rtl/``, unit tests          99.3% (7,281 of 7,331)           ``make coverage``
+Branches of ``rtl/``, unit tests       95.5% (12,343 of 12,921)         ``make coverage``
+Lines, unit tests and the 18 cases     99.6% (7,300 of 7,331)           the command above
+Branches, unit tests and the 18 cases  96.6% (26,994 of 27,954)         the command above
+Cover points of the 18 cases           52 of 136 hit, 10 waived         the command above
+====================================== ================================ ===========================
 
-A later run with ``TOP_OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"``,
-which leaves the constructors unoptimized, and with that Python environment
-active, was not made.
+An earlier attempt of the same run at ``-O1`` did not build. The C++
+compile of the constructors of the per-instance code with their line
+counters (``Vtb_top_vm_classes_Slow_1.cpp``) ran for 2 hours 14 minutes and
+was stopped.
 
 11. Gate-level simulation
 =========================
