@@ -1051,8 +1051,8 @@ and restores, a block reset and a context reset. The run took 8 min 4 s of
 wall time and 2.8 GB. Every unit test and all 18 cases passed, and the
 merged figures are listed in the following table beside those of the unit
 tests alone from the check run of the same tree. The branch count of the
-top build is larger, because Verilator counts the branches of the top's
-instances of a module where the unit tests build fewer of them.
+run with the top build is about twice that of the unit tests alone, and
+the cause was not analysed.
 
 ====================================== ================================ ===========================
 Measure                                Figure                           Command
