@@ -146,6 +146,7 @@ The following results were measured with the make target named in each row.
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
 | Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.5% | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit tests and 18 top-level cases | 90% | 99.6% and 96.6% | `make coverage` with `COVERAGE_CASES` (verification document, section 10.3) |
 | Cover points of the test plan over the top-level cases | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 missed (known issues) | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,770 cycles/s (2,400 cycles in 1.38 s), measured beside seven other cases, not alone on an idle machine | binary of `make test` |
