@@ -124,6 +124,14 @@ its features and no known data corruption or hang.
        192 pins, the scale byte of an MX tile row broadcast to the 32 MX
        converters of the tile reader (925 ps). The unit has not been placed
        and routed.
+   * - Hold before clock tree synthesis
+     - Every unit build meets setup at 2.5 ns at the slow corner, but its
+       hold slack at the fast corner before clock tree synthesis lies
+       between -13 and -52 ps (implementation document, section 4), on
+       flop-to-flop and flop-to-macro paths without logic under an ideal
+       clock with 50 ps of uncertainty. Hold is repaired after clock tree
+       synthesis, and the one routed unit, ``scn_ctx_sched``, still ends
+       at -2.4 ps at the fast corner.
    * - Whole design timing
      - ``make synth`` wrote the netlist of the full design with the PE group
        as an abstract (4,676,649 cells) and timed it at the slow corner. The
