@@ -540,9 +540,16 @@ proofs. It took 1,524 seconds (25.4 minutes) and ended with 146 passed and
 beside lint (12.6), elaboration (10.8), formal (12.5, four proofs) and
 mutants (12.3).
 
-One run of ``.ci/run`` was made on a clean clone of the merged tree of
-this revision, on a machine shared with other builds at a load average of
-20 to 38. It took 5,388 seconds and ended with 153 passed and 22 failed.
+The last run of ``.ci/run`` was made on a clean clone of this revision
+with an empty ``HOME``, on a machine at a load average of about 10 with a
+synthesis run beside it. It took 899 seconds (15.0 minutes, lint 7.8,
+elaboration 7.2, formal 4.5, test 9.6 and mutants 5.3 minutes, partly side
+by side) and ended with 168 passed and 0 failed, with the drain buffer
+cover point listed as known failing and M038 waived.
+
+An earlier run of ``.ci/run`` was made on a clean clone of the merged tree
+of the previous revision, on a machine shared with other builds at a load
+average of 20 to 38. It took 5,388 seconds and ended with 153 passed and 22 failed.
 The failures and what followed them are listed in the following table.
 
 =============================== ===========================================================
