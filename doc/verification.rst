@@ -541,8 +541,8 @@ beside lint (12.6), elaboration (10.8), formal (12.5, four proofs) and
 mutants (12.3).
 
 The last run of ``.ci/run`` was made on a clean clone of this revision
-with an empty ``HOME``, on a machine at a load average of about 10 with a
-synthesis run beside it. It took 899 seconds (15.0 minutes, lint 7.8,
+with an empty ``HOME``, with no other run on the machine. It took 838
+seconds (14.0 minutes, lint 7.8,
 elaboration 7.2, formal 4.5, test 9.6 and mutants 5.3 minutes, partly side
 by side) and ended with 168 passed and 0 failed, with the drain buffer
 cover point listed as known failing and M038 waived.
