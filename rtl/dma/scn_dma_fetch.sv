@@ -43,6 +43,7 @@ module scn_dma_fetch
   logic           [NumCtx-1:0][  MemAddrW-1:0] fetch_addr_q;
   logic           [NumCtx-1:0][BeatCountW-1:0] fetch_left_q;
   logic           [NumCtx-1:0][BeatCountW-1:0] fetch_beats_q;
+  logic           [NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx_q;
   logic           [NumCtx-1:0]                 fetch_done;
 
   assign cmd_dma_fetch_ready = intake_enable & ~fetch_in_valid_q;
@@ -126,11 +127,16 @@ module scn_dma_fetch
       end
     end
 
+    // The ring base is 64-byte aligned and a ring holds at most 4096
+    // descriptors, so the ring index of the next descriptor is the difference
+    // of address bits 17:6, taken modulo 4096.
     always_ff @(posedge clk) begin
       if (fetch_valid_q[c] & ~fetch_checked_q[c]) begin
         fetch_window_ok_q[c] <= |fetch_hit;
         fetch_beats_q[c]     <= (7'(fetch_left_q[c]) < page_beats) ? fetch_left_q[c] :
                                                                      BeatCountW'(page_beats);
+        fetch_desc_idx_q[c]  <= fetch_addr_q[c][BeatOffW+:RingIdxW] -
+                                host_all_ctx_cfg[c].ring_base[BeatOffW+:RingIdxW];
       end
     end
   end
@@ -148,18 +154,10 @@ module scn_dma_fetch
     end
   end
 
-  // Ring index of the next descriptor to fetch
-  // The ring base is 64-byte aligned and a ring holds at most 4096 descriptors,
-  // so the index is the difference of address bits 17:6, taken modulo 4096.
-  always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
-      fetch_desc_idx[c] = fetch_addr_q[c][BeatOffW+:RingIdxW] -
-                          host_all_ctx_cfg[c].ring_base[BeatOffW+:RingIdxW];
-    end
-  end
 
   assign fetch_window_ok = fetch_window_ok_q;
   assign fetch_addr      = fetch_addr_q;
   assign fetch_beats     = fetch_beats_q;
+  assign fetch_desc_idx  = fetch_desc_idx_q;
 
 endmodule
