@@ -345,7 +345,10 @@ at a load near 20). The four-bank run took 4 min 10 s and 0.8 GB.
 priority view of each context registered, and one bus error register
 (8 ``fakeram7_64x256``, 45,315 um², 9 min 41 s and 1.6 GB on a machine at a
 load near 13). Two earlier runs missed, by 105.3 ps with the tag caps read
-from the port and by 20.3 ps with only the caps registered.
+from the port and by 20.3 ps with only the caps registered. The ring index
+of a descriptor fetch, which the fault report now carries, was added after
+this run and has not been synthesized. It is registered in the window check
+stage, so it adds no path from a port.
 
 (4) With the prescale delay lines in RAM (20 ``fakeram7_64x256``, 73,178
 um², 9 min 25 s and 1.9 GB on a machine at a load near 20). Before that
