@@ -95,3 +95,12 @@ export CORE_UTILIZATION    ?= 30
 export PLACE_DENSITY       ?= 0.60
 export PLACE_PINS_ARGS     ?= -min_distance 1 -min_distance_in_tracks
 export SKIP_LAST_GASP      ?= 1
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired after clock tree synthesis and global routing to 25 ps
+# above zero, because detailed routing moves hold paths by a few picoseconds
+# after the last repair (a routed unit once ended at -2.4 ps at the fast
+# corner with no margin).
+export HOLD_SLACK_MARGIN   ?= 25
