@@ -99,6 +99,19 @@ against the port delays. Before this change the false path applied to every
 build, and the unit layouts started before it (``scn_ctx_sched`` and the
 first ``scn_fault_ctr`` run) did not time the reset.
 
+In a unit build the port delays refer to the clock at the clock pin of one
+flop of the unit (``-reference_pin``), because at the top the flops on the
+other side of a port hang on the same clock tree. Under the ideal clock of
+synthesis and placement that pin has no latency, so the budgets above apply
+unchanged. After clock tree synthesis the outside flops take the unit's
+insertion delay instead of an ideal edge at the clock port. Without the
+reference, the first ``scn_mac_drain`` layout of this revision met a clock
+tree of 309 to 741 ps of latency, and every registered input missed hold by
+up to 566 ps at the slow corner, which the hold repair could not mend within
+its buffer limit. With the reference the worst hold slack of the same
+placement and tree was -39.4 ps before repair. The top keeps the plain
+delays at its own ports.
+
 A combinational path from an input to an output of a unit is left 950 ps
 by these budgets. At the top level the same path continues into the logic
 of both neighbouring units, so it is treated as failing when it misses the

@@ -458,6 +458,7 @@ module scn_dma
   logic       [NumDmaJobs-1:0] job_words_busy;
   logic                        read_bytes_valid;
   logic       [      CtxW-1:0] read_bytes_ctx;
+  logic       [ByteCountW-1:0] read_bytes;
   logic                        wr_fault_valid;
   scn_fault_t                  wr_fault;
   logic                        wr_fault_ready;
@@ -485,6 +486,7 @@ module scn_dma
       .dma_cmd_fetch        (dma_cmd_fetch),
       .read_bytes_valid     (read_bytes_valid),
       .read_bytes_ctx       (read_bytes_ctx),
+      .read_bytes           (read_bytes),
       .fault_pending        (rd_fault_pending),
       .fault_valid          (rd_fault_valid),
       .fault                (rd_fault),
@@ -541,7 +543,7 @@ module scn_dma
 
   assign dma_fault_read_bytes_valid = read_bytes_valid;
   assign dma_fault_read_bytes_ctx   = read_bytes_ctx;
-  assign dma_fault_read_bytes       = ByteCountW'(BeatBytes);
+  assign dma_fault_read_bytes       = read_bytes;
 
   // --------------------------------------------------------------------------
   // Bus error report

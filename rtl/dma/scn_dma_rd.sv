@@ -26,6 +26,7 @@ module scn_dma_rd
     output scn_fetch_rsp_t                   dma_cmd_fetch,
     output logic                             read_bytes_valid,
     output logic           [       CtxW-1:0] read_bytes_ctx,
+    output logic           [ ByteCountW-1:0] read_bytes,
     output logic                             fault_pending,
     output logic                             fault_valid,
     output scn_fault_t                       fault,
@@ -381,6 +382,7 @@ module scn_dma_rd
       dma_cmd_fetch.error <= beat_error | error_q[tag];
       dma_cmd_fetch.data  <= beat.data;
       read_bytes_ctx      <= entry.ctx;
+      read_bytes          <= ByteCountW'(hi_byte - lo_byte);
     end
   end
 

@@ -168,6 +168,8 @@ module tb_dma;
   int wr_out_low_max;
   longint unsigned ar_bytes_ctx[NumCtx];
   longint unsigned rd_beats_ctx[NumCtx];
+  longint unsigned load_bytes_ctx[NumCtx];
+  longint unsigned fetch_beats_ctx[NumCtx];
   longint unsigned wr_bytes_model_ctx[NumCtx];
   int stream_ctx[int];
 
@@ -645,6 +647,10 @@ module tb_dma;
              "done for faulted job ctx %0d desc %0d", dma_cmd_done.ctx, dma_cmd_done.desc_idx));
       end
       check_job(jobs[key].cmd);
+      if (!jobs[key].cmd.store) begin
+        load_bytes_ctx[dma_cmd_done.ctx] += longint'(jobs[key].cmd.row_bytes) *
+            jobs[key].cmd.rows * jobs[key].cmd.planes;
+      end
       jobs[key].done = 1;
       jobs_open--;
       dones++;
@@ -692,6 +698,7 @@ module tb_dma;
         if (dma_cmd_fetch.data[k*8+:8] !== mem_read(a + k)) fail($sformatf("fetch data at %h", a));
       end
       fetch_beats_seen++;
+      fetch_beats_ctx[c]++;
     end
   end
 
@@ -758,7 +765,9 @@ module tb_dma;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dma_fault_read_bytes_valid) begin
-        if (dma_fault_read_bytes != 7'd64) fail("read byte count not 64");
+        if (dma_fault_read_bytes == 7'd0 || dma_fault_read_bytes > 7'd64) begin
+          fail("read byte count outside 1 to 64");
+        end
         rd_bytes_ctr[dma_fault_read_bytes_ctx] += dma_fault_read_bytes;
       end
       if (dma_fault_write_bytes_valid) begin
@@ -884,7 +893,18 @@ module tb_dma;
       if (!jobs[k].done && !jobs[k].expect_fault && !ctx_faulted[k/65536]) fail("job never done");
     end
     for (int c = 0; c < NumCtx; c++) begin
-      if (rd_bytes_ctr[c] != rd_beats_ctx[c] * 64) fail($sformatf("read byte counter ctx %0d", c));
+      // A context counts the bytes that its loads and fetches use. A context
+      // with a faulting job loses the rest of its bursts, so only the beat
+      // bound holds there.
+      bit partial;
+      partial = ctx_faulted[c];
+      foreach (jobs[k]) if (k / 65536 == c && jobs[k].expect_fault) partial = 1;
+      if (partial) begin
+        if (rd_bytes_ctr[c] > rd_beats_ctx[c] * 64) fail($sformatf("read byte counter ctx %0d", c));
+      end else if (rd_bytes_ctr[c] != load_bytes_ctx[c] + fetch_beats_ctx[c] * 64) begin
+        fail($sformatf("read byte counter ctx %0d: %0d, expected %0d loaded and %0d fetch beats", c,
+                       rd_bytes_ctr[c], load_bytes_ctx[c], fetch_beats_ctx[c]));
+      end
       if (wr_bytes_ctr[c] != wr_bytes_model_ctx[c])
         fail($sformatf("write byte counter ctx %0d", c));
     end
@@ -1237,6 +1257,8 @@ module tb_dma;
     for (int c = 0; c < NumCtx; c++) begin
       rd_bytes_ctr[c] = 0;
       rd_beats_ctx[c] = 0;
+      load_bytes_ctx[c] = 0;
+      fetch_beats_ctx[c] = 0;
       wr_bytes_ctr[c] = 0;
       wr_bytes_model_ctx[c] = 0;
     end
