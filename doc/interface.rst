@@ -985,26 +985,99 @@ FAULTED.
 
 The array is granted one tile at a time. A ready high-priority context wins
 over low-priority ones. Within a priority level, contexts share array cycles
-by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. Each
-tile is charged its array cycles (section 6.8) exactly once, when it enters
-the stager, and a tile that is dropped before it starts is credited back. The
-credit of a context is the quanta it has received less the cycles charged. The
-context that holds the turn is granted another tile only while its credit is
-above zero, so the tiles of one turn exceed the credit at its start by less
-than one tile. A context whose tile costs more than its quantum therefore
-takes one tile per turn and passes a turn only when its debt has reached a
-whole quantum. Cycles in which a tile waits in the stager to start (for its
-restore, the shadow chain or its operands) and stream bubbles are not charged,
-so the shares follow the cycles in which tiles stream. A context that runs out
-of work loses its remaining credit and keeps its debt. After ``rst_n`` the
-first turn of each level goes to its lowest-numbered backlogged context with a
-full quantum, also when the work is offered in the first cycle after reset.
+by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles, and the
+scheduler is work-conserving: the turn never waits for a context that has no
+tile to offer while another context of its level has one. Each tile is
+charged its array cycles (section 6.8) exactly once, when it enters the
+stager, and a tile that is dropped before it starts is credited back. The
+credit of a context is the quanta it has received less the cycles charged.
+Cycles in which a tile waits in the stager to start (for its restore, the
+shadow chain or its operands) and stream bubbles are not charged, so the
+shares follow the cycles in which tiles stream.
+
+The scheduler decides from three conditions of each context, given in the
+following table. A context is eligible while it is enabled, not stopped by a
+fault and not being cleared by a context reset, and every condition requires
+it.
+
+=========== ===================================================================
+Condition   Holds in a cycle in which the eligible context
+=========== ===================================================================
+ready       has a tile presented by the command processor
+            (``cmd_sched_tile_ready``): its running GEMM, CONV or ATTN job
+            has a tile left, no tile of it is granted and not yet committed
+            or dropped, and no PV tile of it waits for its P tile
+with work   has a job in its compute queue or runs a GEMM, CONV or ATTN job
+            (``cmd_sched_work``)
+active      is ready, or has a tile granted and not yet committed or
+            dropped, or has work and had a tile committed or dropped in this
+            cycle or in one of the four cycles before it
+=========== ===================================================================
+
+Each level has at most one context that holds its turn. The holder is
+granted a tile in a cycle in which it is ready, its credit is above zero,
+its level wins, the stager's slot is free and no granted tile is on its way
+to the slot. The tiles of one turn therefore exceed the credit at its start
+by less than one tile. The holder keeps the turn while it is active, belongs
+to the level and has credit above zero. The scheduler sees the credit of the
+current cycle and the activity and level of the cycle before. At the end of
+the cycle in which it sees one of the three fail, the turn passes to the next
+active context of the level in round-robin order after the holder, which
+holds the turn from the next cycle and can be granted in it. A holder whose
+activity ends in cycle ``t`` thus hands on the turn at the end of ``t + 1``,
+and the new holder's grant can be issued in ``t + 2`` (``sched_cmd_grant_valid``
+high in ``t + 3``).
+
+A context adds its quantum to its credit when it receives the turn, limited
+to two quanta, so a turn starts with ``min(credit + quantum, 2 × quantum)``.
+A holder whose turn ends while it has work keeps its credit, and the kept
+credit counts toward its next turn. A context that is neither active nor
+with work loses any credit above zero in the cycle after the scheduler sees
+it so, and keeps its debt. When no other context of the level is active, a
+holder that is not active but has work and credit keeps the turn and is
+granted again, with no new quantum, when it is ready, unless another context
+of the level becomes active first. A holder without work or credit in that
+case leaves the level without a holder until a context becomes active. The turn moves on by
+one context per cycle while the contexts that receive it have no credit.
+When no active context of the level has credit, the scheduler adds quanta to
+all of them at once, as many whole rounds as leave each without credit, in
+place of those rounds. A context whose tile costs more than its quantum
+therefore takes one tile per turn and passes a turn only when its debt has
+reached a whole quantum. After ``rst_n`` every credit is zero, and the first
+turn of each level goes to its lowest-numbered active context with a full
+quantum, also when the work is offered in the first cycle after reset.
+
+The scheduler is idle in a cycle in which the stager's slot is free
+(``stg_sched_slot_free`` high and ``stg_sched_pending_valid`` low) and no
+granted tile is on its way to it. A context may be granted when it is ready
+and either it is high-priority and at the high level or no high-priority
+context at the high level is active. The following table gives the bounds
+that follow from these rules at the shipped eight contexts.
+
+================================================== ==========
+Bound                                              Value
+================================================== ==========
+Cycles after a commit or drop in which a context   4
+with work stays active without being ready
+Credit at the start of a turn                      2 quanta
+                                                   at most
+Idle scheduler cycles while some context may be    32
+granted, from the first of them to the cycle of
+``sched_cmd_grant_valid``, at most
+Turns that each other context of the level starts  1
+while a context stays ready, at most
+================================================== ==========
+
+A context that stays ready therefore waits at most one turn of every other
+context of its level while its level wins, and a turn lasts at most two quanta and one tile of
+charged cycles. The formal proof states the wait in cycles for its sizes
+(verification document, section 8.2).
 
 The array is assigned to a context while its tile streams or, with no tile
 streaming, while its tile waits in the stager to start. A high-priority
 context that has been assigned the array for ``HP_BUDGET`` cycles in the
-current window of ``HP_WINDOW`` cycles competes at the low level until the
-next window starts, so a backlogged low-priority context always receives array
+current window of ``HP_WINDOW`` cycles competes at the low level, with its
+credit, until the next window starts, so a backlogged low-priority context always receives array
 cycles. A context's partial accumulators are saved to its 4 KiB save area at
 ``SAVE_BASE`` when another context takes the array in the middle of an output
 block, and restored when it resumes. The save area must not overlap any tensor
@@ -1047,11 +1120,10 @@ Term   Meaning                                                  Value
 ====== ======================================================== ========
 
 The grant is late when the incoming context receives the turn only after
-the slot frees, for example after it passed a turn because its debt had
-reached a whole quantum. The holder then starts a new turn and may keep it
-with credit left while its next tile is not yet ready, because a context
-counts as having work for four cycles after each commit. The turn passes
-only when that ends. ``B`` and ``F`` are counted over the cycles from
+the slot frees, for example when the holder stays active for the four cycles
+after its commit and then has no tile ready. With the incoming context ready
+when the slot frees, ``D`` is at most the idle bound of the table above.
+``B`` and ``F`` are counted over the cycles from
 the outgoing tile's first wavefront to the incoming tile's first wavefront.
 A cycle in which both restore lanes wait counts once. Fetch beats have no
 ready, so a landing beat always takes the descriptor RAM from the tile path.
