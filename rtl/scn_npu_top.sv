@@ -160,6 +160,7 @@ module scn_npu_top
   logic           [     NumCtx-1:0]                   dma_sched_wait;
 
   logic           [     NumCtx-1:0]                   cmd_sched_tile_ready;
+  logic           [     NumCtx-1:0]                   cmd_sched_work;
   logic                                               sched_cmd_grant_valid;
   logic           [       CtxW-1:0]                   sched_cmd_grant_ctx;
   logic           [     NumCtx-1:0]                   cmd_sched_wd_count;
@@ -314,6 +315,7 @@ module scn_npu_top
       .dma_cmd_done_valid      (dma_cmd_done_valid),
       .dma_cmd_done            (dma_cmd_done),
       .cmd_sched_tile_ready    (cmd_sched_tile_ready),
+      .cmd_sched_work          (cmd_sched_work),
       .sched_cmd_grant_valid   (sched_cmd_grant_valid),
       .sched_cmd_grant_ctx     (sched_cmd_grant_ctx),
       .cmd_sched_wd_count      (cmd_sched_wd_count),
@@ -353,6 +355,7 @@ module scn_npu_top
       .fault_all_stop         (fault_all_stop),
       .fault_all_clear        (fault_all_clear),
       .cmd_sched_tile_ready   (cmd_sched_tile_ready),
+      .cmd_sched_work         (cmd_sched_work),
       .sched_cmd_grant_valid  (sched_cmd_grant_valid),
       .sched_cmd_grant_ctx    (sched_cmd_grant_ctx),
       .cmd_sched_wd_count     (cmd_sched_wd_count),

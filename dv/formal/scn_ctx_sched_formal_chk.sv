@@ -6,9 +6,9 @@
 module scn_ctx_sched_formal_chk
   import scn_pkg::*;
 #(
-    // Seven full turns of weight 15 plus one tile and the stager round trip
-    // each, at the default QUANTUM of 256
-    parameter int unsigned WAIT_BOUND = (NumCtx - 1) * (15 * 256 + 2 * TileCyclesMax + 64),
+    // Seven turns of two quanta at weight 15 plus one tile and the stager
+    // round trip each, at the default QUANTUM of 256
+    parameter int unsigned WAIT_BOUND = (NumCtx - 1) * (2 * 15 * 256 + 2 * TileCyclesMax + 64),
     parameter int unsigned WaitW      = 20
 ) (
     input logic                      clk,
@@ -76,7 +76,7 @@ module scn_ctx_sched_formal_chk
   // The credit ceiling holds while weights, priorities and QUANTUM have not
   // changed since reset, because a turn keeps the quantum it started with,
   // and while nothing has been stopped, cleared or cancelled, because a
-  // cancel credits a tile back to a context that may not hold the turn.
+  // cancel credits a tile back on top of a new turn's quanta.
   localparam int unsigned DeficitW = WeightW + 20;
 
   logic                      settled_q;
@@ -110,23 +110,19 @@ module scn_ctx_sched_formal_chk
   for (genvar c = 0; c < NumCtx; c++) begin : g_inv
     logic signed [DeficitW-1:0] credit;
     logic signed [DeficitW-1:0] quantum;
-    logic                       holder;
 
-    assign credit = $signed(scn_ctx_sched.g_deficit[c].credit);
+    assign credit  = $signed(scn_ctx_sched.credit_q[c]);
     assign quantum = $signed(DeficitW'(scn_ctx_sched.quantum_q[c]));
-    assign holder = (scn_ctx_sched.u_low_level.turn_valid_q &&
-                     (scn_ctx_sched.u_low_level.turn_ctx_q == CtxW'(c))) ||
-        (scn_ctx_sched.u_high_level.turn_valid_q &&
-         (scn_ctx_sched.u_high_level.turn_ctx_q == CtxW'(c)));
 
     a_credit_top :
     assert property (@(posedge clk) disable iff (!rst_n)
-        checked && !config_changed_q && !config_change |-> credit <= (holder ? quantum : 0))
-    else $error("%m: credit above the quantum, or credit outside a turn");
+        checked && !config_changed_q && !config_change |-> credit <= 2 * quantum)
+    else $error("%m: credit above two quanta");
 
     a_credit_floor :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        checked |-> credit >= -$signed(DeficitW'(2 * TileCyclesMax)))
+    assert property (@(posedge clk) disable iff (!rst_n) checked |-> credit >= -$signed(
+        DeficitW'(2 * TileCyclesMax)
+    ))
     else $error("%m: debt beyond two tiles");
 
     a_reserve :

@@ -37,6 +37,7 @@ module scn_cmd_ctx
     input  logic               [RingIdxW-1:0] dma_ctx_done_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                              ctx_sched_tile_ready,
+    output logic                              ctx_sched_work,
     output scn_cmd_run_t                      ctx_tile_run,
     input  logic                              sched_ctx_grant,
     input  logic                              stg_ctx_commit,
@@ -598,6 +599,7 @@ module scn_cmd_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_sched_tile_ready <= 1'b0;
+      ctx_sched_work       <= 1'b0;
       ctx_host_done_irq    <= 1'b0;
       ctx_sched_progress   <= 1'b0;
       ctx_sched_wd_count   <= 1'b0;
@@ -606,6 +608,8 @@ module scn_cmd_ctx
       ctx_fault_event_idx  <= '0;
     end else begin
       ctx_sched_tile_ready <= tile_ready_d;
+      ctx_sched_work <= ((run_valid_next && !run_vector_next) || comp_head_valid) && !ctx_stop
+                        && !clear;
       ctx_host_done_irq <= retire && slot_hdr_q[retire_slot].irq && !clear;
       ctx_sched_progress <= (|done_set || advance) && !clear;
       ctx_sched_wd_count <= work_outstanding && !ctx_stop && !clear && !(event_block && in_flight);

@@ -37,6 +37,7 @@ module scn_cmd_proc
 
     // Scheduler
     output logic [     NumCtx-1:0]               cmd_sched_tile_ready,
+    output logic [     NumCtx-1:0]               cmd_sched_work,
     input  logic                                 sched_cmd_grant_valid,
     input  logic [       CtxW-1:0]               sched_cmd_grant_ctx,
     output logic [     NumCtx-1:0]               cmd_sched_wd_count,
@@ -384,6 +385,7 @@ module scn_cmd_proc
         .dma_ctx_done_valid     (dma_ctx_done_valid[c]),
         .dma_ctx_done_idx       (dma_cmd_done.desc_idx),
         .ctx_sched_tile_ready   (cmd_sched_tile_ready[c]),
+        .ctx_sched_work         (cmd_sched_work[c]),
         .ctx_tile_run           (ctx_tile_run[c]),
         .sched_ctx_grant        (sched_ctx_grant[c]),
         .stg_ctx_commit         (stg_ctx_commit[c]),

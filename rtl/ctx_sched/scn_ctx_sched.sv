@@ -19,6 +19,7 @@ module scn_ctx_sched
 
     // Command processor
     input  logic [     NumCtx-1:0]               cmd_sched_tile_ready,
+    input  logic [     NumCtx-1:0]               cmd_sched_work,
     output logic                                 sched_cmd_grant_valid,
     output logic [       CtxW-1:0]               sched_cmd_grant_ctx,
     input  logic [     NumCtx-1:0]               cmd_sched_wd_count,
@@ -51,7 +52,7 @@ module scn_ctx_sched
 );
 
   localparam int unsigned QuantumW = WeightW + 16;
-  localparam int unsigned DeficitW = QuantumW + 4;
+  localparam int unsigned CreditW = QuantumW + 4;
   localparam int unsigned HoldW = $clog2(EMPTY_HOLD + 1);
   localparam int unsigned ReserveW = TileCyclesW + 1;
 
@@ -59,7 +60,9 @@ module scn_ctx_sched
   // Context status
   // ----------------------------------------------------------------------------
 
+  logic [NumCtx-1:0] ctx_eligible;
   logic [NumCtx-1:0] ctx_ready;
+  logic [NumCtx-1:0] ctx_work;
   logic [NumCtx-1:0] ctx_charge;
   logic [NumCtx-1:0] ctx_turn_wait;
   logic [NumCtx-1:0] ctx_uncommitted;
@@ -72,20 +75,20 @@ module scn_ctx_sched
 
   always_comb begin
     for (int c = 0; c < int'(NumCtx); c++) begin
-      ctx_ready[c] = cmd_sched_tile_ready[c] & host_all_ctx_cfg[c].enable & ~fault_all_stop[c] &
-          ~fault_all_clear[c];
+      ctx_eligible[c] = host_all_ctx_cfg[c].enable & ~fault_all_stop[c] & ~fault_all_clear[c];
+      ctx_ready[c] = cmd_sched_tile_ready[c] & ctx_eligible[c];
+      ctx_work[c] = cmd_sched_work[c] & ctx_eligible[c];
       ctx_charge[c] = stg_sched_owner_valid && (stg_sched_owner_ctx == CtxW'(c));
       ctx_turn_wait[c] = ctx_ready[c] & ~ctx_charge[c];
       ctx_uncommitted[c] = (outstanding_q && (grant_ctx_q == CtxW'(c))) ||
           (stg_sched_pending_valid && (stg_sched_pending_ctx == CtxW'(c)));
-      ctx_backlog[c] = (ctx_ready[c] | ctx_uncommitted[c] | ctx_hold[c]) &
-          host_all_ctx_cfg[c].enable & ~fault_all_stop[c] & ~fault_all_clear[c];
+      ctx_backlog[c] = (ctx_ready[c] | ctx_uncommitted[c] | ctx_hold[c]) & ctx_eligible[c];
     end
   end
 
   // The command processor raises tile_ready again a few cycles after a
-  // commit or cancel. The context counts as backlogged meanwhile, so it does
-  // not lose its turn and credit in that gap.
+  // commit or cancel. A context with work stays active meanwhile, so it does
+  // not lose its turn in that gap.
   for (genvar c = 0; c < NumCtx; c++) begin : g_hold
     logic [HoldW-1:0] hold_q;
     logic             restart;
@@ -105,7 +108,7 @@ module scn_ctx_sched
       end
     end
 
-    assign ctx_hold[c] = restart | (hold_q != '0);
+    assign ctx_hold[c] = (restart | (hold_q != '0)) & ctx_work[c];
   end
 
   // ----------------------------------------------------------------------------
@@ -131,16 +134,19 @@ module scn_ctx_sched
   // not fit 2.5 ns behind the input delay. The grant itself still uses the
   // current readiness and level.
   logic [NumCtx-1:0] backlog_q;
+  logic [NumCtx-1:0] work_q;
   logic [NumCtx-1:0] in_high_q;
   logic [NumCtx-1:0] clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       backlog_q <= '0;
+      work_q    <= '0;
       in_high_q <= '0;
       clear_q   <= '0;
     end else begin
       backlog_q <= ctx_backlog;
+      work_q    <= ctx_work;
       in_high_q <= ctx_in_high;
       clear_q   <= fault_all_clear;
     end
@@ -156,13 +162,11 @@ module scn_ctx_sched
   logic                              high_turn_valid;
   logic [  CtxW-1:0]                 high_turn_ctx;
   logic [NumCtx-1:0]                 high_turn_start;
-  logic [NumCtx-1:0]                 high_turn_forfeit;
   logic [NumCtx-1:0]                 high_skip_ctx;
   logic [ SkipW-1:0]                 high_skip_shift;
   logic                              low_turn_valid;
   logic [  CtxW-1:0]                 low_turn_ctx;
   logic [NumCtx-1:0]                 low_turn_start;
-  logic [NumCtx-1:0]                 low_turn_forfeit;
   logic [NumCtx-1:0]                 low_skip_ctx;
   logic [ SkipW-1:0]                 low_skip_shift;
   logic [NumCtx-1:0][SkipShiftMax:0] ctx_skip_safe;
@@ -176,13 +180,13 @@ module scn_ctx_sched
       .turn_enable    (quantum_valid_q),
       .level_member   (in_high_q),
       .ctx_backlog    (backlog_q),
+      .ctx_work       (work_q),
       .ctx_deficit_pos(ctx_deficit_pos),
       .ctx_skip_safe  (ctx_skip_safe),
       .ctx_clear      (clear_q),
       .turn_valid     (high_turn_valid),
       .turn_ctx       (high_turn_ctx),
       .turn_start     (high_turn_start),
-      .turn_forfeit   (high_turn_forfeit),
       .skip_ctx       (high_skip_ctx),
       .skip_shift     (high_skip_shift)
   );
@@ -195,13 +199,13 @@ module scn_ctx_sched
       .turn_enable    (quantum_valid_q),
       .level_member   (~in_high_q),
       .ctx_backlog    (backlog_q),
+      .ctx_work       (work_q),
       .ctx_deficit_pos(ctx_deficit_pos),
       .ctx_skip_safe  (ctx_skip_safe),
       .ctx_clear      (clear_q),
       .turn_valid     (low_turn_valid),
       .turn_ctx       (low_turn_ctx),
       .turn_start     (low_turn_start),
-      .turn_forfeit   (low_turn_forfeit),
       .skip_ctx       (low_skip_ctx),
       .skip_shift     (low_skip_shift)
   );
@@ -220,6 +224,7 @@ module scn_ctx_sched
   logic [NumCtx-1:0]                  ctx_pay;
   logic [NumCtx-1:0]                  ctx_sent;
   logic [NumCtx-1:0]                  ctx_dropped;
+  logic [NumCtx-1:0][   ReserveW-1:0] refund;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
     logic [ReserveW-1:0] after_pay;
@@ -232,12 +237,14 @@ module scn_ctx_sched
 
     // The dropped tile is the newest, so its unpaid part is what is left of
     // its own cycles
+    assign refund[c] = (after_pay > ReserveW'(sent_cycles_q[c])) ?
+        ReserveW'(sent_cycles_q[c]) : after_pay;
+
     always_comb begin
       if (ctx_sent[c]) begin
         reserve_d = after_pay + ReserveW'(cmd_sched_tile_cycles);
       end else if (ctx_dropped[c]) begin
-        reserve_d = (after_pay > ReserveW'(sent_cycles_q[c])) ?
-            after_pay - ReserveW'(sent_cycles_q[c]) : '0;
+        reserve_d = after_pay - refund[c];
       end else begin
         reserve_d = after_pay;
       end
@@ -263,15 +270,17 @@ module scn_ctx_sched
   end
 
   // ----------------------------------------------------------------------------
-  // Deficits
+  // Credits
   // ----------------------------------------------------------------------------
 
   // The quantum is weight x QUANTUM array cycles, where a weight or QUANTUM
-  // of 0 counts as 1. It is registered so the deficit stage holds only its
-  // own adder, and no turn starts before the first quantum is loaded. Turns
-  // and grants use the credit, which is the deficit less the reserved cycles.
+  // of 0 counts as 1. It is registered so the credit stage holds only its
+  // own adder, and no turn starts before the first quantum is loaded. The
+  // credit is kept as its own register, so grants and turns read it without
+  // a subtract.
   logic [NumCtx-1:0][QuantumW-1:0] quantum_q;
-  logic [NumCtx-1:0][DeficitW-1:0] deficit_q;
+  logic [NumCtx-1:0][ CreditW-1:0] credit_q;
+  logic [NumCtx-1:0]               ctx_holder;
   logic [      15:0]               quantum_unit;
 
   assign quantum_unit = (host_all_glb_cfg.quantum == '0) ? 16'd1 : host_all_glb_cfg.quantum;
@@ -284,20 +293,31 @@ module scn_ctx_sched
     end
   end
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_deficit
-    localparam int unsigned SkipSumW = DeficitW + SkipShiftMax;
+  always_comb begin
+    ctx_holder = '0;
+    if (high_turn_valid) begin
+      ctx_holder[high_turn_ctx] = 1'b1;
+    end
+    if (low_turn_valid) begin
+      ctx_holder[low_turn_ctx] = 1'b1;
+    end
+  end
 
-    logic [ WeightW-1:0] weight;
-    logic [DeficitW-1:0] addend;
-    logic [DeficitW-1:0] base;
-    logic [DeficitW-1:0] credit;
-    logic [DeficitW-1:0] owed;
-    logic [DeficitW-1:0] debt;
-    logic [DeficitW-1:0] skip_credit;
-    logic [   SkipW-1:0] shift;
-    logic                start;
-    logic                forfeit;
-    logic                skip;
+  for (genvar c = 0; c < NumCtx; c++) begin : g_credit
+    localparam int unsigned SkipSumW = CreditW + SkipShiftMax;
+
+    logic [WeightW-1:0] weight;
+    logic [CreditW-1:0] quantum;
+    logic [CreditW-1:0] charge;
+    logic [CreditW-1:0] turn_add;
+    logic [CreditW-1:0] base;
+    logic [CreditW-1:0] skip_credit;
+    logic [  SkipW-1:0] shift;
+    logic               start;
+    logic               skip;
+    logic               above_quantum;
+    logic               clip;
+    logic               drop;
 
     assign weight = (host_all_ctx_cfg[c].weight == '0) ? WeightW'(1) : host_all_ctx_cfg[c].weight;
 
@@ -309,50 +329,52 @@ module scn_ctx_sched
       end
     end
 
-    assign credit = deficit_q[c] - DeficitW'(reserve_q[c]);
-    assign owed   = DeficitW'(reserve_q[c]) - deficit_q[c];
+    assign quantum = CreditW'(quantum_q[c]);
 
     // Round skip: 2^k quanta still leave the credit at or below zero
-    assign debt   = credit[DeficitW-1] ? owed : '0;
-
     for (genvar k = 0; k <= SkipShiftMax; k++) begin : g_safe
-      assign ctx_skip_safe[c][k] = (SkipSumW'(quantum_q[c]) << k) <= SkipSumW'(debt);
+      logic [SkipSumW-1:0] sum;
+
+      assign sum = {{SkipShiftMax{credit_q[c][CreditW-1]}}, credit_q[c]} +
+          (SkipSumW'(quantum_q[c]) << k);
+      assign ctx_skip_safe[c][k] = sum[SkipSumW-1] || (sum == '0);
+    end
+
+    // Tile costs and refunds come from registered inputs
+    always_comb begin
+      if (ctx_sent[c]) begin
+        charge = -CreditW'(cmd_sched_tile_cycles);
+      end else if (ctx_dropped[c]) begin
+        charge = CreditW'(refund[c]);
+      end else begin
+        charge = '0;
+      end
     end
 
     assign skip = high_skip_ctx[c] | low_skip_ctx[c];
     assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;
-    assign skip_credit = DeficitW'(quantum_q[c]) << shift;
-
+    assign skip_credit = quantum << shift;
     assign start = high_turn_start[c] | low_turn_start[c];
-    assign forfeit = (high_turn_forfeit[c] | low_turn_forfeit[c]) & ctx_deficit_pos[c];
+    assign turn_add = start ? quantum : (skip ? skip_credit : '0);
 
-    always_comb begin
-      case ({
-        start, skip, ctx_pay[c]
-      })
-        3'b100:  addend = DeficitW'(quantum_q[c]);
-        3'b101:  addend = DeficitW'(quantum_q[c]) - DeficitW'(1);
-        3'b010:  addend = skip_credit;
-        3'b011:  addend = skip_credit - DeficitW'(1);
-        3'b001:  addend = '1;
-        default: addend = '0;
-      endcase
-    end
-
-    // A forfeit drops the credit but keeps the reserved cycles owed
-    assign base = forfeit ? DeficitW'(reserve_q[c]) : deficit_q[c];
+    // A context off the turn keeps at most one quantum, so a turn starts
+    // with at most two. Without work and activity it keeps only its debt.
+    assign above_quantum = !credit_q[c][CreditW-1] && (credit_q[c] > quantum);
+    assign clip = !ctx_holder[c] && above_quantum;
+    assign drop = !backlog_q[c] && !work_q[c] && ctx_deficit_pos[c];
+    assign base = clip ? quantum : credit_q[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        deficit_q[c] <= '0;
-      end else if (fault_all_clear[c]) begin
-        deficit_q[c] <= '0;
+        credit_q[c] <= '0;
+      end else if (fault_all_clear[c] || drop) begin
+        credit_q[c] <= '0;
       end else begin
-        deficit_q[c] <= base + addend;
+        credit_q[c] <= base + charge + turn_add;
       end
     end
 
-    assign ctx_deficit_pos[c] = !credit[DeficitW-1] && (credit != '0);
+    assign ctx_deficit_pos[c] = !credit_q[c][CreditW-1] && (credit_q[c] != '0);
   end
 
   // ----------------------------------------------------------------------------

@@ -37,8 +37,15 @@ module scn_ctx_sched_chk
     input logic       [     NumCtx-1:0]                low_turn_start,
     input logic       [     NumCtx-1:0]                high_skip_ctx,
     input logic       [     NumCtx-1:0]                low_skip_ctx,
-    input logic       [     NumCtx-1:0]                ctx_deficit_pos
+    input logic       [     NumCtx-1:0]                ctx_deficit_pos,
+    input logic       [     NumCtx-1:0]                ctx_backlog,
+    input logic       [     NumCtx-1:0]                ctx_holder,
+    input logic       [     NumCtx-1:0][ WeightW+19:0] credit_q,
+    input logic       [     NumCtx-1:0][ WeightW+15:0] quantum_q
 );
+
+  localparam int unsigned IdleBound = 32;
+  localparam int unsigned IdleW = 6;
 
   // ----------------------------------------------------------------------------
   // Grants
@@ -124,6 +131,61 @@ module scn_ctx_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         high_skip_ctx[c] || low_skip_ctx[c] |-> !ctx_deficit_pos[c])
     else $error("%m: round skip while a context had credit");
+  end
+
+  // ----------------------------------------------------------------------------
+  // Work conservation
+  // ----------------------------------------------------------------------------
+
+  // While the stager slot is empty and some context may be granted, a grant
+  // follows within the bound of the interface specification
+  logic             high_active;
+  logic             may_grant;
+  logic             sched_idle;
+  logic [IdleW-1:0] idle_run_q;
+
+  assign high_active = |(ctx_backlog & ctx_in_high);
+  assign may_grant   = |(ctx_ready & (high_active ? ctx_in_high : '1));
+  assign sched_idle  = stg_sched_slot_free && !stg_sched_pending_valid && !outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_run_q <= '0;
+    end else if (sched_idle && may_grant && !grant_fire) begin
+      idle_run_q <= (idle_run_q == '1) ? idle_run_q : idle_run_q + IdleW'(1);
+    end else begin
+      idle_run_q <= '0;
+    end
+  end
+
+  a_idle_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_idle && may_grant |-> 32'(idle_run_q) < IdleBound)
+  else $error("%m: scheduler idle past its bound while a context could be granted");
+
+  // A context off the turn keeps at most one quantum from the second cycle
+  // after it hands on the turn. A refund lifts it for one cycle.
+  for (genvar c = 0; c < NumCtx; c++) begin : g_kept
+    logic holder_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        holder_q <= 1'b0;
+      end else begin
+        holder_q <= ctx_holder[c];
+      end
+    end
+
+    a_kept_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ctx_holder[c] && !holder_q && !stg_all_cancel_valid && !$past(
+        stg_all_cancel_valid
+    ) |-> $signed(
+        credit_q[c]
+    ) <= $signed(
+        {4'd0, quantum_q[c]}
+    ))
+    else $error("%m: credit off the turn above one quantum");
   end
 
   // ----------------------------------------------------------------------------
@@ -253,5 +315,9 @@ bind scn_ctx_sched scn_ctx_sched_chk u_scn_ctx_sched_chk (
     .low_turn_start         (low_turn_start),
     .high_skip_ctx          (high_skip_ctx),
     .low_skip_ctx           (low_skip_ctx),
-    .ctx_deficit_pos        (ctx_deficit_pos)
+    .ctx_deficit_pos        (ctx_deficit_pos),
+    .ctx_backlog            (ctx_backlog),
+    .ctx_holder             (ctx_holder),
+    .credit_q               (credit_q),
+    .quantum_q              (quantum_q)
 );

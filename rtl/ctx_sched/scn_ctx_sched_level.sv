@@ -14,13 +14,13 @@ module scn_ctx_sched_level
     input  logic                                turn_enable,
     input  logic [NumCtx-1:0]                   level_member,
     input  logic [NumCtx-1:0]                   ctx_backlog,
+    input  logic [NumCtx-1:0]                   ctx_work,
     input  logic [NumCtx-1:0]                   ctx_deficit_pos,
     input  logic [NumCtx-1:0][SKIP_SHIFT_MAX:0] ctx_skip_safe,
     input  logic [NumCtx-1:0]                   ctx_clear,
     output logic                                turn_valid,
     output logic [  CtxW-1:0]                   turn_ctx,
     output logic [NumCtx-1:0]                   turn_start,
-    output logic [NumCtx-1:0]                   turn_forfeit,
     output logic [NumCtx-1:0]                   skip_ctx,
     output logic [ SkipW-1:0]                   skip_shift
 );
@@ -28,28 +28,33 @@ module scn_ctx_sched_level
   logic            turn_valid_q;
   logic [CtxW-1:0] turn_ctx_q;
   logic            keep;
-  logic            empty;
+  logic            stay;
 
   // ----------------------------------------------------------------------------
   // Current turn
   // ----------------------------------------------------------------------------
 
-  // The holder keeps the array while it has work at this level and credit
-  // left. A holder that runs out of work drops its remaining credit.
+  // The holder keeps the turn while it is active at this level with credit
+  // left
   assign keep = turn_valid_q & level_member[turn_ctx_q] & ctx_backlog[turn_ctx_q] &
       ctx_deficit_pos[turn_ctx_q] & ~ctx_clear[turn_ctx_q];
-  assign empty = turn_valid_q & ~ctx_backlog[turn_ctx_q];
 
   // ----------------------------------------------------------------------------
   // Candidates
   // ----------------------------------------------------------------------------
 
-  // Every backlogged member takes part in a round, also one whose tile is
+  // Every active member takes part in a round, also one whose tile is
   // still waiting in the stager, because skipping it would cost it the
   // round's credit
   logic [NumCtx-1:0] candidate;
 
   assign candidate = level_member & ctx_backlog & ~ctx_clear & {NumCtx{turn_enable}};
+
+  // An inactive holder with work and credit waits for its next tile only
+  // while nobody else at this level could use the array
+  assign stay = turn_valid_q & level_member[turn_ctx_q] & ~ctx_backlog[turn_ctx_q] &
+      ctx_work[turn_ctx_q] & ctx_deficit_pos[turn_ctx_q] & ~ctx_clear[turn_ctx_q] &
+      (candidate == '0);
 
   // ----------------------------------------------------------------------------
   // Round skip
@@ -109,7 +114,7 @@ module scn_ctx_sched_level
 
   assign next_valid = |candidate;
   assign next_ctx   = turn_ctx_q + CtxW'(1) + next_offset;
-  assign rotate     = !keep && !skip;
+  assign rotate     = !keep && !skip && !stay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,13 +133,9 @@ module scn_ctx_sched_level
   // ----------------------------------------------------------------------------
 
   always_comb begin
-    turn_start   = '0;
-    turn_forfeit = '0;
+    turn_start = '0;
     if (rotate && next_valid) begin
       turn_start[next_ctx] = 1'b1;
-    end
-    if (!keep && empty) begin
-      turn_forfeit[turn_ctx_q] = 1'b1;
     end
   end
 

@@ -21,6 +21,7 @@ module tb_ctx_sched #(
   localparam int HighStartLimit = TileMax + RestoreMax + 16;
   localparam int BoundarySlack = 3;
   localparam int Infinite = -1;
+  localparam int IdleBound = 32;
 
   typedef enum int {
     WD_OFF,
@@ -31,36 +32,37 @@ module tb_ctx_sched #(
   // DUT
   // ----------------------------------------------------------------------------
 
-  logic                      clk;
-  logic                      rst_n;
-  scn_ctx_cfg_t [NumCtx-1:0] ctx_cfg;
-  scn_glb_cfg_t              glb_cfg;
-  logic         [NumCtx-1:0] stop;
-  logic         [NumCtx-1:0] clear;
-  logic         [NumCtx-1:0] tile_ready;
-  logic                      grant_valid;
-  logic         [  CtxW-1:0] grant_ctx;
-  logic         [NumCtx-1:0] wd_count;
-  logic         [NumCtx-1:0] progress;
-  logic         [NumCtx-1:0][RingIdxW-1:0] retire_idx;
-  logic                      cost_valid;
-  logic         [  CtxW-1:0] cost_ctx;
-  logic    [TileCyclesW-1:0] cost_cycles;
-  logic         [NumCtx-1:0] dma_wait;
-  logic                      slot_free;
-  logic                      pending_valid;
-  logic         [  CtxW-1:0] pending_ctx;
-  logic                      owner_valid;
-  logic         [  CtxW-1:0] owner_ctx;
-  logic                      commit_valid;
-  logic         [  CtxW-1:0] commit_ctx;
-  logic                      cancel_valid;
-  logic         [  CtxW-1:0] cancel_ctx;
-  logic                      sched_cancel;
-  logic                      fault_valid;
-  scn_fault_t                fault;
-  logic         [NumCtx-1:0] busy_inc;
-  logic         [NumCtx-1:0] stall_inc;
+  logic                                         clk;
+  logic                                         rst_n;
+  scn_ctx_cfg_t [     NumCtx-1:0]               ctx_cfg;
+  scn_glb_cfg_t                                 glb_cfg;
+  logic         [     NumCtx-1:0]               stop;
+  logic         [     NumCtx-1:0]               clear;
+  logic         [     NumCtx-1:0]               tile_ready;
+  logic         [     NumCtx-1:0]               work;
+  logic                                         grant_valid;
+  logic         [       CtxW-1:0]               grant_ctx;
+  logic         [     NumCtx-1:0]               wd_count;
+  logic         [     NumCtx-1:0]               progress;
+  logic         [     NumCtx-1:0][RingIdxW-1:0] retire_idx;
+  logic                                         cost_valid;
+  logic         [       CtxW-1:0]               cost_ctx;
+  logic         [TileCyclesW-1:0]               cost_cycles;
+  logic         [     NumCtx-1:0]               dma_wait;
+  logic                                         slot_free;
+  logic                                         pending_valid;
+  logic         [       CtxW-1:0]               pending_ctx;
+  logic                                         owner_valid;
+  logic         [       CtxW-1:0]               owner_ctx;
+  logic                                         commit_valid;
+  logic         [       CtxW-1:0]               commit_ctx;
+  logic                                         cancel_valid;
+  logic         [       CtxW-1:0]               cancel_ctx;
+  logic                                         sched_cancel;
+  logic                                         fault_valid;
+  scn_fault_t                                   fault;
+  logic         [     NumCtx-1:0]               busy_inc;
+  logic         [     NumCtx-1:0]               stall_inc;
 
   scn_ctx_sched u_dut (
       .clk                    (clk),
@@ -70,6 +72,7 @@ module tb_ctx_sched #(
       .fault_all_stop         (stop),
       .fault_all_clear        (clear),
       .cmd_sched_tile_ready   (tile_ready),
+      .cmd_sched_work         (work),
       .sched_cmd_grant_valid  (grant_valid),
       .sched_cmd_grant_ctx    (grant_ctx),
       .cmd_sched_wd_count     (wd_count),
@@ -113,6 +116,7 @@ module tb_ctx_sched #(
   bit stop_req[NumCtx];
   bit clear_req[NumCtx];
   bit dma_wait_req[NumCtx];
+  bit withhold[NumCtx];
 
   // Stager and array
   bit deliver_pending;
@@ -190,6 +194,12 @@ module tb_ctx_sched #(
   int first_turn_last;
   int first_turn_checked;
 
+  // Runs of consecutive grants to one context, for the kept-credit case
+  bit grant_runs_on;
+  int grant_run_ctx[$];
+  int grant_run_len[$];
+  int commit_cycle_of[NumCtx];
+
   // Turns of the short-quantum case, counted in tiles of the other context
   int short_run_other;
   int short_run_other_longest;
@@ -261,6 +271,7 @@ module tb_ctx_sched #(
     seen_owner_valid = 0;
     seen_pending_valid = 0;
     tile_ready <= '0;
+    work <= '0;
     progress <= '0;
     pending_valid <= 1'b0;
     cost_valid <= 1'b0;
@@ -282,6 +293,7 @@ module tb_ctx_sched #(
           next_ready[c] = cmd_enable[c] && tiles_left[c] != 0 && !stop_req[c];
         end
         tile_ready <= next_ready;
+        work       <= next_work_of();
         slot_free  <= 1'b1;
         record_next(1'b0, '0, 1'b0, '0);
       end
@@ -321,6 +333,14 @@ module tb_ctx_sched #(
         fail($sformatf("ctx %0d granted while a high-level context was ready", c));
       end
       check_first_turn(c);
+      if (grant_runs_on) begin
+        if (grant_run_ctx.size() != 0 && grant_run_ctx[$] == c) begin
+          grant_run_len[$] = grant_run_len[$] + 1;
+        end else begin
+          grant_run_ctx.push_back(c);
+          grant_run_len.push_back(1);
+        end
+      end
       uncommitted[c] = 1;
       deliver_pending = 1;
       deliver_ctx = c;
@@ -339,8 +359,13 @@ module tb_ctx_sched #(
       c = int'(fault.ctx);
       if (fault.cause != FAULT_WATCHDOG || fault.unit != UNIT_SCHED) fail("fault fields");
       if (fault.desc_idx != retire_idx[c] || fault.addr != '0) begin
-        fail($sformatf("ctx %0d watchdog syndrome index %0d address %0h, expected %0d and 0", c,
-                       fault.desc_idx, fault.addr, retire_idx[c]));
+        fail($sformatf(
+             "ctx %0d watchdog syndrome index %0d address %0h, expected %0d and 0",
+             c,
+             fault.desc_idx,
+             fault.addr,
+             retire_idx[c]
+             ));
       end
       faults[c]++;
       fault_cycle[c] = cycle;
@@ -409,7 +434,8 @@ module tb_ctx_sched #(
       next_commit_ctx = CtxW'(c);
       uncommitted[c] = 0;
       if (tiles_left[c] > 0) tiles_left[c]--;
-      ready_delay[c]   = $urandom_range(1, 3);
+      commit_cycle_of[c] = cycle;
+      ready_delay[c] = $urandom_range(1, 3);
       next_progress[c] = 1;
       commits[c]++;
       if (run_check) begin
@@ -469,7 +495,7 @@ module tb_ctx_sched #(
     for (int c = 0; c < NumCtx; c++) begin
       if (ready_delay[c] > 0) ready_delay[c]--;
       next_ready[c] = cmd_enable[c] && tiles_left[c] != 0 && !uncommitted[c] &&
-          ready_delay[c] == 0 && !stop_req[c];
+          ready_delay[c] == 0 && !stop_req[c] && !withhold[c];
     end
 
     // Start latency of the first high-priority tile after idle
@@ -483,6 +509,7 @@ module tb_ctx_sched #(
 
     // Drive
     tile_ready <= next_ready;
+    work <= next_work_of();
     progress <= next_progress;
     pending_valid <= next_pending_valid;
     pending_ctx <= next_pending_ctx;
@@ -506,6 +533,13 @@ module tb_ctx_sched #(
       clear_req[c] = 0;
     end
   endtask
+
+  // A context has work while it has tiles left, ready or not
+  function automatic logic [NumCtx-1:0] next_work_of();
+    logic [NumCtx-1:0] w;
+    for (int c = 0; c < NumCtx; c++) w[c] = cmd_enable[c] && tiles_left[c] != 0 && !stop_req[c];
+    return w;
+  endfunction
 
   // What the DUT sees in the next cycle, for the checks one cycle later
   task automatic record_next(input logic owner_v, input logic [CtxW-1:0] owner_c,
@@ -589,8 +623,11 @@ module tb_ctx_sched #(
     end
     if ((high - low) / 720720 > rule_worst) rule_worst = (high - low) / 720720;
     if (high - low > 64'(rule_bound) * 720720) begin
-      fail($sformatf("service per weight unit apart by %0d cycles, rule bound %0d",
-                     (high - low) / 720720, rule_bound));
+      fail($sformatf(
+           "service per weight unit apart by %0d cycles, rule bound %0d",
+           (high - low) / 720720,
+           rule_bound
+           ));
     end
   endtask
 
@@ -610,13 +647,21 @@ module tb_ctx_sched #(
     end else if (c != first_turn_ctx) begin
       quantum = longint'(weight_of(first_turn_ctx)) * longint'(glb_cfg.quantum);
       if (first_turn_cost < quantum && tiles_left[first_turn_ctx] != 0) begin
-        fail($sformatf("first turn of ctx %0d ended after %0d of %0d cycles", first_turn_ctx,
-                       first_turn_cost, quantum));
+        fail($sformatf(
+             "first turn of ctx %0d ended after %0d of %0d cycles",
+             first_turn_ctx,
+             first_turn_cost,
+             quantum
+             ));
       end
       if (!ctx_cfg[first_turn_ctx].high_prio && !ctx_cfg[c].high_prio &&
           first_turn_cost - longint'(first_turn_last) >= quantum) begin
-        fail($sformatf("first turn of ctx %0d took a tile after %0d of %0d cycles", first_turn_ctx,
-                       first_turn_cost - longint'(first_turn_last), quantum));
+        fail($sformatf(
+             "first turn of ctx %0d took a tile after %0d of %0d cycles",
+             first_turn_ctx,
+             first_turn_cost - longint'(first_turn_last),
+             quantum
+             ));
       end
       first_turn_open = 0;
       first_turn_checked++;
@@ -642,7 +687,7 @@ module tb_ctx_sched #(
     reset_request = 1;
     while (rst_n) @(posedge clk);
     first_turn_open = 1;
-    first_turn_ctx = -1;
+    first_turn_ctx  = -1;
     first_turn_cost = 0;
     first_turn_last = 0;
     while (!rst_n) @(posedge clk);
@@ -661,7 +706,8 @@ module tb_ctx_sched #(
       configure_ctx(3, 1'b1, 1'b0, 4, Infinite, 64, 128);
       shape = "per-context tile lengths";
     end else begin
-      for (int c = 0; c < 4; c++) configure_ctx(c, 1'b1, 1'b0, 1 << (c == 0 ? 0 : c - 1), Infinite, 8, 256);
+      for (int c = 0; c < 4; c++)
+      configure_ctx(c, 1'b1, 1'b0, 1 << (c == 0 ? 0 : c - 1), Infinite, 8, 256);
       shape = "tiles of 8 to 256 cycles";
     end
     do_reset();
@@ -712,7 +758,149 @@ module tb_ctx_sched #(
       wd_mode[c] = WD_OFF;
       stop_req[c] = 0;
       dma_wait_req[c] = 0;
+      withhold[c] = 0;
     end
+  endtask
+
+  // Grants in a turn that starts with the given credit, for tiles of one
+  // length: the holder is granted while its credit is above zero
+  function automatic int turn_grants(input int credit, input int length);
+    return (credit <= 0) ? 0 : (credit + length - 1) / length;
+  endfunction
+
+  // Two low-priority contexts of weights 2 and 1 with 64-cycle tiles. The
+  // testbench withholds the ready of ctx 0 in some of its turns while it
+  // keeps work, and once takes its work away. The expected grant runs come
+  // from the credit rule of the interface specification, applied here.
+  task automatic kept_credit_run();
+    localparam int Length = 64;
+    int q0;
+    int q1;
+    int c0;
+    int c1;
+    int expect_ctx [$];
+    int expect_len [$];
+    int idle_worst;
+    int base;
+    q0 = 2 * Quantum;
+    q1 = Quantum;
+    all_idle();
+    glb_cfg.quantum = 16'(Quantum);
+    configure_ctx(0, 1'b1, 1'b0, 2, Infinite, Length, Length);
+    configure_ctx(1, 1'b1, 1'b0, 1, Infinite, Length, Length);
+    do_reset();
+    // The first turn is cut on purpose here
+    first_turn_open = 0;
+    clear_stats();
+    grant_run_ctx.delete();
+    grant_run_len.delete();
+    grant_runs_on = 1;
+    idle_worst = 0;
+
+    // Turn of ctx 0 cut after three tiles by a missing ready, then ctx 1
+    // takes the array while ctx 0 keeps its credit
+    c0 = q0;
+    c1 = 0;
+    while (grants[0] < 3) @(posedge clk);
+    withhold[0] = 1;
+    c0 -= 3 * Length;
+    expect_ctx.push_back(0);
+    expect_len.push_back(3);
+    while (commits[0] < 3) @(posedge clk);
+    base = grants[1];
+    while (grants[1] == base) @(posedge clk);
+    // The slot frees with the commit, so the grant to ctx 1 is the end of
+    // an idle run that started then
+    if (cycle - commit_cycle_of[0] > idle_worst) idle_worst = cycle - commit_cycle_of[0];
+    withhold[0] = 0;
+    c1 = c1 + q1;
+    expect_ctx.push_back(1);
+    expect_len.push_back(turn_grants(c1, Length));
+    c1 -= turn_grants(c1, Length) * Length;
+
+    // Second turn of ctx 0 starts with the kept credit plus a quantum, at
+    // most two quanta, and is cut after one tile. The credit above one
+    // quantum is cut off when the turn passes.
+    c0   = (c0 + q0 > 2 * q0) ? 2 * q0 : c0 + q0;
+    base = grants[0];
+    while (grants[0] == base) @(posedge clk);
+    withhold[0] = 1;
+    c0 -= Length;
+    if (c0 > q0) c0 = q0;
+    expect_ctx.push_back(0);
+    expect_len.push_back(1);
+    base = commits[0];
+    while (commits[0] == base) @(posedge clk);
+    base = grants[1];
+    while (grants[1] == base) @(posedge clk);
+    if (cycle - commit_cycle_of[0] > idle_worst) idle_worst = cycle - commit_cycle_of[0];
+    withhold[0] = 0;
+    c1 = ((c1 > q1) ? q1 : c1) + q1;
+    expect_ctx.push_back(1);
+    expect_len.push_back(turn_grants(c1, Length));
+    c1 -= turn_grants(c1, Length) * Length;
+
+    // Full turn of ctx 0, then one of ctx 1
+    c0 = (c0 + q0 > 2 * q0) ? 2 * q0 : c0 + q0;
+    expect_ctx.push_back(0);
+    expect_len.push_back(turn_grants(c0, Length));
+    c0 -= turn_grants(c0, Length) * Length;
+    c1 = ((c1 > q1) ? q1 : c1) + q1;
+    expect_ctx.push_back(1);
+    expect_len.push_back(turn_grants(c1, Length));
+    c1 -= turn_grants(c1, Length) * Length;
+    while (grant_run_ctx.size() < 6) @(posedge clk);
+
+    // Ctx 0 runs out of work after two tiles of its next turn and loses the
+    // rest of its credit
+    tiles_left[0] = 2;
+    c0 = (c0 + q0 > 2 * q0) ? 2 * q0 : c0 + q0;
+    c0 -= 2 * Length;
+    if (c0 > 0) c0 = 0;
+    expect_ctx.push_back(0);
+    expect_len.push_back(2);
+    while (grant_run_ctx.size() < 8) @(posedge clk);
+    // Work returns while ctx 1 holds the turn
+    if (tiles_left[0] != 0) fail("kept credit: ctx 0 did not run out of work");
+    tiles_left[0] = Infinite;
+    c1 = ((c1 > q1) ? q1 : c1) + q1;
+    expect_ctx.push_back(1);
+    expect_len.push_back(turn_grants(c1, Length));
+    c1 -= turn_grants(c1, Length) * Length;
+    c0 = (c0 + q0 > 2 * q0) ? 2 * q0 : c0 + q0;
+    expect_ctx.push_back(0);
+    expect_len.push_back(turn_grants(c0, Length));
+    while (grant_run_ctx.size() < 10) @(posedge clk);
+    grant_runs_on = 0;
+
+    begin
+      string runs;
+      runs = "";
+      for (int i = 0; i < grant_run_len.size(); i++) begin
+        runs = {runs, $sformatf(" %0d:%0d", grant_run_ctx[i], grant_run_len[i])};
+      end
+      $display("kept credit: grant runs (ctx:tiles)%s, idle at most %0d cycles", runs, idle_worst);
+    end
+    for (int i = 0; i < expect_len.size(); i++) begin
+      if (grant_run_ctx[i] != expect_ctx[i] || grant_run_len[i] != expect_len[i]) begin
+        fail($sformatf(
+             "kept credit: turn %0d went to ctx %0d for %0d tiles, expected ctx %0d for %0d",
+             i,
+             grant_run_ctx[i],
+             grant_run_len[i],
+             expect_ctx[i],
+             expect_len[i]
+             ));
+      end
+    end
+    if (idle_worst > IdleBound) begin
+      fail($sformatf(
+           "kept credit: turn passed %0d cycles after the slot freed, bound %0d",
+           idle_worst,
+           IdleBound
+           ));
+    end
+    if (cancels != 0) fail("kept credit: cancel with no high-priority context");
   endtask
 
   // ----------------------------------------------------------------------------
@@ -732,6 +920,7 @@ module tb_ctx_sched #(
     first_turn_open = 0;
     first_turn_checked = 0;
     run_check = 0;
+    grant_runs_on = 0;
     worst_deviation = 0.0;
     ctx_cfg = '0;
     glb_cfg = '0;
@@ -758,6 +947,9 @@ module tb_ctx_sched #(
       fair_run(16, 700000, 1'b0);
       fair_run(1, 700000, 1'b1);
       if (first_turn_checked != 5) fail("first turn not checked after every reset");
+
+      // Turn passes from a holder without a ready tile, which keeps its credit
+      kept_credit_run();
 
       // Reset in mid-traffic, work offered in the first cycle after it
       glb_cfg.quantum = 16'(Quantum);
@@ -844,7 +1036,8 @@ module tb_ctx_sched #(
       if (faults[6] != 1) fail("watchdog fault repeated");
       if (faults[7] != 0) fail("starved low-weight context faulted");
       if (commits[7] == 0) fail("low-weight context never ran");
-      $display("watchdog: weight-1 context waited up to %0d cycles without a fault", longest_gap[7]);
+      $display("watchdog: weight-1 context waited up to %0d cycles without a fault",
+               longest_gap[7]);
       if (longest_gap[7] < 2000) fail("watchdog case did not starve the context past its limit");
 
       // Clear, then DMA wait pauses the count and progress restarts it
@@ -856,7 +1049,7 @@ module tb_ctx_sched #(
       if (faults[6] != 1) fail("watchdog counted during a DMA wait");
       dma_wait_req[6] = 0;
       // A new retire index, so the second syndrome must not repeat the first
-      retire_idx[6] = retire_idx[6] ^ RingIdxW'($urandom_range(4095, 1));
+      retire_idx[6]   = retire_idx[6] ^ RingIdxW'($urandom_range(4095, 1));
       repeat (1400) @(posedge clk);
       if (faults[6] != 1) fail("watchdog fired early after clear");
       repeat (120) @(posedge clk);
@@ -892,25 +1085,32 @@ module tb_ctx_sched #(
       run_check = 1;
       repeat (20000) @(posedge clk);
       run_check = 0;
-      $display("short quantum: %0d and %0d tiles, longest runs %0d and %0d", commits[0], commits[1],
-               run_longest[0], run_longest[1]);
+      $display("short quantum: %0d and %0d tiles, longest runs %0d and %0d", commits[0],
+               commits[1], run_longest[0], run_longest[1]);
       if (commits[0] == 0 || commits[1] == 0) fail("short quantum: a context ran no tile");
       if (run_longest[0] > 1) begin
-        fail($sformatf("short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
-                       run_longest[0]));
+        fail($sformatf(
+             "short quantum: ctx 0 ran %0d tiles of 128 cycles in a row on a quantum of 120",
+             run_longest[0]
+             ));
       end
       // Each round adds 120 cycles to ctx 0 against its 128-cycle tile, so
       // it passes one round in 16 and never two in a row. Ctx 1 takes four
       // 8-cycle tiles per turn, so it runs at most eight tiles in a row.
       if (short_run_other_longest > 8) begin
-        fail($sformatf("short quantum: ctx 0 passed whole rounds, ctx 1 ran %0d tiles in a row",
-                       short_run_other_longest));
+        fail($sformatf(
+             "short quantum: ctx 0 passed whole rounds, ctx 1 ran %0d tiles in a row",
+             short_run_other_longest
+             ));
       end
       // Service per weight unit within two tiles of ctx 0 over the run
       if ((commits[0] * 128) * 4 < (commits[1] * 8) * 15 - 2 * 15 * 128 ||
           (commits[0] * 128) * 4 > (commits[1] * 8) * 15 + 2 * 15 * 128) begin
-        fail($sformatf("short quantum: ctx 0 ran %0d cycles against %0d of ctx 1 at weights 15:4",
-                       commits[0] * 128, commits[1] * 8));
+        fail($sformatf(
+             "short quantum: ctx 0 ran %0d cycles against %0d of ctx 1 at weights 15:4",
+             commits[0] * 128,
+             commits[1] * 8
+             ));
       end
       // The first turns after this reset are checked too
       if (first_turn_checked != 1) fail("short quantum: first turn not checked");
