@@ -1028,24 +1028,26 @@ activity ends in cycle ``t`` thus hands on the turn at the end of ``t + 1``,
 and the new holder's grant can be issued in ``t + 2`` (``sched_cmd_grant_valid``
 high in ``t + 3``).
 
-A context adds its quantum to its credit when it receives the turn, limited
-to two quanta, so a turn starts with ``min(credit + quantum, 2 × quantum)``.
-A holder whose turn ends while it has work keeps its credit, and the kept
-credit counts toward its next turn. A context that is neither active nor
-with work loses any credit above zero in the cycle after the scheduler sees
-it so, and keeps its debt. When no other context of the level is active, a
-holder that is not active but has work and credit keeps the turn and is
-granted again, with no new quantum, when it is ready, unless another context
-of the level becomes active first. A holder without work or credit in that
-case leaves the level without a holder until a context becomes active. The turn moves on by
-one context per cycle while the contexts that receive it have no credit.
-When no active context of the level has credit, the scheduler adds quanta to
-all of them at once, as many whole rounds as leave each without credit, in
-place of those rounds. A context whose tile costs more than its quantum
-therefore takes one tile per turn and passes a turn only when its debt has
-reached a whole quantum. After ``rst_n`` every credit is zero, and the first
-turn of each level goes to its lowest-numbered active context with a full
-quantum, also when the work is offered in the first cycle after reset.
+A context adds its quantum to its credit when it receives the turn, limited to
+two quanta, so a turn starts with ``min(credit + quantum, 2 × quantum)``. A
+holder whose turn ends while it has work keeps its credit, and the kept credit
+counts toward its next turn. A context that hands on the turn at the end of
+cycle ``t`` has at most one quantum of credit from cycle ``t + 2``, more being
+cut off. A context that is neither active nor with work in cycle ``t`` has no
+credit above zero from cycle ``t + 2``, and keeps its debt. When no other
+context of the level is active, a holder that is not active but has work and
+credit keeps the turn and is granted again, with no new quantum, when it is
+ready, unless another context of the level becomes active first. A holder
+without work or credit in that case leaves the level without a holder until a
+context becomes active. The turn moves on by one context per cycle while the
+contexts that receive it have no credit. When no active context of the level
+has credit, the scheduler adds quanta to all of them at once, as many whole
+rounds as leave each without credit, in place of those rounds. A context whose
+tile costs more than its quantum therefore takes one tile per turn and passes
+a turn only when its debt has reached a whole quantum. After ``rst_n`` every
+credit is zero, and the first turn of each level goes to its lowest-numbered
+active context with a full quantum, also when the work is offered in the first
+cycle after reset.
 
 The scheduler is idle in a cycle in which the stager's slot is free
 (``stg_sched_slot_free`` high and ``stg_sched_pending_valid`` low) and no

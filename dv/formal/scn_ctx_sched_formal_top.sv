@@ -14,11 +14,13 @@ module scn_ctx_sched_formal_top
     parameter int unsigned WEIGHT_MAX  = 2,
     parameter int unsigned ACTIVE_CTX  = 2,
     parameter int unsigned WAIT_BOUND  = 36,
+    parameter bit          OTHERS_FREE = 1'b1,
     parameter int unsigned WaitW       = 10
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic [NumCtx-1:0] cmd_sched_tile_ready,
+    input logic [NumCtx-1:0] cmd_sched_work,
     input logic [NumCtx-1:0] cmd_sched_wd_count,
     input logic [NumCtx-1:0] cmd_sched_progress,
     input logic [NumCtx-1:0] dma_sched_wait,
@@ -83,10 +85,18 @@ module scn_ctx_sched_formal_top
     host_all_glb_cfg.hp_window = '0;
   end
 
-  // Every enabled context is backlogged
+  // The target is backlogged. The other contexts are too, or with
+  // OTHERS_FREE they offer tiles and work at will, so they can pass turns
+  // with credit kept and come back.
   always_comb begin
     if (rst_n) begin
-      assume (cmd_sched_tile_ready == enable_q);
+      if (OTHERS_FREE) begin
+        assume (cmd_sched_tile_ready[target_q] == enable_q[target_q]);
+        assume (cmd_sched_work[target_q] == enable_q[target_q]);
+      end else begin
+        assume (cmd_sched_tile_ready == enable_q);
+        assume (cmd_sched_work == enable_q);
+      end
     end
   end
 
@@ -94,23 +104,23 @@ module scn_ctx_sched_formal_top
   // Scheduler
   // ----------------------------------------------------------------------------
 
-  logic                    sched_cmd_grant_valid;
-  logic       [  CtxW-1:0] sched_cmd_grant_ctx;
-  logic                    stg_sched_slot_free;
-  logic                    stg_sched_pending_valid;
-  logic       [  CtxW-1:0] stg_sched_pending_ctx;
-  logic                    stg_sched_owner_valid;
-  logic       [  CtxW-1:0] stg_sched_owner_ctx;
-  logic                    stg_all_commit_valid;
-  logic       [  CtxW-1:0] stg_all_commit_ctx;
-  logic                    sched_stg_cancel;
-  logic                    sched_fault_valid;
-  scn_fault_t              sched_fault;
-  logic       [NumCtx-1:0] sched_fault_busy_inc;
-  logic       [NumCtx-1:0] sched_fault_stall_inc;
-  logic                    cost_valid_q;
-  logic       [  CtxW-1:0] cost_ctx_q;
-  logic [TileCyclesW-1:0]  cost_cycles_q;
+  logic                         sched_cmd_grant_valid;
+  logic       [       CtxW-1:0] sched_cmd_grant_ctx;
+  logic                         stg_sched_slot_free;
+  logic                         stg_sched_pending_valid;
+  logic       [       CtxW-1:0] stg_sched_pending_ctx;
+  logic                         stg_sched_owner_valid;
+  logic       [       CtxW-1:0] stg_sched_owner_ctx;
+  logic                         stg_all_commit_valid;
+  logic       [       CtxW-1:0] stg_all_commit_ctx;
+  logic                         sched_stg_cancel;
+  logic                         sched_fault_valid;
+  scn_fault_t                   sched_fault;
+  logic       [     NumCtx-1:0] sched_fault_busy_inc;
+  logic       [     NumCtx-1:0] sched_fault_stall_inc;
+  logic                         cost_valid_q;
+  logic       [       CtxW-1:0] cost_ctx_q;
+  logic       [TileCyclesW-1:0] cost_cycles_q;
 
   scn_ctx_sched u_dut (
       .clk                    (clk),
@@ -120,6 +130,7 @@ module scn_ctx_sched_formal_top
       .fault_all_stop         ('0),
       .fault_all_clear        ('0),
       .cmd_sched_tile_ready   (cmd_sched_tile_ready),
+      .cmd_sched_work         (cmd_sched_work),
       .sched_cmd_grant_valid  (sched_cmd_grant_valid),
       .sched_cmd_grant_ctx    (sched_cmd_grant_ctx),
       .cmd_sched_wd_count     (cmd_sched_wd_count),
@@ -309,33 +320,43 @@ module scn_ctx_sched_formal_top
   // These hold in every reachable state. They keep the induction step from
   // starting a wait in a state that reset never leads to, so the bound holds
   // for a wait that begins in any cycle.
-  localparam int unsigned DeficitW = WeightW + 20;
+  localparam int unsigned CreditW = WeightW + 20;
 
   logic [NumCtx-1:0] enable_bits;
 
   assign enable_bits = enable_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_inv
-    logic signed [DeficitW-1:0] credit;
-    logic signed [DeficitW-1:0] quantum;
-    logic                       holder;
+    logic signed [CreditW-1:0] credit;
+    logic signed [CreditW-1:0] quantum;
+    logic                      holder;
+    logic                      holder_q;
 
-    assign credit  = $signed(u_dut.g_deficit[c].credit);
-    assign quantum = $signed(DeficitW'(u_dut.quantum_q[c]));
+    assign credit  = $signed(u_dut.credit_q[c]);
+    assign quantum = $signed(CreditW'(u_dut.quantum_q[c]));
     assign holder  = u_dut.u_low_level.turn_valid_q && (u_dut.u_low_level.turn_ctx_q == CtxW'(c));
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        holder_q <= 1'b0;
+      end else begin
+        holder_q <= holder;
+      end
+    end
+
+    // Off the turn for two cycles a context keeps at most one quantum
     always_ff @(posedge clk) begin
       if (rst_n) begin
         a_quantum :
         assert (!u_dut.quantum_valid_q || (u_dut.quantum_q[c] == 20'(weight_q[c] * QUANTUM)));
-        a_quantum_valid : assert (u_dut.quantum_valid_q || (u_dut.deficit_q[c] == '0));
-        a_credit_top : assert (credit <= (holder ? quantum : DeficitW'(0)));
-        a_credit_floor : assert (credit >= -$signed(DeficitW'(2 * TILE_MAX)));
+        a_quantum_valid : assert (u_dut.quantum_valid_q || (u_dut.credit_q[c] == '0));
+        a_credit_top : assert (credit <= ((holder || holder_q) ? 2 * quantum : quantum));
+        a_credit_floor : assert (credit >= -$signed(CreditW'(2 * TILE_MAX)));
         a_reserve : assert (u_dut.reserve_q[c] <= 2 * TILE_MAX);
         a_sent : assert (u_dut.sent_cycles_q[c] <= TILE_MAX);
         a_hold : assert (u_dut.g_hold[c].hold_q <= 4);
         a_idle_ctx :
-        assert (enable_bits[c] || ((u_dut.deficit_q[c] == '0) && (u_dut.reserve_q[c] == '0)));
+        assert (enable_bits[c] || ((u_dut.credit_q[c] == '0) && (u_dut.reserve_q[c] == '0)));
       end
     end
   end
@@ -343,8 +364,8 @@ module scn_ctx_sched_formal_top
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_level_inputs :
-      assert (((u_dut.backlog_q & ~enable_bits) == '0) && (u_dut.in_high_q == '0) &&
-              (u_dut.clear_q == '0));
+      assert (((u_dut.backlog_q & ~enable_bits) == '0) && ((u_dut.work_q & ~enable_bits) == '0) &&
+              (u_dut.in_high_q == '0) && (u_dut.clear_q == '0));
       a_high_idle : assert (!u_dut.u_high_level.turn_valid_q);
       a_grant_outstanding : assert (!u_dut.grant_valid_q || u_dut.outstanding_q);
       a_outstanding :
