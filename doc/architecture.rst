@@ -131,6 +131,7 @@ Signal                          Dir   Type                         Meaning
 ``dma_cmd_done_valid``          in    1                            pulse, every burst of a job has completed
 ``dma_cmd_done``                in    ``scn_dma_done_t``           context and descriptor index
 ``cmd_sched_tile_ready[c]``     out   1                            a tile of context ``c`` can be issued
+``cmd_sched_work[c]``           out   1                            context ``c`` has a GEMM, CONV or ATTN job running or a job queued
 ``sched_cmd_grant_valid``       in    1                            pulse, issue one tile
 ``sched_cmd_grant_ctx``         in    ``CtxW``                     context to issue
 ``cmd_stg_tile_valid/ready``    out   stream                       tile command
@@ -348,25 +349,30 @@ its tile (array) or the handshake of its VECTOR tile. The first PV tile of
 a key tile is held, with ``cmd_sched_tile_ready`` low, until
 ``quant_cmd_blk_done`` reports the ``EPI_ATTN_S`` block of the same job.
 
-The scheduler keeps a deficit per context, a reservation per context, a
+The scheduler keeps a credit per context, a reservation per context, a
 budget counter per high-priority context and a watchdog counter per context.
 The tile cost pulse arrives in the same cycle as the tile shows in the
 stager's pending slot, which is before the slot can free for the next grant.
-It adds the tile's array cycles to the reservation. Every cycle in which the
-array is assigned to the context and the reservation is not zero takes one
-cycle off both, so each tile is charged its own cycles once, and assigned
-cycles past them (restore waits, bubbles) are not charged. A cancel removes
-what is left of the dropped tile's cycles, which is the newest part of the
-reservation. The credit that turns and grants use is the deficit less the
-reservation, one subtract per context ahead of the compare that feeds the
-arbiter. The reservation holds at most the streaming tile and the pending
-one, 512 cycles, in ten bits. The two levels take backlog, level membership
-and clear from registers, one cycle late, so that no unit input starts a path
-through the round skip into the deficits. The grant and the high-priority
-replacement still use the current readiness and level. A context counts as
-still having work for four cycles after a commit or cancel, because the
-command processor raises its tile-ready again only after its job state has
-advanced.
+It takes the tile's array cycles off the credit and adds them to the
+reservation. Every cycle in which the array is assigned to the context and
+the reservation is not zero takes one cycle off the reservation, so assigned
+cycles past a tile's own (restore waits, bubbles) are not charged. A cancel
+gives back what is left of the dropped tile's cycles, which is the newest
+part of the reservation. The credit is a register of its own, so turns and
+grants compare it without a subtract, and one three-input add per context
+updates it from the cost, the refund and the quantum or round skip of its
+turn. The reservation holds at most the streaming tile and the pending one,
+512 cycles, in ten bits. The two levels take activity, work, level
+membership and clear from registers, one cycle late, so that no unit input
+starts a path through the round skip into the credits. The grant and the
+high-priority replacement still use the current readiness and level. A
+context with work stays active for four cycles after a commit or cancel,
+because the command processor raises its tile-ready again only after its job
+state has advanced. The command processor reports work
+(``cmd_sched_work``) from its compute queue and running job, so a context
+whose last job has ended stays active only in the cycle of its last commit.
+The credit of a context off the turn is cut to one quantum, which bounds the
+kept credit without a compare in the turn start.
 
 3.2 Memory path
 ---------------

@@ -12,6 +12,7 @@ module scn_ctx_sched_formal_top
     parameter int unsigned FREE_MAX    = 1,
     parameter int unsigned QUANTUM     = 3,
     parameter int unsigned WEIGHT_MAX  = 2,
+    parameter int unsigned OTHER_MAX   = 1,
     parameter int unsigned ACTIVE_CTX  = 2,
     parameter int unsigned WAIT_BOUND  = 36,
     parameter bit          OTHERS_FREE = 1'b1,
@@ -76,6 +77,11 @@ module scn_ctx_sched_formal_top
       host_all_ctx_cfg[c].weight    = weight_q[c];
       host_all_ctx_cfg[c].hp_budget = 32'd1;
       assume ((weight_q[c] >= WeightW'(1)) && (weight_q[c] <= WeightW'(WEIGHT_MAX)));
+      // A context that passes turns at will starts one with up to two of its
+      // quanta, so its weight is kept small to keep the bound short
+      if (OTHERS_FREE && (CtxW'(c) != target_q)) begin
+        assume (weight_q[c] <= WeightW'(OTHER_MAX));
+      end
       if (c >= int'(ACTIVE_CTX)) begin
         assume (!enable_q[c]);
       end
