@@ -16,17 +16,25 @@ its features and no known data corruption or hang.
    * - Item
      - Reason
    * - Scheduler waits not charged
-     - The deficit of a context is charged the array cycles of each of its
+     - The credit of a context is charged the array cycles of each of its
        tiles and nothing else, so waits for a tile's operands or for the
        shadow chain cost the holder no credit. The design review's fix of
        DR-10 charged such waits to the incoming context, and that rule made
-       ``share_weighted_1124`` miss (3.14 points against 3) because the
-       target counts array busy cycles. A context whose short tiles wait in
-       the stager keeps its turn well past its quantum in wall time. In a
-       run of ``preempt_alternate_short_dr2`` a context held the array for
-       about 450 cycles on a charge of 32. The share of busy cycles stays
-       exact, but the array idles during such a turn. The cost of a switch
-       with a restore is bounded (interface specification, section 6.11).
+       ``share_weighted_1124`` miss (3.14 points against 3) because the target
+       counts array busy cycles. The scheduler now hands on the turn when its
+       holder has no tile ready and keeps the holder's credit (interface
+       specification, section 6.11), but a granted tile that waits in the
+       stager to start holds the stager's one pending slot, so no tile of
+       another context can start ahead of it. In
+       ``preempt_alternate_short_dr2`` each 8-cycle tile of context 1 starts a
+       new output block and waits about 105 cycles for the shadow chain
+       (verification document, section 8.4), so a turn of context 1 held the
+       array for about 450 cycles on a charge of 32, and the array idles for
+       most of such a turn. That figure was taken before the scheduler became
+       work-conserving and was not measured again, and the change does not
+       touch these waits. The share of busy cycles stays exact. The cost of a
+       switch with a restore is bounded (interface specification, section
+       6.11).
    * - Cover points not hit
      - In the ``.ci/run`` of the merged tree, ``make coverage`` merged the
        cover points of 87 top-level cases and counted 108 of 136 points hit

@@ -230,6 +230,9 @@ module scn_ctx_sched
   for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
     logic [ReserveW-1:0] after_pay;
     logic [ReserveW-1:0] reserve_d;
+    logic [ReserveW-1:0] reserve_less;
+    logic [ReserveW-1:0] refund_unpaid;
+    logic [ReserveW-1:0] refund_paid;
 
     assign ctx_sent[c] = cmd_sched_tile_valid && (cmd_sched_tile_ctx == CtxW'(c));
     assign ctx_dropped[c] = stg_all_cancel_valid && (stg_all_cancel_ctx == CtxW'(c));
@@ -237,9 +240,14 @@ module scn_ctx_sched
     assign after_pay = reserve_q[c] - ReserveW'(ctx_pay[c]);
 
     // The dropped tile is the newest, so its unpaid part is what is left of
-    // its own cycles
-    assign refund[c] = (after_pay > ReserveW'(sent_cycles_q[c])) ?
-        ReserveW'(sent_cycles_q[c]) : after_pay;
+    // its own cycles. Both outcomes of this cycle's payment are formed from
+    // registers, so the owner input only selects one ahead of the credit add.
+    assign reserve_less = reserve_q[c] - ReserveW'(1);
+    assign refund_unpaid = (reserve_q[c] > ReserveW'(sent_cycles_q[c])) ?
+        ReserveW'(sent_cycles_q[c]) : reserve_q[c];
+    assign refund_paid = (reserve_less > ReserveW'(sent_cycles_q[c])) ?
+        ReserveW'(sent_cycles_q[c]) : reserve_less;
+    assign refund[c] = ctx_pay[c] ? refund_paid : refund_unpaid;
 
     always_comb begin
       if (ctx_sent[c]) begin
@@ -310,6 +318,7 @@ module scn_ctx_sched
     logic [WeightW-1:0] weight;
     logic [CreditW-1:0] quantum;
     logic [CreditW-1:0] charge;
+    logic [CreditW-1:0] charge_carry;
     logic [CreditW-1:0] turn_add;
     logic [CreditW-1:0] base;
     logic [CreditW-1:0] skip_credit;
@@ -341,16 +350,20 @@ module scn_ctx_sched
       assign ctx_skip_safe[c][k] = sum[SkipSumW-1] || (sum == '0);
     end
 
-    // Tile costs and refunds come from registered inputs
+    // Tile costs and refunds come from unit inputs late in the cycle. A cost
+    // is subtracted as its complement and a carry into the credit add, so
+    // no negation sits ahead of the adder.
     always_comb begin
       if (ctx_sent[c]) begin
-        charge = -CreditW'(cmd_sched_tile_cycles);
+        charge = ~CreditW'(cmd_sched_tile_cycles);
       end else if (ctx_dropped[c]) begin
         charge = CreditW'(refund[c]);
       end else begin
         charge = '0;
       end
     end
+
+    assign charge_carry = CreditW'(ctx_sent[c]);
 
     assign skip = high_skip_ctx[c] | low_skip_ctx[c];
     assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;
@@ -371,7 +384,7 @@ module scn_ctx_sched
       end else if (fault_all_clear[c] || drop) begin
         credit_q[c] <= '0;
       end else begin
-        credit_q[c] <= base + charge + turn_add;
+        credit_q[c] <= base + turn_add + charge + charge_carry;
       end
     end
 
