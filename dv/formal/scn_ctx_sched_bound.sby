@@ -5,7 +5,7 @@
 
 [options]
 mode prove
-depth 40
+depth 56
 
 [engines]
 smtbmc yices

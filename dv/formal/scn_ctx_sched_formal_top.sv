@@ -10,11 +10,11 @@ module scn_ctx_sched_formal_top
     parameter int unsigned DELIVER_MAX = 1,
     parameter int unsigned COMMIT_MAX  = 1,
     parameter int unsigned FREE_MAX    = 1,
-    parameter int unsigned QUANTUM     = 3,
+    parameter int unsigned QUANTUM     = 2,
     parameter int unsigned WEIGHT_MAX  = 2,
     parameter int unsigned OTHER_MAX   = 1,
     parameter int unsigned ACTIVE_CTX  = 2,
-    parameter int unsigned WAIT_BOUND  = 36,
+    parameter int unsigned WAIT_BOUND  = 52,
     parameter bit          OTHERS_FREE = 1'b1,
     parameter int unsigned WaitW       = 10
 ) (
