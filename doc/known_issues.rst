@@ -226,9 +226,10 @@ its features and no known data corruption or hang.
        in simulation. The write-response proof uses 4 of the 16 tags and two
        contexts, and its induction invariants name the tag table, B skid
        buffer and slot ring inside ``scn_dma_wr``. The scheduler bound is
-       proved for two low-priority contexts with one-cycle tiles only, and
-       its induction of 40 cycles makes ``make formal`` take several minutes
-       more than before (verification document, section 8.1).
+       proved for two low-priority contexts with one-cycle tiles only, the
+       one that passes turns at will at weight 1, and its induction of 56
+       cycles is the longest step of ``make formal`` (verification
+       document, section 8.1).
    * - File length
      - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
        lines of logic.

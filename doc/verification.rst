@@ -642,10 +642,12 @@ Proof                     Unit              Size                           Engin
 ``scn_dma_wr_bresp``      ``scn_dma_wr``    4 of 16 write tags in use, two smtbmc yices     unbounded, pass   40 s
                                             contexts, bursts of one or two k-induction      k = 4
                                             beats
-``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     unbounded, pass   14 s
-                          and stager model  ``QUANTUM`` 3, weights 1 to 2  k-induction      k = 6
-``scn_ctx_sched_bound``   ``scn_ctx_sched`` As ``scn_ctx_sched_inv``, its  smtbmc yices     unbounded, pass   167 s
-                          and stager model  invariants assumed             k-induction      k = 40
+``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     unbounded, pass   6 s
+                          and stager model  ``QUANTUM`` 2, weight 1 to 2   k-induction      k = 6
+                                            for the waiting context and 1
+                                            for the other
+``scn_ctx_sched_bound``   ``scn_ctx_sched`` As ``scn_ctx_sched_inv``, its  smtbmc yices     unbounded, pass   112 s
+                          and stager model  invariants assumed             k-induction      k = 56
 ========================= ================= ============================== ================ ========== ====== =======
 
 A bank of 64 words is the smallest that the scratchpad accepts, because a
@@ -655,7 +657,9 @@ bank must hold more than one row per granule. The times are those of one
 took 9 min 9 s at a similar load, and the four proofs before the
 write-response and induction proofs took 2 min 11 s on a quieter host.
 ``scn_ctx_sched_bound`` alone took 11 min 43 s in an earlier run at a load
-average near 30.
+average near 30. The two scheduler rows are those of the present harness,
+run with ``sby -f`` on their two files one after the other in ``dv/formal``
+at a load average near 9, and were not part of a ``make formal`` run.
 
 The scratchpad proof of the pairwise arbiter was also run alone
 (``sby -f scn_spad_partition.sby``) at a load average near 22 and took
@@ -702,27 +706,30 @@ Proof                     Properties and assumptions
                           The memory sends one B per accepted AW, holds B while BREADY is low and
                           may send B before the burst's W beats. The scratchpad returns every
                           granted read 4 cycles later.
-``scn_ctx_sched_inv``     Deficits, credits and reservations stay in their reachable ranges (the
-                          holder's credit at most its quantum, every other credit at most zero, no
-                          debt beyond two tiles, at most two tiles reserved), the registered level
-                          inputs and quanta match the configuration, and the scheduler's
-                          outstanding grant agrees with the stager model. Assumptions as for
-                          ``scn_ctx_sched_bound``.
-``scn_ctx_sched_bound``   A context that keeps ``cmd_sched_tile_ready`` high is granted within 36
-                          cycles of any cycle in which it starts to wait. The stager model takes a
-                          granted tile into its slot one cycle after the grant, with its cost of one
-                          cycle on the tile cost port in the same cycle, commits it when the stream
-                          is idle, streams it for one cycle and reads free one cycle after the slot
-                          empties. The owner (assigned context) is the streaming or pending
-                          context. Every enabled context is backlogged, both are low priority, and
-                          there are no faults or cancels.
+``scn_ctx_sched_inv``     Credits and reservations stay in their reachable ranges (every credit at
+                          most two quanta, and at most one quantum for a context that held no turn
+                          in this cycle or the one before, no debt beyond two tiles, at most two
+                          tiles reserved), the registered level inputs and quanta match the
+                          configuration, and the scheduler's outstanding grant agrees with the
+                          stager model. Assumptions as for ``scn_ctx_sched_bound``.
+``scn_ctx_sched_bound``   A context that keeps ``cmd_sched_tile_ready`` and ``cmd_sched_work`` high
+                          is granted within 52 cycles of any cycle in which it starts to wait. The
+                          other context raises and drops its tile-ready and work at will, so it can
+                          keep the turn through the four cycles after each commit, hand on the turn
+                          with its credit kept and start a turn with two quanta. The stager model
+                          takes a granted tile into its slot one cycle after the grant, with its
+                          cost of one cycle on the tile cost port in the same cycle, commits it
+                          when the stream is idle, streams it for one cycle and reads free one
+                          cycle after the slot empties. The owner (assigned context) is the
+                          streaming or pending context. Both contexts are low priority, and there
+                          are no faults or cancels.
 ========================= =============================================================================
 
-The bound of 36 cycles covers one turn of the other context (at most six
-one-cycle tiles at weight 2 and ``QUANTUM`` 3, at up to five cycles per tile),
-the turn change and the grant latency. Waits of 33 cycles are reached,
-because the same harness with a bound of 32 failed at step 35 of a bounded
-run from reset. The induction step of ``scn_ctx_sched_bound`` spans 40
+The bound of 52 cycles covers one turn of the other context (at most four
+one-cycle tiles, two quanta at weight 1 and ``QUANTUM`` 2, at up to eight
+cycles per tile when its next tile is offered only at the end of the four
+cycles after a commit), the turn change and the grant latency.
+The induction step of ``scn_ctx_sched_bound`` spans 56
 cycles, more than the longest wait, so every wait that could break the bound
 lies inside it, started from any state that meets the invariants of
 ``scn_ctx_sched_inv``. Because those invariants are proved on their own, the
@@ -742,8 +749,9 @@ The proofs leave out the following, which only simulation covers.
   the whole engine at full width reached 8 cycles in more than two minutes.
 * ``scn_ctx_sched_bound`` covers two low-priority contexts with one-cycle
   tiles, constant weights and ``QUANTUM``, and no high-priority context,
-  fault, clear or cancel. The full-size bound of section 8.3 is checked only
-  in simulation.
+  fault, clear or cancel. The context that passes turns at will has weight 1,
+  so that its turns of two quanta keep the wait within the induction depth.
+  The full-size bound of section 8.3 is checked only in simulation.
 
 8.3 Assertions in simulation
 ----------------------------
@@ -766,8 +774,8 @@ Checker                        Bound to          Properties
 ``scn_dma_wr_formal_chk``      ``scn_dma_wr``    As ``scn_dma_wr_bresp`` on all 16 tags and eight
                                                  contexts, read at the ports, and every B names a
                                                  tag whose AW was accepted and has no B yet
-``scn_ctx_sched_formal_chk``   ``scn_ctx_sched`` Grant within ``WAIT_BOUND`` (default 7 x (15 x 256
-                                                 + 2 x 256 + 64) cycles), checked only while no
+``scn_ctx_sched_formal_chk``   ``scn_ctx_sched`` Grant within ``WAIT_BOUND`` (default 7 x (2 x 15 x
+                                                 256 + 2 x 256 + 64) cycles), checked only while no
                                                  high-priority context is enabled, ``QUANTUM`` is
                                                  256 and no stop, clear or cancel occurs. The
                                                  invariants of ``scn_ctx_sched_inv`` that hold at
@@ -776,9 +784,8 @@ Checker                        Bound to          Properties
                                                  only with a tile outstanding, debt at most two
                                                  tiles, and, while weights, priorities and
                                                  ``QUANTUM`` are unchanged and no stop, clear or
-                                                 cancel has occurred since reset, the holder's
-                                                 credit at most its quantum and every other credit
-                                                 at most zero
+                                                 cancel has occurred since reset, every credit at
+                                                 most two quanta
 ============================== ================= =================================================
 
 When two contexts share a stream ID, ``scn_dma_formal_chk`` accepts a
@@ -789,6 +796,34 @@ model have no twin, because the unit testbenches have stand-ins of their own.
 
 8.4 Findings
 ------------
+
+The scheduler is now work-conserving (interface specification, section 6.11).
+A holder that is no longer active hands on the turn and keeps its credit while
+it has work, a context without work loses its credit, and credit off the turn
+is cut to one quantum. ``ctx_sched`` has a case of its own for this, two
+low-priority contexts of weights 2 and 1 with 64-cycle tiles at ``QUANTUM``
+256, in which the testbench withholds the ready of context 0 twice while it
+keeps work and once takes its work away. The testbench applies the credit rule
+of the specification to the tiles it issues and expects grant runs of 3, 4, 1,
+4, 16, 4, 2, 4 and 8 tiles, alternating from context 0, and the scheduler
+gives exactly these. A turn passed at most 9 cycles after the slot freed,
+against the idle bound of 32. The checker of the unit asserts that bound and
+the one-quantum ceiling off the turn in every unit test and top-level case.
+The bound of ``scn_ctx_sched_bound`` rose from 36 to 52 cycles, and its
+harness dropped ``QUANTUM`` from 3 to 2, because the other context may now
+offer tiles at will, keep the turn through the four cycles after each commit
+and start a turn with two quanta (section 8.2).
+
+On one top build of this revision (``JOBS=2 scripts/run_tests.sh`` with the
+cases named here, ``SEED`` 1) the 19 cases of the fair-sharing, isolation,
+utilization, preemption, watchdog and single-tile checks and
+``share_weight_change`` passed. ``share_weighted_1124`` deviated by at most
+0.08 points over its two windows, the isolation cases completed at 104.2%
+(``iso_hp_mxfp8_64``) and 107.7% (``iso_hp_mxfp4_64``) of their standalone
+latency with the high-priority job started 422 cycles after its doorbell, and
+``utilization_mxfp4_256`` reached 87.43%. The late grant of
+``preempt_restore_cost_dr2`` fell from 7 to 3 cycles in its last switch
+against a top build of the revision before.
 
 Each tile is now charged its own array cycles once (interface
 specification, section 6.11). Before, the deficit was charged one cycle for
