@@ -324,7 +324,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_dma``            full (3)     251,995   36,664  187.0     507.7     met
 ``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
 ``scn_cmd_proc``       full         248,995   29,415  539.3     539.3     met
-``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
+``scn_ctx_sched``      full         32,562    1,177   152.1     361.0     met
 ``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
 ``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
 ``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
@@ -402,22 +402,30 @@ from the beat's tag register to the job word counters of
 ``scn_dma_rd_emit`` (32 cells). That run had the bus error register in the
 read path, before it moved to ``scn_dma``.
 
-The scratchpad's worst paths at both sizes run from a request input
-through the pairwise lane order to a ready output (``dma_spad_wr_req`` to
+The scratchpad's worst paths at both sizes run from a request input through
+the pairwise lane order to a ready output (``dma_spad_wr_req`` to
 ``spad_dma_wr_req_ready`` at 32 banks), within the budgets of the
-microarchitecture document, section 4.1. At four banks the lane ready
-missed by 474.0 ps before it became one pairwise order over the lanes
-(section 5). ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
+microarchitecture document, section 4.1. At four banks the lane ready missed
+by 474.0 ps before it became one pairwise order over the lanes (section 5).
+``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
 ``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
-``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row is
-the run of ``scripts/flow.sh unit scn_ctx_sched`` on the scheduler that
-charges each tile its array cycles (11 minutes on a loaded machine). The run
-before it, with the levels fed straight from the unit inputs, missed by
-505.1 ps on paths from ``host_all_glb_cfg`` through the budget and the round
-skip to ``deficit_q``, which is why the levels now take their inputs from
-registers. Hold slack before clock tree synthesis lies between -5 and -52 ps
-on every unit. These are flop-to-flop paths without logic under an ideal
-clock, which the hold repair after clock tree synthesis is expected to fix.
+``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row
+is the run of ``NUM_CORES=2 scripts/flow.sh unit scn_ctx_sched`` on the
+work-conserving scheduler, whose credit is a register of its own (5 minutes in
+a build slot of a loaded machine). Its worst path runs from the input
+``stg_sched_owner_ctx`` through the payment of the reservation, the choice
+between the two refunds of a dropped tile and the three-input credit add into
+``credit_q``. The first run of that scheduler, with the refund formed after
+the payment, missed by 9.0 ps (32,560 cells, section 5). The scheduler before
+the work-conserving change had 26,016 cells, 1,169 flops and 182.3 ps, with
+its worst path from ``deficit_q`` through the credit subtract and the round
+skip back to ``deficit_q``, which the credit register removes. The run before
+that one, with the levels fed straight from the unit inputs, missed by 505.1
+ps on paths from ``host_all_glb_cfg`` through the budget and the round skip to
+``deficit_q``, which is why the levels take their inputs from registers. Hold
+slack before clock tree synthesis lies between -5 and -52 ps on every unit.
+These are flop-to-flop paths without logic under an ideal clock, which the
+hold repair after clock tree synthesis is expected to fix.
 
 4.1 Processing element
 ----------------------
@@ -764,6 +772,14 @@ the unit command that measured it.
      - ABC did not finish (section 3). The registers now merge writes
        against their own value, and the unit meets 2.5 ns with 861.9 ps of
        slack (``scripts/flow.sh unit scn_host_if``).
+   * - ``scn_ctx_sched`` (before the fix)
+     - input ``stg_sched_owner_ctx`` to ``credit_q``
+     - -9.0
+     - The owner input decided the payment of the reservation, whose
+       decrement and compare with the dropped tile's cycles formed the
+       refund ahead of the three-input credit add. Both refunds are now
+       formed from registers and the payment only selects one, and the
+       unit meets 2.5 ns with 152.1 ps (section 4, from the same command).
    * - ``scn_dma`` (before the fix)
      - input ``host_all_glb_cfg[37]`` to ``slot_q`` of ``scn_dma_wr``
      - -105.3
@@ -800,8 +816,9 @@ Unit                   Worst path                                     Slack
 ``scn_pe``             ``small_b`` through a 26-bit chunk add with    700.6
                        carry in one to ``sum1_c`` in the block
                        accumulator's frame adder
-``scn_ctx_sched``      ``deficit_q`` through the credit subtract and  182.3
-                       the round skip to ``deficit_q`` (51 cells)
+``scn_ctx_sched``      input ``stg_sched_owner_ctx`` through the      152.1
+                       reservation payment and the refund choice to
+                       ``credit_q``
 ``scn_host_if``        input ``fault_host_state`` to the doorbell     896.9
                        context register
 ``scn_host_if``        write address register of ``scn_host_if_axi``  1,190.9
@@ -884,7 +901,8 @@ load average of 10 to 35.
        46.4 ps (slow) and 1,076.0 ps (fast), hold slack 19.5 ps (slow) and
        -2.4 ps (fast), 2 router DRC violations left, so the unit fails
      - ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_ctx_sched`` on
-       this revision
+       the revision before the work-conserving scheduler, which has not
+       been laid out
    * - ``scn_host_if``
      - full, 30%, reset timed
      - ended after 26 min at the start of detailed routing, to free the

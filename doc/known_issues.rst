@@ -162,19 +162,19 @@ its features and no known data corruption or hang.
        follows the 32 lanes and eight contexts that the block is built for.
        None of them was laid out.
    * - Unit layouts not clean
-     - No unit layout is clean. ``scn_ctx_sched`` was routed to the end
-       with every net routed and setup met at both corners (46.4 ps at the
-       slow corner), but with -2.4 ps of hold slack at the fast corner and
-       2 router DRC violations. ``scn_fault_ctr`` failed three times: its
-       pins did not fit the die at 30% utilization, and at 20% the
-       out-of-memory killer ended detailed routing twice (at 8.0 GB after
-       its first iteration with 4,438 violations, and at 7.2 GB at 60% of
-       its first iteration with 1,690). Its die is sized by its 6,837 pins,
-       and its best figures are those after global routing (978.6 ps setup,
-       0.5 ps hold, worst over both corners). The ``scn_host_if`` layout
-       was ended at the start of detailed routing (328.8 ps setup and
-       0.1 ps hold after global routing). Commands and
-       figures are in the implementation document, section 6.1.
+     - No unit layout is clean. ``scn_ctx_sched`` before it became
+       work-conserving was routed to the end with every net routed and setup
+       met at both corners (46.4 ps at the slow corner), but with -2.4 ps of
+       hold slack at the fast corner and 2 router DRC violations.
+       ``scn_fault_ctr`` failed three times: its pins did not fit the die at
+       30% utilization, and at 20% the out-of-memory killer ended detailed
+       routing twice (at 8.0 GB after its first iteration with 4,438
+       violations, and at 7.2 GB at 60% of its first iteration with 1,690).
+       Its die is sized by its 6,837 pins, and its best figures are those
+       after global routing (978.6 ps setup, 0.5 ps hold, worst over both
+       corners). The ``scn_host_if`` layout was ended at the start of detailed
+       routing (328.8 ps setup and 0.1 ps hold after global routing). Commands
+       and figures are in the implementation document, section 6.1.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section
