@@ -1167,12 +1167,12 @@ The counters of section 5.3 count as follows. ``BUSY`` counts the cycles in
 which the array is assigned to the context, restore waits and bubbles
 included, so it is at least the array cycles (section 6.8) of the tiles that
 the context has started, and the busy counts of all contexts together grow by
-at most one per cycle. ``STALL`` counts the cycles in which
-the context has a tile ready to issue and another context holds the array.
-``RD_BYTES`` counts, for every read beat that the context accepts, the bytes
-of the beat that its descriptor fetch or DMA_LOAD uses, and ``WR_BYTES``
-counts the bytes with their strobe set in every write beat that the context
-sends.
+at most one per cycle. ``STALL`` counts the cycles in which the context has a
+tile ready to issue and the array is not assigned to it, whether another
+context holds the array or the array is idle. ``RD_BYTES`` counts, for every
+read beat that the context accepts, the bytes of the beat that its descriptor
+fetch or DMA_LOAD uses, and ``WR_BYTES`` counts the bytes with their strobe
+set in every write beat that the context sends.
 
 6.12 Memory bandwidth
 ---------------------
