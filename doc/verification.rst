@@ -817,13 +817,17 @@ and start a turn with two quanta (section 8.2).
 On one top build of this revision (``JOBS=2 scripts/run_tests.sh`` with the
 cases named here, ``SEED`` 1) the 19 cases of the fair-sharing, isolation,
 utilization, preemption, watchdog and single-tile checks and
-``share_weight_change`` passed. ``share_weighted_1124`` deviated by at most
-0.08 points over its two windows, the isolation cases completed at 104.2%
-(``iso_hp_mxfp8_64``) and 107.7% (``iso_hp_mxfp4_64``) of their standalone
-latency with the high-priority job started 422 cycles after its doorbell, and
+``share_weight_change`` passed, as they did on the build before the refund
+paths of section 4 of the implementation document moved.
+``share_weighted_1124`` deviated by at most 0.08 points over its two windows.
+The high-priority job of ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` started
+422 cycles after its doorbell and completed at 104.2% and 107.7% of its
+standalone latency, and the three jobs of ``iso_hp_mxfp8_64_lp_attn`` started
+after 449, 501 and 354 cycles and completed at 105.0%, 106.5% and 102.3%.
 ``utilization_mxfp4_256`` reached 87.43%. The late grant of
 ``preempt_restore_cost_dr2`` fell from 7 to 3 cycles in its last switch
-against a top build of the revision before.
+against a top build of the revision before, and its worst restore cost from
+194 to 190 cycles.
 
 Each tile is now charged its own array cycles once (interface
 specification, section 6.11). Before, the deficit was charged one cycle for
