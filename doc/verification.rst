@@ -806,13 +806,17 @@ low-priority contexts of weights 2 and 1 with 64-cycle tiles at ``QUANTUM``
 keeps work and once takes its work away. The testbench applies the credit rule
 of the specification to the tiles it issues and expects grant runs of 3, 4, 1,
 4, 16, 4, 2, 4 and 8 tiles, alternating from context 0, and the scheduler
-gives exactly these. A turn passed at most 9 cycles after the slot freed,
-against the idle bound of 32. The checker of the unit asserts that bound and
-the one-quantum ceiling off the turn in every unit test and top-level case.
-The bound of ``scn_ctx_sched_bound`` rose from 36 to 52 cycles, and its
-harness dropped ``QUANTUM`` from 3 to 2, because the other context may now
-offer tiles at will, keep the turn through the four cycles after each commit
-and start a turn with two quanta (section 8.2).
+gives exactly these. On copies of the unit with the credit dropped whenever a
+holder hands on the turn, as before the change, ``scripts/run_tests.sh
+ctx_sched`` fails at the fifth turn (8 tiles where 16 are expected), and
+without the cut to one quantum the checker's ceiling fails first. A turn
+passed at most 9 cycles after the slot freed, against the idle bound of 32.
+The checker of the unit asserts that bound and the one-quantum ceiling off the
+turn in every unit test and top-level case. The bound of
+``scn_ctx_sched_bound`` rose from 36 to 52 cycles, and its harness dropped
+``QUANTUM`` from 3 to 2, because the other context may now offer tiles at
+will, keep the turn through the four cycles after each commit and start a turn
+with two quanta (section 8.2).
 
 On one top build of this revision (``JOBS=2 scripts/run_tests.sh`` with the
 cases named here, ``SEED`` 1) the 19 cases of the fair-sharing, isolation,
