@@ -16,17 +16,25 @@ its features and no known data corruption or hang.
    * - Item
      - Reason
    * - Scheduler waits not charged
-     - The deficit of a context is charged the array cycles of each of its
+     - The credit of a context is charged the array cycles of each of its
        tiles and nothing else, so waits for a tile's operands or for the
        shadow chain cost the holder no credit. The design review's fix of
        DR-10 charged such waits to the incoming context, and that rule made
-       ``share_weighted_1124`` miss (3.14 points against 3) because the
-       target counts array busy cycles. A context whose short tiles wait in
-       the stager keeps its turn well past its quantum in wall time. In a
-       run of ``preempt_alternate_short_dr2`` a context held the array for
-       about 450 cycles on a charge of 32. The share of busy cycles stays
-       exact, but the array idles during such a turn. The cost of a switch
-       with a restore is bounded (interface specification, section 6.11).
+       ``share_weighted_1124`` miss (3.14 points against 3) because the target
+       counts array busy cycles. The scheduler now hands on the turn when its
+       holder has no tile ready and keeps the holder's credit (interface
+       specification, section 6.11), but a granted tile that waits in the
+       stager to start holds the stager's one pending slot, so no tile of
+       another context can start ahead of it. In
+       ``preempt_alternate_short_dr2`` each 8-cycle tile of context 1 starts a
+       new output block and waits about 105 cycles for the shadow chain
+       (verification document, section 8.4), so a turn of context 1 held the
+       array for about 450 cycles on a charge of 32, and the array idles for
+       most of such a turn. That figure was taken before the scheduler became
+       work-conserving and was not measured again, and the change does not
+       touch these waits. The share of busy cycles stays exact. The cost of a
+       switch with a restore is bounded (interface specification, section
+       6.11).
    * - Cover points not hit
      - In the ``.ci/run`` of the merged tree, ``make coverage`` merged the
        cover points of 87 top-level cases and counted 108 of 136 points hit
@@ -154,19 +162,19 @@ its features and no known data corruption or hang.
        follows the 32 lanes and eight contexts that the block is built for.
        None of them was laid out.
    * - Unit layouts not clean
-     - No unit layout is clean. ``scn_ctx_sched`` was routed to the end
-       with every net routed and setup met at both corners (46.4 ps at the
-       slow corner), but with -2.4 ps of hold slack at the fast corner and
-       2 router DRC violations. ``scn_fault_ctr`` failed three times: its
-       pins did not fit the die at 30% utilization, and at 20% the
-       out-of-memory killer ended detailed routing twice (at 8.0 GB after
-       its first iteration with 4,438 violations, and at 7.2 GB at 60% of
-       its first iteration with 1,690). Its die is sized by its 6,837 pins,
-       and its best figures are those after global routing (978.6 ps setup,
-       0.5 ps hold, worst over both corners). The ``scn_host_if`` layout
-       was ended at the start of detailed routing (328.8 ps setup and
-       0.1 ps hold after global routing). Commands and
-       figures are in the implementation document, section 6.1.
+     - No unit layout is clean. ``scn_ctx_sched`` before it became
+       work-conserving was routed to the end with every net routed and setup
+       met at both corners (46.4 ps at the slow corner), but with -2.4 ps of
+       hold slack at the fast corner and 2 router DRC violations.
+       ``scn_fault_ctr`` failed three times: its pins did not fit the die at
+       30% utilization, and at 20% the out-of-memory killer ended detailed
+       routing twice (at 8.0 GB after its first iteration with 4,438
+       violations, and at 7.2 GB at 60% of its first iteration with 1,690).
+       Its die is sized by its 6,837 pins, and its best figures are those
+       after global routing (978.6 ps setup, 0.5 ps hold, worst over both
+       corners). The ``scn_host_if`` layout was ended at the start of detailed
+       routing (328.8 ps setup and 0.1 ps hold after global routing). Commands
+       and figures are in the implementation document, section 6.1.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section
@@ -218,9 +226,10 @@ its features and no known data corruption or hang.
        in simulation. The write-response proof uses 4 of the 16 tags and two
        contexts, and its induction invariants name the tag table, B skid
        buffer and slot ring inside ``scn_dma_wr``. The scheduler bound is
-       proved for two low-priority contexts with one-cycle tiles only, and
-       its induction of 40 cycles makes ``make formal`` take several minutes
-       more than before (verification document, section 8.1).
+       proved for two low-priority contexts with one-cycle tiles only, the
+       one that passes turns at will at weight 1, and its induction of 56
+       cycles is the longest step of ``make formal`` (verification
+       document, section 8.1).
    * - File length
      - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
        lines of logic.
