@@ -22,13 +22,27 @@ export NUM_CORES=${NUM_CORES:-3}
 # Layout builds
 # ----------------------------------------------------------------------------
 # Units past 40,000 cells are built at reduced parameters, given as Tcl name
-# and value pairs. The vector unit and quantizer take their lane count from
-# the array width, so only the row count of the array can shrink.
-# FULL_SIZE=1 in the environment builds every unit at its shipped size.
+# and value pairs, so that each layout stays under 50,000 cells. The figures
+# are in the implementation document, section 4. FULL_SIZE=1 in the
+# environment builds every unit at its shipped size.
 declare -A PARAMS=(
-  [scn_spad]="NUM_BANKS 4"
-  [scn_mac_array]="ROWS 4"
+  [scn_cmd_proc]="NUM_CTX 2"
+  [scn_dma]="NUM_CTX 2 RD_TAGS 4 WR_TAGS 2"
+  [scn_spad]="NUM_BANKS 2 BANK_WORDS 256 STG_LANES 6 WB_LANES 4 VEC_LANES 4 DMA_RD_LANES 2 DMA_WR_LANES 2"
   [scn_operand_stager]="Rows 8 Cols 8"
+  [scn_pe_group]="GROUP 4"
+  [scn_mac_array]="ROWS 4 COLS 8 GROUP 4"
+)
+
+# A unit that no parameter brings under 50,000 cells is laid out as its
+# largest sub-modules. Each sub-module named here is a layout of its own, at
+# its own entry in PARAMS, and the unit takes its LEF and Liberty abstract in
+# place of the logic. The parameters that the unit passes to a sub-module
+# must therefore agree with that entry.
+declare -A UNIT_ABSTRACTS=(
+  [scn_mac_array]="scn_pe_group"
+  [scn_quantizer]="scn_quant_prescale scn_quant_lane"
+  [scn_quant_prescale]="scn_vec_fmul"
 )
 
 # Make variables of single units. The vector unit skips resource sharing
@@ -39,13 +53,18 @@ declare -A UNIT_VARS=(
   [scn_fault_ctr]="CORE_UTILIZATION=20"
 )
 
+# The eleven unit tops, with the sub-modules laid out on their own ahead of
+# the unit that takes them as abstracts
 PNR_UNITS=(
   scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_proc scn_dma scn_spad
-  scn_operand_stager scn_mac_array scn_vector scn_quantizer
+  scn_operand_stager scn_pe_group scn_mac_drain scn_mac_array scn_block_acc
+  scn_vector scn_vec_fmul scn_quant_prescale scn_quant_lane scn_quantizer
 )
 
 # The top takes the PE group as an abstract, so its 128 instances are neither
-# mapped nor loaded into the timer one by one.
+# mapped nor loaded into the timer one by one. The top and its abstracts are
+# built at the shipped size, the abstracts under $BUILD/full, so that they
+# never meet the reduced layout builds of the same modules.
 TOP_ABSTRACTS=${TOP_ABSTRACTS-scn_pe_group}
 
 # A reduced top sets the array size with these defines
@@ -55,16 +74,18 @@ unit_params() {
   [ -n "${FULL_SIZE:-}" ] || echo "${PARAMS[$1]:-}"
 }
 
+# WORK_BASE moves a build and its abstracts out of $BUILD
 orfs() {
-  local top=$1
+  local top=$1 home=${WORK_BASE:-$BUILD}
   shift
-  mkdir -p "$BUILD/$top"
+  mkdir -p "$home/$top"
   make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$ROOT/syn/config.mk" \
-    WORK_HOME="$BUILD/$top" \
+    WORK_HOME="$home/$top" \
     SCN_TOP="$top" \
     SCN_PARAMS="$(unit_params "$top")" \
-    SCN_ABSTRACT_HOME="$BUILD" \
+    SCN_ABSTRACT_HOME="$home" \
+    SCN_ABSTRACTS="${UNIT_ABSTRACTS[$top]:-}" \
     ${UNIT_VARS[$top]:-} \
     "$@"
 }
@@ -72,24 +93,36 @@ orfs() {
 # An abstract is cut from the netlist after pin placement. Its Liberty
 # models carry the setup, hold and clock-to-output arcs of each corner.
 abstract() {
-  local top=$1
-  local base=$BUILD/$top/results/asap7/$top/base
+  local top=$1 base=${WORK_BASE:-$BUILD}/$1/results/asap7/$1/base
   orfs "$top" synth
   orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop
   orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_2_place_iop
   ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
 }
 
+# The abstracts that a unit build takes, cut first, with the abstracts that
+# they take in turn
+unit_abstracts() {
+  local sub
+  for sub in ${UNIT_ABSTRACTS[$1]:-}; do
+    unit_abstracts "$sub" || return 1
+    if ! abstract "$sub" >"${WORK_BASE:-$BUILD}/$sub.macro.log" 2>&1; then
+      echo "$sub: abstract failed, see ${WORK_BASE:-$BUILD}/$sub.macro.log"
+      return 1
+    fi
+  done
+}
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 synth_report() {
-  local top=$1
+  local top=$1 home=${WORK_BASE:-$BUILD}
   shift
   orfs "$top" run RUN_SCRIPT="$ROOT/syn/timing.tcl" RUN_LOG_NAME_STEM=timing "$@" \
-    >"$BUILD/$top/timing.log" 2>&1
-  grep -E '^(scn_cells|scn_flops|scn_macros|worst slack)' "$BUILD/$top/timing.log"
-  grep -E 'Chip area for' "$BUILD/$top/reports/asap7/$top/base/synth_stat.txt" |
+    >"$home/$top/timing.log" 2>&1
+  grep -E '^(scn_cells|scn_flops|scn_macros|worst slack)' "$home/$top/timing.log"
+  grep -E 'Chip area for' "$home/$top/reports/asap7/$top/base/synth_stat.txt" |
     tail -n 1
 }
 
@@ -107,21 +140,27 @@ route_report() {
 # ----------------------------------------------------------------------------
 case "${1:-}" in
   synth)
+    export FULL_SIZE=1
+    mkdir -p "$BUILD/full"
     for top in $TOP_ABSTRACTS; do
-      abstract "$top" >"$BUILD/$top.macro.log" 2>&1
+      WORK_BASE=$BUILD/full abstract "$top" >"$BUILD/full/$top.macro.log" 2>&1
     done
-    orfs scn_npu_top synth SCN_ABSTRACTS="$TOP_ABSTRACTS" SCN_DEFINES="$TOP_DEFINES" \
-      >"$BUILD/scn_npu_top.synth.log" 2>&1
-    synth_report scn_npu_top SCN_ABSTRACTS="$TOP_ABSTRACTS" SCN_DEFINES="$TOP_DEFINES"
+    orfs scn_npu_top synth SCN_ABSTRACTS="$TOP_ABSTRACTS" SCN_ABSTRACT_HOME="$BUILD/full" \
+      SCN_DEFINES="$TOP_DEFINES" >"$BUILD/scn_npu_top.synth.log" 2>&1
+    synth_report scn_npu_top SCN_ABSTRACTS="$TOP_ABSTRACTS" SCN_ABSTRACT_HOME="$BUILD/full" \
+      SCN_DEFINES="$TOP_DEFINES"
     ;;
   unit)
+    unit_abstracts "$2"
     orfs "$2" synth >"$BUILD/$2.synth.log" 2>&1
     synth_report "$2"
     ;;
   macro)
+    unit_abstracts "$2"
     abstract "$2" >"$BUILD/$2.macro.log" 2>&1
     ;;
   canon)
+    unit_abstracts "$2"
     orfs "$2" do-yosys-canonicalize >"$BUILD/$2.canon.log" 2>&1
     ;;
   pnr)
@@ -131,6 +170,10 @@ case "${1:-}" in
     status=0
     for top in "${units[@]}"; do
       echo "== $top"
+      if ! unit_abstracts "$top"; then
+        status=1
+        continue
+      fi
       if ! orfs "$top" finish >"$BUILD/$top.pnr.log" 2>&1; then
         echo "$top: flow failed, see $BUILD/$top.pnr.log"
         status=1

@@ -39,8 +39,12 @@ export SYNTH_HDL_FRONTEND  = slang
 # run with "module not found". -d gives the time of every pass at exit.
 export YOSYS_FLAGS         = -v 3 -d
 # Instance caching makes the frontend emit one module per parameter set
-# instead of one per instance, so the 1,024 PEs are mapped once
-export SYNTH_SLANG_ARGS    = --disable-instance-caching=false
+# instead of one per instance, so the 1,024 PEs are mapped once. A Liberty
+# cell has no parameters, so the parameters that a parent gives a unit taken
+# as an abstract are dropped instead of failing elaboration. The abstract is
+# cut at the parameters of the unit's own entry in scripts/flow.sh, and the
+# parent's entry must agree with them.
+export SYNTH_SLANG_ARGS    = --disable-instance-caching=false -Wno-undefined-param-override
 export SYNTH_ARGS          = -noabc -noshare
 export SYNTH_HIERARCHICAL  = 1
 

@@ -6,17 +6,19 @@
 module scn_cmd_decode
   import scn_pkg::*;
   import scn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input  logic                                            clk,
     input  logic                                            rst_n,
-    input  scn_ctx_cfg_t       [  NumCtx-1:0]               host_all_ctx_cfg,
-    input  logic               [  NumCtx-1:0]               ctx_decode_check_req,
-    input  logic               [  NumCtx-1:0][RingPtrW-1:0] ctx_decode_check_ptr,
-    input  logic               [  NumCtx-1:0]               ctx_decode_load_req,
-    input  logic               [  NumCtx-1:0][RingPtrW-1:0] ctx_decode_load_ptr,
-    input  scn_cmd_job_entry_t [  NumCtx-1:0][JobSlots-1:0] ctx_decode_job_table,
-    output logic               [  NumCtx-1:0]               decode_ctx_check_gnt,
-    output logic               [  NumCtx-1:0]               decode_ctx_load_gnt,
+    input  scn_ctx_cfg_t       [ NUM_CTX-1:0]               host_all_ctx_cfg,
+    input  logic               [ NUM_CTX-1:0]               ctx_decode_check_req,
+    input  logic               [ NUM_CTX-1:0][RingPtrW-1:0] ctx_decode_check_ptr,
+    input  logic               [ NUM_CTX-1:0]               ctx_decode_load_req,
+    input  logic               [ NUM_CTX-1:0][RingPtrW-1:0] ctx_decode_load_ptr,
+    input  scn_cmd_job_entry_t [ NUM_CTX-1:0][JobSlots-1:0] ctx_decode_job_table,
+    output logic               [ NUM_CTX-1:0]               decode_ctx_check_gnt,
+    output logic               [ NUM_CTX-1:0]               decode_ctx_load_gnt,
     output logic                                            decode_ram_read_req,
     output logic               [RamAddrW-1:0]               decode_ram_read_addr,
     input  logic                                            ram_decode_read_gnt,
@@ -48,8 +50,8 @@ module scn_cmd_decode
   // Selection
   // --------------------------------------------------------------------------
 
-  logic [  NumCtx-1:0] arb_req;
-  logic [  NumCtx-1:0] arb_grant;
+  logic [ NUM_CTX-1:0] arb_req;
+  logic [ NUM_CTX-1:0] arb_grant;
   logic [    CtxW-1:0] arb_index;
   logic                arb_valid;
   logic                select;
@@ -62,7 +64,7 @@ module scn_cmd_decode
   assign select  = arb_valid && (!sel_valid_q || ram_decode_read_gnt);
 
   scn_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_decode_arb (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -6,16 +6,18 @@
 module scn_cmd_dma_issue
   import scn_pkg::*;
   import scn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    input  scn_ctx_cfg_t [  NumCtx-1:0]               host_all_ctx_cfg,
-    input  logic         [  NumCtx-1:0][  EpochW-1:0] fault_all_epoch,
-    input  logic         [  NumCtx-1:0]               ctx_issue_dma_ready,
-    input  logic         [  NumCtx-1:0][RingPtrW-1:0] ctx_issue_dma_ptr,
-    input  logic         [  NumCtx-1:0]               dma_cmd_slot_free,
-    output logic         [  NumCtx-1:0]               issue_ctx_dma_take,
-    output logic         [  NumCtx-1:0]               issue_ctx_busy,
+    input  scn_ctx_cfg_t [ NUM_CTX-1:0]               host_all_ctx_cfg,
+    input  logic         [ NUM_CTX-1:0][  EpochW-1:0] fault_all_epoch,
+    input  logic         [ NUM_CTX-1:0]               ctx_issue_dma_ready,
+    input  logic         [ NUM_CTX-1:0][RingPtrW-1:0] ctx_issue_dma_ptr,
+    input  logic         [ NUM_CTX-1:0]               dma_cmd_slot_free,
+    output logic         [ NUM_CTX-1:0]               issue_ctx_dma_take,
+    output logic         [ NUM_CTX-1:0]               issue_ctx_busy,
     output logic                                      issue_ram_read_req,
     output logic         [RamAddrW-1:0]               issue_ram_read_addr,
     input  logic                                      ram_issue_read_gnt,
@@ -25,8 +27,8 @@ module scn_cmd_dma_issue
     output scn_dma_cmd_t                              cmd_dma_job
 );
 
-  logic [  NumCtx-1:0] arb_req;
-  logic [  NumCtx-1:0] arb_grant;
+  logic [ NUM_CTX-1:0] arb_req;
+  logic [ NUM_CTX-1:0] arb_grant;
   logic [    CtxW-1:0] arb_index;
   logic                arb_valid;
   logic                select;
@@ -43,7 +45,7 @@ module scn_cmd_dma_issue
   assign select  = arb_valid && idle;
 
   scn_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_issue_arb (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -6,33 +6,35 @@
 module scn_cmd_fetch
   import scn_pkg::*;
   import scn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input  logic                                           clk,
     input  logic                                           rst_n,
-    input  scn_ctx_cfg_t      [  NumCtx-1:0]               host_all_ctx_cfg,
+    input  scn_ctx_cfg_t      [ NUM_CTX-1:0]               host_all_ctx_cfg,
     input  logic                                           host_cmd_doorbell_valid,
     input  logic              [    CtxW-1:0]               host_cmd_doorbell_ctx,
     input  logic              [RingPtrW-1:0]               host_cmd_doorbell_tail,
-    input  logic              [  NumCtx-1:0]               host_cmd_ring_reset,
-    input  logic              [  NumCtx-1:0]               fault_all_stop,
-    input  logic              [  NumCtx-1:0]               fault_all_clear,
-    input  logic              [  NumCtx-1:0]               ctx_fetch_stop,
-    input  logic              [  NumCtx-1:0][RingPtrW-1:0] ctx_fetch_retire_ptr,
+    input  logic              [ NUM_CTX-1:0]               host_cmd_ring_reset,
+    input  logic              [ NUM_CTX-1:0]               fault_all_stop,
+    input  logic              [ NUM_CTX-1:0]               fault_all_clear,
+    input  logic              [ NUM_CTX-1:0]               ctx_fetch_stop,
+    input  logic              [ NUM_CTX-1:0][RingPtrW-1:0] ctx_fetch_retire_ptr,
     output logic                                           cmd_dma_fetch_valid,
     input  logic                                           cmd_dma_fetch_ready,
     output scn_fetch_req_t                                 cmd_dma_fetch,
     input  logic                                           dma_cmd_fetch_valid,
     input  scn_fetch_rsp_t                                 dma_cmd_fetch,
-    output logic              [  NumCtx-1:0][RingPtrW-1:0] fetch_all_tail_ptr,
-    output logic              [  NumCtx-1:0][RingPtrW-1:0] fetch_all_head_ptr,
-    output logic              [  NumCtx-1:0][RingPtrW-1:0] fetch_ctx_land_ptr,
-    output logic              [  NumCtx-1:0]               fetch_ctx_land_valid,
+    output logic              [ NUM_CTX-1:0][RingPtrW-1:0] fetch_all_tail_ptr,
+    output logic              [ NUM_CTX-1:0][RingPtrW-1:0] fetch_all_head_ptr,
+    output logic              [ NUM_CTX-1:0][RingPtrW-1:0] fetch_ctx_land_ptr,
+    output logic              [ NUM_CTX-1:0]               fetch_ctx_land_valid,
     output scn_cmd_slot_hdr_t                              fetch_ctx_land_hdr,
     output logic                                           fetch_ram_write_valid,
     output logic              [RamAddrW-1:0]               fetch_ram_write_addr,
     output logic              [DescBits-1:0]               fetch_ram_write_data,
-    output logic              [  NumCtx-1:0]               fetch_ctx_busy,
-    output logic              [  NumCtx-1:0]               fetch_ctx_error,
+    output logic              [ NUM_CTX-1:0]               fetch_ctx_busy,
+    output logic              [ NUM_CTX-1:0]               fetch_ctx_error,
     output logic                                           fetch_ctx_overrun_valid,
     output logic              [    CtxW-1:0]               fetch_ctx_overrun_ctx
 );
@@ -42,11 +44,11 @@ module scn_cmd_fetch
   localparam logic [RingPtrW-1:0] SlotLimit = RingPtrW'(DescRamPerCtx);
   localparam logic [RingPtrW-1:0] BurstLimit = RingPtrW'(MaxBurstBeat);
 
-  logic [  NumCtx-1:0][RingPtrW-1:0] tail_q;
-  logic [  NumCtx-1:0][RingPtrW-1:0] head_q;
-  logic [  NumCtx-1:0][RingPtrW-1:0] land_q;
-  logic [  NumCtx-1:0]               outstanding_q;
-  logic [  NumCtx-1:0]               error_q;
+  logic [ NUM_CTX-1:0][RingPtrW-1:0] tail_q;
+  logic [ NUM_CTX-1:0][RingPtrW-1:0] head_q;
+  logic [ NUM_CTX-1:0][RingPtrW-1:0] land_q;
+  logic [ NUM_CTX-1:0]               outstanding_q;
+  logic [ NUM_CTX-1:0]               error_q;
 
   // --------------------------------------------------------------------------
   // Doorbell and overrun check
@@ -88,15 +90,15 @@ module scn_cmd_fetch
   // Burst candidates
   // --------------------------------------------------------------------------
 
-  logic [NumCtx-1:0]               cand_valid_q;
-  logic [NumCtx-1:0][   BeatW-1:0] cand_beats_q;
-  logic [NumCtx-1:0][MemAddrW-1:0] cand_addr_q;
-  logic [NumCtx-1:0]               cand_valid_d;
-  logic [NumCtx-1:0][   BeatW-1:0] cand_beats_d;
-  logic [NumCtx-1:0][MemAddrW-1:0] cand_addr_d;
+  logic [NUM_CTX-1:0]               cand_valid_q;
+  logic [NUM_CTX-1:0][   BeatW-1:0] cand_beats_q;
+  logic [NUM_CTX-1:0][MemAddrW-1:0] cand_addr_q;
+  logic [NUM_CTX-1:0]               cand_valid_d;
+  logic [NUM_CTX-1:0][   BeatW-1:0] cand_beats_d;
+  logic [NUM_CTX-1:0][MemAddrW-1:0] cand_addr_d;
 
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       logic [RingPtrW-1:0] mask;
       logic [RingPtrW-1:0] pending;
       logic [RingPtrW-1:0] used;
@@ -146,14 +148,14 @@ module scn_cmd_fetch
   // Request arbitration
   // --------------------------------------------------------------------------
 
-  logic [NumCtx-1:0] arb_req;
+  logic [NUM_CTX-1:0] arb_req;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumCtx-1:0] arb_grant;
+  logic [NUM_CTX-1:0] arb_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [  CtxW-1:0] arb_index;
-  logic              arb_valid;
-  logic              out_enable;
-  logic              issue;
+  logic [   CtxW-1:0] arb_index;
+  logic               arb_valid;
+  logic               out_enable;
+  logic               issue;
 
   // The candidate is one cycle old, so the live state gates it again
   assign arb_req    = cand_valid_q & ~outstanding_q & ~error_q & ~ctx_fetch_stop
@@ -162,7 +164,7 @@ module scn_cmd_fetch
   assign issue = arb_valid && out_enable;
 
   scn_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_fetch_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -232,7 +234,7 @@ module scn_cmd_fetch
       outstanding_q <= '0;
       error_q       <= '0;
     end else begin
-      for (int c = 0; c < NumCtx; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         logic [RingPtrW-1:0] mask;
         mask = ring_ptr_mask(host_all_ctx_cfg[c].ring_log2);
 

@@ -6,42 +6,44 @@
 module scn_cmd_proc
   import scn_pkg::*;
   import scn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input logic clk,
     input logic rst_n,
 
     // Host interface
-    input  scn_ctx_cfg_t [  NumCtx-1:0]               host_all_ctx_cfg,
+    input  scn_ctx_cfg_t [ NUM_CTX-1:0]               host_all_ctx_cfg,
     input  scn_glb_cfg_t                              host_all_glb_cfg,
     input  logic                                      host_cmd_doorbell_valid,
     input  logic         [    CtxW-1:0]               host_cmd_doorbell_ctx,
     input  logic         [RingPtrW-1:0]               host_cmd_doorbell_tail,
-    input  logic         [  NumCtx-1:0]               host_cmd_ring_reset,
-    output logic         [  NumCtx-1:0][RingPtrW-1:0] cmd_host_tail,
-    output logic         [  NumCtx-1:0][RingPtrW-1:0] cmd_host_head,
-    output logic         [  NumCtx-1:0][RingPtrW-1:0] cmd_host_retire,
-    output logic         [  NumCtx-1:0]               cmd_host_done_irq,
+    input  logic         [ NUM_CTX-1:0]               host_cmd_ring_reset,
+    output logic         [ NUM_CTX-1:0][RingPtrW-1:0] cmd_host_tail,
+    output logic         [ NUM_CTX-1:0][RingPtrW-1:0] cmd_host_head,
+    output logic         [ NUM_CTX-1:0][RingPtrW-1:0] cmd_host_retire,
+    output logic         [ NUM_CTX-1:0]               cmd_host_done_irq,
 
     // DMA engine
-    output logic                        cmd_dma_fetch_valid,
-    input  logic                        cmd_dma_fetch_ready,
-    output scn_fetch_req_t              cmd_dma_fetch,
-    input  logic                        dma_cmd_fetch_valid,
-    input  scn_fetch_rsp_t              dma_cmd_fetch,
-    output logic                        cmd_dma_job_valid,
-    input  logic                        cmd_dma_job_ready,
-    output scn_dma_cmd_t                cmd_dma_job,
-    input  logic           [NumCtx-1:0] dma_cmd_slot_free,
-    input  logic                        dma_cmd_done_valid,
-    input  scn_dma_done_t               dma_cmd_done,
+    output logic                         cmd_dma_fetch_valid,
+    input  logic                         cmd_dma_fetch_ready,
+    output scn_fetch_req_t               cmd_dma_fetch,
+    input  logic                         dma_cmd_fetch_valid,
+    input  scn_fetch_rsp_t               dma_cmd_fetch,
+    output logic                         cmd_dma_job_valid,
+    input  logic                         cmd_dma_job_ready,
+    output scn_dma_cmd_t                 cmd_dma_job,
+    input  logic           [NUM_CTX-1:0] dma_cmd_slot_free,
+    input  logic                         dma_cmd_done_valid,
+    input  scn_dma_done_t                dma_cmd_done,
 
     // Scheduler
-    output logic [     NumCtx-1:0]               cmd_sched_tile_ready,
+    output logic [    NUM_CTX-1:0]               cmd_sched_tile_ready,
     input  logic                                 sched_cmd_grant_valid,
     input  logic [       CtxW-1:0]               sched_cmd_grant_ctx,
-    output logic [     NumCtx-1:0]               cmd_sched_wd_count,
-    output logic [     NumCtx-1:0]               cmd_sched_progress,
-    output logic [     NumCtx-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
+    output logic [    NUM_CTX-1:0]               cmd_sched_wd_count,
+    output logic [    NUM_CTX-1:0]               cmd_sched_progress,
+    output logic [    NUM_CTX-1:0][RingIdxW-1:0] cmd_sched_retire_idx,
     output logic                                 cmd_sched_tile_valid,
     output logic [       CtxW-1:0]               cmd_sched_tile_ctx,
     output logic [TileCyclesW-1:0]               cmd_sched_tile_cycles,
@@ -65,39 +67,39 @@ module scn_cmd_proc
     output scn_vec_cmd_t cmd_vec_job,
 
     // Fault unit
-    input  logic       [NumCtx-1:0]             fault_all_stop,
-    input  logic       [NumCtx-1:0][EpochW-1:0] fault_all_epoch,
-    input  logic       [NumCtx-1:0]             fault_all_clear,
-    output logic                                cmd_fault_valid,
-    output scn_fault_t                          cmd_fault,
-    output logic       [NumCtx-1:0]             cmd_fault_busy
+    input  logic       [NUM_CTX-1:0]             fault_all_stop,
+    input  logic       [NUM_CTX-1:0][EpochW-1:0] fault_all_epoch,
+    input  logic       [NUM_CTX-1:0]             fault_all_clear,
+    output logic                                 cmd_fault_valid,
+    output scn_fault_t                           cmd_fault,
+    output logic       [NUM_CTX-1:0]             cmd_fault_busy
 );
 
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
 
-  logic               [  NumCtx-1:0]               ctx_stop;
-  logic               [  NumCtx-1:0]               halt_q;
+  logic               [ NUM_CTX-1:0]               ctx_stop;
+  logic               [ NUM_CTX-1:0]               halt_q;
 
-  logic               [  NumCtx-1:0][RingPtrW-1:0] fetch_ctx_land_ptr;
-  logic               [  NumCtx-1:0]               fetch_ctx_land_valid;
+  logic               [ NUM_CTX-1:0][RingPtrW-1:0] fetch_ctx_land_ptr;
+  logic               [ NUM_CTX-1:0]               fetch_ctx_land_valid;
   scn_cmd_slot_hdr_t                               fetch_ctx_land_hdr;
   logic                                            fetch_ram_write_valid;
   logic               [RamAddrW-1:0]               fetch_ram_write_addr;
   logic               [DescBits-1:0]               fetch_ram_write_data;
-  logic               [  NumCtx-1:0]               fetch_ctx_busy;
-  logic               [  NumCtx-1:0]               fetch_ctx_error;
+  logic               [ NUM_CTX-1:0]               fetch_ctx_busy;
+  logic               [ NUM_CTX-1:0]               fetch_ctx_error;
   logic                                            fetch_ctx_overrun_valid;
   logic               [    CtxW-1:0]               fetch_ctx_overrun_ctx;
 
-  logic               [  NumCtx-1:0]               ctx_decode_check_req;
-  logic               [  NumCtx-1:0][RingPtrW-1:0] ctx_decode_check_ptr;
-  logic               [  NumCtx-1:0]               ctx_decode_load_req;
-  logic               [  NumCtx-1:0][RingPtrW-1:0] ctx_decode_load_ptr;
-  scn_cmd_job_entry_t [  NumCtx-1:0][JobSlots-1:0] ctx_decode_job_table;
-  logic               [  NumCtx-1:0]               decode_ctx_check_gnt;
-  logic               [  NumCtx-1:0]               decode_ctx_load_gnt;
+  logic               [ NUM_CTX-1:0]               ctx_decode_check_req;
+  logic               [ NUM_CTX-1:0][RingPtrW-1:0] ctx_decode_check_ptr;
+  logic               [ NUM_CTX-1:0]               ctx_decode_load_req;
+  logic               [ NUM_CTX-1:0][RingPtrW-1:0] ctx_decode_load_ptr;
+  scn_cmd_job_entry_t [ NUM_CTX-1:0][JobSlots-1:0] ctx_decode_job_table;
+  logic               [ NUM_CTX-1:0]               decode_ctx_check_gnt;
+  logic               [ NUM_CTX-1:0]               decode_ctx_load_gnt;
   logic                                            decode_ram_read_req;
   logic               [RamAddrW-1:0]               decode_ram_read_addr;
   logic                                            decode_ctx_result_valid;
@@ -108,28 +110,28 @@ module scn_cmd_proc
   scn_malformed_e                                  decode_ctx_result_code;
   scn_cmd_job_load_t                               decode_ctx_result_job;
 
-  logic               [  NumCtx-1:0]               ctx_issue_dma_ready;
-  logic               [  NumCtx-1:0][RingPtrW-1:0] ctx_issue_dma_ptr;
-  logic               [  NumCtx-1:0]               issue_ctx_dma_take;
-  logic               [  NumCtx-1:0]               issue_ctx_busy;
+  logic               [ NUM_CTX-1:0]               ctx_issue_dma_ready;
+  logic               [ NUM_CTX-1:0][RingPtrW-1:0] ctx_issue_dma_ptr;
+  logic               [ NUM_CTX-1:0]               issue_ctx_dma_take;
+  logic               [ NUM_CTX-1:0]               issue_ctx_busy;
   logic                                            issue_ram_read_req;
   logic               [RamAddrW-1:0]               issue_ram_read_addr;
 
-  scn_cmd_run_t       [  NumCtx-1:0]               ctx_tile_run;
-  logic               [  NumCtx-1:0]               ctx_tile_vec_req;
-  logic               [  NumCtx-1:0]               tile_ctx_vec_take;
-  logic               [  NumCtx-1:0]               tile_ctx_vec_sent;
-  logic               [  NumCtx-1:0]               quant_ctx_p_done_valid;
+  scn_cmd_run_t       [ NUM_CTX-1:0]               ctx_tile_run;
+  logic               [ NUM_CTX-1:0]               ctx_tile_vec_req;
+  logic               [ NUM_CTX-1:0]               tile_ctx_vec_take;
+  logic               [ NUM_CTX-1:0]               tile_ctx_vec_sent;
+  logic               [ NUM_CTX-1:0]               quant_ctx_p_done_valid;
   logic                                            tile_ram_read_req;
   logic               [RamAddrW-1:0]               tile_ram_read_addr;
 
-  logic               [  NumCtx-1:0]               sched_ctx_grant;
-  logic               [  NumCtx-1:0]               stg_ctx_commit;
-  logic               [  NumCtx-1:0]               stg_ctx_cancel;
-  logic               [  NumCtx-1:0]               dma_ctx_done_valid;
-  logic               [  NumCtx-1:0]               quant_ctx_done_valid;
-  logic               [  NumCtx-1:0]               ctx_fault_event_ovf;
-  logic               [  NumCtx-1:0][RingIdxW-1:0] ctx_fault_event_idx;
+  logic               [ NUM_CTX-1:0]               sched_ctx_grant;
+  logic               [ NUM_CTX-1:0]               stg_ctx_commit;
+  logic               [ NUM_CTX-1:0]               stg_ctx_cancel;
+  logic               [ NUM_CTX-1:0]               dma_ctx_done_valid;
+  logic               [ NUM_CTX-1:0]               quant_ctx_done_valid;
+  logic               [ NUM_CTX-1:0]               ctx_fault_event_ovf;
+  logic               [ NUM_CTX-1:0][RingIdxW-1:0] ctx_fault_event_idx;
 
   logic                                            ram_ce;
   logic               [RamAddrW-1:0]               ram_addr;
@@ -144,7 +146,9 @@ module scn_cmd_proc
   // Ring fetch
   // --------------------------------------------------------------------------
 
-  scn_cmd_fetch u_fetch (
+  scn_cmd_fetch #(
+      .NUM_CTX(NUM_CTX)
+  ) u_fetch (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .host_all_ctx_cfg       (host_all_ctx_cfg),
@@ -215,7 +219,9 @@ module scn_cmd_proc
   // Checks and job ranges
   // --------------------------------------------------------------------------
 
-  scn_cmd_decode u_decode (
+  scn_cmd_decode #(
+      .NUM_CTX(NUM_CTX)
+  ) u_decode (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .host_all_ctx_cfg       (host_all_ctx_cfg),
@@ -243,7 +249,9 @@ module scn_cmd_proc
   // DMA jobs
   // --------------------------------------------------------------------------
 
-  scn_cmd_dma_issue u_dma_issue (
+  scn_cmd_dma_issue #(
+      .NUM_CTX(NUM_CTX)
+  ) u_dma_issue (
       .clk                (clk),
       .rst_n              (rst_n),
       .host_all_ctx_cfg   (host_all_ctx_cfg),
@@ -266,7 +274,9 @@ module scn_cmd_proc
   // Tiles
   // --------------------------------------------------------------------------
 
-  scn_cmd_tile_gen u_tile_gen (
+  scn_cmd_tile_gen #(
+      .NUM_CTX(NUM_CTX)
+  ) u_tile_gen (
       .clk               (clk),
       .rst_n             (rst_n),
       .host_all_ctx_cfg  (host_all_ctx_cfg),
@@ -338,7 +348,7 @@ module scn_cmd_proc
   assign blk_p_done = blk_epoch_current && quant_cmd_blk_done.attn.op == EPI_ATTN_S;
 
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       // A grant is honoured only while the registered ready is high
       sched_ctx_grant[c]      = sched_cmd_grant_valid && sched_cmd_grant_ctx == CtxW'(c)
                               && cmd_sched_tile_ready[c];
@@ -354,7 +364,7 @@ module scn_cmd_proc
   // Contexts
   // --------------------------------------------------------------------------
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     scn_cmd_ctx u_ctx (
         .clk                    (clk),
         .rst_n                  (rst_n),
@@ -407,7 +417,7 @@ module scn_cmd_proc
 
   // Oldest descriptor not yet retired, which names a fault not tied to one
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       cmd_sched_retire_idx[c] = ring_index(cmd_host_retire[c], host_all_ctx_cfg[c].ring_log2);
     end
   end
@@ -418,17 +428,17 @@ module scn_cmd_proc
 
   // Each context holds one pending fault. The context halts at once, so a
   // second fault of the same context is rare and is dropped while one waits.
-  logic           [NumCtx-1:0]               pend_valid_q;
-  scn_malformed_e [NumCtx-1:0]               pend_code_q;
-  logic           [NumCtx-1:0][RingIdxW-1:0] pend_idx_q;
-  logic           [NumCtx-1:0]               fault_grant;
-  logic           [  CtxW-1:0]               fault_index;
-  logic                                      fault_any;
-  logic           [NumCtx-1:0]               check_fail;
-  logic           [NumCtx-1:0]               overrun;
+  logic           [NUM_CTX-1:0]               pend_valid_q;
+  scn_malformed_e [NUM_CTX-1:0]               pend_code_q;
+  logic           [NUM_CTX-1:0][RingIdxW-1:0] pend_idx_q;
+  logic           [NUM_CTX-1:0]               fault_grant;
+  logic           [   CtxW-1:0]               fault_index;
+  logic                                       fault_any;
+  logic           [NUM_CTX-1:0]               check_fail;
+  logic           [NUM_CTX-1:0]               overrun;
 
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       check_fail[c] = decode_ctx_result_valid && !decode_ctx_result_pass
                     && decode_ctx_result_ctx == CtxW'(c);
       overrun[c] = fetch_ctx_overrun_valid && fetch_ctx_overrun_ctx == CtxW'(c);
@@ -436,7 +446,7 @@ module scn_cmd_proc
   end
 
   scn_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_fault_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -454,7 +464,7 @@ module scn_cmd_proc
       pend_idx_q   <= '0;
       halt_q       <= '0;
     end else begin
-      for (int c = 0; c < NumCtx; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         if (fault_all_clear[c]) begin
           pend_valid_q[c] <= 1'b0;
           halt_q[c]       <= 1'b0;

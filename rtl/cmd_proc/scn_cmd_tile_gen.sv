@@ -6,17 +6,19 @@
 module scn_cmd_tile_gen
   import scn_pkg::*;
   import scn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input  logic                                     clk,
     input  logic                                     rst_n,
-    input  scn_ctx_cfg_t  [  NumCtx-1:0]             host_all_ctx_cfg,
-    input  logic          [  NumCtx-1:0][EpochW-1:0] fault_all_epoch,
-    input  logic          [  NumCtx-1:0]             fault_all_clear,
-    input  logic          [  NumCtx-1:0]             sched_tile_grant,
-    input  logic          [  NumCtx-1:0]             ctx_tile_vec_req,
-    input  scn_cmd_run_t  [  NumCtx-1:0]             ctx_tile_run,
-    output logic          [  NumCtx-1:0]             tile_ctx_vec_take,
-    output logic          [  NumCtx-1:0]             tile_ctx_vec_sent,
+    input  scn_ctx_cfg_t  [ NUM_CTX-1:0]             host_all_ctx_cfg,
+    input  logic          [ NUM_CTX-1:0][EpochW-1:0] fault_all_epoch,
+    input  logic          [ NUM_CTX-1:0]             fault_all_clear,
+    input  logic          [ NUM_CTX-1:0]             sched_tile_grant,
+    input  logic          [ NUM_CTX-1:0]             ctx_tile_vec_req,
+    input  scn_cmd_run_t  [ NUM_CTX-1:0]             ctx_tile_run,
+    output logic          [ NUM_CTX-1:0]             tile_ctx_vec_take,
+    output logic          [ NUM_CTX-1:0]             tile_ctx_vec_sent,
     output logic                                     tile_ram_read_req,
     output logic          [RamAddrW-1:0]             tile_ram_read_addr,
     input  logic                                     ram_tile_read_gnt,
@@ -40,30 +42,30 @@ module scn_cmd_tile_gen
   // A tile of the scheduler goes to the stager and a vector tile to the
   // vector unit. Each output is reserved from selection on, so the stages
   // never stall and one tile of each kind can be in flight.
-  logic [NumCtx-1:0]             pending_q;
-  logic [NumCtx-1:0][EpochW-1:0] pending_epoch_q;
-  logic [NumCtx-1:0]             grant_now;
-  logic [NumCtx-1:0]             arb_req;
-  logic [NumCtx-1:0]             arb_grant;
-  logic [  CtxW-1:0]             arb_index;
-  logic                          arb_valid;
-  logic                          select;
-  logic                          select_vec;
-  logic                          sel_valid_q;
-  logic                          sel_vec_q;
-  logic [  CtxW-1:0]             sel_ctx_q;
-  logic [EpochW-1:0]             sel_epoch_q;
-  logic                          g1_valid_q;
-  logic                          g1_vec_q;
-  logic [  CtxW-1:0]             g1_ctx_q;
-  logic [EpochW-1:0]             g1_epoch_q;
-  logic                          g2_valid_q;
-  logic                          g2_vec_q;
-  logic                          g3_valid_q;
-  logic                          g3_vec_q;
-  logic                          stg_free;
-  logic                          vec_free;
-  logic                          sel_open;
+  logic [NUM_CTX-1:0]             pending_q;
+  logic [NUM_CTX-1:0][EpochW-1:0] pending_epoch_q;
+  logic [NUM_CTX-1:0]             grant_now;
+  logic [NUM_CTX-1:0]             arb_req;
+  logic [NUM_CTX-1:0]             arb_grant;
+  logic [   CtxW-1:0]             arb_index;
+  logic                           arb_valid;
+  logic                           select;
+  logic                           select_vec;
+  logic                           sel_valid_q;
+  logic                           sel_vec_q;
+  logic [   CtxW-1:0]             sel_ctx_q;
+  logic [ EpochW-1:0]             sel_epoch_q;
+  logic                           g1_valid_q;
+  logic                           g1_vec_q;
+  logic [   CtxW-1:0]             g1_ctx_q;
+  logic [ EpochW-1:0]             g1_epoch_q;
+  logic                           g2_valid_q;
+  logic                           g2_vec_q;
+  logic                           g3_valid_q;
+  logic                           g3_vec_q;
+  logic                           stg_free;
+  logic                           vec_free;
+  logic                           sel_open;
 
   assign stg_free = !cmd_stg_tile_valid && !(sel_valid_q && !sel_vec_q)
                   && !(g1_valid_q && !g1_vec_q) && !(g2_valid_q && !g2_vec_q)
@@ -74,12 +76,12 @@ module scn_cmd_tile_gen
 
   // A grant is taken in its own cycle when the stager side is free
   assign grant_now = pending_q | sched_tile_grant;
-  assign arb_req = (grant_now & {NumCtx{stg_free}}) | (ctx_tile_vec_req & {NumCtx{vec_free}});
+  assign arb_req = (grant_now & {NUM_CTX{stg_free}}) | (ctx_tile_vec_req & {NUM_CTX{vec_free}});
   assign select = arb_valid && sel_open;
   assign select_vec = !(grant_now[arb_index] && stg_free);
 
   scn_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_tile_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -102,7 +104,7 @@ module scn_cmd_tile_gen
       sel_epoch_q     <= '0;
     end else begin
       pending_q <= grant_now & ~((select && !select_vec) ? arb_grant : '0) & ~fault_all_clear;
-      for (int c = 0; c < NumCtx; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         if (sched_tile_grant[c]) begin
           pending_epoch_q[c] <= fault_all_epoch[c];
         end

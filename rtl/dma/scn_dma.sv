@@ -6,7 +6,12 @@
 module scn_dma
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_CTX  = NumCtx,
+    parameter  int unsigned RD_TAGS  = NumReadTags,
+    parameter  int unsigned WR_TAGS  = NumWriteTags,
+    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx
+) (
     input  logic                                              clk,
     input  logic                                              rst_n,
     // AXI4 master, write address
@@ -58,23 +63,23 @@ module scn_dma
     input  logic                                              cmd_dma_job_valid,
     output logic                                              cmd_dma_job_ready,
     input  scn_dma_cmd_t                                      cmd_dma_job,
-    output logic           [    NumCtx-1:0]                   dma_cmd_slot_free,
+    output logic           [   NUM_CTX-1:0]                   dma_cmd_slot_free,
     output logic                                              dma_cmd_done_valid,
     output scn_dma_done_t                                     dma_cmd_done,
     // Configuration and context control
-    input  scn_ctx_cfg_t   [    NumCtx-1:0]                   host_all_ctx_cfg,
+    input  scn_ctx_cfg_t   [   NUM_CTX-1:0]                   host_all_ctx_cfg,
     // Only the tag caps of the global configuration concern the engine
     /* verilator lint_off UNUSEDSIGNAL */
     input  scn_glb_cfg_t                                      host_all_glb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [    NumCtx-1:0]                   fault_all_stop,
-    input  logic           [    NumCtx-1:0][      EpochW-1:0] fault_all_epoch,
-    input  logic           [    NumCtx-1:0]                   fault_all_clear,
+    input  logic           [   NUM_CTX-1:0]                   fault_all_stop,
+    input  logic           [   NUM_CTX-1:0][      EpochW-1:0] fault_all_epoch,
+    input  logic           [   NUM_CTX-1:0]                   fault_all_clear,
     // Faults, status and counters
     output logic                                              dma_fault_valid,
     output scn_fault_t                                        dma_fault,
-    output logic           [    NumCtx-1:0]                   dma_fault_busy,
-    output logic           [    NumCtx-1:0]                   dma_sched_wait,
+    output logic           [   NUM_CTX-1:0]                   dma_fault_busy,
+    output logic           [   NUM_CTX-1:0]                   dma_sched_wait,
     output logic                                              dma_fault_read_bytes_valid,
     output logic           [      CtxW-1:0]                   dma_fault_read_bytes_ctx,
     output logic           [ByteCountW-1:0]                   dma_fault_read_bytes,
@@ -113,7 +118,7 @@ module scn_dma
       any_high_q <= 1'b0;
     end else begin
       any_high_q <= 1'b0;
-      for (int c = 0; c < int'(NumCtx); c++) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
         if (host_all_ctx_cfg[c].enable & host_all_ctx_cfg[c].high_prio) begin
           any_high_q <= 1'b1;
         end
@@ -136,20 +141,20 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Job intake
   // --------------------------------------------------------------------------
-  logic                          job_in_valid_q;
-  scn_dma_cmd_t                  job_in_q;
-  logic                          job_in_accept;
-  logic                          job_in_stale;
-  logic                          job_in_start;
-  logic                          job_in_drop;
-  logic         [    NumCtx-1:0] walker_idle;
-  logic         [    NumCtx-1:0] walker_busy;
-  logic         [    NumCtx-1:0] job_slot_q;
-  logic         [NumDmaJobs-1:0] entry_valid;
-  logic         [   DmaJobW-1:0] job_in_entry;
+  logic                        job_in_valid_q;
+  scn_dma_cmd_t                job_in_q;
+  logic                        job_in_accept;
+  logic                        job_in_stale;
+  logic                        job_in_start;
+  logic                        job_in_drop;
+  logic         [ NUM_CTX-1:0] walker_idle;
+  logic         [ NUM_CTX-1:0] walker_busy;
+  logic         [ NUM_CTX-1:0] job_slot_q;
+  logic         [NUM_JOBS-1:0] entry_valid;
+  logic         [ DmaJobW-1:0] job_in_entry;
 
   // Intake readies stay low until the first edge after reset
-  logic                          intake_enable_q;
+  logic                        intake_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +193,7 @@ module scn_dma
     if (!rst_n) begin
       job_slot_q <= '0;
     end else begin
-      for (int c = 0; c < int'(NumCtx); c++) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
         if (fault_all_clear[c]) begin
           job_slot_q[c] <= 1'b0;
         end else if (job_in_start & (job_in_q.ctx == CtxW'(c))) begin
@@ -201,16 +206,16 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Context walkers
   // --------------------------------------------------------------------------
-  logic           [NumCtx-1:0]              head_valid;
-  scn_dma_burst_t [NumCtx-1:0]              head;
-  logic           [NumCtx-1:0]              head_pop;
-  logic           [NumCtx-1:0]              head_drop;
-  logic           [NumCtx-1:0]              push_valid;
-  logic           [NumCtx-1:0][DmaJobW-1:0] push_job;
-  logic           [NumCtx-1:0]              gen_end_valid;
-  logic           [NumCtx-1:0][DmaJobW-1:0] gen_end_job;
+  logic           [NUM_CTX-1:0]              head_valid;
+  scn_dma_burst_t [NUM_CTX-1:0]              head;
+  logic           [NUM_CTX-1:0]              head_pop;
+  logic           [NUM_CTX-1:0]              head_drop;
+  logic           [NUM_CTX-1:0]              push_valid;
+  logic           [NUM_CTX-1:0][DmaJobW-1:0] push_job;
+  logic           [NUM_CTX-1:0]              gen_end_valid;
+  logic           [NUM_CTX-1:0][DmaJobW-1:0] gen_end_job;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_walk
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_walk
     logic walk_start;
 
     assign walk_start = job_in_start & (job_in_q.ctx == CtxW'(c));
@@ -238,20 +243,22 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Descriptor fetches
   // --------------------------------------------------------------------------
-  logic                                       rd_free_valid;
-  scn_dma_free_t                              rd_free;
-  logic          [NumCtx-1:0]                 halted;
-  logic          [NumCtx-1:0]                 fetch_pending;
-  logic          [NumCtx-1:0]                 fetch_window_ok;
-  logic          [NumCtx-1:0][  MemAddrW-1:0] fetch_addr;
-  logic          [NumCtx-1:0][BeatCountW-1:0] fetch_beats;
-  logic          [NumCtx-1:0]                 fetch_last_ctx;
-  logic          [NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx;
-  logic          [NumCtx-1:0]                 fetch_busy;
-  logic          [NumCtx-1:0]                 fetch_issue;
-  logic          [NumCtx-1:0]                 fetch_fault;
+  logic                                        rd_free_valid;
+  scn_dma_free_t                               rd_free;
+  logic          [NUM_CTX-1:0]                 halted;
+  logic          [NUM_CTX-1:0]                 fetch_pending;
+  logic          [NUM_CTX-1:0]                 fetch_window_ok;
+  logic          [NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr;
+  logic          [NUM_CTX-1:0][BeatCountW-1:0] fetch_beats;
+  logic          [NUM_CTX-1:0]                 fetch_last_ctx;
+  logic          [NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx;
+  logic          [NUM_CTX-1:0]                 fetch_busy;
+  logic          [NUM_CTX-1:0]                 fetch_issue;
+  logic          [NUM_CTX-1:0]                 fetch_fault;
 
-  scn_dma_fetch u_fetch (
+  scn_dma_fetch #(
+      .NUM_CTX(NUM_CTX)
+  ) u_fetch (
       .clk                (clk),
       .rst_n              (rst_n),
       .intake_enable      (intake_enable_q),
@@ -276,37 +283,37 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Tag accounting
   // --------------------------------------------------------------------------
-  logic          [ NumReadTags-1:0] rd_tag_valid;
-  logic          [NumWriteTags-1:0] wr_tag_valid;
-  logic          [    ReadTagW-1:0] rd_alloc_tag;
-  logic          [   WriteTagW-1:0] wr_alloc_tag;
-  logic          [    RdCountW-1:0] rd_used_q;
-  logic          [    RdCountW-1:0] rd_low_used_q;
-  logic          [    WrCountW-1:0] wr_used_q;
-  logic          [    WrCountW-1:0] wr_low_used_q;
-  logic                             rd_ok_high;
-  logic                             rd_ok_low;
-  logic                             wr_ok_high;
-  logic                             wr_ok_low;
-  logic                             wr_free_valid;
+  logic          [  RD_TAGS-1:0] rd_tag_valid;
+  logic          [  WR_TAGS-1:0] wr_tag_valid;
+  logic          [ ReadTagW-1:0] rd_alloc_tag;
+  logic          [WriteTagW-1:0] wr_alloc_tag;
+  logic          [ RdCountW-1:0] rd_used_q;
+  logic          [ RdCountW-1:0] rd_low_used_q;
+  logic          [ WrCountW-1:0] wr_used_q;
+  logic          [ WrCountW-1:0] wr_low_used_q;
+  logic                          rd_ok_high;
+  logic                          rd_ok_low;
+  logic                          wr_ok_high;
+  logic                          wr_ok_low;
+  logic                          wr_free_valid;
   // Records below are read only in part
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_dma_free_t                    wr_free;
+  scn_dma_free_t                 wr_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             rd_alloc;
-  logic                             rd_alloc_low;
-  logic                             wr_alloc;
-  logic                             wr_alloc_low;
+  logic                          rd_alloc;
+  logic                          rd_alloc_low;
+  logic                          wr_alloc;
+  logic                          wr_alloc_low;
 
   always_comb begin
     rd_alloc_tag = '0;
-    for (int t = int'(NumReadTags) - 1; t >= 0; t--) begin
+    for (int t = int'(RD_TAGS) - 1; t >= 0; t--) begin
       if (~rd_tag_valid[t]) begin
         rd_alloc_tag = ReadTagW'(t);
       end
     end
     wr_alloc_tag = '0;
-    for (int t = int'(NumWriteTags) - 1; t >= 0; t--) begin
+    for (int t = int'(WR_TAGS) - 1; t >= 0; t--) begin
       if (~wr_tag_valid[t]) begin
         wr_alloc_tag = WriteTagW'(t);
       end
@@ -331,24 +338,26 @@ module scn_dma
 
   // Two read tags stay reserved for high-priority contexts while any is
   // enabled, and the low class is capped by the global limits
-  assign rd_ok_high = (rd_used_q < RdCountW'(NumReadTags));
+  assign rd_ok_high = (rd_used_q < RdCountW'(RD_TAGS));
   assign rd_ok_low  = rd_ok_high &
                       (~any_high_q | ((rd_low_used_q < lp_read_tags_q) &
-                                      (rd_used_q < RdCountW'(NumReadTags - ReservedHpTags))));
-  assign wr_ok_high = (wr_used_q < WrCountW'(NumWriteTags));
+                                      (rd_used_q < RdCountW'(RD_TAGS - ReservedHpTags))));
+  assign wr_ok_high = (wr_used_q < WrCountW'(WR_TAGS));
   assign wr_ok_low = wr_ok_high & (~any_high_q | (wr_low_used_q < lp_write_tags_q));
 
   // --------------------------------------------------------------------------
   // Burst issue
   // --------------------------------------------------------------------------
-  logic           [NumCtx-1:0] fetch_ready;
-  logic           [NumCtx-1:0] burst_ready;
-  logic           [NumCtx-1:0] burst_issue;
-  logic                        wr_slot_free;
-  scn_dma_rtag_t               rd_alloc_entry;
-  scn_dma_store_t              wr_issue;
+  logic           [NUM_CTX-1:0] fetch_ready;
+  logic           [NUM_CTX-1:0] burst_ready;
+  logic           [NUM_CTX-1:0] burst_issue;
+  logic                         wr_slot_free;
+  scn_dma_rtag_t                rd_alloc_entry;
+  scn_dma_store_t               wr_issue;
 
-  scn_dma_issue u_issue (
+  scn_dma_issue #(
+      .NUM_CTX(NUM_CTX)
+  ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
       .host_all_ctx_cfg(host_all_ctx_cfg),
@@ -402,21 +411,23 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Window faults
   // --------------------------------------------------------------------------
-  logic                                  window_fault_valid;
-  scn_fault_t                            window_fault;
-  logic                                  window_fault_ready;
-  logic       [NumCtx-1:0]               burst_fault;
-  logic       [NumCtx-1:0]               head_window_ok;
-  logic       [NumCtx-1:0][RingIdxW-1:0] head_desc_idx;
-  logic       [NumCtx-1:0][MemAddrW-1:0] head_mem_addr;
+  logic                                   window_fault_valid;
+  scn_fault_t                             window_fault;
+  logic                                   window_fault_ready;
+  logic       [NUM_CTX-1:0]               burst_fault;
+  logic       [NUM_CTX-1:0]               head_window_ok;
+  logic       [NUM_CTX-1:0][RingIdxW-1:0] head_desc_idx;
+  logic       [NUM_CTX-1:0][MemAddrW-1:0] head_mem_addr;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_head_fields
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_head_fields
     assign head_window_ok[c] = head[c].window_ok;
     assign head_desc_idx[c]  = head[c].desc_idx;
     assign head_mem_addr[c]  = head[c].mem_addr;
   end
 
-  scn_dma_wfault u_wfault (
+  scn_dma_wfault #(
+      .NUM_CTX(NUM_CTX)
+  ) u_wfault (
       .clk               (clk),
       .rst_n             (rst_n),
       .fault_all_stop    (fault_all_stop),
@@ -439,7 +450,7 @@ module scn_dma
 
   // Queue pops: issue, window fault or a stopped context
   always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       head_drop[c] = head_valid[c] & (burst_fault[c] | fault_all_stop[c]);
       head_pop[c]  = burst_issue[c] | head_drop[c];
     end
@@ -448,24 +459,27 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Read and write paths
   // --------------------------------------------------------------------------
-  logic                        rd_fault_pending;
-  logic                        rd_fault_valid;
-  scn_fault_t                  rd_fault;
-  logic                        rd_fault_ready;
-  logic                        rd_error_valid;
-  logic       [   DmaJobW-1:0] rd_error_job;
-  logic       [    NumCtx-1:0] rd_busy;
-  logic       [NumDmaJobs-1:0] job_words_busy;
-  logic                        read_bytes_valid;
-  logic       [      CtxW-1:0] read_bytes_ctx;
-  logic                        wr_fault_valid;
-  scn_fault_t                  wr_fault;
-  logic                        wr_fault_ready;
-  logic                        wr_error_valid;
-  logic       [   DmaJobW-1:0] wr_error_job;
-  logic       [    NumCtx-1:0] wr_busy;
+  logic                      rd_fault_pending;
+  logic                      rd_fault_valid;
+  scn_fault_t                rd_fault;
+  logic                      rd_fault_ready;
+  logic                      rd_error_valid;
+  logic       [ DmaJobW-1:0] rd_error_job;
+  logic       [ NUM_CTX-1:0] rd_busy;
+  logic       [NUM_JOBS-1:0] job_words_busy;
+  logic                      read_bytes_valid;
+  logic       [    CtxW-1:0] read_bytes_ctx;
+  logic                      wr_fault_valid;
+  scn_fault_t                wr_fault;
+  logic                      wr_fault_ready;
+  logic                      wr_error_valid;
+  logic       [ DmaJobW-1:0] wr_error_job;
+  logic       [ NUM_CTX-1:0] wr_busy;
 
-  scn_dma_rd u_rd (
+  scn_dma_rd #(
+      .NUM_CTX(NUM_CTX),
+      .RD_TAGS(RD_TAGS)
+  ) u_rd (
       .clk                  (clk),
       .rst_n                (rst_n),
       .alloc_valid          (rd_alloc),
@@ -498,7 +512,10 @@ module scn_dma
       .job_words_busy       (job_words_busy)
   );
 
-  scn_dma_wr u_wr (
+  scn_dma_wr #(
+      .NUM_CTX(NUM_CTX),
+      .WR_TAGS(WR_TAGS)
+  ) u_wr (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .issue_valid            (wr_alloc),
@@ -605,13 +622,15 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Job completion
   // --------------------------------------------------------------------------
-  logic [NumCtx-1:0][DmaJobW-1:0] head_job;
+  logic [NUM_CTX-1:0][DmaJobW-1:0] head_job;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_head_job
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_head_job
     assign head_job[c] = head[c].job;
   end
 
-  scn_dma_done u_done (
+  scn_dma_done #(
+      .NUM_CTX(NUM_CTX)
+  ) u_done (
       .clk               (clk),
       .rst_n             (rst_n),
       .fault_all_stop    (fault_all_stop),
@@ -644,15 +663,15 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Context status
   // --------------------------------------------------------------------------
-  logic [NumCtx-1:0] slot_free_q;
-  logic [NumCtx-1:0] busy_q;
-  logic [NumCtx-1:0] wait_q;
-  logic [NumCtx-1:0] slot_free_d;
-  logic [NumCtx-1:0] busy_d;
-  logic [NumCtx-1:0] wait_d;
+  logic [NUM_CTX-1:0] slot_free_q;
+  logic [NUM_CTX-1:0] busy_q;
+  logic [NUM_CTX-1:0] wait_q;
+  logic [NUM_CTX-1:0] slot_free_d;
+  logic [NUM_CTX-1:0] busy_d;
+  logic [NUM_CTX-1:0] wait_d;
 
   always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       logic [DmaJobW-1:0] next_entry;
       logic               intake_here;
       next_entry = {CtxW'(c), job_slot_q[c]};

@@ -6,78 +6,81 @@
 module scn_dma_done
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic          [    NumCtx-1:0]              fault_all_stop,
-    input  logic          [    NumCtx-1:0]              fault_all_clear,
-    input  logic                                        job_in_start,
-    input  logic          [   DmaJobW-1:0]              job_in_entry,
-    input  logic          [  RingIdxW-1:0]              job_in_desc_idx,
-    input  logic          [    NumCtx-1:0]              push_valid,
-    input  logic          [    NumCtx-1:0][DmaJobW-1:0] push_job,
-    input  logic          [    NumCtx-1:0]              gen_end_valid,
-    input  logic          [    NumCtx-1:0][DmaJobW-1:0] gen_end_job,
-    input  logic          [    NumCtx-1:0]              head_drop,
-    input  logic          [    NumCtx-1:0]              burst_fault,
-    input  logic          [    NumCtx-1:0][DmaJobW-1:0] head_job,
-    input  logic                                        rd_free_valid,
-    input  logic                                        rd_free_fetch,
-    input  logic          [   DmaJobW-1:0]              rd_free_job,
-    input  logic                                        wr_free_valid,
-    input  logic          [   DmaJobW-1:0]              wr_free_job,
-    input  logic                                        rd_error_valid,
-    input  logic          [   DmaJobW-1:0]              rd_error_job,
-    input  logic                                        wr_error_valid,
-    input  logic          [   DmaJobW-1:0]              wr_error_job,
-    input  logic          [NumDmaJobs-1:0]              job_words_busy,
-    output logic          [NumDmaJobs-1:0]              entry_valid,
-    output logic                                        dma_cmd_done_valid,
-    output scn_dma_done_t                               dma_cmd_done
+#(
+    parameter  int unsigned NUM_CTX  = NumCtx,
+    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic          [ NUM_CTX-1:0]              fault_all_stop,
+    input  logic          [ NUM_CTX-1:0]              fault_all_clear,
+    input  logic                                      job_in_start,
+    input  logic          [ DmaJobW-1:0]              job_in_entry,
+    input  logic          [RingIdxW-1:0]              job_in_desc_idx,
+    input  logic          [ NUM_CTX-1:0]              push_valid,
+    input  logic          [ NUM_CTX-1:0][DmaJobW-1:0] push_job,
+    input  logic          [ NUM_CTX-1:0]              gen_end_valid,
+    input  logic          [ NUM_CTX-1:0][DmaJobW-1:0] gen_end_job,
+    input  logic          [ NUM_CTX-1:0]              head_drop,
+    input  logic          [ NUM_CTX-1:0]              burst_fault,
+    input  logic          [ NUM_CTX-1:0][DmaJobW-1:0] head_job,
+    input  logic                                      rd_free_valid,
+    input  logic                                      rd_free_fetch,
+    input  logic          [ DmaJobW-1:0]              rd_free_job,
+    input  logic                                      wr_free_valid,
+    input  logic          [ DmaJobW-1:0]              wr_free_job,
+    input  logic                                      rd_error_valid,
+    input  logic          [ DmaJobW-1:0]              rd_error_job,
+    input  logic                                      wr_error_valid,
+    input  logic          [ DmaJobW-1:0]              wr_error_job,
+    input  logic          [NUM_JOBS-1:0]              job_words_busy,
+    output logic          [NUM_JOBS-1:0]              entry_valid,
+    output logic                                      dma_cmd_done_valid,
+    output scn_dma_done_t                             dma_cmd_done
 );
 
   // --------------------------------------------------------------------------
   // Job completion
   // --------------------------------------------------------------------------
-  logic          [NumDmaJobs-1:0]                entry_valid_q;
-  logic          [NumDmaJobs-1:0]                entry_faulted_q;
-  logic          [NumDmaJobs-1:0]                entry_gen_done_q;
-  logic          [NumDmaJobs-1:0][ RingIdxW-1:0] entry_desc_q;
-  logic          [NumDmaJobs-1:0][JobCountW-1:0] entry_count_q;
-  logic          [NumDmaJobs-1:0]                entry_finished;
-  logic          [NumDmaJobs-1:0]                entry_retire;
-  logic          [   DmaJobW-1:0]                done_pick;
-  logic                                          done_any;
-  logic                                          done_valid_q;
-  scn_dma_done_t                                 done_q;
+  logic          [NUM_JOBS-1:0]                entry_valid_q;
+  logic          [NUM_JOBS-1:0]                entry_faulted_q;
+  logic          [NUM_JOBS-1:0]                entry_gen_done_q;
+  logic          [NUM_JOBS-1:0][ RingIdxW-1:0] entry_desc_q;
+  logic          [NUM_JOBS-1:0][JobCountW-1:0] entry_count_q;
+  logic          [NUM_JOBS-1:0]                entry_finished;
+  logic          [NUM_JOBS-1:0]                entry_retire;
+  logic          [ DmaJobW-1:0]                done_pick;
+  logic                                        done_any;
+  logic                                        done_valid_q;
+  scn_dma_done_t                               done_q;
 
   always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+    for (int j = 0; j < int'(NUM_JOBS); j++) begin
       entry_finished[j] = entry_valid_q[j] & entry_gen_done_q[j] &
                           (entry_count_q[j] == '0) & ~job_words_busy[j];
     end
     done_pick = '0;
     done_any  = 1'b0;
-    for (int j = int'(NumDmaJobs) - 1; j >= 0; j--) begin
+    for (int j = int'(NUM_JOBS) - 1; j >= 0; j--) begin
       if (entry_finished[j] & ~entry_faulted_q[j]) begin
         done_pick = DmaJobW'(j);
         done_any  = 1'b1;
       end
     end
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+    for (int j = 0; j < int'(NUM_JOBS); j++) begin
       entry_retire[j] = entry_finished[j] &
                         (entry_faulted_q[j] | (done_any & (done_pick == DmaJobW'(j))));
     end
   end
 
-  logic [NumDmaJobs-1:0]                entry_count_en;
-  logic [NumDmaJobs-1:0][JobCountW-1:0] entry_count_next;
-  logic [NumDmaJobs-1:0]                entry_fault_hit;
-  logic [NumDmaJobs-1:0]                entry_gen_hit;
+  logic [NUM_JOBS-1:0]                entry_count_en;
+  logic [NUM_JOBS-1:0][JobCountW-1:0] entry_count_next;
+  logic [NUM_JOBS-1:0]                entry_fault_hit;
+  logic [NUM_JOBS-1:0]                entry_gen_hit;
 
   // Burst count per job: one generated, up to three finished per cycle
   always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+    for (int j = 0; j < int'(NUM_JOBS); j++) begin
       logic [CtxW-1:0] owner;
       logic            push_hit;
       logic            drop_hit;
@@ -106,7 +109,7 @@ module scn_dma_done
       entry_gen_done_q <= '0;
       entry_count_q    <= '0;
     end else begin
-      for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      for (int j = 0; j < int'(NUM_JOBS); j++) begin
         if (fault_all_clear[j/JobsPerCtx]) begin
           entry_valid_q[j]    <= 1'b0;
           entry_faulted_q[j]  <= 1'b0;

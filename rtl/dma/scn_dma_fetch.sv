@@ -6,45 +6,47 @@
 module scn_dma_fetch
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        intake_enable,
-    input  logic                                        cmd_dma_fetch_valid,
-    output logic                                        cmd_dma_fetch_ready,
-    input  scn_fetch_req_t                              cmd_dma_fetch,
-    input  scn_ctx_cfg_t   [NumCtx-1:0]                 host_all_ctx_cfg,
-    input  logic           [NumCtx-1:0]                 fault_all_stop,
-    input  logic                                        rd_free_fetch,
-    input  logic           [  CtxW-1:0]                 rd_free_ctx,
-    input  logic           [NumCtx-1:0]                 fetch_issue,
-    input  logic           [NumCtx-1:0]                 fetch_fault,
-    output logic           [NumCtx-1:0]                 fetch_pending,
-    output logic           [NumCtx-1:0]                 fetch_window_ok,
-    output logic           [NumCtx-1:0][  MemAddrW-1:0] fetch_addr,
-    output logic           [NumCtx-1:0][BeatCountW-1:0] fetch_beats,
-    output logic           [NumCtx-1:0]                 fetch_last,
-    output logic           [NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx,
-    output logic           [NumCtx-1:0]                 fetch_busy
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         intake_enable,
+    input  logic                                         cmd_dma_fetch_valid,
+    output logic                                         cmd_dma_fetch_ready,
+    input  scn_fetch_req_t                               cmd_dma_fetch,
+    input  scn_ctx_cfg_t   [NUM_CTX-1:0]                 host_all_ctx_cfg,
+    input  logic           [NUM_CTX-1:0]                 fault_all_stop,
+    input  logic                                         rd_free_fetch,
+    input  logic           [   CtxW-1:0]                 rd_free_ctx,
+    input  logic           [NUM_CTX-1:0]                 fetch_issue,
+    input  logic           [NUM_CTX-1:0]                 fetch_fault,
+    output logic           [NUM_CTX-1:0]                 fetch_pending,
+    output logic           [NUM_CTX-1:0]                 fetch_window_ok,
+    output logic           [NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr,
+    output logic           [NUM_CTX-1:0][BeatCountW-1:0] fetch_beats,
+    output logic           [NUM_CTX-1:0]                 fetch_last,
+    output logic           [NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx,
+    output logic           [NUM_CTX-1:0]                 fetch_busy
 );
 
   // --------------------------------------------------------------------------
   // Fetch intake
   // --------------------------------------------------------------------------
-  logic                                        fetch_in_valid_q;
-  scn_fetch_req_t                              fetch_in_q;
-  logic                                        fetch_in_accept;
-  logic                                        fetch_in_load;
-  logic                                        fetch_in_drop;
-  logic           [NumCtx-1:0]                 fetch_valid_q;
-  logic           [NumCtx-1:0]                 fetch_checked_q;
-  logic           [NumCtx-1:0]                 fetch_window_ok_q;
-  logic           [NumCtx-1:0]                 fetch_out_q;
-  logic           [NumCtx-1:0][  MemAddrW-1:0] fetch_addr_q;
-  logic           [NumCtx-1:0][BeatCountW-1:0] fetch_left_q;
-  logic           [NumCtx-1:0][BeatCountW-1:0] fetch_beats_q;
-  logic           [NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx_q;
-  logic           [NumCtx-1:0]                 fetch_done;
+  logic                                         fetch_in_valid_q;
+  scn_fetch_req_t                               fetch_in_q;
+  logic                                         fetch_in_accept;
+  logic                                         fetch_in_load;
+  logic                                         fetch_in_drop;
+  logic           [NUM_CTX-1:0]                 fetch_valid_q;
+  logic           [NUM_CTX-1:0]                 fetch_checked_q;
+  logic           [NUM_CTX-1:0]                 fetch_window_ok_q;
+  logic           [NUM_CTX-1:0]                 fetch_out_q;
+  logic           [NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr_q;
+  logic           [NUM_CTX-1:0][BeatCountW-1:0] fetch_left_q;
+  logic           [NUM_CTX-1:0][BeatCountW-1:0] fetch_beats_q;
+  logic           [NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx_q;
+  logic           [NUM_CTX-1:0]                 fetch_done;
 
   assign cmd_dma_fetch_ready = intake_enable & ~fetch_in_valid_q;
   assign fetch_in_accept = cmd_dma_fetch_valid & cmd_dma_fetch_ready;
@@ -71,7 +73,7 @@ module scn_dma_fetch
   // --------------------------------------------------------------------------
   // Per-context fetch slots
   // --------------------------------------------------------------------------
-  for (genvar c = 0; c < NumCtx; c++) begin : g_fetch
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_fetch
     logic [     PageW-1:0] fetch_page;
     logic [NumWindows-1:0] fetch_hit;
     logic [           6:0] page_beats;
@@ -146,7 +148,7 @@ module scn_dma_fetch
   // --------------------------------------------------------------------------
   // A pending slot has its window checked and beats left, with no burst out
   always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       fetch_pending[c] = fetch_valid_q[c] & fetch_checked_q[c] & ~fetch_out_q[c] &
                          (fetch_left_q[c] != '0);
       fetch_last[c] = (fetch_left_q[c] == fetch_beats_q[c]);

@@ -6,22 +6,24 @@
 module scn_dma_issue
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input  logic                                           clk,
     input  logic                                           rst_n,
-    input  scn_ctx_cfg_t   [   NumCtx-1:0]                 host_all_ctx_cfg,
-    input  logic           [   NumCtx-1:0]                 fault_all_stop,
-    input  logic           [   NumCtx-1:0]                 fault_all_clear,
-    input  logic           [   NumCtx-1:0]                 halted,
+    input  scn_ctx_cfg_t   [  NUM_CTX-1:0]                 host_all_ctx_cfg,
+    input  logic           [  NUM_CTX-1:0]                 fault_all_stop,
+    input  logic           [  NUM_CTX-1:0]                 fault_all_clear,
+    input  logic           [  NUM_CTX-1:0]                 halted,
     // Descriptor fetches and walker heads
-    input  logic           [   NumCtx-1:0]                 fetch_pending,
-    input  logic           [   NumCtx-1:0]                 fetch_window_ok,
-    input  logic           [   NumCtx-1:0][  MemAddrW-1:0] fetch_addr,
-    input  logic           [   NumCtx-1:0][BeatCountW-1:0] fetch_beats,
-    input  logic           [   NumCtx-1:0]                 fetch_last,
-    input  logic           [   NumCtx-1:0][  RingIdxW-1:0] fetch_desc_idx,
-    input  logic           [   NumCtx-1:0]                 head_valid,
-    input  scn_dma_burst_t [   NumCtx-1:0]                 head,
+    input  logic           [  NUM_CTX-1:0]                 fetch_pending,
+    input  logic           [  NUM_CTX-1:0]                 fetch_window_ok,
+    input  logic           [  NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr,
+    input  logic           [  NUM_CTX-1:0][BeatCountW-1:0] fetch_beats,
+    input  logic           [  NUM_CTX-1:0]                 fetch_last,
+    input  logic           [  NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx,
+    input  logic           [  NUM_CTX-1:0]                 head_valid,
+    input  scn_dma_burst_t [  NUM_CTX-1:0]                 head,
     // Tag room
     input  logic                                           rd_ok_high,
     input  logic                                           rd_ok_low,
@@ -31,10 +33,10 @@ module scn_dma_issue
     input  logic           [ ReadTagW-1:0]                 rd_alloc_tag,
     input  logic           [WriteTagW-1:0]                 wr_alloc_tag,
     // Issue decisions
-    output logic           [   NumCtx-1:0]                 fetch_ready,
-    output logic           [   NumCtx-1:0]                 burst_ready,
-    output logic           [   NumCtx-1:0]                 fetch_issue,
-    output logic           [   NumCtx-1:0]                 burst_issue,
+    output logic           [  NUM_CTX-1:0]                 fetch_ready,
+    output logic           [  NUM_CTX-1:0]                 burst_ready,
+    output logic           [  NUM_CTX-1:0]                 fetch_issue,
+    output logic           [  NUM_CTX-1:0]                 burst_issue,
     output logic                                           rd_alloc,
     output logic                                           rd_alloc_low,
     output scn_dma_rtag_t                                  rd_alloc_entry,
@@ -54,15 +56,15 @@ module scn_dma_issue
   // Priority views
   // --------------------------------------------------------------------------
   // Registered for the same reason as the zero rate of the token buckets
-  logic [NumCtx-1:0] ctx_high;
-  logic [NumCtx-1:0] ctx_low;
-  logic [NumCtx-1:0] high_prio_q;
+  logic [NUM_CTX-1:0] ctx_high;
+  logic [NUM_CTX-1:0] ctx_low;
+  logic [NUM_CTX-1:0] high_prio_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       high_prio_q <= '0;
     end else begin
-      for (int c = 0; c < int'(NumCtx); c++) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
         high_prio_q[c] <= host_all_ctx_cfg[c].high_prio;
       end
     end
@@ -74,9 +76,9 @@ module scn_dma_issue
   // --------------------------------------------------------------------------
   // Token buckets
   // --------------------------------------------------------------------------
-  logic [NumCtx-1:0] token_ok;
+  logic [NUM_CTX-1:0] token_ok;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_bucket
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_bucket
     scn_dma_tbkt u_tbkt (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -92,23 +94,23 @@ module scn_dma_issue
   // --------------------------------------------------------------------------
   // Issue arbitration
   // --------------------------------------------------------------------------
-  logic              ar_free;
-  logic [NumCtx-1:0] fetch_eligible;
-  logic [NumCtx-1:0] burst_eligible;
-  logic [NumCtx-1:0] fetch_grant;
-  logic [  CtxW-1:0] fetch_grant_index;
-  logic              fetch_grant_valid;
-  logic [NumCtx-1:0] burst_grant;
-  logic [  CtxW-1:0] burst_grant_index;
-  logic              burst_grant_valid;
-  logic              issue_fetch;
-  logic              issue_burst;
-  logic              arvalid_q;
+  logic               ar_free;
+  logic [NUM_CTX-1:0] fetch_eligible;
+  logic [NUM_CTX-1:0] burst_eligible;
+  logic [NUM_CTX-1:0] fetch_grant;
+  logic [   CtxW-1:0] fetch_grant_index;
+  logic               fetch_grant_valid;
+  logic [NUM_CTX-1:0] burst_grant;
+  logic [   CtxW-1:0] burst_grant_index;
+  logic               burst_grant_valid;
+  logic               issue_fetch;
+  logic               issue_burst;
+  logic               arvalid_q;
 
   assign ar_free = ~arvalid_q | m_axi_arready;
 
   always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       fetch_ready[c] = fetch_pending[c] & fetch_window_ok[c] & ~fault_all_stop[c] & ~halted[c];
       fetch_eligible[c] = fetch_ready[c] & token_ok[c] & ar_free &
                           (ctx_low[c] ? rd_ok_low : rd_ok_high);
@@ -121,7 +123,7 @@ module scn_dma_issue
   end
 
   scn_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_fetch_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -133,7 +135,7 @@ module scn_dma_issue
   );
 
   scn_prio_rr_arb #(
-      .N(NumCtx)
+      .N(NUM_CTX)
   ) u_burst_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -154,14 +156,14 @@ module scn_dma_issue
   // Issued burst
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_dma_burst_t                            grant_burst;
+  scn_dma_burst_t                             grant_burst;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_ctx_cfg_t                              grant_cfg;
+  scn_ctx_cfg_t                               grant_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [  CtxW-1:0]               grant_ctx;
-  logic           [NumCtx-1:0][ReadTagW-1:0] last_rd_tag_q;
-  logic                                      grant_fetch_last;
+  logic           [   CtxW-1:0]               grant_ctx;
+  logic           [NUM_CTX-1:0][ReadTagW-1:0] last_rd_tag_q;
+  logic                                       grant_fetch_last;
 
   assign grant_ctx        = issue_fetch ? fetch_grant_index : burst_grant_index;
   assign grant_burst      = head[burst_grant_index];
@@ -221,7 +223,7 @@ module scn_dma_issue
     if (!rst_n) begin
       last_rd_tag_q <= '0;
     end else begin
-      for (int c = 0; c < int'(NumCtx); c++) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
         if (fault_all_clear[c]) begin
           last_rd_tag_q[c] <= '0;
         end else if (burst_issue[c] & ~head[c].store) begin

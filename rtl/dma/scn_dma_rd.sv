@@ -6,37 +6,41 @@
 module scn_dma_rd
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             alloc_valid,
-    input  logic           [   ReadTagW-1:0] alloc_tag,
-    input  scn_dma_rtag_t                    alloc_entry,
-    input  logic           [     NumCtx-1:0] stop,
-    input  logic                             m_axi_rvalid,
-    output logic                             m_axi_rready,
-    input  logic           [     MemIdW-1:0] m_axi_rid,
-    input  logic           [   MemDataW-1:0] m_axi_rdata,
-    input  logic           [            1:0] m_axi_rresp,
-    input  logic                             m_axi_rlast,
-    output logic           [ DmaWrLanes-1:0] dma_spad_wr_req_valid,
-    output scn_spad_req_t  [ DmaWrLanes-1:0] dma_spad_wr_req,
-    input  logic           [ DmaWrLanes-1:0] spad_dma_wr_req_ready,
-    output logic                             dma_cmd_fetch_valid,
-    output scn_fetch_rsp_t                   dma_cmd_fetch,
-    output logic                             read_bytes_valid,
-    output logic           [       CtxW-1:0] read_bytes_ctx,
-    output logic                             fault_pending,
-    output logic                             fault_valid,
-    output scn_fault_t                       fault,
-    input  logic                             fault_ready,
-    output logic                             error_valid,
-    output logic           [    DmaJobW-1:0] error_job,
-    output logic           [NumReadTags-1:0] tag_valid,
-    output logic                             free_valid,
-    output scn_dma_free_t                    free,
-    output logic           [     NumCtx-1:0] ctx_busy,
-    output logic           [ NumDmaJobs-1:0] job_words_busy
+#(
+    parameter  int unsigned NUM_CTX  = NumCtx,
+    parameter  int unsigned RD_TAGS  = NumReadTags,
+    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            alloc_valid,
+    input  logic           [  ReadTagW-1:0] alloc_tag,
+    input  scn_dma_rtag_t                   alloc_entry,
+    input  logic           [   NUM_CTX-1:0] stop,
+    input  logic                            m_axi_rvalid,
+    output logic                            m_axi_rready,
+    input  logic           [    MemIdW-1:0] m_axi_rid,
+    input  logic           [  MemDataW-1:0] m_axi_rdata,
+    input  logic           [           1:0] m_axi_rresp,
+    input  logic                            m_axi_rlast,
+    output logic           [DmaWrLanes-1:0] dma_spad_wr_req_valid,
+    output scn_spad_req_t  [DmaWrLanes-1:0] dma_spad_wr_req,
+    input  logic           [DmaWrLanes-1:0] spad_dma_wr_req_ready,
+    output logic                            dma_cmd_fetch_valid,
+    output scn_fetch_rsp_t                  dma_cmd_fetch,
+    output logic                            read_bytes_valid,
+    output logic           [      CtxW-1:0] read_bytes_ctx,
+    output logic                            fault_pending,
+    output logic                            fault_valid,
+    output scn_fault_t                      fault,
+    input  logic                            fault_ready,
+    output logic                            error_valid,
+    output logic           [   DmaJobW-1:0] error_job,
+    output logic           [   RD_TAGS-1:0] tag_valid,
+    output logic                            free_valid,
+    output scn_dma_free_t                   free,
+    output logic           [   NUM_CTX-1:0] ctx_busy,
+    output logic           [  NUM_JOBS-1:0] job_words_busy
 );
 
   localparam int unsigned WinWords = 5;
@@ -74,16 +78,16 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   // Tag table
   // --------------------------------------------------------------------------
-  scn_dma_rtag_t                    tag_q          [NumReadTags];
-  logic          [ NumReadTags-1:0] tag_valid_q;
-  logic          [  BeatCountW-1:0] beat_count_q   [NumReadTags];
-  logic          [ NumReadTags-1:0] beats_done_q;
-  logic          [ NumReadTags-1:0] error_q;
-  logic          [ NumReadTags-1:0] seam_pending_q;
-  logic          [ NumReadTags-1:0] lo_done_q;
-  logic          [ NumReadTags-1:0] hi_done_q;
-  logic          [SpadWordBits-1:0] carry_q        [NumReadTags];
-  logic          [SpadWordBits-1:0] seam_q         [NumReadTags];
+  scn_dma_rtag_t                    tag_q          [ RD_TAGS];
+  logic          [     RD_TAGS-1:0] tag_valid_q;
+  logic          [  BeatCountW-1:0] beat_count_q   [ RD_TAGS];
+  logic          [     RD_TAGS-1:0] beats_done_q;
+  logic          [     RD_TAGS-1:0] error_q;
+  logic          [     RD_TAGS-1:0] seam_pending_q;
+  logic          [     RD_TAGS-1:0] lo_done_q;
+  logic          [     RD_TAGS-1:0] hi_done_q;
+  logic          [SpadWordBits-1:0] carry_q        [ RD_TAGS];
+  logic          [SpadWordBits-1:0] seam_q         [ RD_TAGS];
 
   // --------------------------------------------------------------------------
   // Lookup stage
@@ -137,7 +141,7 @@ module scn_dma_rd
   logic                             lower_ready;
   logic                             upper_ready;
   logic                             upper_to_carry;
-  logic          [SpadWordBits-1:0] word_data      [   WinWords];
+  logic          [SpadWordBits-1:0] word_data      [WinWords];
   logic          [    WinWords-1:0] word_active;
   logic          [    WinWords-1:0] word_write;
   logic                             head_resolve;
@@ -250,19 +254,19 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   // Tag state updates
   // --------------------------------------------------------------------------
-  logic [   ReadTagW-1:0] free_tag;
-  logic                   free_any;
-  logic [NumReadTags-1:0] free_ready;
+  logic [ReadTagW-1:0] free_tag;
+  logic                free_any;
+  logic [ RD_TAGS-1:0] free_ready;
 
   always_comb begin
-    for (int t = 0; t < int'(NumReadTags); t++) begin
+    for (int t = 0; t < int'(RD_TAGS); t++) begin
       free_ready[t] = tag_valid_q[t] & beats_done_q[t] & (~seam_pending_q[t] | stop[tag_q[t].ctx]);
     end
   end
 
   always_comb begin
     free_tag = '0;
-    for (int t = int'(NumReadTags) - 1; t >= 0; t--) begin
+    for (int t = int'(RD_TAGS) - 1; t >= 0; t--) begin
       if (free_ready[t]) begin
         free_tag = ReadTagW'(t);
       end
@@ -316,7 +320,7 @@ module scn_dma_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int t = 0; t < int'(NumReadTags); t++) begin
+      for (int t = 0; t < int'(RD_TAGS); t++) begin
         beat_count_q[t] <= '0;
       end
     end else begin
@@ -392,7 +396,9 @@ module scn_dma_rd
   logic emit_valid_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  scn_dma_rd_emit u_emit (
+  scn_dma_rd_emit #(
+      .NUM_CTX(NUM_CTX)
+  ) u_emit (
       .clk                  (clk),
       .rst_n                (rst_n),
       .beat_fire            (beat_fire),
@@ -415,12 +421,12 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   always_comb begin
     ctx_busy = '0;
-    for (int t = 0; t < int'(NumReadTags); t++) begin
+    for (int t = 0; t < int'(RD_TAGS); t++) begin
       if (tag_valid_q[t]) begin
         ctx_busy[tag_q[t].ctx] = 1'b1;
       end
     end
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+    for (int j = 0; j < int'(NUM_JOBS); j++) begin
       if (job_words_busy[j]) begin
         ctx_busy[j/JobsPerCtx] = 1'b1;
       end

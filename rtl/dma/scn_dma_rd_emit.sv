@@ -7,6 +7,8 @@ module scn_dma_rd_emit
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
+    parameter  int unsigned NUM_CTX  = NumCtx,
+    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx,
     localparam int unsigned WinWords = 5
 ) (
     input  logic                                                clk,
@@ -23,7 +25,7 @@ module scn_dma_rd_emit
     output logic          [   DmaWrLanes-1:0]                   dma_spad_wr_req_valid,
     output scn_spad_req_t [   DmaWrLanes-1:0]                   dma_spad_wr_req,
     input  logic          [   DmaWrLanes-1:0]                   spad_dma_wr_req_ready,
-    output logic          [   NumDmaJobs-1:0]                   job_words_busy
+    output logic          [     NUM_JOBS-1:0]                   job_words_busy
 );
 
   localparam int unsigned LaneW = 2;
@@ -154,7 +156,7 @@ module scn_dma_rd_emit
   // --------------------------------------------------------------------------
   // Words in flight per job
   // --------------------------------------------------------------------------
-  logic [WordCountW-1:0] job_words_q[NumDmaJobs];
+  logic [WordCountW-1:0] job_words_q[NUM_JOBS];
   logic [           2:0] beat_words;
 
   always_comb begin
@@ -164,11 +166,11 @@ module scn_dma_rd_emit
     end
   end
 
-  logic [WordCountW-1:0] job_words_granted[NumDmaJobs];
-  logic [WordCountW-1:0] job_words_added  [NumDmaJobs];
+  logic [WordCountW-1:0] job_words_granted[NUM_JOBS];
+  logic [WordCountW-1:0] job_words_added  [NUM_JOBS];
 
   always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+    for (int j = 0; j < int'(NUM_JOBS); j++) begin
       job_words_granted[j] = '0;
       for (int l = 0; l < int'(DmaWrLanes); l++) begin
         if (lane_grant[l] & (lane_out[l].job == DmaJobW'(j))) begin
@@ -181,11 +183,11 @@ module scn_dma_rd_emit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      for (int j = 0; j < int'(NUM_JOBS); j++) begin
         job_words_q[j] <= '0;
       end
     end else begin
-      for (int j = 0; j < int'(NumDmaJobs); j++) begin
+      for (int j = 0; j < int'(NUM_JOBS); j++) begin
         if ((job_words_granted[j] != '0) | (job_words_added[j] != '0)) begin
           job_words_q[j] <= job_words_q[j] + job_words_added[j] - job_words_granted[j];
         end
@@ -197,7 +199,7 @@ module scn_dma_rd_emit
   // Outputs
   // --------------------------------------------------------------------------
   always_comb begin
-    for (int j = 0; j < int'(NumDmaJobs); j++) begin
+    for (int j = 0; j < int'(NUM_JOBS); j++) begin
       job_words_busy[j] = (job_words_q[j] != '0);
     end
   end

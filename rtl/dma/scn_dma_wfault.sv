@@ -6,42 +6,44 @@
 module scn_dma_wfault
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic       [NumCtx-1:0]               fault_all_stop,
-    input  logic       [NumCtx-1:0]               fault_all_clear,
-    input  logic       [NumCtx-1:0]               head_valid,
-    input  logic       [NumCtx-1:0]               head_window_ok,
-    input  logic       [NumCtx-1:0][RingIdxW-1:0] head_desc_idx,
-    input  logic       [NumCtx-1:0][MemAddrW-1:0] head_mem_addr,
-    input  logic       [NumCtx-1:0]               fetch_pending,
-    input  logic       [NumCtx-1:0]               fetch_window_ok,
-    input  logic       [NumCtx-1:0][MemAddrW-1:0] fetch_addr,
-    input  logic       [NumCtx-1:0][RingIdxW-1:0] fetch_desc_idx,
-    input  logic                                  window_fault_ready,
-    output logic                                  window_fault_valid,
-    output scn_fault_t                            window_fault,
-    output logic       [NumCtx-1:0]               fetch_fault,
-    output logic       [NumCtx-1:0]               burst_fault,
-    output logic       [NumCtx-1:0]               halted
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic       [NUM_CTX-1:0]               fault_all_stop,
+    input  logic       [NUM_CTX-1:0]               fault_all_clear,
+    input  logic       [NUM_CTX-1:0]               head_valid,
+    input  logic       [NUM_CTX-1:0]               head_window_ok,
+    input  logic       [NUM_CTX-1:0][RingIdxW-1:0] head_desc_idx,
+    input  logic       [NUM_CTX-1:0][MemAddrW-1:0] head_mem_addr,
+    input  logic       [NUM_CTX-1:0]               fetch_pending,
+    input  logic       [NUM_CTX-1:0]               fetch_window_ok,
+    input  logic       [NUM_CTX-1:0][MemAddrW-1:0] fetch_addr,
+    input  logic       [NUM_CTX-1:0][RingIdxW-1:0] fetch_desc_idx,
+    input  logic                                   window_fault_ready,
+    output logic                                   window_fault_valid,
+    output scn_fault_t                             window_fault,
+    output logic       [NUM_CTX-1:0]               fetch_fault,
+    output logic       [NUM_CTX-1:0]               burst_fault,
+    output logic       [NUM_CTX-1:0]               halted
 );
 
   // --------------------------------------------------------------------------
   // Pick
   // --------------------------------------------------------------------------
-  logic                    window_fault_valid_q;
-  scn_fault_t              window_fault_q;
-  logic                    window_fault_take;
-  logic       [NumCtx-1:0] burst_window_bad;
-  logic       [NumCtx-1:0] fetch_window_bad;
-  logic       [NumCtx-1:0] fault_pick;
-  logic       [NumCtx-1:0] halted_q;
-  logic                    fault_pick_fetch;
-  logic       [  CtxW-1:0] fault_pick_ctx;
+  logic                     window_fault_valid_q;
+  scn_fault_t               window_fault_q;
+  logic                     window_fault_take;
+  logic       [NUM_CTX-1:0] burst_window_bad;
+  logic       [NUM_CTX-1:0] fetch_window_bad;
+  logic       [NUM_CTX-1:0] fault_pick;
+  logic       [NUM_CTX-1:0] halted_q;
+  logic                     fault_pick_fetch;
+  logic       [   CtxW-1:0] fault_pick_ctx;
 
   always_comb begin
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       burst_window_bad[c] = head_valid[c] & ~head_window_ok[c] & ~fault_all_stop[c] & ~halted_q[c];
       fetch_window_bad[c] = fetch_pending[c] & ~fetch_window_ok[c] & ~fault_all_stop[c] &
                             ~halted_q[c];
@@ -53,7 +55,7 @@ module scn_dma_wfault
     fault_pick       = '0;
     fault_pick_fetch = 1'b0;
     fault_pick_ctx   = '0;
-    for (int c = int'(NumCtx) - 1; c >= 0; c--) begin
+    for (int c = int'(NUM_CTX) - 1; c >= 0; c--) begin
       if (burst_window_bad[c] | fetch_window_bad[c]) begin
         fault_pick       = '0;
         fault_pick[c]    = 1'b1;
@@ -93,7 +95,7 @@ module scn_dma_wfault
     if (!rst_n) begin
       halted_q <= '0;
     end else begin
-      for (int c = 0; c < int'(NumCtx); c++) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
         if (fault_all_clear[c]) begin
           halted_q[c] <= 1'b0;
         end else if (fault_pick[c] & window_fault_take) begin

@@ -6,45 +6,48 @@
 module scn_dma_wr
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                issue_valid,
-    input  scn_dma_store_t                                      issue,
-    output logic                                                slot_free,
-    input  logic           [      NumCtx-1:0]                   stop,
-    output logic           [  DmaRdLanes-1:0]                   dma_spad_rd_req_valid,
-    output scn_spad_req_t  [  DmaRdLanes-1:0]                   dma_spad_rd_req,
-    input  logic           [  DmaRdLanes-1:0]                   spad_dma_rd_req_ready,
-    input  logic           [  DmaRdLanes-1:0]                   spad_dma_rd_rdata_valid,
-    input  logic           [  DmaRdLanes-1:0][SpadWordBits-1:0] spad_dma_rd_rdata,
-    output logic                                                m_axi_awvalid,
-    input  logic                                                m_axi_awready,
-    output logic           [      MemIdW-1:0]                   m_axi_awid,
-    output logic           [    MemAddrW-1:0]                   m_axi_awaddr,
-    output logic           [     MemLenW-1:0]                   m_axi_awlen,
-    output logic           [   StreamIdW-1:0]                   m_axi_awuser,
-    output logic                                                m_axi_wvalid,
-    input  logic                                                m_axi_wready,
-    output logic           [    MemDataW-1:0]                   m_axi_wdata,
-    output logic           [    MemStrbW-1:0]                   m_axi_wstrb,
-    output logic                                                m_axi_wlast,
-    input  logic                                                m_axi_bvalid,
-    output logic                                                m_axi_bready,
-    input  logic           [      MemIdW-1:0]                   m_axi_bid,
-    input  logic           [             1:0]                   m_axi_bresp,
-    output logic                                                write_bytes_valid,
-    output logic           [        CtxW-1:0]                   write_bytes_ctx,
-    output logic           [  ByteCountW-1:0]                   write_bytes,
-    output logic                                                fault_valid,
-    output scn_fault_t                                          fault,
-    input  logic                                                fault_ready,
-    output logic                                                error_valid,
-    output logic           [     DmaJobW-1:0]                   error_job,
-    output logic           [NumWriteTags-1:0]                   tag_valid,
-    output logic                                                free_valid,
-    output scn_dma_free_t                                       free,
-    output logic           [      NumCtx-1:0]                   ctx_busy
+#(
+    parameter int unsigned NUM_CTX = NumCtx,
+    parameter int unsigned WR_TAGS = NumWriteTags
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              issue_valid,
+    input  scn_dma_store_t                                    issue,
+    output logic                                              slot_free,
+    input  logic           [   NUM_CTX-1:0]                   stop,
+    output logic           [DmaRdLanes-1:0]                   dma_spad_rd_req_valid,
+    output scn_spad_req_t  [DmaRdLanes-1:0]                   dma_spad_rd_req,
+    input  logic           [DmaRdLanes-1:0]                   spad_dma_rd_req_ready,
+    input  logic           [DmaRdLanes-1:0]                   spad_dma_rd_rdata_valid,
+    input  logic           [DmaRdLanes-1:0][SpadWordBits-1:0] spad_dma_rd_rdata,
+    output logic                                              m_axi_awvalid,
+    input  logic                                              m_axi_awready,
+    output logic           [    MemIdW-1:0]                   m_axi_awid,
+    output logic           [  MemAddrW-1:0]                   m_axi_awaddr,
+    output logic           [   MemLenW-1:0]                   m_axi_awlen,
+    output logic           [ StreamIdW-1:0]                   m_axi_awuser,
+    output logic                                              m_axi_wvalid,
+    input  logic                                              m_axi_wready,
+    output logic           [  MemDataW-1:0]                   m_axi_wdata,
+    output logic           [  MemStrbW-1:0]                   m_axi_wstrb,
+    output logic                                              m_axi_wlast,
+    input  logic                                              m_axi_bvalid,
+    output logic                                              m_axi_bready,
+    input  logic           [    MemIdW-1:0]                   m_axi_bid,
+    input  logic           [           1:0]                   m_axi_bresp,
+    output logic                                              write_bytes_valid,
+    output logic           [      CtxW-1:0]                   write_bytes_ctx,
+    output logic           [ByteCountW-1:0]                   write_bytes,
+    output logic                                              fault_valid,
+    output scn_fault_t                                        fault,
+    input  logic                                              fault_ready,
+    output logic                                              error_valid,
+    output logic           [   DmaJobW-1:0]                   error_job,
+    output logic           [   WR_TAGS-1:0]                   tag_valid,
+    output logic                                              free_valid,
+    output scn_dma_free_t                                     free,
+    output logic           [   NUM_CTX-1:0]                   ctx_busy
 );
 
   localparam int unsigned RespDepth = 8;
@@ -587,15 +590,18 @@ module scn_dma_wr
   // Write tags and responses
   // --------------------------------------------------------------------------
   // The response signals keep their names for the bound checkers
-  logic          [NumWriteTags-1:0] wtag_valid_q;
+  logic          [  WR_TAGS-1:0] wtag_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             b_valid;
-  logic          [   WriteTagW-1:0] b_tag;
-  scn_dma_wtag_t                    b_entry;
+  logic                          b_valid;
+  logic          [WriteTagW-1:0] b_tag;
+  scn_dma_wtag_t                 b_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [      NumCtx-1:0] tag_busy;
+  logic          [  NUM_CTX-1:0] tag_busy;
 
-  scn_dma_wr_resp u_resp (
+  scn_dma_wr_resp #(
+      .NUM_CTX(NUM_CTX),
+      .WR_TAGS(WR_TAGS)
+  ) u_resp (
       .clk         (clk),
       .rst_n       (rst_n),
       .issue_valid (issue_valid),

@@ -6,51 +6,54 @@
 module scn_dma_wr_resp
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              issue_valid,
+#(
+    parameter int unsigned NUM_CTX = NumCtx,
+    parameter int unsigned WR_TAGS = NumWriteTags
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           issue_valid,
     // Only the tag record fields of the burst are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scn_dma_store_t                    issue,
+    input  scn_dma_store_t                 issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [      NumCtx-1:0] stop,
+    input  logic           [  NUM_CTX-1:0] stop,
     // Burst dropped before its AW
-    input  logic                              drop_valid,
-    input  logic           [   WriteTagW-1:0] drop_tag,
+    input  logic                           drop_valid,
+    input  logic           [WriteTagW-1:0] drop_tag,
     // AXI4 write response
-    input  logic                              m_axi_bvalid,
-    output logic                              m_axi_bready,
-    input  logic           [      MemIdW-1:0] m_axi_bid,
-    input  logic           [             1:0] m_axi_bresp,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready,
+    input  logic           [   MemIdW-1:0] m_axi_bid,
+    input  logic           [          1:0] m_axi_bresp,
     // Response steering
-    output logic                              resp_valid,
-    output logic                              resp_event,
-    output logic           [   WriteTagW-1:0] resp_tag,
-    output scn_dma_wtag_t                     resp_entry,
-    output logic                              fault_valid,
-    output scn_fault_t                        fault,
-    input  logic                              fault_ready,
-    output logic                              error_valid,
-    output logic           [     DmaJobW-1:0] error_job,
-    output logic           [NumWriteTags-1:0] tag_valid,
-    output logic                              free_valid,
-    output scn_dma_free_t                     free,
-    output logic           [      NumCtx-1:0] ctx_busy
+    output logic                           resp_valid,
+    output logic                           resp_event,
+    output logic           [WriteTagW-1:0] resp_tag,
+    output scn_dma_wtag_t                  resp_entry,
+    output logic                           fault_valid,
+    output scn_fault_t                     fault,
+    input  logic                           fault_ready,
+    output logic                           error_valid,
+    output logic           [  DmaJobW-1:0] error_job,
+    output logic           [  WR_TAGS-1:0] tag_valid,
+    output logic                           free_valid,
+    output scn_dma_free_t                  free,
+    output logic           [  NUM_CTX-1:0] ctx_busy
 );
 
   // --------------------------------------------------------------------------
   // Tag table
   // --------------------------------------------------------------------------
-  scn_dma_wtag_t                    wtag_q         [NumWriteTags];
-  logic          [NumWriteTags-1:0] wtag_valid_q;
-  logic                             b_take;
-  logic          [      MemIdW+1:0] b_in;
-  logic          [      MemIdW+1:0] b_out;
-  logic          [             1:0] b_resp;
-  logic                             b_fault_needed;
+  scn_dma_wtag_t               wtag_q         [WR_TAGS];
+  logic          [WR_TAGS-1:0] wtag_valid_q;
+  logic                        b_take;
+  logic          [ MemIdW+1:0] b_in;
+  logic          [ MemIdW+1:0] b_out;
+  logic          [        1:0] b_resp;
+  logic                        b_fault_needed;
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_dma_wtag_t                    drop_entry;
+  scn_dma_wtag_t               drop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign b_in = {m_axi_bid, m_axi_bresp};
@@ -121,7 +124,7 @@ module scn_dma_wr_resp
   // --------------------------------------------------------------------------
   always_comb begin
     ctx_busy = '0;
-    for (int t = 0; t < int'(NumWriteTags); t++) begin
+    for (int t = 0; t < int'(WR_TAGS); t++) begin
       if (wtag_valid_q[t]) begin
         ctx_busy[wtag_q[t].ctx] = 1'b1;
       end

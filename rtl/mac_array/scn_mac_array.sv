@@ -7,8 +7,9 @@ module scn_mac_array
   import scn_pkg::*;
   import scn_mac_pkg::*;
 #(
-    parameter int unsigned ROWS = ArrayRows,
-    parameter int unsigned COLS = ArrayCols
+    parameter int unsigned ROWS  = ArrayRows,
+    parameter int unsigned COLS  = ArrayCols,
+    parameter int unsigned GROUP = PeGroup
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,7 +52,7 @@ module scn_mac_array
   // the PE, then the five stages of normalization and the five of the add
   // in the shared path.
   localparam int unsigned PeExchangeLatency = 19;
-  localparam int unsigned Groups = COLS / PeGroup;
+  localparam int unsigned Groups = COLS / GROUP;
 
   // The chain counts from the boundary at PE[0][0] until the last PE, at skew
   // ROWS + COLS - 2, has exchanged. The pass starts two cycles after the
@@ -62,29 +63,29 @@ module scn_mac_array
   // PE grid
   // ----------------------------------------------------------------------------
 
-  if (COLS % PeGroup != 0) begin : g_cols_check
+  if (COLS % GROUP != 0) begin : g_cols_check
     $error("COLS must be a multiple of the PE group size");
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_a_lane_t                     a_east         [ROWS][Groups];
-  scn_b_lane_t [PeGroup-1:0]       b_south        [ROWS][Groups];
+  scn_a_lane_t                   a_east         [ROWS][Groups];
+  scn_b_lane_t [GROUP-1:0]       b_south        [ROWS][Groups];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [PeGroup-1:0][31:0] shadow_south   [ROWS][Groups];
-  logic        [   COLS-1:0][31:0] chain_top;
-  logic        [   ROWS-1:0]       drain_pe_shift;
-  logic        [   COLS-1:0][31:0] pe_drain_row;
+  logic        [GROUP-1:0][31:0] shadow_south   [ROWS][Groups];
+  logic        [ COLS-1:0][31:0] chain_top;
+  logic        [ ROWS-1:0]       drain_pe_shift;
+  logic        [ COLS-1:0][31:0] pe_drain_row;
 
   for (genvar col = 0; col < COLS; col++) begin : g_top
     assign chain_top[col]    = stg_arr_restore_valid ? stg_arr_restore_row[col] : '0;
-    assign pe_drain_row[col] = shadow_south[ROWS-1][col/PeGroup][col%PeGroup];
+    assign pe_drain_row[col] = shadow_south[ROWS-1][col/GROUP][col%GROUP];
   end
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar group = 0; group < Groups; group++) begin : g_group
-      scn_a_lane_t                     west_group_a;
-      scn_b_lane_t [PeGroup-1:0]       north_group_b;
-      logic        [PeGroup-1:0][31:0] north_group_shadow;
+      scn_a_lane_t                   west_group_a;
+      scn_b_lane_t [GROUP-1:0]       north_group_b;
+      logic        [GROUP-1:0][31:0] north_group_shadow;
 
       if (group == 0) begin : g_west_edge
         assign west_group_a = stg_arr_a[row];
@@ -93,14 +94,16 @@ module scn_mac_array
       end
 
       if (row == 0) begin : g_north_edge
-        assign north_group_b      = stg_arr_b[group*PeGroup+:PeGroup];
-        assign north_group_shadow = chain_top[group*PeGroup+:PeGroup];
+        assign north_group_b      = stg_arr_b[group*GROUP+:GROUP];
+        assign north_group_shadow = chain_top[group*GROUP+:GROUP];
       end else begin : g_north_group
         assign north_group_b      = b_south[row-1][group];
         assign north_group_shadow = shadow_south[row-1][group];
       end
 
-      scn_pe_group u_group (
+      scn_pe_group #(
+          .GROUP(GROUP)
+      ) u_group (
           .clk               (clk),
           .rst_n             (rst_n),
           .west_group_a      (west_group_a),
