@@ -35,10 +35,48 @@ Command                         Result
 ``scripts/flow.sh pnr <top>``   The named units only
 =============================== ================================================
 
-Units past 40,000 cells are built at the reduced parameters listed in
-``scripts/flow.sh`` (``NUM_BANKS 4`` for the scratchpad). ``FULL_SIZE=1`` in
-the environment of ``flow.sh`` builds every unit at its shipped parameters
-instead.
+Units past 40,000 cells are laid out at reduced parameters, so that every
+layout build stays under 50,000 cells. Each unit takes the sizes that a
+layout may shrink as parameters, whose defaults are the shipped values of
+``scn_pkg``. The parameters are listed in the following table.
+
+======================== ======================================================
+Unit                     Size parameters (default)
+======================== ======================================================
+``scn_cmd_proc``         ``NUM_CTX`` (8), passed to the decoder, fetch, DMA
+                         issue and tile generator
+``scn_dma``              ``NUM_CTX`` (8), ``RD_TAGS`` (32), ``WR_TAGS`` (16),
+                         and ``RESP_DEPTH`` (8) of ``scn_dma_wr``
+``scn_spad``             ``NUM_BANKS`` (32), ``BANK_WORDS`` (2,048) and the
+                         lane count of each requester
+``scn_operand_stager``   ``Rows`` and ``Cols`` (32)
+``scn_mac_array``        ``ROWS``, ``COLS`` (32) and ``GROUP`` (8)
+``scn_pe_group``         ``GROUP`` (8)
+``scn_mac_drain``        ``ROWS`` and ``COLS`` (32)
+``scn_quantizer``        ``LANES`` (32), which must equal ``ArrayCols``
+======================== ======================================================
+
+The reduced values of each layout build are given as Tcl name and value
+pairs in ``PARAMS`` of ``scripts/flow.sh``. A unit that no parameter brings
+under 50,000 cells is laid out as its largest sub-modules instead. Each
+sub-module named in ``UNIT_ABSTRACTS`` of ``scripts/flow.sh`` is a layout
+of its own, at its own ``PARAMS`` entry, and the unit build takes its LEF
+view and Liberty models (``scripts/flow.sh macro``) in place of the logic,
+as the top takes the PE group. ``unit``, ``macro``, ``canon`` and ``pnr``
+cut the abstracts of a unit first. A Liberty cell has no parameters, so the
+frontend runs with ``-Wno-undefined-param-override`` and drops the
+parameters that a parent gives an abstract. The parent's ``PARAMS`` entry
+must therefore agree with that of the sub-module, and ``scripts/flow.sh``
+keeps them equal. The same configuration and constraint file serve every
+build. ``FULL_SIZE=1`` in the environment of ``flow.sh`` builds every unit
+whole at its shipped parameters instead.
+
+The quantizer cannot be reduced. It takes a whole output row of 32 lanes
+per cycle, and the OCP block of 32 elements (or two of 16) is exactly that
+row, so a quantizer with fewer lanes would have to find the block maximum
+over several cycles, which the unit does not do. The unit refuses a lane
+count other than ``ArrayCols``, and it is laid out as its sub-modules
+(section 6).
 
 The whole design holds 128 groups of eight PEs (``scn_pe_group``), each
 group about 88,000 cells. The top build therefore takes the group as a hard
@@ -47,7 +85,9 @@ the floorplan and pin placement steps and cuts the result into a LEF view
 and one Liberty timing model per corner (the flow's ``generate_abstract``
 step). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
 it as a black box and the timer loads 128 macro instances instead of about
-11 million cells. Paths inside the group are timed by the group's own
+11 million cells. ``scripts/flow.sh synth`` builds the top and the group at
+their shipped parameters and cuts the abstract under ``build/syn/full/``,
+apart from the reduced group of the layout builds. Paths inside the group are timed by the group's own
 build, and paths into and out of it by the Liberty model. ``TOP_ABSTRACTS``
 in the environment of ``flow.sh`` names the units taken as abstracts
 (``scn_pe_group`` unless set). The abstract of the group has not been cut

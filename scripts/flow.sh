@@ -27,21 +27,28 @@ export NUM_CORES=${NUM_CORES:-3}
 # environment builds every unit at its shipped size.
 declare -A PARAMS=(
   [scn_cmd_proc]="NUM_CTX 2"
+  [scn_cmd_decode]="NUM_CTX 2"
+  [scn_cmd_tile_gen]="NUM_CTX 2"
   [scn_dma]="NUM_CTX 2 RD_TAGS 4 WR_TAGS 2"
+  [scn_dma_rd]="NUM_CTX 2 RD_TAGS 4"
+  [scn_dma_wr]="NUM_CTX 2 WR_TAGS 2 RESP_DEPTH 4"
   [scn_spad]="NUM_BANKS 2 BANK_WORDS 256 STG_LANES 6 WB_LANES 4 VEC_LANES 4 DMA_RD_LANES 2 DMA_WR_LANES 2"
   [scn_operand_stager]="Rows 8 Cols 8"
-  [scn_pe_group]="GROUP 4"
-  [scn_mac_array]="ROWS 4 COLS 8 GROUP 4"
+  [scn_pe_group]="GROUP 2"
+  [scn_mac_array]="ROWS 4 COLS 4 GROUP 2"
 )
 
 # A unit that no parameter brings under 50,000 cells is laid out as its
 # largest sub-modules. Each sub-module named here is a layout of its own, at
 # its own entry in PARAMS, and the unit takes its LEF and Liberty abstract in
 # place of the logic. The parameters that the unit passes to a sub-module
-# must therefore agree with that entry.
+# must therefore agree with that entry. FULL_SIZE=1 builds every unit whole.
 declare -A UNIT_ABSTRACTS=(
+  [scn_cmd_proc]="scn_cmd_decode scn_cmd_tile_gen"
+  [scn_cmd_decode]="scn_cmd_geom"
+  [scn_dma]="scn_dma_rd scn_dma_wr"
   [scn_mac_array]="scn_pe_group"
-  [scn_quantizer]="scn_quant_prescale scn_quant_lane"
+  [scn_quantizer]="scn_quant_prescale scn_quant_lane scn_quant_wb"
   [scn_quant_prescale]="scn_vec_fmul"
 )
 
@@ -56,9 +63,11 @@ declare -A UNIT_VARS=(
 # The eleven unit tops, with the sub-modules laid out on their own ahead of
 # the unit that takes them as abstracts
 PNR_UNITS=(
-  scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_proc scn_dma scn_spad
+  scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_geom scn_cmd_decode
+  scn_cmd_tile_gen scn_cmd_proc scn_dma_rd scn_dma_wr scn_dma scn_spad
   scn_operand_stager scn_pe_group scn_mac_drain scn_mac_array scn_block_acc
-  scn_vector scn_vec_fmul scn_quant_prescale scn_quant_lane scn_quantizer
+  scn_vector scn_vec_fmul scn_quant_prescale scn_quant_lane scn_quant_wb
+  scn_quantizer
 )
 
 # The top takes the PE group as an abstract, so its 128 instances are neither
@@ -74,6 +83,10 @@ unit_params() {
   [ -n "${FULL_SIZE:-}" ] || echo "${PARAMS[$1]:-}"
 }
 
+unit_subs() {
+  [ -n "${FULL_SIZE:-}" ] || echo "${UNIT_ABSTRACTS[$1]:-}"
+}
+
 # WORK_BASE moves a build and its abstracts out of $BUILD
 orfs() {
   local top=$1 home=${WORK_BASE:-$BUILD}
@@ -85,7 +98,7 @@ orfs() {
     SCN_TOP="$top" \
     SCN_PARAMS="$(unit_params "$top")" \
     SCN_ABSTRACT_HOME="$home" \
-    SCN_ABSTRACTS="${UNIT_ABSTRACTS[$top]:-}" \
+    SCN_ABSTRACTS="$(unit_subs "$top")" \
     ${UNIT_VARS[$top]:-} \
     "$@"
 }
@@ -104,7 +117,7 @@ abstract() {
 # they take in turn
 unit_abstracts() {
   local sub
-  for sub in ${UNIT_ABSTRACTS[$1]:-}; do
+  for sub in $(unit_subs "$1"); do
     unit_abstracts "$sub" || return 1
     if ! abstract "$sub" >"${WORK_BASE:-$BUILD}/$sub.macro.log" 2>&1; then
       echo "$sub: abstract failed, see ${WORK_BASE:-$BUILD}/$sub.macro.log"

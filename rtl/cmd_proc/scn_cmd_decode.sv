@@ -43,6 +43,8 @@ module scn_cmd_decode
   localparam int unsigned XW = 32;
   localparam int unsigned ProductW = 2 * WordW;
   localparam int unsigned SumW = ProductW + 2;
+  localparam int unsigned MulSteps = Ranges;
+  localparam int unsigned MulStepW = $clog2(MulSteps);
 
   typedef scn_cmd_check_stage_t stage_t;
 
@@ -97,7 +99,21 @@ module scn_cmd_decode
     end
   end
 
-  assign decode_ram_read_req  = sel_valid_q;
+  // Descriptors enter at most once per MulSteps cycles, so the multiply
+  // stage below is free whenever the next one reaches it
+  logic [MulStepW-1:0] gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (sel_valid_q && ram_decode_read_gnt) begin
+      gap_q <= MulStepW'(MulSteps - 1);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - MulStepW'(1);
+    end
+  end
+
+  assign decode_ram_read_req  = sel_valid_q && gap_q == '0;
   assign decode_ram_read_addr = {sel_ctx_q, sel_ptr_q[SlotW-1:0]};
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -287,6 +303,42 @@ module scn_cmd_decode
     end
   end
 
+  // One pair of multipliers serves the ranges in turn, range r in step r.
+  // The stage registers of stage 9 hold until the last step.
+  logic                mul_busy_q;
+  logic [MulStepW-1:0] mul_step_q;
+  logic                mul_last;
+
+  assign mul_last = mul_busy_q && mul_step_q == MulStepW'(MulSteps - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_busy_q <= 1'b0;
+      mul_step_q <= '0;
+    end else if (p8_q.valid) begin
+      mul_busy_q <= 1'b1;
+      mul_step_q <= '0;
+    end else if (mul_last) begin
+      mul_busy_q <= 1'b0;
+    end else if (mul_busy_q) begin
+      mul_step_q <= mul_step_q + MulStepW'(1);
+    end
+  end
+
+  logic [   WordW-1:0] mul_x1;
+  logic [   WordW-1:0] mul_y1;
+  logic [   WordW-1:0] mul_x2;
+  logic [   WordW-1:0] mul_y2;
+  logic [ProductW-1:0] mul_prod1;
+  logic [ProductW-1:0] mul_prod2;
+
+  assign mul_x1    = p9_x1_q[mul_step_q][WordW-1:0];
+  assign mul_y1    = p9_y1_q[mul_step_q];
+  assign mul_x2    = p9_x2_q[mul_step_q][WordW-1:0];
+  assign mul_y2    = p9_y2_q[mul_step_q];
+  assign mul_prod1 = mul_x1 * mul_y1;
+  assign mul_prod2 = mul_x2 * mul_y2;
+
   stage_t                                       p10_q;
   logic              [Ranges-1:0]               p10_used_q;
   logic              [Ranges-1:0]               p10_input_q;
@@ -302,15 +354,20 @@ module scn_cmd_decode
     if (!rst_n) begin
       p10_q <= '0;
     end else begin
-      p10_q.valid <= p9_q.valid;
-      if (p9_q.valid) begin
-        p10_q <= p9_q;
+      p10_q.valid <= 1'b0;
+      if (mul_last) begin
+        p10_q       <= p9_q;
+        p10_q.valid <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p9_q.valid) begin
+    if (mul_busy_q) begin
+      p10_prod1_q[mul_step_q] <= mul_prod1;
+      p10_prod2_q[mul_step_q] <= mul_prod2;
+    end
+    if (mul_last) begin
       p10_used_q       <= p9_used_q;
       p10_input_q      <= p9_input_q;
       p10_lo_q         <= p9_lo_q;
@@ -318,10 +375,6 @@ module scn_cmd_decode
       p10_big_q        <= |p9_big;
       p10_pitch_fail_q <= p9_pitch_fail_q;
       p10_job_q        <= p9_job_q;
-      for (int r = 0; r < Ranges; r++) begin
-        p10_prod1_q[r] <= p9_x1_q[r][WordW-1:0] * p9_y1_q[r];
-        p10_prod2_q[r] <= p9_x2_q[r][WordW-1:0] * p9_y2_q[r];
-      end
     end
   end
 

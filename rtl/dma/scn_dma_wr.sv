@@ -7,8 +7,11 @@ module scn_dma_wr
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = NumCtx,
-    parameter int unsigned WR_TAGS = NumWriteTags
+    parameter int unsigned NUM_CTX    = NumCtx,
+    parameter int unsigned WR_TAGS    = NumWriteTags,
+    // Response entries per lane, which a layout build may halve at some
+    // cost in store rate
+    parameter int unsigned RESP_DEPTH = 8
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -50,7 +53,6 @@ module scn_dma_wr
     output logic           [   NUM_CTX-1:0]                   ctx_busy
 );
 
-  localparam int unsigned RespDepth = 8;
   localparam int unsigned CreditW = 4;
   localparam int unsigned LaneW = 2;
   localparam int unsigned WinWords = 5;
@@ -179,26 +181,26 @@ module scn_dma_wr
   logic [DmaRdLanes-1:0][SpadWordBits-1:0] resp_data;
 
   for (genvar l = 0; l < DmaRdLanes; l++) begin : g_lane
-    rd_req_t               req_in;
-    rd_req_t               req_out;
-    logic                  req_out_valid;
-    logic                  req_grant;
+    rd_req_t                            req_in;
+    rd_req_t                            req_out;
+    logic                               req_out_valid;
+    logic                               req_grant;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic    [        1:0] req_count;
+    logic    [                     1:0] req_count;
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                  req_almost_full;
+    logic                               req_almost_full;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic    [CreditW-1:0] reserved_q;
-    logic                  credit_ok;
+    logic    [             CreditW-1:0] reserved_q;
+    logic                               credit_ok;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                  resp_in_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic    [        3:0] resp_count;
+    logic                               resp_in_ready;
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                  resp_almost_full;
+    logic    [$clog2(RESP_DEPTH+1)-1:0] resp_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                               resp_almost_full;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign req_in = '{
@@ -224,7 +226,7 @@ module scn_dma_wr
     );
 
     // A request goes out only with a response entry reserved for it
-    assign credit_ok = (reserved_q < CreditW'(RespDepth));
+    assign credit_ok = (reserved_q < CreditW'(RESP_DEPTH));
     assign dma_spad_rd_req_valid[l] = req_out_valid & credit_ok;
     assign dma_spad_rd_req[l] = '{
             ctx: req_out.ctx,
@@ -245,7 +247,7 @@ module scn_dma_wr
 
     scn_fifo #(
         .WIDTH(SpadWordBits),
-        .DEPTH(RespDepth)
+        .DEPTH(RESP_DEPTH)
     ) u_resp_fifo (
         .clk        (clk),
         .rst_n      (rst_n),
