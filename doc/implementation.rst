@@ -762,7 +762,52 @@ from the fetch write data to the descriptor RAM). Hold is repaired after
 clock tree synthesis, so these figures are not a result of the unit.
 ``scn_cmd_proc`` grew from 97,773 to 248,252 cells since its last run, with
 the CONV, ATTN and VECTOR checks and tiles. It is past the 40,000 cells up
-to which units are laid out at full size.
+to which units are laid out at full size (section 4.4).
+
+4.4 Command processor by module
+-------------------------------
+
+The cells of ``scn_cmd_proc`` at eight contexts are listed by module in the
+following table, from the Yosys statistics of the full-size run of section
+4.3 (``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_cmd_proc``, one
+range multiplier pair per range). A module of several instances is listed
+with the cells of all of them.
+
+================================== ========= ======== ====== ==========================================
+Module                             Instances Cells    Flops  Contents
+================================== ========= ======== ====== ==========================================
+``scn_cmd_ctx`` with               8         94,840   13,464 descriptor slots, queues, events, job
+``scn_cmd_run_step``                                         table, tile position and its step
+``scn_cmd_decode``                 1         66,193   5,606  selection, 18 range multipliers, range
+                                                             ends, partition and overlap checks
+``scn_cmd_geom``                   1         28,353   5,345  window sizes and group products, seven
+                                                             stages that carry the descriptor
+``scn_cmd_ranges``                 1         6,510    0      range operands of each opcode
+``scn_cmd_check``                  1         220      0      field checks
+``scn_cmd_tile_gen`` with          1         38,012   3,157  shared tile generator, tile addresses
+``scn_cmd_tile_base``
+``scn_cmd_fetch``                  1         11,210   1,347  ring pointers, fetch requests, landing
+``scn_cmd_dma_issue``              1         1,579    275    DMA job issue
+``scn_cmd_proc``                   1         2,074    219    tile cost, faults, RAM port
+Descriptor RAM                     1         4        2      two ``fakeram7_64x256``
+Total                                        248,995  29,415
+================================== ========= ======== ====== ==========================================
+
+The descriptor checks (decode, geometry, range operands and field checks)
+hold 101,276 cells, the eight contexts 94,840 and the tile generator
+38,012. In the decoder the ranges took their two products each in one
+stage, 18 multipliers of 16 by 16 bits for a descriptor that could enter
+in every cycle. Descriptors arrive far less often, so the decoder now
+reads a descriptor from the RAM at most once per nine cycles and one
+multiplier pair serves the nine ranges in turn, range r in step r of the
+multiply stage. The stage registers before it hold until the last step, and
+every later stage is unchanged, so the check results, the detail codes and
+the job ranges are those of before. A check takes eight cycles longer and
+the decoder checks at most one descriptor per nine cycles. An assertion in
+``scn_cmd_decode_chk`` checks that no descriptor reaches the multiply stage
+before the one ahead of it has finished its steps.
+
+@@CMDREDUCED@@
 
 5. Failing paths
 ================

@@ -33,7 +33,12 @@ declare -A PARAMS=(
   [scn_dma_rd]="NUM_CTX 2 RD_TAGS 4"
   [scn_dma_wr]="NUM_CTX 2 WR_TAGS 2 RESP_DEPTH 4"
   [scn_spad]="NUM_BANKS 2 BANK_WORDS 256 STG_LANES 6 WB_LANES 4 VEC_LANES 4 DMA_RD_LANES 2 DMA_WR_LANES 2"
-  [scn_operand_stager]="Rows 8 Cols 8"
+  [scn_operand_stager]="Rows 8 Cols 4"
+  [scn_stg_wave]="Rows 8 Cols 4"
+  [scn_stg_walkers]="Rows 8 Cols 4"
+  [scn_stg_slots]="Rows 8 Cols 4"
+  [scn_stg_conv_rows]="Rows 8"
+  [scn_stg_scale_gather]="Rows 8"
   [scn_pe_group]="GROUP 2"
   [scn_mac_array]="ROWS 4 COLS 4 GROUP 2"
 )
@@ -42,11 +47,15 @@ declare -A PARAMS=(
 # largest sub-modules. Each sub-module named here is a layout of its own, at
 # its own entry in PARAMS, and the unit takes its LEF and Liberty abstract in
 # place of the logic. The parameters that the unit passes to a sub-module
-# must therefore agree with that entry. FULL_SIZE=1 builds every unit whole.
+# must therefore agree with that entry. FULL_SIZE=1 builds every unit whole,
+# and WHOLE=1 builds it whole at its PARAMS entry, which gives the cells of
+# each sub-module from one synthesis.
 declare -A UNIT_ABSTRACTS=(
   [scn_cmd_proc]="scn_cmd_decode scn_cmd_tile_gen"
   [scn_cmd_decode]="scn_cmd_geom"
   [scn_dma]="scn_dma_rd scn_dma_wr"
+  [scn_operand_stager]="scn_stg_wave scn_stg_walkers scn_stg_slots"
+  [scn_stg_walkers]="scn_stg_conv_rows scn_stg_scale_gather"
   [scn_mac_array]="scn_pe_group"
   [scn_quantizer]="scn_quant_prescale scn_quant_lane scn_quant_wb"
   [scn_quant_prescale]="scn_vec_fmul"
@@ -60,12 +69,16 @@ declare -A UNIT_VARS=(
   [scn_fault_ctr]="CORE_UTILIZATION=20"
 )
 
-# The eleven unit tops, with the sub-modules laid out on their own ahead of
-# the unit that takes them as abstracts
+# The unit tops, with the sub-modules laid out on their own ahead of the
+# unit that takes them as abstracts. The block accumulator is laid out
+# inside the PE group, because its top is no physical boundary: alone it
+# has a combinational path from the PE accumulator back to the PE that
+# misses the port budgets of the constraint file.
 PNR_UNITS=(
   scn_fault_ctr scn_ctx_sched scn_host_if scn_cmd_geom scn_cmd_decode
   scn_cmd_tile_gen scn_cmd_proc scn_dma_rd scn_dma_wr scn_dma scn_spad
-  scn_operand_stager scn_pe_group scn_mac_drain scn_mac_array scn_block_acc
+  scn_stg_wave scn_stg_conv_rows scn_stg_scale_gather scn_stg_walkers
+  scn_stg_slots scn_operand_stager scn_pe_group scn_mac_drain scn_mac_array
   scn_vector scn_vec_fmul scn_quant_prescale scn_quant_lane scn_quant_wb
   scn_quantizer
 )
@@ -84,7 +97,7 @@ unit_params() {
 }
 
 unit_subs() {
-  [ -n "${FULL_SIZE:-}" ] || echo "${UNIT_ABSTRACTS[$1]:-}"
+  [ -n "${FULL_SIZE:-}${WHOLE:-}" ] || echo "${UNIT_ABSTRACTS[$1]:-}"
 }
 
 # WORK_BASE moves a build and its abstracts out of $BUILD

@@ -42,22 +42,22 @@ module scn_dma_rd_formal_top
   // Read tags
   // ----------------------------------------------------------------------------
 
-  logic                             m_axi_rready;
-  logic           [ DmaWrLanes-1:0] dma_spad_wr_req_valid;
-  scn_spad_req_t  [ DmaWrLanes-1:0] dma_spad_wr_req;
-  logic                             dma_cmd_fetch_valid;
-  scn_fetch_rsp_t                   dma_cmd_fetch;
-  logic                             read_bytes_valid;
-  logic           [       CtxW-1:0] read_bytes_ctx;
-  logic                             fault_valid;
-  scn_fault_t                       fault;
-  logic                             error_valid;
-  logic           [    DmaJobW-1:0] error_job;
-  logic           [NumReadTags-1:0] tag_valid;
-  logic                             free_valid;
-  scn_dma_free_t                    free;
-  logic           [     NumCtx-1:0] ctx_busy;
-  logic           [ NumDmaJobs-1:0] job_words_busy;
+  logic                                     m_axi_rready;
+  logic           [         DmaWrLanes-1:0] dma_spad_wr_req_valid;
+  scn_spad_req_t  [         DmaWrLanes-1:0] dma_spad_wr_req;
+  logic                                     dma_cmd_fetch_valid;
+  scn_fetch_rsp_t                           dma_cmd_fetch;
+  logic                                     read_bytes_valid;
+  logic           [               CtxW-1:0] read_bytes_ctx;
+  logic                                     fault_valid;
+  scn_fault_t                               fault;
+  logic                                     error_valid;
+  logic           [            DmaJobW-1:0] error_job;
+  logic           [        NumReadTags-1:0] tag_valid;
+  logic                                     free_valid;
+  scn_dma_free_t                            free;
+  logic           [             NumCtx-1:0] ctx_busy;
+  logic           [NumCtx * JobsPerCtx-1:0] job_words_busy;
 
   scn_dma_rd u_dut (
       .clk                  (clk),

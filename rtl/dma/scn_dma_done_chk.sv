@@ -6,16 +6,18 @@
 module scn_dma_done_chk
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  done_any,
-    input logic [   DmaJobW-1:0] done_pick,
-    input logic [NumDmaJobs-1:0] entry_valid_q,
-    input logic [NumDmaJobs-1:0] entry_faulted_q,
-    input logic [NumDmaJobs-1:0] entry_retire,
-    input logic                  job_in_start,
-    input logic [   DmaJobW-1:0] job_in_entry
+#(
+    parameter int unsigned NUM_JOBS = NumCtx * JobsPerCtx
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                done_any,
+    input logic [ DmaJobW-1:0] done_pick,
+    input logic [NUM_JOBS-1:0] entry_valid_q,
+    input logic [NUM_JOBS-1:0] entry_faulted_q,
+    input logic [NUM_JOBS-1:0] entry_retire,
+    input logic                job_in_start,
+    input logic [ DmaJobW-1:0] job_in_entry
 );
 
   a_done_not_faulted :
@@ -33,4 +35,4 @@ module scn_dma_done_chk
 
 endmodule
 
-bind scn_dma_done scn_dma_done_chk u_scn_dma_done_chk (.*);
+bind scn_dma_done scn_dma_done_chk #(.NUM_JOBS(NUM_JOBS)) u_scn_dma_done_chk (.*);

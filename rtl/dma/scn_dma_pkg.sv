@@ -12,7 +12,6 @@ package scn_dma_pkg;
   // --------------------------------------------------------------------------
   localparam int unsigned JobsPerCtx = 2;
   localparam int unsigned DmaJobW = CtxW + 1;
-  localparam int unsigned NumDmaJobs = NumCtx * JobsPerCtx;
   localparam int unsigned BurstLenW = 11;
   localparam int unsigned BeatCountW = 5;
   localparam int unsigned BeatOffW = 6;
