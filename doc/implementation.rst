@@ -199,11 +199,10 @@ A full-size ``scripts/flow.sh unit
 scn_operand_stager`` run of the stager before im2col reached ABC on
 ``scn_stg_wave`` (112,965 gates) after 28 minutes and was stopped 42 minutes
 later with that call still running, at a machine load average of about 40.
-``flow.sh`` builds the stager at 8 rows by 8 columns (``Rows 8 Cols 8``). That
-run of the stager with im2col reached ABC on ``scn_stg_wave`` after 67
-minutes, at a load average near 50, and was ended 30 minutes later with
-that call still running, so no cell count or slack exists for the stager
-yet. Runs of ``scn_stg_scale_gather``, ``scn_stg_conv_rows`` and
+A run at 8 rows by 8 columns of the stager with im2col reached ABC on
+``scn_stg_wave`` after 67 minutes, at a load average near 50, and was ended
+30 minutes later with that call still running. The later runs of section 4
+completed. Runs of ``scn_stg_scale_gather``, ``scn_stg_conv_rows`` and
 ``scn_stg_walker`` alone were ended during canonicalization for the same
 reason.
 
@@ -348,34 +347,47 @@ table. Cells include macros, and slack is in picoseconds. A stalled unit
 did not get through ABC (section 3), a stopped one was ended by its time
 limit, and a refused one failed the flow's memory check.
 
-====================== ============ ========= ======= ========= ========= =======
-Unit                   Parameters   Cells     Flops   Worst     Worst     Result
-                                                      slack     reg to
-                                                                reg slack
-====================== ============ ========= ======= ========= ========= =======
-``scn_pe_group``       full (5)     85,577    6,887   756.1     756.1     met
-``scn_pe``             full (6)     22,449    2,029   700.6     700.6     met
-``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
-``scn_mac_drain``      full (8)     45,003    6,976   1,348.4   1,857.4   met
-``scn_quantizer``      full (4)     325,350   34,136  651.6     651.6     met
-``scn_vector`` (9)     full         2,318,744 292,036 43.2      43.2      met
-``scn_spad``           NUM_BANKS 4  83,812    5,153   404.9     1,301.2   met
-``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
-``scn_dma``            full (3)     251,995   36,664  187.0     507.7     met
-``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
-``scn_cmd_proc``       full         248,995   29,415  539.3     539.3     met
-``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
-``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
-``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
-``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
-``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
-====================== ============ ========= ======= ========= ========= =======
+====================== ===================== ========= ======= ========= ========= =======
+Unit                   Parameters            Cells     Flops   Worst     Worst     Result
+                                                               slack     reg to
+                                                                         reg slack
+====================== ===================== ========= ======= ========= ========= =======
+``scn_pe_group``       full (5)              85,577    6,887   756.1     756.1     met
+``scn_pe_group``       GROUP 4 (10)          49,339    4,083   974.0     974.0     met
+``scn_pe_group``       GROUP 2 (10)          30,851    2,671   815.0     815.0     met
+``scn_pe``             full (6)              22,449    2,029   700.6     700.6     met
+``scn_block_acc``      full (11)             8,126     500     -263.7    945.9     missed
+``scn_mac_array``      ROWS 4, COLS 4,       13,226    2,345   1,395.3   1,990.0   met
+                       GROUP 2 (1)
+``scn_mac_drain``      full (8)              45,003    6,976   1,348.4   1,857.4   met
+``scn_quantizer``      full (4)              325,350   34,136  651.6     651.6     met
+``scn_vector`` (9)     full                  2,318,744 292,036 43.2      43.2      met
+``scn_spad``           NUM_BANKS 2,          28,057    2,619   457.3     1,396.7   met
+                       BANK_WORDS 256,
+                       lanes 6/4/4/2/2 (12)
+``scn_spad`` (2)       full                  387,174   14,553  154.8     996.7     met
+``scn_dma``            full (3)              251,995   36,664  187.0     507.7     met
+``scn_dma``            NUM_CTX 2, RD_TAGS 4, 121,519   17,967  508.5     836.2     met
+                       WR_TAGS 2 (13)
+``scn_dma_rd``         full                  116,650   18,171  172.7     953.2     met
+@@DMAROWS@@
+``scn_cmd_proc``       full                  248,995   29,415  539.3     539.3     met
+``scn_cmd_proc``       NUM_CTX 2 (14)        129,154   18,547  576.7     576.7     met
+``scn_ctx_sched``      full                  26,016    1,169   182.3     182.3     met
+``scn_operand_stager`` Rows 8, Cols 8        211,797   29,711  262.9     262.9     met
+@@STGROW@@
+``scn_operand_stager`` full (7)              716,700   150,678 263.7     263.7     met
+``scn_host_if``        full                  33,759    4,404   896.9     1,190.9   met
+``scn_fault_ctr``      full                  14,282    2,325   1,081.5   1,696.8   met
+====================== ===================== ========= ======= ========= ========= =======
 
-(1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
-PE macros and the flops include them as sequential cells. The row was
-measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
-``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
-``scripts/flow.sh synth`` does for the top.
+(1) With the PE group of two PEs as its abstract, eight macros, measured by
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_mac_array``, which
+cuts the abstract of ``scn_pe_group`` at ``GROUP 2`` first. The cells include
+the eight group macros, and the drain buffer at four rows by four columns
+holds 13,076 of them. The previous row (``ROWS 4`` with 128 ``scn_pe``
+macros, 28,557 cells) was measured with ``SCN_ABSTRACTS=scn_pe`` by the
+flow's ``synth`` target.
 
 (2) Measured with ``FULL_SIZE=1 scripts/flow.sh unit scn_spad`` (32 banks,
 128 ``fakeram7_2048x39``, 472,273 um², 19 min 36 s and 2.6 GB on a machine
@@ -401,7 +413,8 @@ change the unit had 392,424 cells and 57,628 flops with 569.9 ps of slack.
 (7) 32 by 32, with ``FULL_SIZE=1 scripts/flow.sh unit scn_operand_stager``
 (104,199 um², 21 min 59 s and 4.4 GB on a machine at a load near 20). The
 wave sequencer holds 221,130 cells and the B skew lines 100,255. The 8 by 8
-row is the run of the previous revision.
+row is ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_operand_stager``
+on this revision.
 
 (8) The drain buffer alone at the shipped array size, with its eight
 ``fakeram7_64x256`` (section 8.1), measured by ``scripts/flow.sh unit
@@ -414,6 +427,31 @@ staging register feeding the macro write data without logic.
 (9) State C of section 4.2, which also gives the baseline (2,932,759 cells,
 402,983 flops, -1,299.4 ps). The timing is met, and the cell and flop
 targets of the unit are not.
+
+(10) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_pe_group`` at
+the ``PARAMS`` entry of the group. Four PEs come within 0.7% of 50,000
+cells, so the layout build takes two (section 6.1).
+
+(11) The block accumulator of one PE, ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit scn_block_acc``. The failing path runs from the input
+``pe_bacc_acc`` to the output ``bacc_pe_acc`` without a register, 1,213.7 ps
+of logic against the 950 ps that the port budgets leave such a path. Inside
+the group both ends are PE registers, so the unit is laid out as part of
+``scn_pe_group`` and not on its own.
+
+(12) Two banks of 256 words (one ``fakeram7_256x256`` each) and six stager,
+four write-back, four vector, two DMA read and two DMA write lanes, with
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_spad``. Two banks with
+the 36 lanes of the block held 53,714 cells (31,513 of them in the lane
+decode and read return of ``scn_spad`` itself), so the lanes were halved.
+
+(13) The whole engine, before ``RESP_DEPTH`` was added. The store path held
+53,164 cells, the read path 46,681 and the rest 21,674. The read data path
+(byte rotator, lane FIFOs, the 512-bit skid buffer and the response FIFOs
+of the store path) does not depend on contexts or tags, so the engine is
+laid out as three builds (section 6.1).
+
+(14) ``WHOLE=1``, with every sub-module in the build (section 4.4).
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -447,8 +485,9 @@ through the pairwise lane order to a ready output (``dma_spad_wr_req`` to
 ``spad_dma_wr_req_ready`` at 32 banks), within the budgets of the
 microarchitecture document, section 4.1. At four banks the lane ready
 missed by 474.0 ps before it became one pairwise order over the lanes
-(section 5). ``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
-``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
+(section 5). The scratchpad of the layout build holds two
+``fakeram7_256x256`` macros and ``scn_cmd_proc`` holds two
+``fakeram7_64x256``. The ``scn_host_if`` and
 ``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row is
 the run of ``scripts/flow.sh unit scn_ctx_sched`` on the scheduler that
 charges each tile its array cycles (11 minutes on a loaded machine). The run
@@ -768,10 +807,10 @@ to which units are laid out at full size (section 4.4).
 -------------------------------
 
 The cells of ``scn_cmd_proc`` at eight contexts are listed by module in the
-following table, from the Yosys statistics of the full-size run of section
-4.3 (``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_cmd_proc``, one
-range multiplier pair per range). A module of several instances is listed
-with the cells of all of them.
+following table, from the Yosys statistics of ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit scn_cmd_proc``, run on the decoder before the change
+below, with two multipliers for every range. A module of several instances
+is listed with the cells of all of them.
 
 ================================== ========= ======== ====== ==========================================
 Module                             Instances Cells    Flops  Contents
@@ -807,7 +846,41 @@ the decoder checks at most one descriptor per nine cycles. An assertion in
 ``scn_cmd_decode_chk`` checks that no descriptor reaches the multiply stage
 before the one ahead of it has finished its steps.
 
-@@CMDREDUCED@@
+At the two contexts of the layout build the unit holds 129,154 cells and
+18,547 flops (two ``fakeram7_64x256`` macros included) and meets 2.5 ns with
+576.7 ps of slack. Its worst path runs between two ``carry`` registers of
+``scn_cmd_geom``, and the worst hold slack before clock tree synthesis is
+-37.4 ps. The run was ``WHOLE=1 BUILD=build/synw NUM_CORES=2
+scripts/flow.sh unit scn_cmd_proc`` on the shared multipliers. Its cells by
+module are listed in the following table.
+
+================================== ========= ======== ====== ==========================================
+Module                             Instances Cells    Flops  Layout build
+================================== ========= ======== ====== ==========================================
+``scn_cmd_ctx`` with               2         23,456   3,366  ``scn_cmd_proc``
+``scn_cmd_run_step``
+``scn_cmd_decode``                 1         38,577   5,604  ``scn_cmd_decode``
+``scn_cmd_ranges``                 1         6,377    0      ``scn_cmd_decode``
+``scn_cmd_check``                  1         223      0      ``scn_cmd_decode``
+``scn_cmd_geom``                   1         28,254   5,345  ``scn_cmd_geom``
+``scn_cmd_tile_gen`` with          1         25,674   3,117  ``scn_cmd_tile_gen``
+``scn_cmd_tile_base``
+``scn_cmd_fetch``                  1         4,707    769    ``scn_cmd_proc``
+``scn_cmd_dma_issue``              1         1,211    265    ``scn_cmd_proc``
+``scn_cmd_proc`` and RAM           1         675      81     ``scn_cmd_proc``
+Total                                        129,154  18,547
+================================== ========= ======== ====== ==========================================
+
+The descriptor checks hold 73,431 of the 129,154 cells at two contexts, and
+the decoder's own logic fell from 66,193 cells to 38,577 with the shared
+multipliers. Fewer contexts cannot bring the unit under 50,000 cells,
+because the checks and most of the tile generator do not depend on the
+context count, so the unit is laid out as four builds (section 6.1): the
+geometry stage, the decoder with the geometry stage as its abstract, the
+tile generator, and the rest of the unit with the decoder and the tile
+generator as abstracts. Without the shared multipliers the decoder build
+would hold about 73,000 cells. The full-size unit was not synthesized again
+after the change, so its cells with the shared multipliers are not known.
 
 5. Failing paths
 ================
@@ -914,7 +987,24 @@ Unit builds have thousands of pins on small cores, so the core is kept at
 pins on 2,054 um² of cells, and at 30% its die edge held only 6,768 pin
 positions, so it is laid out at 20%.
 
-6.1 Results
+6.1 Layout builds
+-----------------
+
+``make pnr`` lays out the builds of ``PNR_UNITS`` in ``scripts/flow.sh`` in
+turn. Every build is under 50,000 cells after synthesis. A unit that no
+parameter brings there is laid out as its largest sub-modules, each a build
+of its own, and the unit itself then takes them as abstracts (section 1).
+The builds of the units of this section are listed in the following table,
+in the order of ``make pnr``. Cells and flops are those of the build, with
+an abstract counted as one cell. The host interface, the scheduler, the
+fault unit and the vector unit are laid out at the parameters that their
+own entries give (section 4).
+
+@@LAYOUTTABLE@@
+
+@@LAYOUTNOTES@@
+
+6.2 Results
 -----------
 
 The layouts are listed in the following table. They ran on a machine at a
@@ -1223,8 +1313,9 @@ The buffer holds 6,144 bits of flops besides its output register (staging
 register and slots) in place of 32,768, and the 32-way row multiplexer has
 become a three-way one. The eight ``fakeram7_64x256`` macros use 16 of their
 64 words and cover about 12,450 um², against about 9,550 um² for the
-32,768 flops before their multiplexers. At the reduced size of the flow
-(``ROWS 4``) the RAM holds 4,096 bits and the wrapper keeps it in flops.
+32,768 flops before their multiplexers. In the array of the layout build
+(``ROWS 4``, ``COLS 4``) the RAM holds 1,024 bits and the wrapper keeps it
+in flops.
 
 The new buffer was compared cycle by cycle with the flop version of the
 previous revision in a scratch testbench that drives both with random
