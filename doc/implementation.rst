@@ -370,12 +370,14 @@ Unit                   Parameters            Cells     Flops   Worst     Worst  
 ``scn_dma``            NUM_CTX 2, RD_TAGS 4, 121,519   17,967  508.5     836.2     met
                        WR_TAGS 2 (13)
 ``scn_dma_rd``         full                  116,650   18,171  172.7     953.2     met
-@@DMAROWS@@
+``scn_dma_rd``         NUM_CTX 2, RD_TAGS 4  46,638    7,281   589.5     1,098.4   met
+``scn_dma_wr``         NUM_CTX 2, WR_TAGS 2, 41,646    5,660   686.3     1,396.1   met
+                       RESP_DEPTH 4
 ``scn_cmd_proc``       full                  248,995   29,415  539.3     539.3     met
 ``scn_cmd_proc``       NUM_CTX 2 (14)        129,154   18,547  576.7     576.7     met
 ``scn_ctx_sched``      full                  26,016    1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows 8, Cols 8        211,797   29,711  262.9     262.9     met
-@@STGROW@@
+``scn_operand_stager`` Rows 8, Cols 4 (14)   182,274   24,203  185.5     185.5     met
 ``scn_operand_stager`` full (7)              716,700   150,678 263.7     263.7     met
 ``scn_host_if``        full                  33,759    4,404   896.9     1,190.9   met
 ``scn_fault_ctr``      full                  14,282    2,325   1,081.5   1,696.8   met
@@ -451,7 +453,8 @@ decode and read return of ``scn_spad`` itself), so the lanes were halved.
 of the store path) does not depend on contexts or tags, so the engine is
 laid out as three builds (section 6.1).
 
-(14) ``WHOLE=1``, with every sub-module in the build (section 4.4).
+(14) ``WHOLE=1``, the whole unit at the reduced parameters of its layout
+builds (sections 4.4 and 6.1).
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -1000,9 +1003,65 @@ an abstract counted as one cell. The host interface, the scheduler, the
 fault unit and the vector unit are laid out at the parameters that their
 own entries give (section 4).
 
-@@LAYOUTTABLE@@
+======================== ======================== ========================== ========= ======= =========
+Build                    Parameters               Abstracts                  Cells     Flops   Slack
+                                                                                               (ps)
+======================== ======================== ========================== ========= ======= =========
+``scn_cmd_geom``         full                     --                         28,254    5,345   576.7 (a)
+``scn_cmd_decode``       NUM_CTX 2                ``scn_cmd_geom``           45,178    5,604   576.7 (a)
+``scn_cmd_tile_gen``     NUM_CTX 2                --                         25,674    3,117   576.7 (a)
+``scn_cmd_proc``         NUM_CTX 2                ``scn_cmd_decode``,        30,051    4,481   576.7 (a)
+                                                  ``scn_cmd_tile_gen``
+``scn_dma_rd``           NUM_CTX 2, RD_TAGS 4     --                         46,638    7,281   589.5
+``scn_dma_wr``           NUM_CTX 2, WR_TAGS 2,    --                         41,646    5,660   686.3
+                         RESP_DEPTH 4
+``scn_dma``              NUM_CTX 2, RD_TAGS 4,    ``scn_dma_rd``,            21,676    2,962   508.5 (b)
+                         WR_TAGS 2                ``scn_dma_wr``
+``scn_spad``             NUM_BANKS 2,             --                         28,057    2,619   457.3
+                         BANK_WORDS 256, lanes
+                         6/4/4/2/2
+``scn_stg_wave``         Rows 8, Cols 4,          --                         not run   --      --
+                         KnDepth 4
+``scn_stg_conv_rows``    Rows 8                   --                         27,671    2,264   185.5 (c)
+``scn_stg_scale_gather`` Rows 8                   --                         10,805    1,142   185.5 (c)
+``scn_stg_walkers``      Rows 8, Cols 4           ``scn_stg_conv_rows``,     38,218    2,791   185.5 (c)
+                                                  ``scn_stg_scale_gather``
+``scn_stg_slots``        Rows 8, Cols 4           --                         13,424    2,169   185.5 (c)
+``scn_operand_stager``   Rows 8, Cols 4           ``scn_stg_wave``,          32,956    5,892   185.5 (c)
+                                                  ``scn_stg_walkers``,
+                                                  ``scn_stg_slots``
+``scn_pe_group``         GROUP 2                  --                         30,851    2,671   815.0
+``scn_mac_drain``        full                     --                         45,003    6,976   1,348.4
+``scn_mac_array``        ROWS 4, COLS 4,          ``scn_pe_group``           13,226    2,345   1,395.3
+                         GROUP 2
+======================== ======================== ========================== ========= ======= =========
 
-@@LAYOUTNOTES@@
+Cells, flops and slack come from ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit <top>``. A unit whose sub-modules are builds of their
+own was run with ``WHOLE=1``, and the cells and flops of each build were
+read from the Yosys statistics of its modules. An abstract is counted as
+one cell. The slack is the worst setup slack at the slow corner after
+synthesis with ideal clocks. (a) The worst slack of the whole command
+processor at two contexts, between two ``carry`` registers of
+``scn_cmd_geom``. (b) The whole engine before ``RESP_DEPTH`` (section 4).
+(c) The worst slack of the whole stager at 8 by 4, from the pending pointer
+of ``scn_stg_slots`` to a pixel row register of ``scn_stg_scale_gather``. A
+sub-module build times each side of such a path against the port budgets
+of the constraint file, and these sides have not been timed on their own.
+The abstracts of the command processor, DMA engine, stager and quantizer
+builds have not been cut in this revision. The first attempt, on
+``scn_cmd_decode``, was still in the flow's macro placement of its one
+``scn_cmd_geom`` macro after 13 minutes and was stopped, so the builds
+that take abstracts are known only from the whole units. The array and its
+PE group abstract went through (section 4).
+
+``RESP_DEPTH`` of ``scn_dma_wr`` (eight response entries per lane in the
+block) and ``KnDepth`` of ``scn_stg_wave`` (eight words in each K by N
+buffer) are halved only in their own builds, because the response FIFOs and
+the K by N buffers do not shrink with contexts, tags, rows or columns. The
+rate of store data and of K by N operands is lower at these depths, and
+neither build has been simulated at them. The block accumulator is laid out
+inside ``scn_pe_group`` (section 4, note 11).
 
 6.2 Results
 -----------
