@@ -49,7 +49,8 @@ Unit                     Size parameters (default)
                          and ``RESP_DEPTH`` (8) of ``scn_dma_wr``
 ``scn_spad``             ``NUM_BANKS`` (32), ``BANK_WORDS`` (2,048) and the
                          lane count of each requester
-``scn_operand_stager``   ``Rows`` and ``Cols`` (32)
+``scn_operand_stager``   ``Rows`` and ``Cols`` (32), and ``KnDepth`` (8) of
+                         ``scn_stg_wave``
 ``scn_mac_array``        ``ROWS``, ``COLS`` (32) and ``GROUP`` (8)
 ``scn_pe_group``         ``GROUP`` (8)
 ``scn_mac_drain``        ``ROWS`` and ``COLS`` (32)
@@ -66,10 +67,12 @@ as the top takes the PE group. ``unit``, ``macro``, ``canon`` and ``pnr``
 cut the abstracts of a unit first. A Liberty cell has no parameters, so the
 frontend runs with ``-Wno-undefined-param-override`` and drops the
 parameters that a parent gives an abstract. The parent's ``PARAMS`` entry
-must therefore agree with that of the sub-module, and ``scripts/flow.sh``
-keeps them equal. The same configuration and constraint file serve every
-build. ``FULL_SIZE=1`` in the environment of ``flow.sh`` builds every unit
-whole at its shipped parameters instead.
+must therefore agree with that of the sub-module, which nothing but the
+entries themselves ensures. The same configuration and constraint file
+serve every build. ``FULL_SIZE=1`` in the environment of ``flow.sh`` builds
+every unit whole at its shipped parameters instead, and ``WHOLE=1`` builds
+it whole at its reduced parameters, which gives the cells of every
+sub-module from one synthesis.
 
 The quantizer cannot be reduced. It takes a whole output row of 32 lanes
 per cycle, and the OCP block of 32 elements (or two of 16) is exactly that
@@ -361,6 +364,7 @@ Unit                   Parameters            Cells     Flops   Worst     Worst  
                        GROUP 2 (1)
 ``scn_mac_drain``      full (8)              45,003    6,976   1,348.4   1,857.4   met
 ``scn_quantizer``      full (4)              325,350   34,136  651.6     651.6     met
+``scn_quantizer``      full (15)             324,151   34,136  855.5     855.5     met
 ``scn_vector`` (9)     full                  2,318,744 292,036 43.2      43.2      met
 ``scn_spad``           NUM_BANKS 2,          28,057    2,619   457.3     1,396.7   met
                        BANK_WORDS 256,
@@ -455,6 +459,11 @@ laid out as three builds (section 6.1).
 
 (14) ``WHOLE=1``, the whole unit at the reduced parameters of its layout
 builds (sections 4.4 and 6.1).
+
+(15) ``WHOLE=1 BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit
+scn_quantizer`` on this revision, with the prescale multipliers and the
+lanes in the build (section 6.1). The worst path runs from the write-back
+skid register through the pipeline advance to a lane's exponent register.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -1020,7 +1029,7 @@ Build                    Parameters               Abstracts                  Cel
 ``scn_spad``             NUM_BANKS 2,             --                         28,057    2,619   457.3
                          BANK_WORDS 256, lanes
                          6/4/4/2/2
-``scn_stg_wave``         Rows 8, Cols 4,          --                         not run   --      --
+``scn_stg_wave``         Rows 8, Cols 4,          --                         40,528    6,189   347.0
                          KnDepth 4
 ``scn_stg_conv_rows``    Rows 8                   --                         27,671    2,264   185.5 (c)
 ``scn_stg_scale_gather`` Rows 8                   --                         10,805    1,142   185.5 (c)
@@ -1034,26 +1043,43 @@ Build                    Parameters               Abstracts                  Cel
 ``scn_mac_drain``        full                     --                         45,003    6,976   1,348.4
 ``scn_mac_array``        ROWS 4, COLS 4,          ``scn_pe_group``           13,226    2,345   1,395.3
                          GROUP 2
+``scn_vec_fmul``         full                     --                         5,913     463     855.5 (d)
+``scn_quant_prescale``   full                     34 ``scn_vec_fmul``        16,702    2,218   855.5 (d)
+``scn_quant_lane``       full                     --                         1,409     96      855.5 (d)
+``scn_quant_wb``         full                     --                         20,292    3,591   855.5 (d)
+``scn_quantizer``        full                     ``scn_quant_prescale``,    41,095    9,513   855.5 (d)
+                                                  32 ``scn_quant_lane``,
+                                                  ``scn_quant_wb``
 ======================== ======================== ========================== ========= ======= =========
 
 Cells, flops and slack come from ``BUILD=build/syn NUM_CORES=2
 scripts/flow.sh unit <top>``. A unit whose sub-modules are builds of their
-own was run with ``WHOLE=1``, and the cells and flops of each build were
-read from the Yosys statistics of its modules. An abstract is counted as
+own was run with ``WHOLE=1 BUILD=build/synw``, and the cells and flops of
+each build were read from the Yosys statistics of its modules. An abstract is counted as
 one cell. The slack is the worst setup slack at the slow corner after
 synthesis with ideal clocks. (a) The worst slack of the whole command
 processor at two contexts, between two ``carry`` registers of
 ``scn_cmd_geom``. (b) The whole engine before ``RESP_DEPTH`` (section 4).
 (c) The worst slack of the whole stager at 8 by 4, from the pending pointer
-of ``scn_stg_slots`` to a pixel row register of ``scn_stg_scale_gather``. A
-sub-module build times each side of such a path against the port budgets
-of the constraint file, and these sides have not been timed on their own.
+of ``scn_stg_slots`` to a pixel row register of ``scn_stg_scale_gather``. (d) The worst slack of the whole quantizer
+(``WHOLE=1``, 324,151 cells, 34,136 flops, 20 ``fakeram7_64x256``), from
+the skid register of ``scn_quant_wb`` through the pipeline advance to the
+exponent register of a lane. A sub-module build times each side of such a
+path against the port budgets of the constraint file, and these sides have
+not been timed on their own. ``scn_stg_wave`` was synthesized on its own
+(``BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit scn_stg_wave``).
 The abstracts of the command processor, DMA engine, stager and quantizer
 builds have not been cut in this revision. The first attempt, on
 ``scn_cmd_decode``, was still in the flow's macro placement of its one
 ``scn_cmd_geom`` macro after 13 minutes and was stopped, so the builds
 that take abstracts are known only from the whole units. The array and its
 PE group abstract went through (section 4).
+
+The quantizer is laid out as its prescale stage, its lanes and its
+write-back, each a build, because its 32 lanes cannot be reduced (section
+1). Its 34 FP32 multipliers (``scn_vec_fmul``, 201,042 cells in all) are
+abstracts of the prescale build, and the rest of the unit holds 41,095
+cells with 34 abstracts.
 
 ``RESP_DEPTH`` of ``scn_dma_wr`` (eight response entries per lane in the
 block) and ``KnDepth`` of ``scn_stg_wave`` (eight words in each K by N
