@@ -48,7 +48,7 @@ Unit                     Size parameters (default)
 ``scn_dma``              ``NUM_CTX`` (8), ``RD_TAGS`` (32), ``WR_TAGS`` (16),
                          and ``RESP_DEPTH`` (8) of ``scn_dma_wr``
 ``scn_spad``             ``NUM_BANKS`` (32), ``BANK_WORDS`` (2,048) and the
-                         lane count of each requester
+                         lane count of each requester (12, 8, 8, 4 and 4)
 ``scn_operand_stager``   ``Rows`` and ``Cols`` (32), and ``KnDepth`` (8) of
                          ``scn_stg_wave``
 ``scn_mac_array``        ``ROWS``, ``COLS`` (32) and ``GROUP`` (8)
@@ -90,11 +90,13 @@ step). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
 it as a black box and the timer loads 128 macro instances instead of about
 11 million cells. ``scripts/flow.sh synth`` builds the top and the group at
 their shipped parameters and cuts the abstract under ``build/syn/full/``,
-apart from the reduced group of the layout builds. Paths inside the group are timed by the group's own
-build, and paths into and out of it by the Liberty model. ``TOP_ABSTRACTS``
+apart from the reduced group of the layout builds. Paths inside the group
+are timed by the group's own build, and paths into and out of it by the
+Liberty model. ``TOP_ABSTRACTS``
 in the environment of ``flow.sh`` names the units taken as abstracts
-(``scn_pe_group`` unless set). The abstract of the group has not been cut
-in this revision, so the figures of sections 4 and 7 that name ``scn_pe``
+(``scn_pe_group`` unless set). The abstract of the full-size group has not
+been cut in this revision (the array build of section 4 took a group of two
+PEs), so the figures of sections 4 and 7 that name ``scn_pe``
 as the abstract were measured with the unshared PE of the previous
 revision.
 
@@ -857,6 +859,17 @@ the job ranges are those of before. A check takes eight cycles longer and
 the decoder checks at most one descriptor per nine cycles. An assertion in
 ``scn_cmd_decode_chk`` checks that no descriptor reaches the multiply stage
 before the one ahead of it has finished its steps.
+
+The unit tests ``cmd_proc``, ``dma``, ``spad``, ``mac_array`` and
+``block_acc`` and the top-level cases ``gemm_single_tile_store``,
+``fault_malformed_desc``, ``fault_in_array_window_malformed``,
+``conv_dilated_groups2_mxfp4``, ``conv_stride2_pad_mxfp8``,
+``attn_seq32_d64_mxfp8``, ``iso_hp_mxfp8_64`` and ``utilization_mxfp4_256``
+pass on the shared multipliers and the new parameters at their shipped
+values (``scripts/run_tests.sh`` with these names). The utilization case
+measured 87.35% (32,768 array cycles in 37,513, eight cycles more than
+before), and the isolation case a start delay of 422 cycles and a loaded
+completion of 103.8% of standalone.
 
 At the two contexts of the layout build the unit holds 129,154 cells and
 18,547 flops (two ``fakeram7_64x256`` macros included) and meets 2.5 ns with

@@ -23,8 +23,10 @@ export NUM_CORES=${NUM_CORES:-3}
 # ----------------------------------------------------------------------------
 # Units past 40,000 cells are built at reduced parameters, given as Tcl name
 # and value pairs, so that each layout stays under 50,000 cells. The figures
-# are in the implementation document, section 4. FULL_SIZE=1 in the
-# environment builds every unit at its shipped size.
+# are in the implementation document, sections 4 and 6.1. FULL_SIZE=1 in the
+# environment builds every unit at its shipped size. The flow does not see a
+# changed entry, so the build folder of a unit must be removed after its
+# entry changes.
 declare -A PARAMS=(
   [scn_cmd_proc]="NUM_CTX 2"
   [scn_cmd_decode]="NUM_CTX 2"
