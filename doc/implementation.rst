@@ -35,10 +35,51 @@ Command                         Result
 ``scripts/flow.sh pnr <top>``   The named units only
 =============================== ================================================
 
-Units past 40,000 cells are built at the reduced parameters listed in
-``scripts/flow.sh`` (``NUM_BANKS 4`` for the scratchpad). ``FULL_SIZE=1`` in
-the environment of ``flow.sh`` builds every unit at its shipped parameters
-instead.
+Units past 40,000 cells are laid out at reduced parameters, so that every
+layout build stays under 50,000 cells. Each unit takes the sizes that a
+layout may shrink as parameters, whose defaults are the shipped values of
+``scn_pkg``. The parameters are listed in the following table.
+
+======================== ======================================================
+Unit                     Size parameters (default)
+======================== ======================================================
+``scn_cmd_proc``         ``NUM_CTX`` (8), passed to the decoder, fetch, DMA
+                         issue and tile generator
+``scn_dma``              ``NUM_CTX`` (8), ``RD_TAGS`` (32), ``WR_TAGS`` (16),
+                         and ``RESP_DEPTH`` (8) of ``scn_dma_wr``
+``scn_spad``             ``NUM_BANKS`` (32), ``BANK_WORDS`` (2,048) and the
+                         lane count of each requester (12, 8, 8, 4 and 4)
+``scn_operand_stager``   ``Rows`` and ``Cols`` (32), and ``KnDepth`` (8) of
+                         ``scn_stg_wave``
+``scn_mac_array``        ``ROWS``, ``COLS`` (32) and ``GROUP`` (8)
+``scn_pe_group``         ``GROUP`` (8)
+``scn_mac_drain``        ``ROWS`` and ``COLS`` (32)
+``scn_quantizer``        ``LANES`` (32), which must equal ``ArrayCols``
+======================== ======================================================
+
+The reduced values of each layout build are given as Tcl name and value
+pairs in ``PARAMS`` of ``scripts/flow.sh``. A unit that no parameter brings
+under 50,000 cells is laid out as its largest sub-modules instead. Each
+sub-module named in ``UNIT_ABSTRACTS`` of ``scripts/flow.sh`` is a layout
+of its own, at its own ``PARAMS`` entry, and the unit build takes its LEF
+view and Liberty models (``scripts/flow.sh macro``) in place of the logic,
+as the top takes the PE group. ``unit``, ``macro``, ``canon`` and ``pnr``
+cut the abstracts of a unit first. A Liberty cell has no parameters, so the
+frontend runs with ``-Wno-undefined-param-override`` and drops the
+parameters that a parent gives an abstract. The parent's ``PARAMS`` entry
+must therefore agree with that of the sub-module, which nothing but the
+entries themselves ensures. The same configuration and constraint file
+serve every build. ``FULL_SIZE=1`` in the environment of ``flow.sh`` builds
+every unit whole at its shipped parameters instead, and ``WHOLE=1`` builds
+it whole at its reduced parameters, which gives the cells of every
+sub-module from one synthesis.
+
+The quantizer cannot be reduced. It takes a whole output row of 32 lanes
+per cycle, and the OCP block of 32 elements (or two of 16) is exactly that
+row, so a quantizer with fewer lanes would have to find the block maximum
+over several cycles, which the unit does not do. The unit refuses a lane
+count other than ``ArrayCols``, and it is laid out as its sub-modules
+(section 6).
 
 The whole design holds 128 groups of eight PEs (``scn_pe_group``), each
 group about 88,000 cells. The top build therefore takes the group as a hard
@@ -47,11 +88,15 @@ the floorplan and pin placement steps and cuts the result into a LEF view
 and one Liberty timing model per corner (the flow's ``generate_abstract``
 step). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
 it as a black box and the timer loads 128 macro instances instead of about
-11 million cells. Paths inside the group are timed by the group's own
-build, and paths into and out of it by the Liberty model. ``TOP_ABSTRACTS``
+11 million cells. ``scripts/flow.sh synth`` builds the top and the group at
+their shipped parameters and cuts the abstract under ``build/syn/full/``,
+apart from the reduced group of the layout builds. Paths inside the group
+are timed by the group's own build, and paths into and out of it by the
+Liberty model. ``TOP_ABSTRACTS``
 in the environment of ``flow.sh`` names the units taken as abstracts
-(``scn_pe_group`` unless set). The abstract of the group has not been cut
-in this revision, so the figures of sections 4 and 7 that name ``scn_pe``
+(``scn_pe_group`` unless set). The abstract of the full-size group has not
+been cut in this revision (the array build of section 4 took a group of two
+PEs), so the figures of sections 4 and 7 that name ``scn_pe``
 as the abstract were measured with the unshared PE of the previous
 revision.
 
@@ -172,11 +217,10 @@ A full-size ``scripts/flow.sh unit
 scn_operand_stager`` run of the stager before im2col reached ABC on
 ``scn_stg_wave`` (112,965 gates) after 28 minutes and was stopped 42 minutes
 later with that call still running, at a machine load average of about 40.
-``flow.sh`` builds the stager at 8 rows by 8 columns (``Rows 8 Cols 8``). That
-run of the stager with im2col reached ABC on ``scn_stg_wave`` after 67
-minutes, at a load average near 50, and was ended 30 minutes later with
-that call still running, so no cell count or slack exists for the stager
-yet. Runs of ``scn_stg_scale_gather``, ``scn_stg_conv_rows`` and
+A run at 8 rows by 8 columns of the stager with im2col reached ABC on
+``scn_stg_wave`` after 67 minutes, at a load average near 50, and was ended
+30 minutes later with that call still running. The later runs of section 4
+completed. Runs of ``scn_stg_scale_gather``, ``scn_stg_conv_rows`` and
 ``scn_stg_walker`` alone were ended during canonicalization for the same
 reason.
 
@@ -321,7 +365,6 @@ table. Cells include macros, and slack is in picoseconds. A stalled unit
 did not get through ABC (section 3), a stopped one was ended by its time
 limit, and a refused one failed the flow's memory check.
 
-====================== ============ ========= ======= ========= ========= =======
 Unit                   Parameters   Cells     Flops   Worst     Worst     Result
                                                       slack     reg to
                                                                 reg slack
@@ -343,12 +386,51 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
 ``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
 ====================== ============ ========= ======= ========= ========= =======
+=======
+====================== ===================== ========= ======= ========= ========= =======
+Unit                   Parameters            Cells     Flops   Worst     Worst     Result
+                                                               slack     reg to
+                                                                         reg slack
+====================== ===================== ========= ======= ========= ========= =======
+``scn_pe_group``       full (5)              85,577    6,887   756.1     756.1     met
+``scn_pe_group``       GROUP 4 (10)          49,339    4,083   974.0     974.0     met
+``scn_pe_group``       GROUP 2 (10)          30,851    2,671   815.0     815.0     met
+``scn_pe``             full (6)              22,449    2,029   700.6     700.6     met
+``scn_block_acc``      full (11)             8,126     500     -263.7    945.9     missed
+``scn_mac_array``      ROWS 4, COLS 4,       13,226    2,345   1,395.3   1,990.0   met
+                       GROUP 2 (1)
+``scn_mac_drain``      full (8)              45,003    6,976   1,348.4   1,857.4   met
+``scn_quantizer``      full (4)              325,350   34,136  651.6     651.6     met
+``scn_quantizer``      full (15)             324,151   34,136  855.5     855.5     met
+``scn_vector`` (9)     full                  2,318,744 292,036 43.2      43.2      met
+``scn_spad``           NUM_BANKS 2,          28,057    2,619   457.3     1,396.7   met
+                       BANK_WORDS 256,
+                       lanes 6/4/4/2/2 (12)
+``scn_spad`` (2)       full                  387,174   14,553  154.8     996.7     met
+``scn_dma``            full (3)              251,995   36,664  187.0     507.7     met
+``scn_dma``            NUM_CTX 2, RD_TAGS 4, 121,519   17,967  508.5     836.2     met
+                       WR_TAGS 2 (13)
+``scn_dma_rd``         full                  116,650   18,171  172.7     953.2     met
+``scn_dma_rd``         NUM_CTX 2, RD_TAGS 4  46,638    7,281   589.5     1,098.4   met
+``scn_dma_wr``         NUM_CTX 2, WR_TAGS 2, 41,646    5,660   686.3     1,396.1   met
+                       RESP_DEPTH 4
+``scn_cmd_proc``       full                  248,995   29,415  539.3     539.3     met
+``scn_cmd_proc``       NUM_CTX 2 (14)        129,154   18,547  576.7     576.7     met
+``scn_ctx_sched``      full                  32,562    1,177   152.1     361.0     met
+``scn_operand_stager`` Rows 8, Cols 8        211,797   29,711  262.9     262.9     met
+``scn_operand_stager`` Rows 8, Cols 4 (14)   182,274   24,203  185.5     185.5     met
+``scn_operand_stager`` full (7)              716,700   150,678 263.7     263.7     met
+``scn_host_if``        full                  33,759    4,404   896.9     1,190.9   met
+``scn_fault_ctr``      full                  14,282    2,325   1,081.5   1,696.8   met
+====================== ===================== ========= ======= ========= ========= =======
 
-(1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
-PE macros and the flops include them as sequential cells. The row was
-measured by the flow's ``synth`` target and ``syn/timing.tcl`` with
-``SCN_ABSTRACTS=scn_pe`` and ``SCN_PARAMS="ROWS 4"``, which is what
-``scripts/flow.sh synth`` does for the top.
+(1) With the PE group of two PEs as its abstract, eight macros, measured by
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_mac_array``, which
+cuts the abstract of ``scn_pe_group`` at ``GROUP 2`` first. The cells include
+the eight group macros, and the drain buffer at four rows by four columns
+holds 13,076 of them. The previous row (``ROWS 4`` with 128 ``scn_pe``
+macros, 28,557 cells) was measured with ``SCN_ABSTRACTS=scn_pe`` by the
+flow's ``synth`` target.
 
 (2) Measured with ``FULL_SIZE=1 scripts/flow.sh unit scn_spad`` (32 banks,
 128 ``fakeram7_2048x39``, 472,273 um², 19 min 36 s and 2.6 GB on a machine
@@ -374,7 +456,8 @@ change the unit had 392,424 cells and 57,628 flops with 569.9 ps of slack.
 (7) 32 by 32, with ``FULL_SIZE=1 scripts/flow.sh unit scn_operand_stager``
 (104,199 um², 21 min 59 s and 4.4 GB on a machine at a load near 20). The
 wave sequencer holds 221,130 cells and the B skew lines 100,255. The 8 by 8
-row is the run of the previous revision.
+row is ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_operand_stager``
+on this revision.
 
 (8) The drain buffer alone at the shipped array size, with its eight
 ``fakeram7_64x256`` (section 8.1), measured by ``scripts/flow.sh unit
@@ -387,6 +470,37 @@ staging register feeding the macro write data without logic.
 (9) State C of section 4.2, which also gives the baseline (2,932,759 cells,
 402,983 flops, -1,299.4 ps). The timing is met, and the cell and flop
 targets of the unit are not.
+
+(10) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_pe_group`` at
+the ``PARAMS`` entry of the group. Four PEs come within 0.7% of 50,000
+cells, so the layout build takes two (section 6.1).
+
+(11) The block accumulator of one PE, ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit scn_block_acc``. The failing path runs from the input
+``pe_bacc_acc`` to the output ``bacc_pe_acc`` without a register, 1,213.7 ps
+of logic against the 950 ps that the port budgets leave such a path. Inside
+the group both ends are PE registers, so the unit is laid out as part of
+``scn_pe_group`` and not on its own.
+
+(12) Two banks of 256 words (one ``fakeram7_256x256`` each) and six stager,
+four write-back, four vector, two DMA read and two DMA write lanes, with
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_spad``. Two banks with
+the 36 lanes of the block held 53,714 cells (31,513 of them in the lane
+decode and read return of ``scn_spad`` itself), so the lanes were halved.
+
+(13) The whole engine, before ``RESP_DEPTH`` was added. The store path held
+53,164 cells, the read path 46,681 and the rest 21,674. The read data path
+(byte rotator, lane FIFOs, the 512-bit skid buffer and the response FIFOs
+of the store path) does not depend on contexts or tags, so the engine is
+laid out as three builds (section 6.1).
+
+(14) ``WHOLE=1``, the whole unit at the reduced parameters of its layout
+builds (sections 4.4 and 6.1).
+
+(15) ``WHOLE=1 BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit
+scn_quantizer`` on this revision, with the prescale multipliers and the
+lanes in the build (section 6.1). The worst path runs from the write-back
+skid register through the pipeline advance to a lane's exponent register.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -418,10 +532,11 @@ read path, before it moved to ``scn_dma``.
 The scratchpad's worst paths at both sizes run from a request input through
 the pairwise lane order to a ready output (``dma_spad_wr_req`` to
 ``spad_dma_wr_req_ready`` at 32 banks), within the budgets of the
-microarchitecture document, section 4.1. At four banks the lane ready missed
-by 474.0 ps before it became one pairwise order over the lanes (section 5).
-``scn_spad`` at four banks holds 16 ``fakeram7_2048x39`` macros and
-``scn_cmd_proc`` holds two ``fakeram7_64x256``. The ``scn_host_if`` and
+microarchitecture document, section 4.1. At four banks the lane ready
+missed by 474.0 ps before it became one pairwise order over the lanes
+(section 5). The scratchpad of the layout build holds two
+``fakeram7_256x256`` macros and ``scn_cmd_proc`` holds two
+``fakeram7_64x256``. The ``scn_host_if`` and
 ``scn_cmd_proc`` rows are described in section 4.2. The ``scn_ctx_sched`` row
 is the run of ``NUM_CORES=2 scripts/flow.sh unit scn_ctx_sched`` on the
 work-conserving scheduler, whose credit is a register of its own (5 minutes in
@@ -743,7 +858,97 @@ from the fetch write data to the descriptor RAM). Hold is repaired after
 clock tree synthesis, so these figures are not a result of the unit.
 ``scn_cmd_proc`` grew from 97,773 to 248,252 cells since its last run, with
 the CONV, ATTN and VECTOR checks and tiles. It is past the 40,000 cells up
-to which units are laid out at full size.
+to which units are laid out at full size (section 4.4).
+
+4.4 Command processor by module
+-------------------------------
+
+The cells of ``scn_cmd_proc`` at eight contexts are listed by module in the
+following table, from the Yosys statistics of ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit scn_cmd_proc``, run on the decoder before the change
+below, with two multipliers for every range. A module of several instances
+is listed with the cells of all of them.
+
+================================== ========= ======== ====== ==========================================
+Module                             Instances Cells    Flops  Contents
+================================== ========= ======== ====== ==========================================
+``scn_cmd_ctx`` with               8         94,840   13,464 descriptor slots, queues, events, job
+``scn_cmd_run_step``                                         table, tile position and its step
+``scn_cmd_decode``                 1         66,193   5,606  selection, 18 range multipliers, range
+                                                             ends, partition and overlap checks
+``scn_cmd_geom``                   1         28,353   5,345  window sizes and group products, seven
+                                                             stages that carry the descriptor
+``scn_cmd_ranges``                 1         6,510    0      range operands of each opcode
+``scn_cmd_check``                  1         220      0      field checks
+``scn_cmd_tile_gen`` with          1         38,012   3,157  shared tile generator, tile addresses
+``scn_cmd_tile_base``
+``scn_cmd_fetch``                  1         11,210   1,347  ring pointers, fetch requests, landing
+``scn_cmd_dma_issue``              1         1,579    275    DMA job issue
+``scn_cmd_proc``                   1         2,074    219    tile cost, faults, RAM port
+Descriptor RAM                     1         4        2      two ``fakeram7_64x256``
+Total                                        248,995  29,415
+================================== ========= ======== ====== ==========================================
+
+The descriptor checks (decode, geometry, range operands and field checks)
+hold 101,276 cells, the eight contexts 94,840 and the tile generator
+38,012. In the decoder the ranges took their two products each in one
+stage, 18 multipliers of 16 by 16 bits for a descriptor that could enter
+in every cycle. Descriptors arrive far less often, so the decoder now
+reads a descriptor from the RAM at most once per nine cycles and one
+multiplier pair serves the nine ranges in turn, range r in step r of the
+multiply stage. The stage registers before it hold until the last step, and
+every later stage is unchanged, so the check results, the detail codes and
+the job ranges are those of before. A check takes eight cycles longer and
+the decoder checks at most one descriptor per nine cycles. An assertion in
+``scn_cmd_decode_chk`` checks that no descriptor reaches the multiply stage
+before the one ahead of it has finished its steps.
+
+The unit tests ``cmd_proc``, ``dma``, ``spad``, ``mac_array`` and
+``block_acc`` and the top-level cases ``gemm_single_tile_store``,
+``fault_malformed_desc``, ``fault_in_array_window_malformed``,
+``conv_dilated_groups2_mxfp4``, ``conv_stride2_pad_mxfp8``,
+``attn_seq32_d64_mxfp8``, ``iso_hp_mxfp8_64`` and ``utilization_mxfp4_256``
+pass on the shared multipliers and the new parameters at their shipped
+values (``scripts/run_tests.sh`` with these names). The utilization case
+measured 87.35% (32,768 array cycles in 37,513, eight cycles more than
+before), and the isolation case a start delay of 422 cycles and a loaded
+completion of 103.8% of standalone.
+
+At the two contexts of the layout build the unit holds 129,154 cells and
+18,547 flops (two ``fakeram7_64x256`` macros included) and meets 2.5 ns with
+576.7 ps of slack. Its worst path runs between two ``carry`` registers of
+``scn_cmd_geom``, and the worst hold slack before clock tree synthesis is
+-37.4 ps. The run was ``WHOLE=1 BUILD=build/synw NUM_CORES=2
+scripts/flow.sh unit scn_cmd_proc`` on the shared multipliers. Its cells by
+module are listed in the following table.
+
+================================== ========= ======== ====== ==========================================
+Module                             Instances Cells    Flops  Layout build
+================================== ========= ======== ====== ==========================================
+``scn_cmd_ctx`` with               2         23,456   3,366  ``scn_cmd_proc``
+``scn_cmd_run_step``
+``scn_cmd_decode``                 1         38,577   5,604  ``scn_cmd_decode``
+``scn_cmd_ranges``                 1         6,377    0      ``scn_cmd_decode``
+``scn_cmd_check``                  1         223      0      ``scn_cmd_decode``
+``scn_cmd_geom``                   1         28,254   5,345  ``scn_cmd_geom``
+``scn_cmd_tile_gen`` with          1         25,674   3,117  ``scn_cmd_tile_gen``
+``scn_cmd_tile_base``
+``scn_cmd_fetch``                  1         4,707    769    ``scn_cmd_proc``
+``scn_cmd_dma_issue``              1         1,211    265    ``scn_cmd_proc``
+``scn_cmd_proc`` and RAM           1         675      81     ``scn_cmd_proc``
+Total                                        129,154  18,547
+================================== ========= ======== ====== ==========================================
+
+The descriptor checks hold 73,431 of the 129,154 cells at two contexts, and
+the decoder's own logic fell from 66,193 cells to 38,577 with the shared
+multipliers. Fewer contexts cannot bring the unit under 50,000 cells,
+because the checks and most of the tile generator do not depend on the
+context count, so the unit is laid out as four builds (section 6.1): the
+geometry stage, the decoder with the geometry stage as its abstract, the
+tile generator, and the rest of the unit with the decoder and the tile
+generator as abstracts. Without the shared multipliers the decoder build
+would hold about 73,000 cells. The full-size unit was not synthesized again
+after the change, so its cells with the shared multipliers are not known.
 
 5. Failing paths
 ================
@@ -859,7 +1064,97 @@ Unit builds have thousands of pins on small cores, so the core is kept at
 pins on 2,054 um² of cells, and at 30% its die edge held only 6,768 pin
 positions, so it is laid out at 20%.
 
-6.1 Results
+6.1 Layout builds
+-----------------
+
+``make pnr`` lays out the builds of ``PNR_UNITS`` in ``scripts/flow.sh`` in
+turn. Every build is under 50,000 cells after synthesis. A unit that no
+parameter brings there is laid out as its largest sub-modules, each a build
+of its own, and the unit itself then takes them as abstracts (section 1).
+The builds of the units of this section are listed in the following table,
+in the order of ``make pnr``. Cells and flops are those of the build, with
+an abstract counted as one cell. The host interface, the scheduler, the
+fault unit and the vector unit are laid out at the parameters that their
+own entries give (section 4).
+
+======================== ======================== ========================== ========= ======= =========
+Build                    Parameters               Abstracts                  Cells     Flops   Slack
+                                                                                               (ps)
+======================== ======================== ========================== ========= ======= =========
+``scn_cmd_geom``         full                     --                         28,254    5,345   576.7 (a)
+``scn_cmd_decode``       NUM_CTX 2                ``scn_cmd_geom``           45,178    5,604   576.7 (a)
+``scn_cmd_tile_gen``     NUM_CTX 2                --                         25,674    3,117   576.7 (a)
+``scn_cmd_proc``         NUM_CTX 2                ``scn_cmd_decode``,        30,051    4,481   576.7 (a)
+                                                  ``scn_cmd_tile_gen``
+``scn_dma_rd``           NUM_CTX 2, RD_TAGS 4     --                         46,638    7,281   589.5
+``scn_dma_wr``           NUM_CTX 2, WR_TAGS 2,    --                         41,646    5,660   686.3
+                         RESP_DEPTH 4
+``scn_dma``              NUM_CTX 2, RD_TAGS 4,    ``scn_dma_rd``,            21,676    2,962   508.5 (b)
+                         WR_TAGS 2                ``scn_dma_wr``
+``scn_spad``             NUM_BANKS 2,             --                         28,057    2,619   457.3
+                         BANK_WORDS 256, lanes
+                         6/4/4/2/2
+``scn_stg_wave``         Rows 8, Cols 4,          --                         40,528    6,189   347.0
+                         KnDepth 4
+``scn_stg_conv_rows``    Rows 8                   --                         27,671    2,264   185.5 (c)
+``scn_stg_scale_gather`` Rows 8                   --                         10,805    1,142   185.5 (c)
+``scn_stg_walkers``      Rows 8, Cols 4           ``scn_stg_conv_rows``,     38,218    2,791   185.5 (c)
+                                                  ``scn_stg_scale_gather``
+``scn_stg_slots``        Rows 8, Cols 4           --                         13,424    2,169   185.5 (c)
+``scn_operand_stager``   Rows 8, Cols 4           ``scn_stg_wave``,          32,956    5,892   185.5 (c)
+                                                  ``scn_stg_walkers``,
+                                                  ``scn_stg_slots``
+``scn_pe_group``         GROUP 2                  --                         30,851    2,671   815.0
+``scn_mac_drain``        full                     --                         45,003    6,976   1,348.4
+``scn_mac_array``        ROWS 4, COLS 4,          ``scn_pe_group``           13,226    2,345   1,395.3
+                         GROUP 2
+``scn_vec_fmul``         full                     --                         5,913     463     855.5 (d)
+``scn_quant_prescale``   full                     34 ``scn_vec_fmul``        16,702    2,218   855.5 (d)
+``scn_quant_lane``       full                     --                         1,409     96      855.5 (d)
+``scn_quant_wb``         full                     --                         20,292    3,591   855.5 (d)
+``scn_quantizer``        full                     ``scn_quant_prescale``,    41,095    9,513   855.5 (d)
+                                                  32 ``scn_quant_lane``,
+                                                  ``scn_quant_wb``
+======================== ======================== ========================== ========= ======= =========
+
+Cells, flops and slack come from ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit <top>``. A unit whose sub-modules are builds of their
+own was run with ``WHOLE=1 BUILD=build/synw``, and the cells and flops of
+each build were read from the Yosys statistics of its modules. An abstract is counted as
+one cell. The slack is the worst setup slack at the slow corner after
+synthesis with ideal clocks. (a) The worst slack of the whole command
+processor at two contexts, between two ``carry`` registers of
+``scn_cmd_geom``. (b) The whole engine before ``RESP_DEPTH`` (section 4).
+(c) The worst slack of the whole stager at 8 by 4, from the pending pointer
+of ``scn_stg_slots`` to a pixel row register of ``scn_stg_scale_gather``. (d) The worst slack of the whole quantizer
+(``WHOLE=1``, 324,151 cells, 34,136 flops, 20 ``fakeram7_64x256``), from
+the skid register of ``scn_quant_wb`` through the pipeline advance to the
+exponent register of a lane. A sub-module build times each side of such a
+path against the port budgets of the constraint file, and these sides have
+not been timed on their own. ``scn_stg_wave`` was synthesized on its own
+(``BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit scn_stg_wave``).
+The abstracts of the command processor, DMA engine, stager and quantizer
+builds have not been cut in this revision. The first attempt, on
+``scn_cmd_decode``, was still in the flow's macro placement of its one
+``scn_cmd_geom`` macro after 13 minutes and was stopped, so the builds
+that take abstracts are known only from the whole units. The array and its
+PE group abstract went through (section 4).
+
+The quantizer is laid out as its prescale stage, its lanes and its
+write-back, each a build, because its 32 lanes cannot be reduced (section
+1). Its 34 FP32 multipliers (``scn_vec_fmul``, 201,042 cells in all) are
+abstracts of the prescale build, and the rest of the unit holds 41,095
+cells with 34 abstracts.
+
+``RESP_DEPTH`` of ``scn_dma_wr`` (eight response entries per lane in the
+block) and ``KnDepth`` of ``scn_stg_wave`` (eight words in each K by N
+buffer) are halved only in their own builds, because the response FIFOs and
+the K by N buffers do not shrink with contexts, tags, rows or columns. The
+rate of store data and of K by N operands is lower at these depths, and
+neither build has been simulated at them. The block accumulator is laid out
+inside ``scn_pe_group`` (section 4, note 11).
+
+6.2 Results
 -----------
 
 The layouts are listed in the following table. They ran on a machine at a
@@ -1169,8 +1464,9 @@ The buffer holds 6,144 bits of flops besides its output register (staging
 register and slots) in place of 32,768, and the 32-way row multiplexer has
 become a three-way one. The eight ``fakeram7_64x256`` macros use 16 of their
 64 words and cover about 12,450 um², against about 9,550 um² for the
-32,768 flops before their multiplexers. At the reduced size of the flow
-(``ROWS 4``) the RAM holds 4,096 bits and the wrapper keeps it in flops.
+32,768 flops before their multiplexers. In the array of the layout build
+(``ROWS 4``, ``COLS 4``) the RAM holds 1,024 bits and the wrapper keeps it
+in flops.
 
 The new buffer was compared cycle by cycle with the flop version of the
 previous revision in a scratch testbench that drives both with random
