@@ -120,6 +120,7 @@ module scn_quant_prescale
   for (genvar half = 0; half < 2; half++) begin : g_half
     scn_vec_fmul u_scale_mul (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (prescale_enable),
         .fmul_a_s0     ({1'b0, max_s4[half]}),
         .fmul_b_s0     (QUANT_INV_SIX),
@@ -214,6 +215,7 @@ module scn_quant_prescale
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     scn_vec_fmul u_element_mul (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (prescale_enable),
         .fmul_a_s0     (value_recip[lane]),
         .fmul_b_s0     (recip_s13[lane/HalfLanes]),

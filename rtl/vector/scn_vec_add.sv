@@ -7,6 +7,7 @@ module scn_vec_add
   import scn_pkg::*;
 (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             vec_add_enable,
     input  logic [Fp32W-1:0] vec_add_value_s13,
     input  logic [Fp32W-1:0] vec_add_bias_s13,
@@ -25,6 +26,7 @@ module scn_vec_add
 
   scn_vec_fadd u_fadd (
       .clk           (clk),
+      .rst_n         (rst_n),
       .fadd_enable   (vec_add_enable),
       .fadd_a_s0     (vec_add_value_s13),
       .fadd_b_s0     (vec_add_bias_s13),
@@ -36,6 +38,7 @@ module scn_vec_add
       .DEPTH(AddStages)
   ) u_relu_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(vec_add_enable),
       .delay_in    (vec_add_relu_s13),
       .delay_out   (relu_s18)

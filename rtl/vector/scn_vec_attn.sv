@@ -5,6 +5,8 @@
 
 module scn_vec_attn
   import scn_pkg::*;
+  import scn_vec_func_pkg::*;
+  import scn_vec_stage_pkg::*;
 #(
     parameter int unsigned LANES    = VecLanes,
     parameter int unsigned RD_LANES = VecRdLanes
@@ -37,26 +39,38 @@ module scn_vec_attn
   localparam int unsigned ChunkW = 3;
   localparam int unsigned WordLanes = SpadWordBits / Fp32W;
   localparam int unsigned InfoDepth = 4;
-  localparam int unsigned SideDepth = 32;
+  localparam int unsigned SideDepth = 16;
   localparam int unsigned SeqW = $clog2(SideDepth);
   localparam int unsigned FlightW = 6;
 
   // Stages of the S path, counted from the chunk entering at stage 0
-  localparam int unsigned ScaledStage = 7;
-  localparam int unsigned TileMaxStage = 19;
-  localparam int unsigned NewMaxStage = 20;
-  localparam int unsigned ShiftStage = 21;
-  localparam int unsigned ExpInStage = 26;
-  localparam int unsigned RescaleStage = 106;
-  localparam int unsigned ExpOutStage = 99;
-  localparam int unsigned SumStage = 131;
-  localparam int unsigned CarryStage = SumStage - 7;
-  localparam int unsigned SOutStage = 136;
+  localparam int unsigned ScaledStage = FmulStages;
+  localparam int unsigned TileMaxStage = ScaledStage + MaxTreeStages;
+  localparam int unsigned NewMaxStage = TileMaxStage + 1;
+  localparam int unsigned ShiftStage = NewMaxStage + 1;
+  localparam int unsigned ExpInStage = ShiftStage + FaddStages;
+  localparam int unsigned RescaleStage = NewMaxStage + FaddStages + VecExpStages;
+  localparam int unsigned ExpOutStage = ExpInStage + VecExpStages;
+  localparam int unsigned SumStage = ExpOutStage + SumTreeStages;
+  localparam int unsigned CarryStage = SumStage - FmulStages;
+  localparam int unsigned SOutStage = SumStage + FaddStages;
 
-  // Stages of the PV path
-  localparam int unsigned InverseStage = 63;
-  localparam int unsigned FinalStage = 64;
-  localparam int unsigned PvOutStage = 71;
+  // Stages of the PV path. The reciprocal of the sum is formed from a
+  // delayed copy of the sum, so that it is held from chunk 0 to chunk 7 of
+  // its own row at the final multiply.
+  localparam int unsigned FinalStage = ExpInStage;
+  localparam int unsigned InverseStage = FinalStage - 1;
+  localparam int unsigned RecipInStage = InverseStage - VecRecipStages;
+  localparam int unsigned PvOutStage = FinalStage + FmulStages;
+
+  if (RecipInStage < 1 || CarryStage < RescaleStage) begin : g_stage_check
+    $error("scn_vec_attn: the row-rate units do not fit the S and PV paths");
+  end
+
+  // The side buffer holds every S row between the serializer and the output
+  if ((SOutStage + 2 * Chunks) / Chunks + 1 > SideDepth) begin : g_side_check
+    $error("scn_vec_attn: the side buffer is too small for the S path");
+  end
 
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
@@ -130,13 +144,10 @@ module scn_vec_attn
   // Serializer
   // ----------------------------------------------------------------------------
 
-  // A row is sent in eight chunks straight from its entry, with chunk 0 in
-  // phase 0 so that the row-rate steps of rows in flight fall in fixed
-  // phases of the function engine. A PV row enters only while no S row is
-  // in flight, because its shorter path would let it overtake one, and an S
-  // row only while no LAST row is in flight, because the rescale exp and
-  // the reciprocal of the sum share the engine. A block start needs a free
-  // description entry.
+  // A row is sent in eight chunks straight from its entry. A PV row enters
+  // only while no S row is in flight, because its shorter path would let it
+  // overtake one. An S row can follow any row, because its path is the
+  // longer one. A block start needs a free description entry.
   logic                        serial_valid_q;
   logic                        serial_entry_q;
   logic          [ ChunkW-1:0] serial_chunk_q;
@@ -147,10 +158,6 @@ module scn_vec_attn
   logic                        start;
   logic          [FlightW-1:0] score_flight_q;
   logic                        score_done;
-  logic          [FlightW-1:0] last_flight_q;
-  logic                        start_last;
-  logic                        last_done;
-  logic          [ ChunkW-1:0] phase_q;
   logic                        in_block_q;
   logic                        info_room;
   logic                        info_push;
@@ -165,10 +172,9 @@ module scn_vec_attn
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
   assign start_score = load_row[start_entry].info.attn.op == EPI_ATTN_S;
-  assign start_last = load_row[start_entry].info.attn.op == EPI_ATTN_LAST;
   assign start_ok    = load_complete[start_entry] && (in_block_q || info_room)
-                    && (start_score ? last_flight_q == '0 : score_flight_q == '0);
-  assign start = advance && phase_q == ChunkW'(Chunks - 1) && start_ok;
+                    && (start_score || score_flight_q == '0);
+  assign start = advance && (!serial_valid_q || serial_last) && start_ok;
   assign info_push = start && !in_block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,13 +184,8 @@ module scn_vec_attn
       serial_chunk_q <= '0;
       in_block_q     <= 1'b0;
       score_flight_q <= '0;
-      last_flight_q  <= '0;
       seq_q          <= '0;
-      phase_q        <= '0;
     end else begin
-      if (advance) begin
-        phase_q <= phase_q + ChunkW'(1);
-      end
       if (start) begin
         serial_valid_q <= 1'b1;
         serial_entry_q <= start_entry;
@@ -199,7 +200,6 @@ module scn_vec_attn
         seq_q <= seq_q + SeqW'(1);
       end
       score_flight_q <= score_flight_q + FlightW'(start && start_score) - FlightW'(score_done);
-      last_flight_q  <= last_flight_q + FlightW'(start && start_last) - FlightW'(last_done);
     end
   end
 
@@ -263,11 +263,10 @@ module scn_vec_attn
   // Row values of S rows in flight
   // ----------------------------------------------------------------------------
 
-  // One entry per S row, indexed by its sequence number. At most 18 S rows
-  // are between the serializer and the output.
+  // One entry per S row, indexed by its sequence number
   side_t [SideDepth-1:0] side_q;
   logic  [    Fp32W-1:0] new_max_s20;
-  logic  [    Fp32W-1:0] rescale_s106;
+  logic  [    Fp32W-1:0] rescale_value;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -279,7 +278,7 @@ module scn_vec_attn
         side_q[tag_q[NewMaxStage].seq].new_max <= new_max_s20;
       end
       if (valid_q[RescaleStage] && tag_q[RescaleStage].chunk == '0 && tag_q[RescaleStage].score) begin
-        side_q[tag_q[RescaleStage].seq].rescale <= rescale_s106;
+        side_q[tag_q[RescaleStage].seq].rescale <= rescale_value;
       end
     end
   end
@@ -288,12 +287,11 @@ module scn_vec_attn
   // Stage enables, one copy per group
   // ----------------------------------------------------------------------------
 
-  localparam int unsigned Groups = 3 + 2 * ChunkLanes;
+  localparam int unsigned Groups = 2 + 2 * ChunkLanes;
   localparam int unsigned GroupRow = 0;
   localparam int unsigned GroupLine = 1;
-  localparam int unsigned GroupEngine = 2;
-  localparam int unsigned GroupLane = 3;
-  localparam int unsigned GroupExp = 3 + ChunkLanes;
+  localparam int unsigned GroupLane = 2;
+  localparam int unsigned GroupExp = 2 + ChunkLanes;
 
   logic [Groups-1:0] group_advance;
 
@@ -324,6 +322,7 @@ module scn_vec_attn
         .AHEAD(1'b1)
     ) u_scale (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (tag_s0.score ? data_s0[lane] : output_s0[lane]),
         .fmul_b_s0     (multiplier_s0),
@@ -341,6 +340,7 @@ module scn_vec_attn
       .DEPTH(ShiftStage - ScaledStage)
   ) u_product_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(group_advance[GroupLine]),
       .delay_in    (product_s7),
       .delay_out   (product_s21)
@@ -352,6 +352,7 @@ module scn_vec_attn
       .DEPTH(ShiftStage)
   ) u_pv_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(group_advance[GroupLine]),
       .delay_in    (data_s0),
       .delay_out   (pv_s21)
@@ -388,6 +389,7 @@ module scn_vec_attn
       .AHEAD(1'b1)
   ) u_new_max (
       .clk           (clk),
+      .rst_n         (rst_n),
       .fmax_enable   (group_advance[GroupRow]),
       .fmax_a_s0     (side_q[tag_q[TileMaxStage].seq].old_max),
       .fmax_b_s0     (tile_max_s19),
@@ -405,6 +407,7 @@ module scn_vec_attn
       .AHEAD(1'b1)
   ) u_rescale_sub (
       .clk           (clk),
+      .rst_n         (rst_n),
       .fadd_enable   (group_advance[GroupRow]),
       .fadd_a_s0     (side_q[tag_q[NewMaxStage].seq].old_max),
       .fadd_b_s0     (negate(new_max_s20)),
@@ -417,15 +420,16 @@ module scn_vec_attn
   // ----------------------------------------------------------------------------
 
   logic [ChunkLanes-1:0][Fp32W-1:0] shifted_s26;
-  logic [ChunkLanes-1:0][Fp32W-1:0] exp_s99;
-  logic [ChunkLanes-1:0][Fp32W-1:0] e_s99;
-  logic [ChunkLanes-1:0][Fp32W-1:0] e_s136;
+  logic [ChunkLanes-1:0][Fp32W-1:0] exp_value;
+  logic [ChunkLanes-1:0][Fp32W-1:0] e_value;
+  logic [ChunkLanes-1:0][Fp32W-1:0] e_out;
 
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shift
     scn_vec_fadd #(
         .AHEAD(1'b1)
     ) u_shift (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (product_s21[lane]),
         .fadd_b_s0     (tag_q[ShiftStage].score ? negate(new_max_q) : pv_s21[lane]),
@@ -434,14 +438,15 @@ module scn_vec_attn
 
     scn_vec_exp u_exp (
         .clk           (clk),
+        .rst_n         (rst_n),
         .exp_enable    (group_advance[GroupExp+lane]),
         .exp_x_s0      (shifted_s26[lane]),
-        .exp_result_s73(exp_s99[lane])
+        .exp_result_s10(exp_value[lane])
     );
 
-    assign e_s99[lane] = lane_in_tile(
+    assign e_value[lane] = lane_in_tile(
         tag_q[ExpOutStage].chunk, tag_q[ExpOutStage].count, 2'(lane)
-    ) ? exp_s99[lane] : '0;
+    ) ? exp_value[lane] : '0;
   end
 
   scn_vec_delay_ram #(
@@ -452,17 +457,17 @@ module scn_vec_attn
       .clk         (clk),
       .rst_n       (rst_n),
       .delay_enable(group_advance[GroupLine]),
-      .delay_in    (e_s99),
-      .delay_out   (e_s136)
+      .delay_in    (e_value),
+      .delay_out   (e_out)
   );
 
   // ----------------------------------------------------------------------------
   // Running sum: s = s * c + sum of e
   // ----------------------------------------------------------------------------
 
-  logic [Fp32W-1:0] tile_sum_s131;
-  logic [Fp32W-1:0] carried_s131;
-  logic [Fp32W-1:0] new_sum_s136;
+  logic [Fp32W-1:0] tile_sum;
+  logic [Fp32W-1:0] carried;
+  logic [Fp32W-1:0] new_sum;
 
   scn_vec_reduce #(
       .MAXIMUM(1'b0)
@@ -472,69 +477,77 @@ module scn_vec_attn
       .reduce_enable        (group_advance[GroupRow]),
       .reduce_chunk_valid_s0(valid_q[ExpOutStage] && tag_q[ExpOutStage].score),
       .reduce_chunk_index_s0(tag_q[ExpOutStage].chunk),
-      .reduce_chunk_s0      (e_s99),
+      .reduce_chunk_s0      (e_value),
       .reduce_result_valid  (sum_valid),
-      .reduce_result        (tile_sum_s131)
+      .reduce_result        (tile_sum)
   );
 
   scn_vec_fmul #(
       .AHEAD(1'b1)
   ) u_carry (
       .clk           (clk),
+      .rst_n         (rst_n),
       .fmul_enable   (group_advance[GroupRow]),
       .fmul_a_s0     (side_q[tag_q[CarryStage].seq].old_sum),
       .fmul_b_s0     (side_q[tag_q[CarryStage].seq].rescale),
-      .fmul_result_s7(carried_s131)
+      .fmul_result_s7(carried)
   );
 
   scn_vec_fadd #(
       .AHEAD(1'b1)
   ) u_new_sum (
       .clk           (clk),
+      .rst_n         (rst_n),
       .fadd_enable   (group_advance[GroupRow]),
-      .fadd_a_s0     (carried_s131),
-      .fadd_b_s0     (tile_sum_s131),
-      .fadd_result_s5(new_sum_s136)
+      .fadd_a_s0     (carried),
+      .fadd_b_s0     (tile_sum),
+      .fadd_result_s5(new_sum)
   );
 
   // ----------------------------------------------------------------------------
   // Last key tile: y = O * recip(s)
   // ----------------------------------------------------------------------------
 
-  logic [     Fp32W-1:0]            inverse_s63;
+  logic [     Fp32W-1:0]            sum_delayed;
+  logic [     Fp32W-1:0]            inverse_value;
   logic [     Fp32W-1:0]            inverse_q;
-  logic [ChunkLanes-1:0][Fp32W-1:0] rescaled_s61;
-  logic [ChunkLanes-1:0][Fp32W-1:0] pv_out_s68;
+  logic [ChunkLanes-1:0][Fp32W-1:0] pv_result;
 
-  scn_vec_attn_func u_func (
-      .clk                (clk),
-      .func_enable        (group_advance[GroupEngine]),
-      .func_phase         (phase_q),
-      .func_score         (score_flight_q != '0),
-      .func_rescale_in_s25(rescale_in_s25),
-      .func_rescale_s106  (rescale_s106),
-      .func_sum_s0        (serial_values[Fp32W+:Fp32W]),
-      .func_inverse_s63   (inverse_s63)
+  // Row-rate units, one input per row in the stage of chunk 0
+  scn_vec_exp u_rescale_exp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .exp_enable    (group_advance[GroupRow]),
+      .exp_x_s0      (rescale_in_s25),
+      .exp_result_s10(rescale_value)
+  );
+
+  scn_vec_delay #(
+      .AHEAD(1'b1),
+      .WIDTH(Fp32W),
+      .DEPTH(RecipInStage)
+  ) u_sum_delay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .delay_enable(group_advance[GroupRow]),
+      .delay_in    (serial_values[Fp32W+:Fp32W]),
+      .delay_out   (sum_delayed)
+  );
+
+  scn_vec_recip u_recip (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .recip_enable   (group_advance[GroupRow]),
+      .recip_x_s0     (sum_delayed),
+      .recip_result_s9(inverse_value)
   );
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[InverseStage] && tag_q[InverseStage].chunk == '0
         && !tag_q[InverseStage].score) begin
-      inverse_q <= inverse_s63;
+      inverse_q <= inverse_value;
     end
   end
-
-  scn_vec_delay_ram #(
-      .AHEAD(1'b1),
-      .WIDTH(ChunkLanes * Fp32W),
-      .DEPTH(FinalStage - ExpInStage)
-  ) u_rescaled_delay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .delay_enable(group_advance[GroupLine]),
-      .delay_in    (shifted_s26),
-      .delay_out   (rescaled_s61)
-  );
 
   // A PV row that is not the last one multiplies by one, which is exact
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_final
@@ -542,10 +555,11 @@ module scn_vec_attn
         .AHEAD(1'b1)
     ) u_final (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (group_advance[GroupLane+lane]),
-        .fmul_a_s0     (rescaled_s61[lane]),
+        .fmul_a_s0     (shifted_s26[lane]),
         .fmul_b_s0     (tag_q[FinalStage].last ? inverse_q : FpOne),
-        .fmul_result_s7(pv_out_s68[lane])
+        .fmul_result_s7(pv_result[lane])
     );
   end
 
@@ -596,11 +610,10 @@ module scn_vec_attn
   assign pv_out       = valid_q[PvOutStage] && !tag_q[PvOutStage].score;
   assign chunk_out    = score_out || pv_out;
   assign out_tag      = score_out ? tag_q[SOutStage] : tag_q[PvOutStage];
-  assign out_chunk    = score_out ? e_s136 : pv_out_s68;
+  assign out_chunk    = score_out ? e_out : pv_result;
   assign row_done     = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
   assign info_pop     = advance && row_done && out_tag.last_row;
   assign score_done   = advance && row_done && score_out;
-  assign last_done    = advance && row_done && pv_out && out_tag.last;
 
   // The stages advance on a registered enable. A row that leaves goes into
   // a two-row buffer, and the enable of the next cycle is set while the
@@ -630,10 +643,7 @@ module scn_vec_attn
     // Row values in the scratch layout: maximum, sum, rescale factor, zero
     if (advance && score_out && tag_q[SOutStage].chunk == '0) begin
       values_q <= {
-        32'd0,
-        side_q[tag_q[SOutStage].seq].rescale,
-        new_sum_s136,
-        side_q[tag_q[SOutStage].seq].new_max
+        32'd0, side_q[tag_q[SOutStage].seq].rescale, new_sum, side_q[tag_q[SOutStage].seq].new_max
       };
     end
   end

@@ -25,6 +25,7 @@ module scn_vec_attn_chk
     input logic                             load_head,
     input logic          [             1:0] load_complete,
     input logic          [             5:0] score_flight_q,
+    input logic          [             5:0] score_flight_limit,
     input logic                             score_out,
     input logic                             pv_out,
     input logic                             tile_max_valid,
@@ -97,9 +98,10 @@ module scn_vec_attn_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(score_out && pv_out))
   else $error("%m: both paths delivered a chunk");
 
-  // The side entries hold 32 S rows, and at most 18 fit in the pipeline
+  // Rows start at least eight cycles apart, which bounds the S rows that
+  // hold a side entry
   a_side_room :
-  assert property (@(posedge clk) disable iff (!rst_n) score_flight_q <= 6'd18)
+  assert property (@(posedge clk) disable iff (!rst_n) score_flight_q <= score_flight_limit)
   else $error("%m: %0d S rows in flight", score_flight_q);
 
   // ----------------------------------------------------------------------------
@@ -137,6 +139,7 @@ bind scn_vec_attn scn_vec_attn_chk u_scn_vec_attn_chk (
     .load_head(load_head),
     .load_complete(load_complete),
     .score_flight_q(score_flight_q),
+    .score_flight_limit(6'((SOutStage + 2 * Chunks) / Chunks)),
     .score_out(score_out),
     .pv_out(pv_out),
     .tile_max_valid(tile_max_valid),

@@ -9,6 +9,10 @@ module scn_vec_delay #(
     parameter int unsigned DEPTH = 1
 ) (
     input  logic             clk,
+    // Only the enable copy of AHEAD is reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             delay_enable,
     input  logic [WIDTH-1:0] delay_in,
     output logic [WIDTH-1:0] delay_out
@@ -21,8 +25,12 @@ module scn_vec_delay #(
   if (AHEAD) begin : g_ahead
     logic enable_q;
 
-    always_ff @(posedge clk) begin
-      enable_q <= delay_enable;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b1;
+      end else begin
+        enable_q <= delay_enable;
+      end
     end
 
     assign stage_enable = enable_q;

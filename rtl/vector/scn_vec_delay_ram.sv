@@ -22,8 +22,12 @@ module scn_vec_delay_ram #(
   if (AHEAD) begin : g_ahead
     logic enable_q;
 
-    always_ff @(posedge clk) begin
-      enable_q <= delay_enable;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b1;
+      end else begin
+        enable_q <= delay_enable;
+      end
     end
 
     assign stage_enable = enable_q;

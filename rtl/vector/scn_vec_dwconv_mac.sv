@@ -254,6 +254,7 @@ module scn_vec_dwconv_mac
 
     scn_vec_fmul u_fmul (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (1'b1),
         .fmul_a_s0     (pixel_s1[lane]),
         .fmul_b_s0     (weight_s1[lane]),
@@ -262,6 +263,7 @@ module scn_vec_dwconv_mac
 
     scn_vec_fadd u_fadd (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fadd_enable   (1'b1),
         .fadd_a_s0     (product_s8[lane]),
         .fadd_b_s0     (addend_s8[lane]),

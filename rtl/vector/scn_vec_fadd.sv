@@ -12,6 +12,10 @@ module scn_vec_fadd
     parameter logic [Fp32W-1:0] B_VALUE    = '0
 ) (
     input  logic             clk,
+    // Only the enable copy of AHEAD is reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             fadd_enable,
     input  logic [Fp32W-1:0] fadd_a_s0,
     input  logic [Fp32W-1:0] fadd_b_s0,
@@ -25,8 +29,12 @@ module scn_vec_fadd
   if (AHEAD) begin : g_ahead
     logic enable_q;
 
-    always_ff @(posedge clk) begin
-      enable_q <= fadd_enable;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b1;
+      end else begin
+        enable_q <= fadd_enable;
+      end
     end
 
     assign stage_enable = enable_q;

@@ -9,6 +9,10 @@ module scn_vec_fmax
     parameter bit AHEAD = 1'b0
 ) (
     input  logic             clk,
+    // Only the enable copy of AHEAD is reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             fmax_enable,
     input  logic [Fp32W-1:0] fmax_a_s0,
     input  logic [Fp32W-1:0] fmax_b_s0,
@@ -22,8 +26,12 @@ module scn_vec_fmax
   if (AHEAD) begin : g_ahead
     logic enable_q;
 
-    always_ff @(posedge clk) begin
-      enable_q <= fmax_enable;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b1;
+      end else begin
+        enable_q <= fmax_enable;
+      end
     end
 
     assign stage_enable = enable_q;

@@ -12,6 +12,10 @@ module scn_vec_fmul
     parameter logic [Fp32W-1:0] B_VALUE    = '0
 ) (
     input  logic             clk,
+    // Only the enable copy of AHEAD is reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             fmul_enable,
     input  logic [Fp32W-1:0] fmul_a_s0,
     input  logic [Fp32W-1:0] fmul_b_s0,
@@ -25,8 +29,12 @@ module scn_vec_fmul
   if (AHEAD) begin : g_ahead
     logic enable_q;
 
-    always_ff @(posedge clk) begin
-      enable_q <= fmul_enable;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b1;
+      end else begin
+        enable_q <= fmul_enable;
+      end
     end
 
     assign stage_enable = enable_q;

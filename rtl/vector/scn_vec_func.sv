@@ -5,6 +5,7 @@
 
 module scn_vec_func
   import scn_pkg::*;
+  import scn_vec_stage_pkg::*;
 #(
     parameter int unsigned LANES = VecLanes
 ) (
@@ -27,7 +28,7 @@ module scn_vec_func
   localparam int unsigned FuncLanes = 4;
   localparam int unsigned Chunks = LANES / FuncLanes;
   localparam int unsigned ChunkW = $clog2(Chunks);
-  localparam int unsigned GeluLatency = 179;
+  localparam int unsigned GeluLatency = GeluStages;
   localparam int unsigned InfoDepth = 4;
 
   if (Chunks * FuncLanes != LANES || Chunks != 8) begin : g_lane_check
@@ -181,6 +182,7 @@ module scn_vec_func
       .DEPTH(GeluLatency)
   ) u_tag_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(advance_next),
       .delay_in    (tag_in),
       .delay_out   (tag_out)
@@ -197,11 +199,11 @@ module scn_vec_func
     );
 
     scn_vec_gelu u_gelu (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .gelu_enable     (lane_advance),
-        .gelu_x_s0       (lane_x[lane]),
-        .gelu_result_s179(lane_y[lane])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .gelu_enable(lane_advance),
+        .gelu_x_s0  (lane_x[lane]),
+        .gelu_result(lane_y[lane])
     );
   end
 

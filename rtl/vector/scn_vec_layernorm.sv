@@ -5,52 +5,57 @@
 
 module scn_vec_layernorm
   import scn_pkg::*;
+  import scn_vec_table_pkg::*;
+  import scn_vec_func_pkg::*;
+  import scn_vec_stage_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     input logic norm_enable,
-    input logic [2:0] norm_phase,
 
     input scn_vec_chunk_tag_t                  norm_tag_s0,
     input logic               [3:0][Fp32W-1:0] norm_chunk_s0,
 
-    output scn_vec_chunk_tag_t                  norm_tag_s171,
-    output logic               [3:0][Fp32W-1:0] norm_chunk_s171,
-
-    // Row-rate steps on the shared function engine
-    output logic [Fp32W-1:0] norm_sum_s32,
-    output logic [      5:0] norm_count_s32,
-    input  logic [Fp32W-1:0] norm_mean_s39,
-    output logic [Fp32W-1:0] norm_square_sum_s84,
-    output logic [      5:0] norm_count_s84,
-    output logic [Fp32W-1:0] norm_eps_s91,
-    input  logic [Fp32W-1:0] norm_root_s163,
+    // LayernormStages enabled cycles after the input
+    output scn_vec_chunk_tag_t                  norm_tag_out,
+    output logic               [3:0][Fp32W-1:0] norm_chunk_out,
 
     // Lanes shared with softmax
     output logic [      3:0][Fp32W-1:0] norm_sub_a_s40,
     output logic [Fp32W-1:0]            norm_sub_b_s40,
     input  logic [      3:0][Fp32W-1:0] norm_sub_result_s45,
-    output logic [      3:0][Fp32W-1:0] norm_mul_a_s164,
-    output logic [Fp32W-1:0]            norm_mul_b_s164,
-    input  logic [      3:0][Fp32W-1:0] norm_mul_result_s171
+    output logic [      3:0][Fp32W-1:0] norm_mul_a,
+    output logic [Fp32W-1:0]            norm_mul_b,
+    input  logic [      3:0][Fp32W-1:0] norm_mul_result
 );
 
   // The enable comes a cycle early. This module keeps its own copy and
   // hands the early one on.
   logic enable_q;
 
-  always_ff @(posedge clk) begin
-    enable_q <= norm_enable;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+    end else begin
+      enable_q <= norm_enable;
+    end
   end
 
-  localparam int unsigned Latency = 171;
-  localparam int unsigned SumStage = 32;
-  localparam int unsigned MeanStage = 39;
-  localparam int unsigned DiffStage = 45;
-  localparam int unsigned SquareSumStage = 84;
-  localparam int unsigned EpsStage = 91;
-  localparam int unsigned RootStage = 163;
-  localparam int unsigned EpsRows = (EpsStage - 1) / 8 + 1;
+  localparam int unsigned SumStage = SumTreeStages;
+  localparam int unsigned MeanStage = SumStage + FmulStages;
+  localparam int unsigned DiffStage = MeanStage + 1 + FaddStages;
+  localparam int unsigned SquareStage = DiffStage + FmulStages;
+  localparam int unsigned SquareSumStage = SquareStage + SumTreeStages;
+  localparam int unsigned EpsStage = SquareSumStage + FmulStages;
+  localparam int unsigned RootStage = EpsStage + FaddStages + VecRsqrtStages;
+  localparam int unsigned Latency = RootStage + 1 + FmulStages;
+  // Rows enter at least eight stages apart
+  localparam int unsigned EpsRows = 2 ** $clog2(EpsStage / 8 + 2);
+  localparam int unsigned EpsPtrW = $clog2(EpsRows);
+
+  if (Latency != LayernormStages) begin : g_stage_check
+    $error("scn_vec_layernorm: LayernormStages does not match the steps");
+  end
 
   typedef struct packed {
     logic [2:0] chunk;
@@ -101,6 +106,8 @@ module scn_vec_layernorm
   logic                        sum_valid;
   logic                        square_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [Fp32W-1:0]            sum_value;
+  logic [Fp32W-1:0]            mean_value;
   logic [Fp32W-1:0]            mean_q;
 
   always_comb begin
@@ -120,14 +127,25 @@ module scn_vec_layernorm
       .reduce_chunk_index_s0(norm_tag_s0.chunk),
       .reduce_chunk_s0      (x_s0),
       .reduce_result_valid  (sum_valid),
-      .reduce_result        (norm_sum_s32)
+      .reduce_result        (sum_value)
   );
 
-  assign norm_count_s32 = tag_q[SumStage].count;
+  // Row-rate units from here on take one input per row, in the stage of
+  // chunk 0
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+  ) u_mean_mul (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fmul_enable   (norm_enable),
+      .fmul_a_s0     (sum_value),
+      .fmul_b_s0     (RECIP_COUNT_TABLE[tag_q[SumStage].count]),
+      .fmul_result_s7(mean_value)
+  );
 
   always_ff @(posedge clk) begin
     if (enable_q && valid_q[MeanStage] && tag_q[MeanStage].chunk == 3'd0) begin
-      mean_q <= norm_mean_s39;
+      mean_q <= mean_value;
     end
   end
 
@@ -138,7 +156,7 @@ module scn_vec_layernorm
   logic [3:0][Fp32W-1:0] x_s40;
   logic [3:0][Fp32W-1:0] diff_s45;
   logic [3:0][Fp32W-1:0] d_s45;
-  logic [3:0][Fp32W-1:0] d_s164;
+  logic [3:0][Fp32W-1:0] d_product;
   logic [3:0][Fp32W-1:0] square_s52;
 
   scn_vec_delay_ram #(
@@ -168,6 +186,7 @@ module scn_vec_layernorm
 
     ) u_square (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (norm_enable),
         .fmul_a_s0     (d_s45[lane]),
         .fmul_b_s0     (d_s45[lane]),
@@ -179,8 +198,16 @@ module scn_vec_layernorm
   // Square sum, eps and 1 / sqrt(variance + eps)
   // ----------------------------------------------------------------------------
 
+  logic [  Fp32W-1:0]            square_sum;
+  logic [  Fp32W-1:0]            variance;
+  logic [  Fp32W-1:0]            shifted_variance;
+  logic [  Fp32W-1:0]            root_value;
   logic [  Fp32W-1:0]            root_q;
   logic [EpsRows-1:0][Fp32W-1:0] eps_q;
+  logic [EpsPtrW-1:0]            eps_write_q;
+  logic [EpsPtrW-1:0]            eps_read_q;
+  logic                          eps_push;
+  logic                          eps_pop;
 
   scn_vec_reduce #(
       .MAXIMUM(1'b0)
@@ -188,31 +215,71 @@ module scn_vec_layernorm
       .clk                  (clk),
       .rst_n                (rst_n),
       .reduce_enable        (norm_enable),
-      .reduce_chunk_valid_s0(valid_q[DiffStage+7]),
-      .reduce_chunk_index_s0(tag_q[DiffStage+7].chunk),
+      .reduce_chunk_valid_s0(valid_q[SquareStage]),
+      .reduce_chunk_index_s0(tag_q[SquareStage].chunk),
       .reduce_chunk_s0      (square_s52),
       .reduce_result_valid  (square_valid),
-      .reduce_result        (norm_square_sum_s84)
+      .reduce_result        (square_sum)
   );
 
-  assign norm_count_s84 = tag_q[SquareSumStage].count;
+  scn_vec_fmul #(
+      .AHEAD(1'b1)
+  ) u_variance_mul (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fmul_enable   (norm_enable),
+      .fmul_a_s0     (square_sum),
+      .fmul_b_s0     (RECIP_COUNT_TABLE[tag_q[SquareSumStage].count]),
+      .fmul_result_s7(variance)
+  );
 
-  // Only the eps add reads eps, so it waits in a line that takes one entry
-  // per row, in the phase of chunk 0
-  always_ff @(posedge clk) begin
-    if (enable_q && norm_phase == 3'd0) begin
-      eps_q[0] <= norm_tag_s0.eps;
-      for (int row = 1; row < EpsRows; row++) begin
-        eps_q[row] <= eps_q[row-1];
+  // Only the eps add reads eps, so it waits in a queue of one entry per
+  // row, written by chunk 0 at the input and read by chunk 0 at the add
+  assign eps_push = enable_q && norm_tag_s0.valid && norm_tag_s0.chunk == 3'd0;
+  assign eps_pop  = enable_q && valid_q[EpsStage] && tag_q[EpsStage].chunk == 3'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eps_write_q <= '0;
+      eps_read_q  <= '0;
+    end else begin
+      if (eps_push) begin
+        eps_write_q <= eps_write_q + EpsPtrW'(1);
+      end
+      if (eps_pop) begin
+        eps_read_q <= eps_read_q + EpsPtrW'(1);
       end
     end
   end
 
-  assign norm_eps_s91 = eps_q[EpsRows-1];
+  always_ff @(posedge clk) begin
+    if (eps_push) begin
+      eps_q[eps_write_q] <= norm_tag_s0.eps;
+    end
+  end
+
+  scn_vec_fadd #(
+      .AHEAD(1'b1)
+  ) u_eps_add (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fadd_enable   (norm_enable),
+      .fadd_a_s0     (variance),
+      .fadd_b_s0     (eps_q[eps_read_q]),
+      .fadd_result_s5(shifted_variance)
+  );
+
+  scn_vec_rsqrt u_rsqrt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rsqrt_enable    (norm_enable),
+      .rsqrt_x_s0      (shifted_variance),
+      .rsqrt_result_s10(root_value)
+  );
 
   always_ff @(posedge clk) begin
     if (enable_q && valid_q[RootStage] && tag_q[RootStage].chunk == 3'd0) begin
-      root_q <= norm_root_s163;
+      root_q <= root_value;
     end
   end
 
@@ -220,7 +287,7 @@ module scn_vec_layernorm
   // y = d / sqrt(variance + eps)
   // ----------------------------------------------------------------------------
 
-  logic [3:0][Fp32W-1:0] y_s171;
+  logic [3:0][Fp32W-1:0] y_value;
 
   scn_vec_delay_ram #(
       .AHEAD(1'b1),
@@ -231,27 +298,27 @@ module scn_vec_layernorm
       .rst_n       (rst_n),
       .delay_enable(norm_enable),
       .delay_in    (d_s45),
-      .delay_out   (d_s164)
+      .delay_out   (d_product)
   );
 
-  assign norm_mul_b_s164 = root_q;
+  assign norm_mul_b = root_q;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
-    assign norm_mul_a_s164[lane] = d_s164[lane];
-    assign y_s171[lane] = norm_mul_result_s171[lane];
+    assign norm_mul_a[lane] = d_product[lane];
+    assign y_value[lane] = norm_mul_result[lane];
 
-    assign norm_chunk_s171[lane] = lane_in_row(
+    assign norm_chunk_out[lane] = lane_in_row(
         tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
-    ) ? y_s171[lane] : '0;
+    ) ? y_value[lane] : '0;
   end
 
   always_comb begin
-    norm_tag_s171          = '0;
-    norm_tag_s171.valid    = valid_q[Latency];
-    norm_tag_s171.chunk    = tag_q[Latency].chunk;
-    norm_tag_s171.row      = tag_q[Latency].row;
-    norm_tag_s171.last_row = tag_q[Latency].last_row;
-    norm_tag_s171.count    = tag_q[Latency].count;
+    norm_tag_out          = '0;
+    norm_tag_out.valid    = valid_q[Latency];
+    norm_tag_out.chunk    = tag_q[Latency].chunk;
+    norm_tag_out.row      = tag_q[Latency].row;
+    norm_tag_out.last_row = tag_q[Latency].last_row;
+    norm_tag_out.count    = tag_q[Latency].count;
   end
 
 endmodule

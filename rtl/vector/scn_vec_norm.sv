@@ -71,7 +71,6 @@ module scn_vec_norm
   scn_blk_info_t                          info_head;
   logic          [ NumCtx-1:0]            info_busy;
   logic                                   row_done;
-  logic          [ ChunkW-1:0]            phase_q;
 
   // The stages advance on a registered enable. A row that leaves goes into
   // a two-row buffer, and the enable of the next cycle is set while the
@@ -92,7 +91,7 @@ module scn_vec_norm
 
   always_comb begin
     if (in_norm) begin
-      norm_job_row_ready = advance && phase_q == ChunkW'(Chunks - 1)
+      norm_job_row_ready = advance && (!serial_valid_q || serial_last)
                         && (flight_q == '0 || flight_softmax_q == in_softmax_op)
                         && (in_block_q || info_room);
     end else begin
@@ -120,18 +119,6 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
   // Serializer
   // ----------------------------------------------------------------------------
-
-  // Chunk 0 of every row enters in phase 0, so the row-rate steps of rows
-  // in flight fall in fixed phases and never meet on the function engine.
-  // A row that follows another starts at once, and one after a gap waits
-  // up to seven cycles.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q <= '0;
-    end else if (advance) begin
-      phase_q <= phase_q + ChunkW'(1);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,7 +180,6 @@ module scn_vec_norm
 
   logic               [      3:0][Fp32W-1:0] softmax_sub_a;
   logic               [Fp32W-1:0]            softmax_sub_b;
-  logic               [Fp32W-1:0]            softmax_sum;
   logic               [      3:0][Fp32W-1:0] softmax_mul_a;
   logic               [Fp32W-1:0]            softmax_mul_b;
   logic               [      3:0][Fp32W-1:0] norm_sub_a;
@@ -202,22 +188,13 @@ module scn_vec_norm
   logic               [Fp32W-1:0]            norm_mul_b;
   logic               [      3:0][Fp32W-1:0] sub_result;
   logic               [      3:0][Fp32W-1:0] mul_result;
-  logic               [Fp32W-1:0]            inverse;
-  logic               [Fp32W-1:0]            norm_sum;
-  logic               [      5:0]            norm_count_sum;
-  logic               [Fp32W-1:0]            norm_mean;
-  logic               [Fp32W-1:0]            norm_square_sum;
-  logic               [      5:0]            norm_count_square;
-  logic               [Fp32W-1:0]            norm_eps;
-  logic               [Fp32W-1:0]            norm_root;
 
   // Stage enables, one copy per group
-  localparam int unsigned Groups = 4 + 2 * ChunkLanes;
+  localparam int unsigned Groups = 3 + 2 * ChunkLanes;
   localparam int unsigned GroupSoftmax = 0;
   localparam int unsigned GroupLayernorm = 1;
-  localparam int unsigned GroupEngine = 2;
-  localparam int unsigned GroupLane = 3;
-  localparam int unsigned GroupExp = 3 + ChunkLanes;
+  localparam int unsigned GroupLane = 2;
+  localparam int unsigned GroupExp = 2 + ChunkLanes;
 
   logic [Groups-1:0] group_advance;
 
@@ -231,46 +208,36 @@ module scn_vec_norm
   end
 
   scn_vec_softmax u_softmax (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .softmax_enable           (group_advance[GroupSoftmax]),
-      .softmax_exp_enable       (group_advance[GroupExp+:ChunkLanes]),
-      .softmax_tag_s0           (softmax_tag_in),
-      .softmax_chunk_s0         (serial_chunk),
-      .softmax_tag_s194         (softmax_tag_out),
-      .softmax_chunk_s194       (softmax_chunk_out),
-      .softmax_sub_a_s13        (softmax_sub_a),
-      .softmax_sub_b_s13        (softmax_sub_b),
-      .softmax_sub_result_s18   (sub_result),
-      .softmax_recip_x_s123     (softmax_sum),
-      .softmax_recip_result_s186(inverse),
-      .softmax_mul_a_s187       (softmax_mul_a),
-      .softmax_mul_b_s187       (softmax_mul_b),
-      .softmax_mul_result_s194  (mul_result)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .softmax_enable        (group_advance[GroupSoftmax]),
+      .softmax_exp_enable    (group_advance[GroupExp+:ChunkLanes]),
+      .softmax_tag_s0        (softmax_tag_in),
+      .softmax_chunk_s0      (serial_chunk),
+      .softmax_tag_out       (softmax_tag_out),
+      .softmax_chunk_out     (softmax_chunk_out),
+      .softmax_sub_a_s13     (softmax_sub_a),
+      .softmax_sub_b_s13     (softmax_sub_b),
+      .softmax_sub_result_s18(sub_result),
+      .softmax_mul_a         (softmax_mul_a),
+      .softmax_mul_b         (softmax_mul_b),
+      .softmax_mul_result    (mul_result)
   );
 
   scn_vec_layernorm u_layernorm (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .norm_enable         (group_advance[GroupLayernorm]),
-      .norm_phase          (phase_q),
-      .norm_tag_s0         (norm_tag_in),
-      .norm_chunk_s0       (serial_chunk),
-      .norm_tag_s171       (norm_tag_out),
-      .norm_chunk_s171     (norm_chunk_out),
-      .norm_sum_s32        (norm_sum),
-      .norm_count_s32      (norm_count_sum),
-      .norm_mean_s39       (norm_mean),
-      .norm_square_sum_s84 (norm_square_sum),
-      .norm_count_s84      (norm_count_square),
-      .norm_eps_s91        (norm_eps),
-      .norm_root_s163      (norm_root),
-      .norm_sub_a_s40      (norm_sub_a),
-      .norm_sub_b_s40      (norm_sub_b),
-      .norm_sub_result_s45 (sub_result),
-      .norm_mul_a_s164     (norm_mul_a),
-      .norm_mul_b_s164     (norm_mul_b),
-      .norm_mul_result_s171(mul_result)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .norm_enable        (group_advance[GroupLayernorm]),
+      .norm_tag_s0        (norm_tag_in),
+      .norm_chunk_s0      (serial_chunk),
+      .norm_tag_out       (norm_tag_out),
+      .norm_chunk_out     (norm_chunk_out),
+      .norm_sub_a_s40     (norm_sub_a),
+      .norm_sub_b_s40     (norm_sub_b),
+      .norm_sub_result_s45(sub_result),
+      .norm_mul_a         (norm_mul_a),
+      .norm_mul_b         (norm_mul_b),
+      .norm_mul_result    (mul_result)
   );
 
   // ----------------------------------------------------------------------------
@@ -278,14 +245,14 @@ module scn_vec_norm
   // ----------------------------------------------------------------------------
 
   // Rows of the other operation enter only once the pipelines are empty, so
-  // the subtract lanes, output multiply lanes and function engine serve
-  // whichever operation holds rows, selected by the operation of the rows
-  // in flight
+  // the subtract lanes and output multiply lanes serve whichever operation
+  // holds rows, selected by the operation of the rows in flight
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shared_lane
     scn_vec_fadd #(
         .AHEAD(1'b1)
     ) u_sub (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fadd_enable   (group_advance[GroupLane+lane]),
         .fadd_a_s0     (flight_softmax_q ? softmax_sub_a[lane] : norm_sub_a[lane]),
         .fadd_b_s0     (flight_softmax_q ? softmax_sub_b : norm_sub_b),
@@ -296,6 +263,7 @@ module scn_vec_norm
         .AHEAD(1'b1)
     ) u_mul (
         .clk           (clk),
+        .rst_n         (rst_n),
         .fmul_enable   (group_advance[GroupLane+lane]),
         .fmul_a_s0     (flight_softmax_q ? softmax_mul_a[lane] : norm_mul_a[lane]),
         .fmul_b_s0     (flight_softmax_q ? softmax_mul_b : norm_mul_b),
@@ -303,27 +271,12 @@ module scn_vec_norm
     );
   end
 
-  scn_vec_norm_func u_func (
-      .clk                (clk),
-      .func_enable        (group_advance[GroupEngine]),
-      .func_phase         (phase_q),
-      .func_softmax       (flight_softmax_q),
-      .func_sum_s123      (softmax_sum),
-      .func_inverse_s186  (inverse),
-      .func_sum_s32       (norm_sum),
-      .func_count_s32     (norm_count_sum),
-      .func_mean_s39      (norm_mean),
-      .func_square_sum_s84(norm_square_sum),
-      .func_count_s84     (norm_count_square),
-      .func_eps_s91       (norm_eps),
-      .func_root_s163     (norm_root)
-  );
 
   // ----------------------------------------------------------------------------
   // Block descriptions of rows in flight
   // ----------------------------------------------------------------------------
 
-  // At most 26 rows are in flight, so at most three blocks, and one entry
+  // At most 16 rows are in flight, so at most two blocks, and one entry
   // per block is enough
   scn_vec_desc_table #(
       .DEPTH(InfoDepth)

@@ -27,8 +27,12 @@ module scn_vec_reduce
   // hands the early one on.
   logic enable_q;
 
-  always_ff @(posedge clk) begin
-    enable_q <= reduce_enable;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+    end else begin
+      enable_q <= reduce_enable;
+    end
   end
 
   localparam int unsigned NodeLatency = MAXIMUM ? 1 : 5;
@@ -56,6 +60,7 @@ module scn_vec_reduce
           .AHEAD(1'b1)
       ) u_fmax (
           .clk           (clk),
+          .rst_n         (rst_n),
           .fmax_enable   (reduce_enable),
           .fmax_a_s0     (node_a[node]),
           .fmax_b_s0     (node_b[node]),
@@ -66,6 +71,7 @@ module scn_vec_reduce
           .AHEAD(1'b1)
       ) u_fadd (
           .clk           (clk),
+          .rst_n         (rst_n),
           .fadd_enable   (reduce_enable),
           .fadd_a_s0     (node_a[node]),
           .fadd_b_s0     (node_b[node]),

@@ -5,6 +5,8 @@
 
 module scn_vec_softmax
   import scn_pkg::*;
+  import scn_vec_func_pkg::*;
+  import scn_vec_stage_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,32 +20,41 @@ module scn_vec_softmax
     /* verilator lint_on UNUSEDSIGNAL */
     input logic               [3:0][Fp32W-1:0] softmax_chunk_s0,
 
-    output scn_vec_chunk_tag_t                  softmax_tag_s194,
-    output logic               [3:0][Fp32W-1:0] softmax_chunk_s194,
+    // SoftmaxStages enabled cycles after the input
+    output scn_vec_chunk_tag_t                  softmax_tag_out,
+    output logic               [3:0][Fp32W-1:0] softmax_chunk_out,
 
     // Lanes shared with layer normalization
     output logic [      3:0][Fp32W-1:0] softmax_sub_a_s13,
     output logic [Fp32W-1:0]            softmax_sub_b_s13,
     input  logic [      3:0][Fp32W-1:0] softmax_sub_result_s18,
-    output logic [Fp32W-1:0]            softmax_recip_x_s123,
-    input  logic [Fp32W-1:0]            softmax_recip_result_s186,
-    output logic [      3:0][Fp32W-1:0] softmax_mul_a_s187,
-    output logic [Fp32W-1:0]            softmax_mul_b_s187,
-    input  logic [      3:0][Fp32W-1:0] softmax_mul_result_s194
+    output logic [      3:0][Fp32W-1:0] softmax_mul_a,
+    output logic [Fp32W-1:0]            softmax_mul_b,
+    input  logic [      3:0][Fp32W-1:0] softmax_mul_result
 );
 
   // The enable comes a cycle early. This module keeps its own copy and
   // hands the early one on.
   logic enable_q;
 
-  always_ff @(posedge clk) begin
-    enable_q <= softmax_enable;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+    end else begin
+      enable_q <= softmax_enable;
+    end
   end
 
-  localparam int unsigned Latency = 194;
   localparam int unsigned MaxStage = 12;
-  localparam int unsigned ExpOutStage = 91;
-  localparam int unsigned RecipOutStage = 186;
+  localparam int unsigned ExpInStage = MaxStage + 1 + FaddStages;
+  localparam int unsigned ExpOutStage = ExpInStage + VecExpStages;
+  localparam int unsigned SumStage = ExpOutStage + 32;
+  localparam int unsigned RecipOutStage = SumStage + VecRecipStages;
+  localparam int unsigned Latency = RecipOutStage + 1 + FmulStages;
+
+  if (Latency != SoftmaxStages) begin : g_stage_check
+    $error("scn_vec_softmax: SoftmaxStages does not match the steps");
+  end
   localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
 
   typedef struct packed {
@@ -129,10 +140,10 @@ module scn_vec_softmax
   // ----------------------------------------------------------------------------
 
   logic [3:0][Fp32W-1:0] x_s13;
-  logic [3:0][Fp32W-1:0] shifted_s18;
-  logic [3:0][Fp32W-1:0] exp_s91;
-  logic [3:0][Fp32W-1:0] e_s91;
-  logic [3:0][Fp32W-1:0] e_s187;
+  logic [3:0][Fp32W-1:0] shifted;
+  logic [3:0][Fp32W-1:0] exp_value;
+  logic [3:0][Fp32W-1:0] e_value;
+  logic [3:0][Fp32W-1:0] e_product;
 
   scn_vec_delay #(
       .AHEAD(1'b1),
@@ -140,6 +151,7 @@ module scn_vec_softmax
       .DEPTH(MaxStage + 1)
   ) u_x_delay (
       .clk         (clk),
+      .rst_n       (rst_n),
       .delay_enable(softmax_enable),
       .delay_in    (softmax_chunk_s0),
       .delay_out   (x_s13)
@@ -149,26 +161,27 @@ module scn_vec_softmax
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_exp_lane
     assign softmax_sub_a_s13[lane] = x_s13[lane];
-    assign shifted_s18[lane]       = softmax_sub_result_s18[lane];
+    assign shifted[lane]           = softmax_sub_result_s18[lane];
 
     scn_vec_exp u_exp (
         .clk           (clk),
+        .rst_n         (rst_n),
         .exp_enable    (softmax_exp_enable[lane]),
-        .exp_x_s0      (shifted_s18[lane]),
-        .exp_result_s73(exp_s91[lane])
+        .exp_x_s0      (shifted[lane]),
+        .exp_result_s10(exp_value[lane])
     );
 
-    assign e_s91[lane] = lane_in_row(
+    assign e_value[lane] = lane_in_row(
         tag_q[ExpOutStage].chunk, tag_q[ExpOutStage].count, 2'(lane)
-    ) ? exp_s91[lane] : '0;
+    ) ? exp_value[lane] : '0;
   end
 
   // ----------------------------------------------------------------------------
   // Sum and its reciprocal
   // ----------------------------------------------------------------------------
 
-  logic [Fp32W-1:0] sum_s123;
-  logic [Fp32W-1:0] inverse_s186;
+  logic [Fp32W-1:0] sum_value;
+  logic [Fp32W-1:0] inverse_value;
   logic [Fp32W-1:0] inverse_q;
 
   scn_vec_reduce #(
@@ -179,17 +192,23 @@ module scn_vec_softmax
       .reduce_enable        (softmax_enable),
       .reduce_chunk_valid_s0(valid_q[ExpOutStage]),
       .reduce_chunk_index_s0(tag_q[ExpOutStage].chunk),
-      .reduce_chunk_s0      (e_s91),
+      .reduce_chunk_s0      (e_value),
       .reduce_result_valid  (sum_valid),
-      .reduce_result        (sum_s123)
+      .reduce_result        (sum_value)
   );
 
-  assign softmax_recip_x_s123 = sum_s123;
-  assign inverse_s186         = softmax_recip_result_s186;
+  // Row-rate unit, one input per row in the stage of chunk 0
+  scn_vec_recip u_recip (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .recip_enable   (softmax_enable),
+      .recip_x_s0     (sum_value),
+      .recip_result_s9(inverse_value)
+  );
 
   always_ff @(posedge clk) begin
     if (enable_q && valid_q[RecipOutStage] && tag_q[RecipOutStage].chunk == 3'd0) begin
-      inverse_q <= inverse_s186;
+      inverse_q <= inverse_value;
     end
   end
 
@@ -197,7 +216,7 @@ module scn_vec_softmax
   // y = e * (1 / sum)
   // ----------------------------------------------------------------------------
 
-  logic [3:0][Fp32W-1:0] y_s194;
+  logic [3:0][Fp32W-1:0] y_value;
 
   scn_vec_delay_ram #(
       .AHEAD(1'b1),
@@ -207,28 +226,28 @@ module scn_vec_softmax
       .clk         (clk),
       .rst_n       (rst_n),
       .delay_enable(softmax_enable),
-      .delay_in    (e_s91),
-      .delay_out   (e_s187)
+      .delay_in    (e_value),
+      .delay_out   (e_product)
   );
 
-  assign softmax_mul_b_s187 = inverse_q;
+  assign softmax_mul_b = inverse_q;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_out_lane
-    assign softmax_mul_a_s187[lane] = e_s187[lane];
-    assign y_s194[lane] = softmax_mul_result_s194[lane];
+    assign softmax_mul_a[lane] = e_product[lane];
+    assign y_value[lane] = softmax_mul_result[lane];
 
-    assign softmax_chunk_s194[lane] = lane_in_row(
+    assign softmax_chunk_out[lane] = lane_in_row(
         tag_q[Latency].chunk, tag_q[Latency].count, 2'(lane)
-    ) ? y_s194[lane] : '0;
+    ) ? y_value[lane] : '0;
   end
 
   always_comb begin
-    softmax_tag_s194          = '0;
-    softmax_tag_s194.valid    = valid_q[Latency];
-    softmax_tag_s194.chunk    = tag_q[Latency].chunk;
-    softmax_tag_s194.row      = tag_q[Latency].row;
-    softmax_tag_s194.last_row = tag_q[Latency].last_row;
-    softmax_tag_s194.count    = tag_q[Latency].count;
+    softmax_tag_out          = '0;
+    softmax_tag_out.valid    = valid_q[Latency];
+    softmax_tag_out.chunk    = tag_q[Latency].chunk;
+    softmax_tag_out.row      = tag_q[Latency].row;
+    softmax_tag_out.last_row = tag_q[Latency].last_row;
+    softmax_tag_out.count    = tag_q[Latency].count;
   end
 
 endmodule

@@ -541,6 +541,7 @@ module scn_vector
 
     scn_vec_add u_add (
         .clk               (clk),
+        .rst_n             (rst_n),
         .vec_add_enable    (add_advance),
         .vec_add_value_s13 (converted_s13[lane]),
         .vec_add_bias_s13  (bias_s13),

@@ -1,4 +1,6 @@
 rtl/vector/scn_vec_table_pkg.sv
+rtl/vector/scn_vec_func_pkg.sv
+rtl/vector/scn_vec_stage_pkg.sv
 rtl/vector/scn_vec_advance.sv
 rtl/vector/scn_vec_out_buffer.sv
 rtl/vector/scn_vec_delay.sv
@@ -8,11 +10,7 @@ rtl/vector/scn_vec_fadd.sv
 rtl/vector/scn_vec_ldexp.sv
 rtl/vector/scn_vec_exp.sv
 rtl/vector/scn_vec_recip.sv
-rtl/vector/scn_vec_recip_steps.sv
-rtl/vector/scn_vec_rsqrt_steps.sv
-rtl/vector/scn_vec_exp_steps.sv
-rtl/vector/scn_vec_norm_func.sv
-rtl/vector/scn_vec_attn_func.sv
+rtl/vector/scn_vec_rsqrt.sv
 rtl/vector/scn_vec_gelu.sv
 rtl/vector/scn_vec_fmax.sv
 rtl/vector/scn_vec_reduce.sv

@@ -18,23 +18,23 @@ module tb_vector;
   // Design under test
   // ----------------------------------------------------------------------------
 
-  logic                                             cmd_vec_job_valid;
-  logic                                             cmd_vec_job_ready;
-  scn_vec_cmd_t                                     cmd_vec_job;
-  logic                                             arr_vec_row_valid;
-  logic                                             arr_vec_row_ready;
-  scn_acc_row_t                                     arr_vec_row;
-  logic                                             vec_quant_row_valid;
-  logic                                             vec_quant_row_ready;
-  scn_acc_row_t                                     vec_quant_row;
-  logic          [SpadWordBits-1:0]                 vec_quant_values;
-  logic          [VecRdLanes-1:0]                   vec_spad_req_valid;
-  scn_spad_req_t [VecRdLanes-1:0]                   vec_spad_req;
-  logic          [VecRdLanes-1:0]                   spad_vec_req_ready;
-  logic          [VecRdLanes-1:0]                   spad_vec_rdata_valid;
-  logic          [VecRdLanes-1:0][SpadWordBits-1:0] spad_vec_rdata;
-  logic          [    NumCtx-1:0][      EpochW-1:0] fault_all_epoch;
-  logic          [    NumCtx-1:0]                   vec_fault_busy;
+  logic                                               cmd_vec_job_valid;
+  logic                                               cmd_vec_job_ready;
+  scn_vec_cmd_t                                       cmd_vec_job;
+  logic                                               arr_vec_row_valid;
+  logic                                               arr_vec_row_ready;
+  scn_acc_row_t                                       arr_vec_row;
+  logic                                               vec_quant_row_valid;
+  logic                                               vec_quant_row_ready;
+  scn_acc_row_t                                       vec_quant_row;
+  logic          [SpadWordBits-1:0]                   vec_quant_values;
+  logic          [  VecRdLanes-1:0]                   vec_spad_req_valid;
+  scn_spad_req_t [  VecRdLanes-1:0]                   vec_spad_req;
+  logic          [  VecRdLanes-1:0]                   spad_vec_req_ready;
+  logic          [  VecRdLanes-1:0]                   spad_vec_rdata_valid;
+  logic          [  VecRdLanes-1:0][SpadWordBits-1:0] spad_vec_rdata;
+  logic          [      NumCtx-1:0][      EpochW-1:0] fault_all_epoch;
+  logic          [      NumCtx-1:0]                   vec_fault_busy;
 
   scn_vector u_dut (
       .clk                 (clk),
@@ -48,7 +48,7 @@ module tb_vector;
       .vec_quant_row_valid (vec_quant_row_valid),
       .vec_quant_row_ready (vec_quant_row_ready),
       .vec_quant_row       (vec_quant_row),
-      .vec_quant_values(vec_quant_values),
+      .vec_quant_values    (vec_quant_values),
       .vec_spad_req_valid  (vec_spad_req_valid),
       .vec_spad_req        (vec_spad_req),
       .spad_vec_req_ready  (spad_vec_req_ready),
@@ -68,8 +68,12 @@ module tb_vector;
   // ----------------------------------------------------------------------------
 
   localparam int unsigned NumFunctions = 4;
-  localparam int unsigned LaneFunctions = 3;
-  localparam int unsigned FunctionLatency[LaneFunctions] = '{73, 60, 179};
+  localparam int unsigned FunctionLatency[NumFunctions] = '{
+      scn_vec_func_pkg::VecExpStages,
+      scn_vec_func_pkg::VecRecipStages,
+      scn_vec_stage_pkg::GeluStages,
+      scn_vec_func_pkg::VecRsqrtStages
+  };
   localparam string FunctionName[NumFunctions] = '{"exp", "recip", "gelu", "rsqrt"};
 
   logic [Fp32W-1:0] function_x[NumFunctions];
@@ -78,184 +82,52 @@ module tb_vector;
   logic [Fp32W-1:0] function_expect_q[NumFunctions][$];
   int unsigned function_checked;
   int unsigned function_checked_each[NumFunctions];
-  int unsigned steps_checked_each[3];
 
   scn_vec_exp u_exp (
       .clk           (clk),
+      .rst_n         (rst_n),
       .exp_enable    (1'b1),
       .exp_x_s0      (function_x[0]),
-      .exp_result_s73(function_y[0])
+      .exp_result_s10(function_y[0])
   );
 
   scn_vec_recip u_recip (
-      .clk             (clk),
-      .recip_enable    (1'b1),
-      .recip_x_s0      (function_x[1]),
-      .recip_result_s60(function_y[1])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .recip_enable   (1'b1),
+      .recip_x_s0     (function_x[1]),
+      .recip_result_s9(function_y[1])
   );
 
   scn_vec_gelu u_gelu (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gelu_enable(1'b1),
+      .gelu_x_s0  (function_x[2]),
+      .gelu_result(function_y[2])
+  );
+
+  scn_vec_rsqrt u_rsqrt (
       .clk             (clk),
       .rst_n           (rst_n),
-      .gelu_enable     (1'b1),
-      .gelu_x_s0       (function_x[2]),
-      .gelu_result_s179(function_y[2])
+      .rsqrt_enable    (1'b1),
+      .rsqrt_x_s0      (function_x[3]),
+      .rsqrt_result_s10(function_y[3])
   );
 
-  // ----------------------------------------------------------------------------
-  // Row-rate function steps
-  // ----------------------------------------------------------------------------
-
-  // Each set of steps has a multiplier and an adder of its own here and takes
-  // one input every eight cycles, in the phase the design gives it
-  localparam int unsigned NumSteps = 3;
-  localparam int unsigned StepsFunction[NumSteps] = '{0, 1, 3};
-  localparam int unsigned StepsStart[NumSteps] = '{25 % 8, 123 % 8, 96 % 8};
-  localparam int unsigned StepsLatency[NumSteps] = '{81, 63, 67};
-
-  logic [2:0] steps_phase = '0;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_x;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_y;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_mul_a;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_mul_b;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_add_a;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_add_b;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_mul_y;
-  logic [NumSteps-1:0][Fp32W-1:0] steps_add_y;
-  logic [Fp32W-1:0] steps_input_q[NumSteps][$];
-  logic [Fp32W-1:0] steps_expect_q[NumSteps][$];
-
-  always @(posedge clk) steps_phase <= steps_phase + 3'd1;
-
-  for (genvar index = 0; index < NumSteps; index++) begin : g_steps
-    scn_vec_fmul u_mul (
-        .clk           (clk),
-        .fmul_enable   (1'b1),
-        .fmul_a_s0     (steps_mul_a[index]),
-        .fmul_b_s0     (steps_mul_b[index]),
-        .fmul_result_s7(steps_mul_y[index])
-    );
-
-    scn_vec_fadd u_add (
-        .clk           (clk),
-        .fadd_enable   (1'b1),
-        .fadd_a_s0     (steps_add_a[index]),
-        .fadd_b_s0     (steps_add_b[index]),
-        .fadd_result_s5(steps_add_y[index])
-    );
-  end
-
-  scn_vec_exp_steps #(
-      .START(StepsStart[0])
-  ) u_exp_steps (
-      .clk         (clk),
-      .steps_enable(1'b1),
-      .steps_phase (steps_phase),
-      .steps_x     (steps_x[0]),
-      .steps_result(steps_y[0]),
-      .steps_mul_a (steps_mul_a[0]),
-      .steps_mul_b (steps_mul_b[0]),
-      .steps_add_a (steps_add_a[0]),
-      .steps_add_b (steps_add_b[0]),
-      .fmul_result (steps_mul_y[0]),
-      .fadd_result (steps_add_y[0])
-  );
-
-  scn_vec_recip_steps #(
-      .START(StepsStart[1])
-  ) u_recip_steps (
-      .clk         (clk),
-      .steps_enable(1'b1),
-      .steps_phase (steps_phase),
-      .steps_x     (steps_x[1]),
-      .steps_result(steps_y[1]),
-      .steps_mul_a (steps_mul_a[1]),
-      .steps_mul_b (steps_mul_b[1]),
-      .steps_add_a (steps_add_a[1]),
-      .steps_add_b (steps_add_b[1]),
-      .fmul_result (steps_mul_y[1]),
-      .fadd_result (steps_add_y[1])
-  );
-
-  scn_vec_rsqrt_steps #(
-      .START(StepsStart[2])
-  ) u_rsqrt_steps (
-      .clk         (clk),
-      .steps_enable(1'b1),
-      .steps_phase (steps_phase),
-      .steps_x     (steps_x[2]),
-      .steps_result(steps_y[2]),
-      .steps_mul_a (steps_mul_a[2]),
-      .steps_mul_b (steps_mul_b[2]),
-      .steps_add_a (steps_add_a[2]),
-      .steps_add_b (steps_add_b[2]),
-      .fmul_result (steps_mul_y[2]),
-      .fadd_result (steps_add_y[2])
-  );
-
-  // An input is presented in its phase, and the other seven cycles carry
-  // random inputs that the steps must ignore. Each result is read in the
-  // cycle it first appears.
-  task automatic run_steps();
-    int unsigned count[NumSteps];
-    int unsigned longest;
-    logic [Fp32W-1:0] sent[NumSteps][$];
-    int unsigned start_cycle[NumSteps][$];
-    longest = 0;
-    for (int index = 0; index < NumSteps; index++) begin
-      count[index] = steps_input_q[index].size();
-      if (count[index] > longest) longest = count[index];
-    end
-    for (int cycle = 0; cycle < 8 * longest + 200; cycle++) begin
-      @(negedge clk);
-      for (int index = 0; index < NumSteps; index++) begin
-        if (start_cycle[index].size() > 0
-            && cycle == start_cycle[index][0] + StepsLatency[index]) begin
-          automatic logic [Fp32W-1:0] expect_y = steps_expect_q[index].pop_front();
-          automatic logic [Fp32W-1:0] input_x = sent[index].pop_front();
-          void'(start_cycle[index].pop_front());
-          if (steps_y[index] !== expect_y) begin
-            fail($sformatf(
-                 "%s steps(%h) gave %h expected %h",
-                 FunctionName[StepsFunction[index]],
-                 input_x,
-                 steps_y[index],
-                 expect_y
-                 ));
-          end
-          function_checked++;
-          function_checked_each[StepsFunction[index]]++;
-          steps_checked_each[index]++;
-        end
-        if (steps_phase == 3'(StepsStart[index]) && steps_input_q[index].size() > 0) begin
-          steps_x[index] = steps_input_q[index].pop_front();
-          sent[index].push_back(steps_x[index]);
-          start_cycle[index].push_back(cycle);
-        end else begin
-          steps_x[index] = $urandom;
-        end
-      end
-    end
-    for (int index = 0; index < NumSteps; index++) begin
-      if (start_cycle[index].size() != 0) fail("row-rate steps left unchecked");
-    end
-  endtask
-
-
-  // Every lane takes one input per cycle and is checked its latency later.
-  // The rsqrt has no lane of its own and is checked by its row-rate steps.
+  // Every lane takes one input per cycle and is checked its latency later
   task automatic run_functions();
-    int unsigned count[LaneFunctions];
+    int unsigned count[NumFunctions];
     int unsigned longest;
-    logic [Fp32W-1:0] sent[LaneFunctions][$];
+    logic [Fp32W-1:0] sent[NumFunctions][$];
     longest = 0;
-    for (int function_index = 0; function_index < LaneFunctions; function_index++) begin
+    for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       count[function_index] = function_input_q[function_index].size();
       if (count[function_index] > longest) longest = count[function_index];
     end
     for (int cycle = 0; cycle < longest + 200; cycle++) begin
       @(negedge clk);
-      for (int function_index = 0; function_index < LaneFunctions; function_index++) begin
+      for (int function_index = 0; function_index < NumFunctions; function_index++) begin
         if (cycle >= FunctionLatency[function_index]
             && cycle - FunctionLatency[function_index] < count[function_index]) begin
           automatic logic [Fp32W-1:0] expect_y = function_expect_q[function_index].pop_front();
@@ -353,18 +225,18 @@ module tb_vector;
   // Attention rows leave in their own order, and rows past m_valid carry no
   // checked values because the write-back drops them
   typedef struct packed {
-    logic                                  checked;
-    logic [SpadWordBits-1:0]               values;
-    logic [Lanes-1:0][Fp32W-1:0]           data;
+    logic                        checked;
+    logic [SpadWordBits-1:0]     values;
+    logic [Lanes-1:0][Fp32W-1:0] data;
   } attn_expect_t;
 
   attn_expect_t attn_expect_q[$];
   scn_acc_row_t attn_sent_q[$];
-  int unsigned  attn_checked = 0;
-  int unsigned  attn_rows_of_op[4] = '{default: 0};
-  int unsigned  attn_rows_in_block = 0;
-  int unsigned  attn_last_out_cycle = 0;
-  int unsigned  attn_rate_checked = 0;
+  int unsigned attn_checked = 0;
+  int unsigned attn_rows_of_op[4] = '{default: 0};
+  int unsigned attn_rows_in_block = 0;
+  int unsigned attn_last_out_cycle = 0;
+  int unsigned attn_rate_checked = 0;
 
   always @(posedge clk) begin
     if (rst_n && vec_quant_row_valid && vec_quant_row_ready
@@ -570,7 +442,7 @@ module tb_vector;
     string                                      path;
     int                                         file;
     string                                      kind;
-    int unsigned                                value      [48];
+    int unsigned                                value         [48];
     logic         [      JobIdW-1:0]            block_job;
     scn_out_fmt_e                               block_fmt;
     logic                                       block_high;
@@ -602,8 +474,6 @@ module tb_vector;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       function_x[function_index] = '0;
     end
-    steps_checked_each = '{default: 0};
-    steps_x = '0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", path)) fail("no +vectors file given");
     file = $fopen(path, "r");
@@ -624,14 +494,7 @@ module tb_vector;
         "P": begin
           if (function_input_q[0].size() + function_input_q[1].size()
               + function_input_q[2].size() + function_input_q[3].size() > 0) begin
-            for (int index = 0; index < NumSteps; index++) begin
-              steps_input_q[index]  = function_input_q[StepsFunction[index]];
-              steps_expect_q[index] = function_expect_q[StepsFunction[index]];
-            end
-            function_input_q[3].delete();
-            function_expect_q[3].delete();
             run_functions();
-            run_steps();
           end
           void'($fscanf(file, "%h %h", ready_percent, out_ready_percent));
         end
@@ -730,10 +593,10 @@ module tb_vector;
           row.info.out_fmt   = block_fmt;
           row.info.high_prio = block_high;
           row.info.n_valid   = block_n_valid;
-          block_done      = value[10][0];
-          row.info.job_id = block_job;
-          row.row         = 5'(value[9]);
-          row.last_row    = value[10][0];
+          block_done         = value[10][0];
+          row.info.job_id    = block_job;
+          row.row            = 5'(value[9]);
+          row.last_row       = value[10][0];
           for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[11+lane];
           rows_q.push_back(row);
         end
@@ -790,11 +653,6 @@ module tb_vector;
     for (int function_index = 0; function_index < NumFunctions; function_index++) begin
       if (function_checked_each[function_index] == 0) begin
         fail($sformatf("no %s values checked", FunctionName[function_index]));
-      end
-    end
-    for (int index = 0; index < NumSteps; index++) begin
-      if (steps_checked_each[index] == 0) begin
-        fail($sformatf("no %s steps values checked", FunctionName[StepsFunction[index]]));
       end
     end
     $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
