@@ -552,11 +552,9 @@ advance on a registered enable and leave through a two-row buffer
 buffer keeps a free row after the current cycle, so a stall from
 downstream stops the stages one cycle later and the row that leaves in
 that cycle waits in the buffer. Every module of these pipelines registers
-its own copy of the next-cycle enable, the multiply, add, maximum,
-power-of-two and delay modules when built with ``AHEAD`` set, and hands
-the early enable on to the modules inside it. These copies are not reset,
-because each takes the enable in every cycle and the enable is defined from
-the first clock edge of reset on. The 18 stages of the tile
+its own copy of the next-cycle enable, the multiply, add, maximum and
+delay modules when built with ``AHEAD`` set, and hands the early enable on
+to the modules inside it. Every copy is reset by ``rst_n``. The 18 stages of the tile
 path keep an enable of the same cycle, which each of the 64 lane modules
 takes from an ``scn_vec_advance`` instance of its own.
 Rows of a block with GELU then pass four GELU lanes in eight chunks of four
@@ -652,50 +650,41 @@ instance.
 SOFTMAX and LAYERNORM rows pass through ``scn_vec_norm`` between the tile
 reader and the epilogue input. It splits a row into eight chunks of four lanes
 and sends one chunk per cycle into a fixed-latency pipeline, so a row is taken
-every eight cycles. Row sums and maxima use ``scn_vec_reduce``, which forms
+every eight cycles, and a row starts in the cycle after the last chunk of the
+row before it. Row sums and maxima use ``scn_vec_reduce``, which forms
 the first two tree levels inside a chunk and the last three across chunks, in
-the tree order of the numerics chapter. A result that every lane of a row
-needs (the maximum, the reciprocal of the sum, the mean and the reciprocal
-standard deviation) is held in one register from chunk 0 to chunk 7 of its
-row. Rows of the other operation enter only when the pipelines are empty,
-so the four subtract lanes, the four output multiply lanes and the function
-engine are one set of units, whose operands are chosen by the operation of
-the rows in flight. The LAYERNORM row leaves as ``d × rsqrt(variance +
-eps)``, and the epilogue applies gamma and beta as its elementwise scale and
-bias, read from ``param_a_addr`` and ``param_b_addr``. SOFTMAX rows leave the
-epilogue unchanged. Rows of another operation wait until the rows in flight
-have left, so rows stay in order.
+the tree order of the numerics chapter. Each lane-rate function has four
+instances, one per lane of a chunk (the exponentials of SOFTMAX). A result
+that every lane of a row needs (the maximum, the reciprocal of the sum, the
+mean and the reciprocal standard deviation) is held in one register from
+chunk 0 to chunk 7 of its row. Rows of the other operation enter only when
+the pipelines are empty, so the four subtract lanes and the four output
+multiply lanes are one set of units, whose operands are chosen by the
+operation of the rows in flight. The LAYERNORM row leaves as ``d ×
+rsqrt(variance + eps)``, and the epilogue applies gamma and beta as its
+elementwise scale and bias, read from ``param_a_addr`` and ``param_b_addr``.
+SOFTMAX rows leave the epilogue unchanged. Rows of another operation wait
+until the rows in flight have left, so rows stay in order.
 
-The values computed once per row are formed by ``scn_vec_norm_func``, one
-FP32 multiplier and one FP32 adder that step through each function over many
-cycles. Chunk 0 of every row enters in phase 0 of a count of eight enabled
-cycles, so a row that follows another starts at once and a row after a gap
-waits up to seven cycles. Every step of a row then falls in a fixed phase,
-and the steps are placed so that no two of one operation share a phase.
-Rows are eight cycles apart, so the steps of different rows never meet on
-the multiplier or the adder. A value that a later step reads waits in a line
-that shifts once per row and holds one entry per row in flight. The
-reciprocal of the lane count comes from ``RECIP_COUNT_TABLE``, which holds
-``recip(count)`` of the numerics chapter for every count. The steps of the
-engine are listed in the following table, by stage from chunk 0.
-
-==================== =========== =========== ==========================================
-Operation            Multiplies  Adds        Steps
-==================== =========== =========== ==========================================
-SOFTMAX              5           4           recip of the sum, input at stage 123,
-                                             result at 186
-LAYERNORM            8           5           mean at 32, variance at 84, eps add at
-                                             91, rsqrt from 96, result at 163
-==================== =========== =========== ==========================================
-
-The following table gives the stages from chunk 0 to the last result chunk.
+The values formed once per row run on row-rate units of their own beside
+the four lanes, each a plain pipelined instance that takes its input in the
+stage where chunk 0 of the row arrives. Rows are at least eight stages
+apart, so a row-rate unit takes at most one input every eight cycles and
+never stalls. SOFTMAX has one ``scn_vec_recip``. LAYERNORM has the mean and
+variance multiplies, the eps add and one ``scn_vec_rsqrt``. The reciprocal
+of the lane count comes from ``RECIP_COUNT_TABLE``, which holds
+``recip(count)`` of the numerics chapter for every count. The eps of a row
+waits in a queue of one entry per row, written by chunk 0 at the input and
+read by chunk 0 at the eps add. The following table gives the stages from
+chunk 0 to the last result chunk (``scn_vec_stage_pkg``).
 
 ===================== ====== ============================================
 Pipeline              Stages Steps
 ===================== ====== ============================================
-``scn_vec_softmax``   194    maximum, subtract, exp, sum, recip, multiply
-``scn_vec_layernorm`` 171    sum, mean, subtract, square, sum, variance,
-                             eps add, rsqrt, multiply
+``scn_vec_softmax``   77     maximum (12), subtract, exp, sum (32),
+                             recip, multiply
+``scn_vec_layernorm`` 114    sum (32), mean, subtract, square, sum (32),
+                             variance, eps add, rsqrt, multiply
 ===================== ====== ============================================
 
 Array blocks with an attention epilogue leave the array stream at the input
@@ -711,33 +700,32 @@ comes first, then attention reads, then tile reads, and a request that was
 presented keeps its lane until its grant.
 
 An S row multiplies by ``softmax_scale``, takes the tile maximum and the new
-running maximum, subtracts it, takes the exponential and the tile sum, and
-forms the rescale factor and the new running sum from the running values of
-its row. These values pass from stage to stage in a 32-entry side buffer
-indexed by the row's sequence number, because at most 18 S rows are in the
-pipeline. A PV row multiplies the output row by the rescale factor and adds
-the PV row on the same multiplier and adder. A LAST row then multiplies by
-the reciprocal of the running sum, and a PV row multiplies by one, which is
-exact. The PV path is shorter, so a PV row enters only while no S row is in
-flight.
-
-The rescale factor of an S row (input at stage 25, result at 106, with 7
-multiplies and 7 adds) and the reciprocal of a LAST row (input at stage 0,
-result at 63, with 5 multiplies and 4 adds) are formed by
-``scn_vec_attn_func``, a function engine like that of the SOFTMAX and
-LAYERNORM path, with chunk 0 of every row in phase 0. The two functions use
-the same phases, so an S row enters only while no LAST row is in flight.
-The first S row after a LAST tile therefore waits until the LAST rows have
-left, which is 79 cycles after the start of the last of them when the
-output is not held. The following table gives the stages from chunk 0 to
-the last result chunk.
+running maximum, subtracts it, takes the exponential on four exponential
+units and the tile sum, and forms the rescale factor and the new running sum
+from the running values of its row. The 32 elements of a row fill the 32
+slots of the four units over its eight cycles, so the rescale factor
+``exp(m_old − m_new)`` runs on a row-rate ``scn_vec_exp`` of its own. These
+values pass from stage to stage in a 16-entry side buffer indexed by the
+row's sequence number, because at most 11 S rows are in the pipeline. A PV
+row multiplies the output row by the rescale factor and adds the PV row on
+the same multiplier and adder. A LAST row then multiplies by the reciprocal
+of the running sum, and a PV row multiplies by one, which is exact. The
+reciprocal runs on a row-rate ``scn_vec_recip``, which takes the running sum
+of the row from a delay line, so that its result arrives one stage before
+the final multiply and is held there for the eight chunks of its row. The PV
+path is shorter, so a PV row enters only while no S row is in flight. An S
+row can follow a PV or LAST row at once, because its path is the longer one
+and the two paths share no row-rate unit. The following table gives the
+stages from chunk 0 to the last result chunk.
 
 ===================== ====== ==============================================
 Path                  Stages Steps
 ===================== ====== ==============================================
-S                     136    scale, tile maximum, running maximum, subtract,
-                             exp, tile sum, rescale and sum update
-PV and LAST           71     rescale, add, recip of the sum, multiply
+S                     73     scale, tile maximum (12), running maximum,
+                             subtract, exp, tile sum (32), rescale and sum
+                             update
+PV and LAST           33     rescale, add, multiply by recip of the sum
+                             or by one
 ===================== ====== ==============================================
 
 Finished attention rows rejoin the output at a block boundary, so attention
@@ -748,9 +736,10 @@ write-back writes that word on its eighth lane at ``scratch_addr + 0x600 +
 values land before the block completes.
 
 The arithmetic blocks of the vector unit are built from two pipelines, an
-FP32 multiply split into 16×16 partial products and an FP32 add. The
-following table gives their depths and those of the function lanes, which
-follow the steps of the numerics chapter with one rounding per operation.
+FP32 multiply split into 16×16 partial products and an FP32 add, and from
+three fixed-point function units. The following table gives their depths
+and that of the GELU lane, which follows the steps of the numerics chapter
+with one rounding per FP32 operation.
 
 ================== ====== ==================================================
 Block              Stages Built from
@@ -758,26 +747,19 @@ Block              Stages Built from
 ``scn_vec_fmul``   7      partial products, three sum stages, normalize,
                           subnormal shift, round
 ``scn_vec_fadd``   5      order, align, add, normalize, round
-``scn_vec_ldexp``  2      exponent add, subnormal rounding
-``scn_vec_exp``    73     7 multiplies and 7 adds
-``scn_vec_recip``  60     5 multiplies and 4 adds
-``scn_vec_gelu``   179    5 multiplies, 2 adds, one exp and one recip
+``scn_vec_exp``    10     fixed-point exponential
+``scn_vec_recip``  9      fixed-point reciprocal
+``scn_vec_rsqrt``  10     fixed-point reciprocal square root
+``scn_vec_gelu``   65     5 multiplies, 2 adds, one exp, one recip and the
+                          -Inf select
 ================== ====== ==================================================
 
 A multiply or add with a constant operand takes the constant as a
 parameter (``B_CONSTANT`` and ``B_VALUE``), so synthesis folds it into the
-partial products or the alignment. The row-rate functions are step
-sequences on a shared multiplier and adder, listed in the following table.
-Each takes one input every eight cycles in the phase given by its parameter
-``START`` and holds its result for eight cycles.
-
-========================= ======= ==================================================
-Steps                     Latency Steps on the shared units
-========================= ======= ==================================================
-``scn_vec_exp_steps``     81      7 multiplies and 7 adds
-``scn_vec_recip_steps``   63      5 multiplies and 4 adds
-``scn_vec_rsqrt_steps``   67      6 multiplies, 4 adds and an exponent subtract
-========================= ======= ==================================================
+partial products or the alignment. The depths of the function units are
+set in ``scn_vec_func_pkg`` and those of the pipelines built from them in
+``scn_vec_stage_pkg``, so every stage number of the pipelines follows from
+the units.
 
 The quantizer first takes every row through a 20-stage prescale group that
 output format 5 needs. The row and its description wait out these stages in
@@ -844,12 +826,10 @@ section 3.3.
 ========================= ============== ========= =================================
 Line                      Depth × width  Words     ASAP7 macro
 ========================= ============== ========= =================================
-SOFTMAX ``e`` values      96 × 128       95        ``fakeram7_256x256``
+SOFTMAX ``e`` values      42 × 128       41        ``fakeram7_64x256``
 LAYERNORM input           40 × 128       39        ``fakeram7_64x256``
-LAYERNORM ``d`` values    119 × 128      118       ``fakeram7_256x256``
+LAYERNORM ``d`` values    62 × 128       61        ``fakeram7_64x256``
 Attention ``e`` values    37 × 128       36        ``fakeram7_64x256``
-Attention PV values       38 × 128       37        ``fakeram7_64x256``
-GELU input, per lane      150 × 32       149       ``fakeram7_256x256``, four
 ========================= ============== ========= =================================
 
 4. Budgets

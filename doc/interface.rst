@@ -1121,6 +1121,31 @@ address until its response or later, so the low-priority reads and writes
 open on the memory port never exceed these numbers. Two read tags are kept
 for high-priority contexts alone.
 
+6.13 Epilogue timing
+--------------------
+
+The vector unit takes one row per cycle for the column scale, bias and ReLU.
+A row with GELU, a SOFTMAX or LAYERNORM row and an attention row take eight
+cycles each, so an epilogue takes at most 256 cycles per block of 32 rows.
+The following table gives the latency of a row from the array, from the
+cycle in which the vector unit takes it to the cycle in which it presents
+the row to the quantizer, when no stage waits for a scratchpad read or for
+the quantizer. These latencies are the shortest that the vector unit test
+(``scripts/run_tests.sh vector``) measured over its rows.
+
+=================================== ========
+Row                                 Cycles
+=================================== ========
+GEMM or CONV, scale, bias and ReLU  22
+GEMM or CONV with GELU              95
+ATTN, S tile                        85
+ATTN, PV tile and last PV tile      46
+=================================== ========
+
+An S row may enter the attention epilogue right after the rows of a last PV
+tile, because its path is the longer one, so rows leave in the order they
+were taken. A PV row waits until the S rows ahead of it have left.
+
 .. include:: numerics.rst
 
 

@@ -212,6 +212,54 @@ module tb_vector;
 
   always @(posedge clk) cycle_count++;
 
+  // ----------------------------------------------------------------------------
+  // Row latency
+  // ----------------------------------------------------------------------------
+
+  // The shortest latency of each kind of array row, from the cycle it is
+  // taken to the cycle it is presented, must be that of the interface
+  // specification, section 6.13
+  localparam int unsigned LatencyKinds = 4;
+  localparam int unsigned LatencyPlain = 0;
+  localparam int unsigned LatencyGelu = 1;
+  localparam int unsigned LatencyScore = 2;
+  localparam int unsigned LatencyOutput = 3;
+  localparam int unsigned SpecLatency[LatencyKinds] = '{22, 95, 85, 46};
+  localparam string LatencyName[LatencyKinds] = '{"plain", "GELU", "S", "PV"};
+
+  int unsigned row_in_cycle_q[$];
+  int unsigned attn_in_cycle_q[$];
+  int unsigned shortest_latency[LatencyKinds] = '{default: 32'hFFFF_FFFF};
+  logic out_presented_q = 1'b0;
+  int unsigned out_present_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && arr_vec_row_valid && arr_vec_row_ready) begin
+      if (arr_vec_row.info.attn.op != EPI_GEMM) attn_in_cycle_q.push_back(cycle_count);
+      else row_in_cycle_q.push_back(cycle_count);
+    end
+    if (rst_n && vec_quant_row_valid && !out_presented_q) out_present_cycle = cycle_count;
+    out_presented_q <= rst_n && vec_quant_row_valid && !vec_quant_row_ready;
+    if (rst_n && vec_quant_row_valid && vec_quant_row_ready
+        && !vec_quant_row.info.job_id[JobIdW-1]) begin
+      automatic int unsigned kind;
+      automatic int unsigned taken;
+      if (vec_quant_row.info.attn.op == EPI_ATTN_S) begin
+        kind  = LatencyScore;
+        taken = attn_in_cycle_q.pop_front();
+      end else if (vec_quant_row.info.attn.op != EPI_GEMM) begin
+        kind  = LatencyOutput;
+        taken = attn_in_cycle_q.pop_front();
+      end else begin
+        kind  = vec_quant_row.info.gelu ? LatencyGelu : LatencyPlain;
+        taken = row_in_cycle_q.pop_front();
+      end
+      if (out_present_cycle - taken < shortest_latency[kind]) begin
+        shortest_latency[kind] = out_present_cycle - taken;
+      end
+    end
+  end
+
   // ELEMENTWISE tiles carry job ids with the top bit set
   scn_vec_cmd_t job_q[$];
   scn_acc_row_t tile_expect_q[$];
@@ -667,6 +715,16 @@ module tb_vector;
     $display("vector: attention rows S %0d, PV %0d, LAST %0d, %0d timed",
              attn_rows_of_op[EPI_ATTN_S], attn_rows_of_op[EPI_ATTN_PV],
              attn_rows_of_op[EPI_ATTN_LAST], attn_rate_checked);
+    for (int kind = 0; kind < LatencyKinds; kind++) begin
+      if (shortest_latency[kind] != SpecLatency[kind]) begin
+        fail($sformatf(
+             "shortest %s row latency %0d, specified %0d",
+             LatencyName[kind],
+             shortest_latency[kind],
+             SpecLatency[kind]
+             ));
+      end
+    end
     $display("TEST vector PASS");
     $finish;
   end
