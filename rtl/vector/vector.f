@@ -1,4 +1,5 @@
 rtl/vector/scn_vec_table_pkg.sv
+rtl/vector/scn_vec_func_pkg.sv
 rtl/vector/scn_vec_advance.sv
 rtl/vector/scn_vec_out_buffer.sv
 rtl/vector/scn_vec_delay.sv
@@ -8,6 +9,7 @@ rtl/vector/scn_vec_fadd.sv
 rtl/vector/scn_vec_ldexp.sv
 rtl/vector/scn_vec_exp.sv
 rtl/vector/scn_vec_recip.sv
+rtl/vector/scn_vec_rsqrt.sv
 rtl/vector/scn_vec_recip_steps.sv
 rtl/vector/scn_vec_rsqrt_steps.sv
 rtl/vector/scn_vec_exp_steps.sv
