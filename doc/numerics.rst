@@ -252,105 +252,150 @@ elementwise scale is one FP32 multiply ``y = x * scale[n]`` ahead of the bias.
 7.6.2 Constants and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The constants used by the function algorithms are given in the following
-table. Each is ``RNE_f32`` of the stated exact value, except ``EXP_STEP_HI``,
-which is ln(2)/32 truncated to 11 significant bits.
+The exponential, reciprocal and reciprocal square root are fixed-point
+units. Each unpacks its FP32 operand, treats special inputs on the side,
+works on integers and rounds once, at its last step, with ``RNE_f32`` of
+section 7.4. In sections 7.6.3 to 7.6.5 every quantity is an integer, every
+product is exact, and ``a >> n`` is ``floor(a / 2^n)`` for an integer ``a``
+of either sign (an arithmetic shift). ``RNE(v)`` is the integer nearest to
+the real number ``v``. None of the constants or table entries below is a
+tie.
+
+The FP32 constants used by GELU and the quantizer are given in the following
+table. Each is ``RNE_f32`` of the stated exact value.
 
 =================== ========== ================== ===========================
 Name                Bits       Value              Definition
 =================== ========== ================== ===========================
-``EXP_INV_STEP``    0x4238AA3B 46.16624069        32 / ln 2
-``EXP_STEP_HI``     0x3CB16000 0.02165222168      ln 2 / 32, 11 bits
-``EXP_STEP_LO``     0x3710BFBF 8.627713214e-06    ln 2 / 32 - EXP_STEP_HI
-``EXP_ROUND_MAGIC`` 0x4B400000 12582912           1.5 * 2^23
-``EXP_C2``          0x3F000000 0.5                1/2
-``EXP_C3``          0x3E2AAAAB 0.1666666716       1/6
-``EXP_X_MAX``       0x42B20000 89                 89
-``EXP_X_MIN``       0xC2D00000 -104               -104
 ``GELU_A``          0x3D372713 0.04471499845      0.044715
 ``GELU_B``          0xBFCC422A -1.595769167       -2 * sqrt(2/pi)
 ``ONE``             0x3F800000 1                  1
-``MINUS_ONE``       0xBF800000 -1                 -1
-``RSQRT_C1``        0xBF000000 -0.5               -1/2
-``RSQRT_C2``        0x3EC00000 0.375              3/8
-``RSQRT_C3``        0xBEA00000 -0.3125            -5/16
-``RSQRT_C4``        0x3E8C0000 0.2734375          35/128
 ``QUANT_INV_SIX``   0x3E2AAAAB 0.1666666716       1/6
 =================== ========== ================== ===========================
 
-The lookup tables are listed in the following table. Every entry is
-``RNE_f32`` of the exact value given. The generator
-``dv/model/scn_model/numerics_tables.py`` computes them with integer
-arithmetic, prints them, and writes them as a SystemVerilog package with
-``--sv FILE``, so the RTL and the model share one source.
+The integer constants of the exponential are given in the following table.
 
-==================== ======= ==================================================
-Table                Entries Entry ``i``
-==================== ======= ==================================================
-``EXP_TABLE``        32      2^(i/32)
-``RECIP_TABLE``      64      1 / (1 + i/64)
-``RSQRT_TABLE``      128     1 / sqrt((1 + (i mod 64)/64) * 2^(i/64)), with
-                             i/64 rounded down (0 or 1)
-``E4M3_RECIP_TABLE`` 127     +0.0 for i = 0, otherwise 1 / (value of E4M3
-                             code i)
-==================== ======= ==================================================
+=================== ===== ============ ===================================
+Name                Width Value        Definition
+=================== ===== ============ ===================================
+``EXP_LOG2E``       40    0xB8AA3B295C ``RNE(2^39 / ln 2)``
+``EXP_SQUARE_COEF`` 16    0xF5FE       ``RNE(2^18 * (ln 2)^2 / 2)``
+``EXP_CUBE_COEF``   12    0xE36        ``RNE(2^16 * (ln 2)^3 / 6)``
+=================== ===== ============ ===================================
+
+The lookup tables are listed in the following table. Entry ``i`` of each
+integer table is ``RNE`` of the value given, and the width is that of the
+largest entry. In the reciprocal square root tables ``p = floor(i/64)`` and
+``r = i mod 64``.
+
+===================== ======= ===== ============================================
+Table                 Entries Width Entry ``i``
+===================== ======= ===== ============================================
+``EXP_T_TABLE``       64      33    ``2^32 * 2^((2i + 1)/128)``
+``EXP_U_TABLE``       64      29    ``2^28 * ln 2 * 2^((2i + 1)/128)``
+``RECIP_A_TABLE``     128     20    ``2^20 / c`` with ``c = 1 + (2i + 1)/256``
+``RECIP_B_TABLE``     128     13    ``2^13 / c^2`` with ``c`` as above
+``RSQRT_A_TABLE``     128     19    ``2^19 / sqrt(c)`` with
+                                    ``c = 2^p * (1 + (2r + 1)/128)``
+``RSQRT_B_TABLE``     128     13    ``2^14 * 2^(p - 1) / c^(3/2)`` with ``c`` as
+                                    above
+``E4M3_RECIP_TABLE``  127     32    +0.0 for i = 0, otherwise ``RNE_f32`` of
+                                    1 / (value of E4M3 code i)
+``RECIP_COUNT_TABLE`` 64      32    ``recip`` (section 7.6.4) of the FP32 value
+                                    of i, so entry 0 is +Inf
+===================== ======= ===== ============================================
+
+The package ``scn_vec_table_pkg`` holds these constants and tables. It is
+written by the generator ``rtl/vector/scn_vec_tables.py``, which encloses
+each irrational value in an interval of width 2^-200 or less with integer and
+``Fraction`` arithmetic and accepts an entry only when both ends of the
+interval round alike.
 
 7.6.3 Exponential
 ~~~~~~~~~~~~~~~~~
 
-``exp(x)`` is computed as ``2^(k/32) * exp(r)``. The range reduction loses
-only the rounding of its last two operations, because ``kf * EXP_STEP_HI`` and
-the first subtraction are exact for every ``x`` in range (``|k|`` is at most
-4801).
+``exp(x)`` is computed as ``2^t`` with ``t = x * log2(e)`` held in fixed point
+with 32 fraction bits. The integer part ``k`` of ``t`` becomes the exponent,
+and the top six fraction bits select a segment of width 1/64. The power of
+two of the fraction is the table value at the segment centre times
+``2^(g / 2^32)``, where ``g`` is the offset from the centre, and that factor
+is expanded to a cubic in ``g``. The linear term takes its coefficient from
+a second table, and the square and cube terms share one small product.
 
-1. If ``x`` is NaN the result is NaN. If ``x > EXP_X_MAX`` the result is +Inf.
-   If ``x < EXP_X_MIN`` (including -Inf) the result is +0.0.
-2. ``t = x * EXP_INV_STEP``
-3. ``kf = t + EXP_ROUND_MAGIC``, then ``kf = kf - EXP_ROUND_MAGIC``. This
-   gives ``t`` rounded to an integer with ties to even. ``k`` is that integer,
-   ``j = k mod 32`` (the five low bits) and ``n = floor(k/32)``.
-4. ``r = kf * EXP_STEP_HI``, ``r = x - r``, ``w = kf * EXP_STEP_LO``,
-   ``r = r - w``
-5. ``p = r * EXP_C3``, ``p = p + EXP_C2``, ``s = r * r``, ``p = p * s``,
-   ``p = p + r``
-6. ``y = EXP_TABLE[j] * p``, ``y = EXP_TABLE[j] + y``
-7. The result is ``RNE_f32(y * 2^n)``. This is an exponent add when the result
-   is normal. When the result is subnormal this step rounds ``y * 2^n`` once
-   more, and a result past the FP32 range is +Inf.
+1. If ``x`` is NaN the result is NaN. +Inf gives +Inf and -Inf gives +0.0.
+   A finite ``x`` with a biased exponent field of 134 or more
+   (``|x| >= 128``) gives +Inf when positive and +0.0 when negative. Every
+   other input, zeros and subnormals included, takes steps 2 to 7.
+2. With ``s`` the sign bit, ``b`` the biased exponent field and ``f`` the
+   fraction field, ``m = f + 2^23`` when ``b > 0`` and ``m = f`` when
+   ``b = 0``. ``P = m * EXP_LOG2E`` (below 2^64) and
+   ``a = P >> (157 - max(b, 1))``. The shift is 24 to 156, so ``a`` is zero
+   for ``b`` below 94 and ``a`` is ``|x| * log2(e) * 2^32`` rounded down.
+3. ``t = a`` when ``s = 0`` and ``t = -a - 1`` (the bitwise complement of
+   ``a``) when ``s = 1``. ``k = t >> 32``, which lies in [-185, 184], and
+   ``u = t - k * 2^32`` is the low 32 bits of ``t``. ``j = u >> 26`` (0 to
+   63) and ``g = u - j * 2^26 - 2^25`` (-2^25 to 2^25 - 1).
+4. ``L = (EXP_U_TABLE[j] * g) >> 28``
+5. ``h = g`` when ``g >= 0`` and ``h = -g - 1`` when ``g < 0``. Then
+   ``q = ((h >> 9) * (h >> 9)) >> 16``,
+   ``c = EXP_SQUARE_COEF + ((EXP_CUBE_COEF * (g >> 12)) >> 18)``,
+   ``w = (q * c) >> 16`` and ``Q = ((EXP_T_TABLE[j] >> 17) * w) >> 15``.
+6. ``Y = EXP_T_TABLE[j] + L + Q``. ``Y`` lies in [2^32 - 5, 2^33).
+7. The result is ``RNE_f32(Y * 2^(k - 32))``. It is +Inf when the value is
+   2^128 - 2^103 or more, and it is subnormal or +0.0 when the value is
+   small.
 
-It follows that ``exp(+-0)`` and ``exp`` of any subnormal are 1.0, and that
-``exp(+Inf)`` is +Inf.
+It follows that ``exp(+-0)`` and ``exp`` of every subnormal are 1.0. The
+overflow and underflow thresholds are those of the exactly rounded
+exponential: 0x42B17217 (88.7228317) gives 0x7F7FFF84 and 0x42B17218 gives
++Inf, and 0xC2CFF1B4 (-103.972076) gives 0x00000001 and 0xC2CFF1B5 gives
++0.0.
 
 7.6.4 Reciprocal
 ~~~~~~~~~~~~~~~~
 
-1. NaN gives NaN, +-0 gives +-Inf and +-Inf gives +-0.
-2. Write ``|x| = M * 2^E`` with ``M`` in [1, 2). A subnormal input is
-   normalized first, which is exact. ``i`` is the top six fraction bits of
-   ``M`` and ``d = M - (1 + i/64)``, which is exact and lies in [0, 2^-6).
-3. ``R = RECIP_TABLE[i]``, ``u = d * R``
-4. ``h = u + MINUS_ONE``, ``h = h * u``, ``h = h + ONE``, ``h = h * u``,
-   ``h = h + MINUS_ONE``, ``h = h * u``
-5. ``y = R * h``, ``y = R + y``
-6. The result is ``RNE_f32(y * 2^-E)`` with the sign of ``x``. It is
-   subnormal for ``|x| > 2^126``, and it is infinite when it exceeds the FP32
-   range, which happens for ``|x|`` below about 2^-128.
+The reciprocal interpolates a seed ``y0`` from a 128-entry table, linearly
+about the centre of each segment, and refines it with one Newton step
+``y = y0 + y0 * (1 - m * y0)``.
 
-Powers of two give exact results, because ``d`` is then zero.
+1. NaN gives NaN, +-0 gives +-Inf and +-Inf gives +-0.
+2. The significand is normalized. With ``b`` and ``f`` as in section 7.6.3,
+   ``M = f + 2^23`` and ``E = b - 127`` when ``b > 0``. A subnormal input,
+   whose fraction field has ``n`` significant bits (1 to 23), gives
+   ``M = f * 2^(24 - n)`` and ``E = n - 150``. In both cases
+   ``|x| = M * 2^(E - 23)`` with ``2^23 <= M < 2^24``.
+3. ``i = (M >> 16) - 128`` is the top seven fraction bits (0 to 127), and
+   ``v = (M mod 2^16) - 2^15`` is the offset from the segment centre
+   (-2^15 to 2^15 - 1).
+4. ``Y0 = RECIP_A_TABLE[i] - ((RECIP_B_TABLE[i] * v) >> 16)``
+5. ``e = (2^43 - 1 - M * Y0) >> 11``. It lies in [-2^17, 2^17).
+6. ``Y = Y0 * 2^12 + (((Y0 >> 4) * e) >> 16)``. ``Y`` lies in
+   [2^31, 2^32).
+7. The result is ``RNE_f32(Y * 2^(-32 - E))`` with the sign of ``x``. It is
+   subnormal for ``|x| > 2^126`` and infinite for ``|x| <= 2^-128``.
+
+Powers of two give exact results, because ``Y`` is then 2^32 - 2.
 
 7.6.5 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The reciprocal square root uses a seed as in section 7.6.4, from one of two
+64-entry tables chosen by the parity of the exponent, and one Newton step
+``y = y0 + y0 * (1 - m * y0^2) / 2``.
+
 1. NaN gives NaN, +0 gives +Inf, -0 gives -Inf, +Inf gives +0.0, and any
-   other negative input gives NaN.
-2. Write ``x = M * 2^E`` and find ``i`` and ``d`` as in section 7.6.4.
-   ``p = E mod 2`` is 0 or 1.
-3. ``v = d * RECIP_TABLE[i]``, ``S = RSQRT_TABLE[64p + i]``
-4. ``h = v * RSQRT_C4``, ``h = h + RSQRT_C3``, ``h = h * v``,
-   ``h = h + RSQRT_C2``, ``h = h * v``, ``h = h + RSQRT_C1``, ``h = h * v``
-5. ``y = S * h``, ``y = S + y``
-6. The result is ``y * 2^(-(E - p)/2)``. It is always normal, so this step is
-   an exact exponent add.
+   other negative input (-Inf included) gives NaN.
+2. ``M`` and ``E`` are found as in section 7.6.4. ``p = E mod 2`` (0 or 1,
+   also for negative ``E``) and ``r = (E - p) / 2``.
+3. ``i = 64p + (M >> 17) - 64`` (0 to 127) and ``v = (M mod 2^17) - 2^16``
+   (-2^16 to 2^16 - 1).
+4. ``Y0 = RSQRT_A_TABLE[i] - ((RSQRT_B_TABLE[i] * v) >> 18)``. ``Y0`` lies
+   in [2^18, 2^19).
+5. ``S = (Y0 * Y0) >> 6``, ``Z = M * S * 2^p`` and
+   ``e = (2^55 - 1 - Z) >> 23``. ``e`` lies in [-2^18, 2^18).
+6. ``Y = Y0 * 2^13 + (((Y0 >> 3) * e) >> 17)``. ``Y`` lies in
+   [2^31, 2^32).
+7. The result is ``RNE_f32(Y * 2^(-32 - r))``. It is always normal.
 
 7.6.6 GELU
 ~~~~~~~~~~
