@@ -95,10 +95,17 @@ def _table_f32(table):
     return np.array(table, dtype=np.uint32).view(np.float32)
 
 
-EXP_TABLE_F32 = _table_f32(tables.EXP_TABLE)
-RECIP_TABLE_F32 = _table_f32(tables.RECIP_TABLE)
-RSQRT_TABLE_F32 = _table_f32(tables.RSQRT_TABLE)
 E4M3_RECIP_TABLE_F32 = _table_f32(tables.E4M3_RECIP_TABLE)
+
+EXP_T_TABLE = np.array(tables.EXP_T_TABLE, dtype=np.int64)
+EXP_U_TABLE = np.array(tables.EXP_U_TABLE, dtype=np.int64)
+RECIP_A_TABLE = np.array(tables.RECIP_A_TABLE, dtype=np.int64)
+RECIP_B_TABLE = np.array(tables.RECIP_B_TABLE, dtype=np.int64)
+RSQRT_A_TABLE = np.array(tables.RSQRT_A_TABLE, dtype=np.int64)
+RSQRT_B_TABLE = np.array(tables.RSQRT_B_TABLE, dtype=np.int64)
+EXP_LOG2E = tables.INTEGER_CONSTANTS["EXP_LOG2E"]
+EXP_SQUARE_COEF = tables.INTEGER_CONSTANTS["EXP_SQUARE_COEF"]
+EXP_CUBE_COEF = tables.INTEGER_CONSTANTS["EXP_CUBE_COEF"]
 
 
 # ----------------------------------------------------------------------------
@@ -637,143 +644,159 @@ def as_bits(values):
     return bits
 
 
-def ldexp_f32(values, exponents):
-    """RNE_f32(values * 2^exponents) with one rounding."""
-    with np.errstate(over="ignore", under="ignore", invalid="ignore"):
-        wide = values.astype(np.float64) * np.exp2(np.asarray(exponents, dtype=np.float64))
-        return wide.astype(np.float32)
+def round_integer_f32(magnitude, exponent):
+    """Bits of RNE_f32(magnitude * 2^exponent) for positive int64 magnitudes
+    below 2^62, with subnormal results and overflow to +Inf."""
+    magnitude = np.asarray(magnitude, dtype=np.int64)
+    exponent = np.asarray(exponent, dtype=np.int64)
+    magnitude, exponent = np.broadcast_arrays(magnitude, exponent)
+
+    # Bit length, corrected where the float64 estimate rounded up
+    length = np.frexp(magnitude.astype(np.float64))[1].astype(np.int64)
+    length = np.where((magnitude >> np.clip(length - 1, 0, 62)) == 0, length - 1, length)
+    top = length - 1 + exponent
+    lsb = np.maximum(top, F32_EMIN) - F32_MANT_BITS
+    shift = lsb - exponent
+
+    # Round to nearest even at the binary32 least significant bit
+    down = np.clip(shift, 0, 63)
+    quotient = np.where(down >= 63, 0, magnitude >> np.minimum(down, 62))
+    remainder = magnitude - (quotient << np.minimum(down, 62))
+    half = np.where(down > 0, np.int64(1) << np.clip(down - 1, 0, 62), 0)
+    up = (down > 0) & ((remainder > half) | ((remainder == half) & ((quotient & 1) == 1)))
+    up &= down < 63
+    quotient = quotient + up
+    quotient = np.where(shift < 0, magnitude << np.clip(-shift, 0, 62), quotient)
+
+    # A carry out of the significand moves the exponent
+    carry = (quotient >> (F32_MANT_BITS + 1)) != 0
+    quotient = np.where(carry, quotient >> 1, quotient)
+    lsb = lsb + carry
+    biased = lsb + F32_MANT_BITS + 127
+    normal = quotient >= (1 << F32_MANT_BITS)
+    bits = np.where(normal, (biased << F32_MANT_BITS) | (quotient - (1 << F32_MANT_BITS)), quotient)
+    bits = np.where(normal & (biased >= 0xFF), F32_POS_INF, bits)
+    return bits.astype(np.uint32)
 
 
-def _split_f32(values):
-    """Normalized significand in [1, 2), unbiased exponent and mantissa field."""
-    bits = values.view(np.uint32)
-    biased = ((bits >> 23) & 0xFF).astype(np.int64)
-    mantissa = (bits & 0x7FFFFF).astype(np.int64)
-    exponent = biased - 127
-    subnormal = (biased == 0) & (mantissa != 0)
-    if np.any(subnormal):
-        sub_mantissa = mantissa[subnormal]
-        length = np.frexp(sub_mantissa.astype(np.float64))[1].astype(np.int64) - 1
-        shift = 23 - length
-        mantissa[subnormal] = (sub_mantissa << shift) & 0x7FFFFF
-        exponent[subnormal] = -126 - shift
-    significand = ((np.int64(127) << 23) | mantissa).astype(np.uint32).view(np.float32)
-    return significand, exponent, mantissa
+def f32_fields(x_bits):
+    """Sign, biased exponent and fraction fields as int64 arrays."""
+    bits = np.asarray(x_bits, dtype=np.uint32).astype(np.int64)
+    return bits >> 31, (bits >> F32_MANT_BITS) & 0xFF, bits & ((1 << F32_MANT_BITS) - 1)
 
 
-def _table_point(index, index_bits):
-    """1 + index / 2^index_bits as float32."""
-    bits = (np.int64(127) << 23) | (index << (23 - index_bits))
-    return bits.astype(np.uint32).view(np.float32)
+def normalize_f32(biased, fraction):
+    """M in [2^23, 2^24) and E with |x| = M * 2^(E - 23), subnormals
+    normalized (section 7.6.4, step 2). Zero gives M = 0."""
+    significant = np.frexp(fraction.astype(np.float64))[1].astype(np.int64)
+    subnormal_m = fraction << np.clip(24 - significant, 0, 24)
+    subnormal_e = significant - 150
+    m = np.where(biased > 0, fraction + (1 << F32_MANT_BITS), subnormal_m)
+    e = np.where(biased > 0, biased - 127, subnormal_e)
+    return m, e
+
+
+def exp_core(x_bits):
+    """Y and k of steps 2 to 6 of the exponential, for inputs below 128 in
+    magnitude."""
+    sign, biased, fraction = f32_fields(x_bits)
+    m = np.where(biased > 0, fraction + (1 << F32_MANT_BITS), fraction).astype(np.uint64)
+
+    # t = x log2(e) in fixed point with 32 fraction bits, rounded down
+    product = m * np.uint64(EXP_LOG2E)
+    shift = 157 - np.maximum(biased, 1)
+    a = np.where(shift >= 64, np.uint64(0),
+                 product >> np.minimum(shift, 63).astype(np.uint64)).astype(np.int64)
+    t = np.where(sign == 0, a, -a - 1)
+    k = t >> 32
+    u = t - (k << 32)
+    j = u >> 26
+    g = u - (j << 26) - (1 << 25)
+
+    # Table value at the segment centre times a cubic in the offset
+    linear = (EXP_U_TABLE[j] * g) >> 28
+    h = np.where(g >= 0, g, -g - 1)
+    q = ((h >> 9) * (h >> 9)) >> 16
+    c = EXP_SQUARE_COEF + ((EXP_CUBE_COEF * (g >> 12)) >> 18)
+    w = (q * c) >> 16
+    quadratic = ((EXP_T_TABLE[j] >> 17) * w) >> 15
+    y = EXP_T_TABLE[j] + linear + quadratic
+    return y, k
 
 
 def exp_f32(x_bits):
-    x = as_f32(x_bits)
-    inv_step = f32_constant("EXP_INV_STEP")
-    step_high = f32_constant("EXP_STEP_HI")
-    step_low = f32_constant("EXP_STEP_LO")
-    magic = f32_constant("EXP_ROUND_MAGIC")
-    c2 = f32_constant("EXP_C2")
-    c3 = f32_constant("EXP_C3")
-    x_max = f32_constant("EXP_X_MAX")
-    x_min = f32_constant("EXP_X_MIN")
-    with np.errstate(all="ignore"):
-        in_range = (x >= x_min) & (x <= x_max)
-        xr = np.where(in_range, x, np.float32(0))
+    x_bits = np.asarray(x_bits, dtype=np.uint32)
+    sign, biased, fraction = f32_fields(x_bits)
+    large = biased >= 134
+    inputs = np.where(large, np.uint32(0), x_bits)
+    y, k = exp_core(inputs)
+    result = round_integer_f32(y, k - 32)
 
-        # Range reduction
-        t = xr * inv_step
-        k_float = (t + magic) - magic
-        r = xr - k_float * step_high
-        r = r - k_float * step_low
-        k = k_float.astype(np.int64)
-        index = k & 31
-        power = k >> 5
+    # Special cases
+    result = np.where(large & (sign == 0), np.uint32(F32_POS_INF), result)
+    result = np.where(large & (sign == 1), np.uint32(0), result)
+    result = np.where((biased == 0xFF) & (fraction != 0), np.uint32(F32_CANONICAL_NAN), result)
+    return result.astype(np.uint32)
 
-        # Polynomial and table
-        p = r * c3
-        p = p + c2
-        s = r * r
-        p = p * s
-        p = p + r
-        table = EXP_TABLE_F32[index]
-        y = table * p
-        y = table + y
-        result = ldexp_f32(y, power)
 
-        # Special cases
-        result = np.where(x > x_max, np.float32(np.inf), result)
-        result = np.where(x < x_min, np.float32(0), result)
-        result = np.where(np.isnan(x), np.float32(np.nan), result)
-    return as_bits(result)
+def recip_core(m):
+    """Y of steps 3 to 6 of the reciprocal for M in [2^23, 2^24)."""
+    i = (m >> 16) - 128
+    v = (m & 0xFFFF) - (1 << 15)
+    y0 = RECIP_A_TABLE[i] - ((RECIP_B_TABLE[i] * v) >> 16)
+    e = ((1 << 43) - 1 - m * y0) >> 11
+    return (y0 << 12) + (((y0 >> 4) * e) >> 16), y0, e
 
 
 def recip_f32(x_bits):
-    x = as_f32(x_bits)
-    one = f32_constant("ONE")
-    minus_one = f32_constant("MINUS_ONE")
-    with np.errstate(all="ignore"):
-        magnitude = np.abs(x)
-        significand, exponent, mantissa = _split_f32(magnitude)
-        index = mantissa >> (23 - tables.RECIP_TABLE_BITS)
-        d = significand - _table_point(index, tables.RECIP_TABLE_BITS)
-        table = RECIP_TABLE_F32[index]
-        u = d * table
+    x_bits = np.asarray(x_bits, dtype=np.uint32)
+    sign, biased, fraction = f32_fields(x_bits)
+    m, e = normalize_f32(biased, fraction)
+    zero = (biased == 0) & (fraction == 0)
+    special = zero | (biased == 0xFF)
+    m = np.where(special, 1 << F32_MANT_BITS, m)
+    y, _, _ = recip_core(m)
+    result = round_integer_f32(y, -32 - e).astype(np.int64)
 
-        # 1/(1+u) - 1 = -u + u^2 - u^3 + u^4
-        h = u + minus_one
-        h = h * u
-        h = h + one
-        h = h * u
-        h = h + minus_one
-        h = h * u
-        y = table * h
-        y = table + y
-        result = ldexp_f32(y, -exponent)
+    # Special cases
+    result = np.where(zero, F32_POS_INF, result)
+    result = np.where(biased == 0xFF, 0, result)
+    result = result | (sign << 31)
+    result = np.where((biased == 0xFF) & (fraction != 0), F32_CANONICAL_NAN, result)
+    return result.astype(np.uint32)
 
-        # Special cases
-        result = np.where(magnitude == 0, np.float32(np.inf), result)
-        result = np.where(np.isinf(magnitude), np.float32(0), result)
-        result = np.where(np.signbit(x), -result, result)
-        result = np.where(np.isnan(x), np.float32(np.nan), result)
-    return as_bits(result)
+
+def rsqrt_core(m, e):
+    """Y and r of steps 2 to 6 of the reciprocal square root."""
+    p = e % 2
+    r = (e - p) // 2
+    i = 64 * p + (m >> 17) - 64
+    v = (m & 0x1FFFF) - (1 << 16)
+    y0 = RSQRT_A_TABLE[i] - ((RSQRT_B_TABLE[i] * v) >> 18)
+    square = (y0 * y0) >> 6
+    z = (m * square) << p
+    error = ((1 << 55) - 1 - z) >> 23
+    return (y0 << 13) + (((y0 >> 3) * error) >> 17), r, y0, error
 
 
 def rsqrt_f32(x_bits):
-    x = as_f32(x_bits)
-    c1 = f32_constant("RSQRT_C1")
-    c2 = f32_constant("RSQRT_C2")
-    c3 = f32_constant("RSQRT_C3")
-    c4 = f32_constant("RSQRT_C4")
-    with np.errstate(all="ignore"):
-        magnitude = np.abs(x)
-        significand, exponent, mantissa = _split_f32(magnitude)
-        parity = exponent & 1
-        even_exponent = exponent - parity
-        index = mantissa >> (23 - tables.RSQRT_TABLE_BITS)
-        d = significand - _table_point(index, tables.RSQRT_TABLE_BITS)
-        v = d * RECIP_TABLE_F32[index]
-        table = RSQRT_TABLE_F32[(parity << tables.RSQRT_TABLE_BITS) | index]
+    x_bits = np.asarray(x_bits, dtype=np.uint32)
+    sign, biased, fraction = f32_fields(x_bits)
+    m, e = normalize_f32(biased, fraction)
+    zero = (biased == 0) & (fraction == 0)
+    nan = (biased == 0xFF) & (fraction != 0)
+    special = zero | (biased == 0xFF) | (sign == 1)
+    m = np.where(special, 1 << F32_MANT_BITS, m)
+    e = np.where(special, 0, e)
+    y, r, _, _ = rsqrt_core(m, e)
+    result = round_integer_f32(y, -32 - r).astype(np.int64)
 
-        # (1+v)^(-1/2) - 1 = v(c1 + v(c2 + v(c3 + v c4)))
-        h = v * c4
-        h = h + c3
-        h = h * v
-        h = h + c2
-        h = h * v
-        h = h + c1
-        h = h * v
-        y = table * h
-        y = table + y
-        result = ldexp_f32(y, -(even_exponent >> 1))
-
-        # Special cases
-        result = np.where(magnitude == 0, np.float32(np.inf), result)
-        result = np.where(np.isinf(magnitude), np.float32(0), result)
-        result = np.where(np.signbit(x) & (magnitude == 0), np.float32(-np.inf), result)
-        result = np.where(np.signbit(x) & (magnitude != 0), np.float32(np.nan), result)
-        result = np.where(np.isnan(x), np.float32(np.nan), result)
-    return as_bits(result)
+    # Special cases
+    result = np.where((sign == 1) & ~zero, F32_CANONICAL_NAN, result)
+    result = np.where(zero, F32_POS_INF | (sign << 31), result)
+    result = np.where((biased == 0xFF) & (fraction == 0) & (sign == 0), 0, result)
+    result = np.where(nan, F32_CANONICAL_NAN, result)
+    return result.astype(np.uint32)
 
 
 def gelu_f32(x_bits):

@@ -2,22 +2,26 @@
 # numerics_tables.py
 # Constants and lookup tables of the vector unit
 # ============================================================================
-"""Every table entry and constant is the binary32 value nearest (ties to even)
-to an exact real number, computed here with integer arithmetic only."""
+"""The FP32 constants are the binary32 values nearest (ties to even) to exact
+real numbers. The integer constants and tables of the exp, recip and rsqrt
+units are the integers nearest to exact real numbers. Both are computed here
+with integer and Fraction arithmetic only, irrational values inside intervals
+of width 2^-300 or less."""
 
 import argparse
 import decimal
 import math
-import struct
 import sys
 from fractions import Fraction
 
 F32_MANT_BITS = 23
 EXTRA_BITS = 96
 
-EXP_TABLE_BITS = 5
-RECIP_TABLE_BITS = 6
-RSQRT_TABLE_BITS = 6
+INTERVAL_BITS = 300
+
+EXP_SEGMENT_BITS = 6
+RECIP_SEGMENT_BITS = 7
+RSQRT_SEGMENT_BITS = 6
 
 
 # ----------------------------------------------------------------------------
@@ -61,54 +65,12 @@ def round_fraction(value):
     return bits | (sign << 31)
 
 
-def _integer_root(value, degree):
-    """floor(value^(1/degree)) for a power-of-two degree."""
-    root = value
-    while degree > 1:
-        root = math.isqrt(root)
-        degree //= 2
-    return root
-
-
-def round_power_of_two_fraction(numerator, denominator):
-    """Bits of RNE_f32(2^(numerator/denominator)), denominator a power of 2."""
-    scaled = 1 << (numerator + denominator * EXTRA_BITS)
-    root = _integer_root(scaled, denominator)
-    exact = root**denominator == scaled
-    return _round_scaled_floor(root, EXTRA_BITS, exact)
-
-
-def round_inverse_sqrt(value):
-    """Bits of RNE_f32(1/sqrt(value)) for a positive rational value."""
-    value = Fraction(value)
-    scaled = Fraction(1 << (2 * EXTRA_BITS)) / value
-    floor_scaled = scaled.numerator // scaled.denominator
-    root = math.isqrt(floor_scaled)
-    exact = scaled.denominator == 1 and root * root == floor_scaled
-    return _round_scaled_floor(root, EXTRA_BITS, exact)
-
-
-def truncate_fraction(value, significant_bits):
-    """Bits of value truncated toward zero to the given significant bits."""
-    value = Fraction(value)
-    scaled = value * (1 << EXTRA_BITS)
-    floor_value = scaled.numerator // scaled.denominator
-    drop = floor_value.bit_length() - significant_bits
-    floor_value = (floor_value >> drop) << drop
-    return _round_scaled_floor(floor_value, EXTRA_BITS, True)
-
-
 # ----------------------------------------------------------------------------
 # Transcendental reference values
 # ----------------------------------------------------------------------------
 def _decimal_context():
     context = decimal.Context(prec=80)
     return context
-
-
-def _ln2():
-    context = _decimal_context()
-    return Fraction(context.ln(decimal.Decimal(2)))
 
 
 def _pi():
@@ -143,31 +105,14 @@ def _sqrt_fraction(value):
 
 
 # ----------------------------------------------------------------------------
-# Constants
+# FP32 constants
 # ----------------------------------------------------------------------------
 def build_constants():
-    ln2 = _ln2()
     pi_value = _pi()
-    exp_step = ln2 / (1 << EXP_TABLE_BITS)
-    step_high_bits = truncate_fraction(exp_step, 11)
-    step_high = _bits_to_fraction(step_high_bits)
     constants = {
-        "EXP_INV_STEP": round_fraction((1 << EXP_TABLE_BITS) / ln2),
-        "EXP_STEP_HI": step_high_bits,
-        "EXP_STEP_LO": round_fraction(exp_step - step_high),
-        "EXP_ROUND_MAGIC": round_fraction(Fraction(3, 2) * (1 << 23)),
-        "EXP_C2": round_fraction(Fraction(1, 2)),
-        "EXP_C3": round_fraction(Fraction(1, 6)),
-        "EXP_X_MAX": round_fraction(89),
-        "EXP_X_MIN": round_fraction(-104),
         "GELU_A": round_fraction(Fraction(44715, 1000000)),
         "GELU_B": round_fraction(-2 * _sqrt_fraction(2 / pi_value)),
         "ONE": round_fraction(1),
-        "MINUS_ONE": round_fraction(-1),
-        "RSQRT_C1": round_fraction(Fraction(-1, 2)),
-        "RSQRT_C2": round_fraction(Fraction(3, 8)),
-        "RSQRT_C3": round_fraction(Fraction(-5, 16)),
-        "RSQRT_C4": round_fraction(Fraction(35, 128)),
         "QUANT_INV_SIX": round_fraction(Fraction(1, 6)),
     }
     return constants
@@ -187,26 +132,108 @@ def _bits_to_fraction(bits):
 
 
 # ----------------------------------------------------------------------------
-# Tables
+# Nearest integers of real values
 # ----------------------------------------------------------------------------
-def build_exp_table():
-    size = 1 << EXP_TABLE_BITS
-    return [round_power_of_two_fraction(index, size) for index in range(size)]
+def _integer_root(value, degree):
+    """floor(value^(1/degree)) for a power-of-two degree."""
+    root = value
+    while degree > 1:
+        root = math.isqrt(root)
+        degree //= 2
+    return root
 
 
-def build_recip_table():
-    size = 1 << RECIP_TABLE_BITS
-    return [round_fraction(Fraction(size, size + index)) for index in range(size)]
+def _nearest(low, high):
+    """The integer nearest to every real in [low, high], which must not
+    straddle a half-integer."""
+    first = math.floor(Fraction(low) + Fraction(1, 2))
+    second = math.floor(Fraction(high) + Fraction(1, 2))
+    if first != second:
+        raise ValueError("interval too wide or value at a tie")
+    return first
 
 
-def build_rsqrt_table():
-    size = 1 << RSQRT_TABLE_BITS
-    table = []
+def _nearest_exact(value):
+    value = Fraction(value)
+    doubled = 2 * value
+    if doubled.denominator == 1 and doubled.numerator % 2:
+        raise ValueError("value at a tie")
+    return math.floor(value + Fraction(1, 2))
+
+
+def ln2_interval():
+    """ln 2 = sum over k >= 1 of 1 / (k 2^k). The tail past term N is below
+    2^-N."""
+    terms = INTERVAL_BITS + 8
+    scale = 1 << (terms + 16)
+    total = sum(scale // (k << k) for k in range(1, terms + 1))
+    low = Fraction(total - terms, scale)
+    high = Fraction(total, scale) + Fraction(1, 1 << terms)
+    return low, high
+
+
+def power_of_two_interval(numerator, denominator):
+    """2^(numerator/denominator) for a power-of-two denominator."""
+    root = _integer_root(1 << (numerator + denominator * INTERVAL_BITS), denominator)
+    return Fraction(root, 1 << INTERVAL_BITS), Fraction(root + 1, 1 << INTERVAL_BITS)
+
+
+def nearest_inverse_sqrt_power(value, power, scale_exp):
+    """RNE(2^scale_exp / value^(power/2)) for a positive rational value and
+    power 1 or 3, from floor(2 v) = isqrt(floor(4 v^2))."""
+    square = Fraction(1 << (2 * scale_exp + 2)) / Fraction(value) ** power
+    floor_square = square.numerator // square.denominator
+    doubled = math.isqrt(floor_square)
+    if doubled * doubled == square and doubled % 2:
+        raise ValueError("value at a tie")
+    return (doubled + 1) >> 1
+
+
+# ----------------------------------------------------------------------------
+# Integer constants and tables
+# ----------------------------------------------------------------------------
+def build_integer_constants():
+    low, high = ln2_interval()
+    return {
+        "EXP_LOG2E": _nearest(Fraction(1 << 39) / high, Fraction(1 << 39) / low),
+        "EXP_SQUARE_COEF": _nearest((1 << 18) * low * low / 2, (1 << 18) * high * high / 2),
+        "EXP_CUBE_COEF": _nearest((1 << 16) * low ** 3 / 6, (1 << 16) * high ** 3 / 6),
+    }
+
+
+def build_exp_tables():
+    ln2_low, ln2_high = ln2_interval()
+    size = 1 << EXP_SEGMENT_BITS
+    t_table = []
+    u_table = []
+    for index in range(size):
+        low, high = power_of_two_interval(2 * index + 1, 2 * size)
+        t_table.append(_nearest((1 << 32) * low, (1 << 32) * high))
+        u_table.append(_nearest((1 << 28) * ln2_low * low, (1 << 28) * ln2_high * high))
+    return t_table, u_table
+
+
+def build_recip_tables():
+    size = 1 << RECIP_SEGMENT_BITS
+    a_table = []
+    b_table = []
+    for index in range(size):
+        centre = 1 + Fraction(2 * index + 1, 2 * size)
+        a_table.append(_nearest_exact(Fraction(1 << 20) / centre))
+        b_table.append(_nearest_exact(Fraction(1 << 13) / (centre * centre)))
+    return a_table, b_table
+
+
+def build_rsqrt_tables():
+    size = 1 << RSQRT_SEGMENT_BITS
+    a_table = []
+    b_table = []
     for parity in range(2):
-        for index in range(size):
-            point = Fraction(size + index, size) * (1 << parity)
-            table.append(round_inverse_sqrt(point))
-    return table
+        for offset in range(size):
+            centre = (1 << parity) * (1 + Fraction(2 * offset + 1, 2 * size))
+            a_table.append(nearest_inverse_sqrt_power(centre, 1, 19))
+            b_table.append(nearest_inverse_sqrt_power(centre, 3, 13 + parity))
+    return a_table, b_table
 
 
 def e4m3_value(code):
@@ -226,71 +253,39 @@ def build_e4m3_recip_table():
 
 
 CONSTANTS = build_constants()
-EXP_TABLE = build_exp_table()
-RECIP_TABLE = build_recip_table()
-RSQRT_TABLE = build_rsqrt_table()
+INTEGER_CONSTANTS = build_integer_constants()
+EXP_T_TABLE, EXP_U_TABLE = build_exp_tables()
+RECIP_A_TABLE, RECIP_B_TABLE = build_recip_tables()
+RSQRT_A_TABLE, RSQRT_B_TABLE = build_rsqrt_tables()
 E4M3_RECIP_TABLE = build_e4m3_recip_table()
 
-TABLES = {
-    "EXP_TABLE": EXP_TABLE,
-    "RECIP_TABLE": RECIP_TABLE,
-    "RSQRT_TABLE": RSQRT_TABLE,
-    "E4M3_RECIP_TABLE": E4M3_RECIP_TABLE,
+INTEGER_TABLES = {
+    "EXP_T_TABLE": EXP_T_TABLE,
+    "EXP_U_TABLE": EXP_U_TABLE,
+    "RECIP_A_TABLE": RECIP_A_TABLE,
+    "RECIP_B_TABLE": RECIP_B_TABLE,
+    "RSQRT_A_TABLE": RSQRT_A_TABLE,
+    "RSQRT_B_TABLE": RSQRT_B_TABLE,
 }
-
-
-def build_recip_count_table():
-    """recip_f32 of every lane count a 6-bit field can hold, as the layer
-    normalization takes it. Imported here, because numerics reads this
-    module when it loads."""
-    from .numerics import recip_f32
-
-    table = []
-    for count in range(64):
-        bits = struct.unpack("<I", struct.pack("<f", float(count)))[0]
-        table.append(int(recip_f32(bits)))
-    return table
-
-
-def output_tables():
-    tables = dict(TABLES)
-    tables["RECIP_COUNT_TABLE"] = build_recip_count_table()
-    return tables
+TABLES = {"E4M3_RECIP_TABLE": E4M3_RECIP_TABLE}
 
 
 # ----------------------------------------------------------------------------
 # Output
 # ----------------------------------------------------------------------------
-def format_sv_package(package_name):
-    lines = [
-        "// " + "=" * 76,
-        f"// {package_name}.sv",
-        "// Generated vector unit constants and tables",
-        "// " + "=" * 76,
-        f"package {package_name};",
-        "",
-    ]
-    for name, bits in CONSTANTS.items():
-        lines.append(f"  localparam logic [31:0] {name} = 32'h{bits:08X};")
-    for name, table in output_tables().items():
-        lines.append("")
-        lines.append(f"  localparam int unsigned {name}_SIZE = {len(table)};")
-        lines.append(f"  localparam logic [31:0] {name}[{name}_SIZE] = '{{")
-        for index, bits in enumerate(table):
-            separator = "," if index + 1 < len(table) else ""
-            lines.append(f"      32'h{bits:08X}{separator}")
-        lines.append("  };")
-    lines.append("")
-    lines.append(f"endpackage : {package_name}")
-    return "\n".join(lines) + "\n"
-
-
 def format_listing():
     lines = []
     for name, bits in CONSTANTS.items():
         value = float(_bits_to_fraction(bits))
         lines.append(f"{name:<18} 0x{bits:08X}  {value!r}")
-    for name, table in output_tables().items():
+    for name, value in INTEGER_CONSTANTS.items():
+        lines.append(f"{name:<18} 0x{value:X}")
+    for name, table in INTEGER_TABLES.items():
+        lines.append("")
+        lines.append(name)
+        for index, value in enumerate(table):
+            lines.append(f"  {index:3d}  0x{value:X}")
+    for name, table in TABLES.items():
         lines.append("")
         lines.append(name)
         for index, bits in enumerate(table):
@@ -300,15 +295,9 @@ def format_listing():
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Vector unit constant tables")
-    parser.add_argument("--sv", metavar="FILE", help="write a SystemVerilog package")
-    parser.add_argument("--package", default="scn_vec_table_pkg")
-    args = parser.parse_args(argv)
-    if args.sv:
-        with open(args.sv, "w", encoding="ascii") as handle:
-            handle.write(format_sv_package(args.package))
-    else:
-        sys.stdout.write(format_listing())
+    parser = argparse.ArgumentParser(description="Print the vector unit constants and tables")
+    parser.parse_args(argv)
+    sys.stdout.write(format_listing())
     return 0
 
 

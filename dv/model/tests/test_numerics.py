@@ -563,10 +563,39 @@ class TableTest(unittest.TestCase):
         reference = np.array(exact_values, dtype=np.float64)
         self.assertTrue(np.all(np.abs(values - reference) <= 0.5 * ulp_of(reference) * (1 + 1e-6)))
 
-    def test_tables(self):
-        self.check_table(nt.EXP_TABLE, [2.0 ** (i / 32) for i in range(32)])
-        self.check_table(nt.RECIP_TABLE, [1 / (1 + i / 64) for i in range(64)])
-        self.check_table(nt.RSQRT_TABLE, [1 / math.sqrt((1 + (i % 64) / 64) * 2 ** (i // 64)) for i in range(128)])
+    def check_integers(self, name, table, exact_values, width):
+        """Each entry within half a unit of a float64 evaluation, and the
+        width that of the largest entry."""
+        table = [int(value) for value in table]
+        reference = np.array(exact_values, dtype=np.float64)
+        distance = np.abs(np.array(table, dtype=np.float64) - reference)
+        self.assertTrue(np.all(distance <= 0.5 + 1e-6 * np.maximum(reference, 1) * 2.0**-30), name)
+        self.assertEqual(max(value.bit_length() for value in table), width, name)
+
+    def test_integer_tables(self):
+        ln2 = math.log(2)
+        exp_centres = [2 ** ((2 * i + 1) / 128) for i in range(64)]
+        self.check_integers("EXP_T_TABLE", nt.EXP_T_TABLE, [2.0**32 * c for c in exp_centres], 33)
+        self.check_integers("EXP_U_TABLE", nt.EXP_U_TABLE, [2.0**28 * ln2 * c for c in exp_centres], 29)
+        recip_centres = [1 + (2 * i + 1) / 256 for i in range(128)]
+        self.check_integers("RECIP_A_TABLE", nt.RECIP_A_TABLE, [2.0**20 / c for c in recip_centres], 20)
+        self.check_integers("RECIP_B_TABLE", nt.RECIP_B_TABLE, [2.0**13 / c**2 for c in recip_centres], 13)
+        rsqrt_centres = [2 ** (i // 64) * (1 + (2 * (i % 64) + 1) / 128) for i in range(128)]
+        self.check_integers("RSQRT_A_TABLE", nt.RSQRT_A_TABLE, [2.0**19 / math.sqrt(c) for c in rsqrt_centres], 19)
+        self.check_integers("RSQRT_B_TABLE", nt.RSQRT_B_TABLE,
+                            [2.0**14 * 2.0 ** (i // 64 - 1) / c**1.5 for i, c in enumerate(rsqrt_centres)], 13)
+
+    def test_integer_constants(self):
+        ln2 = math.log(2)
+        constants = nt.INTEGER_CONSTANTS
+        self.assertEqual(constants["EXP_LOG2E"], 0xB8AA3B295C)
+        self.assertEqual(constants["EXP_SQUARE_COEF"], 0xF5FE)
+        self.assertEqual(constants["EXP_CUBE_COEF"], 0xE36)
+        self.assertLessEqual(abs(constants["EXP_LOG2E"] - 2.0**39 / ln2), 0.5)
+        self.assertLessEqual(abs(constants["EXP_SQUARE_COEF"] - 2.0**18 * ln2**2 / 2), 0.5)
+        self.assertLessEqual(abs(constants["EXP_CUBE_COEF"] - 2.0**16 * ln2**3 / 6), 0.5)
+
+    def test_e4m3_recip_table(self):
         e4m3 = [1 / nm.decode_element_float(code, nm.FMT_E4M3) for code in range(1, 127)]
         self.check_table(nt.E4M3_RECIP_TABLE[1:], e4m3)
         self.assertEqual(nt.E4M3_RECIP_TABLE[0], 0)
@@ -574,14 +603,21 @@ class TableTest(unittest.TestCase):
 
     def test_constants(self):
         constants = {name: float(nm.f32_constant(name)) for name in nt.CONSTANTS}
-        self.assertEqual(constants["EXP_INV_STEP"], float(np.float32(32 / math.log(2))))
         self.assertEqual(constants["GELU_B"], float(np.float32(-2 * math.sqrt(2 / math.pi))))
         self.assertEqual(constants["GELU_A"], float(np.float32(0.044715)))
-        self.assertEqual(constants["EXP_C3"], float(np.float32(1 / 6)))
-        high = Fraction(constants["EXP_STEP_HI"])
-        self.assertLessEqual(high.numerator.bit_length(), 11)
-        combined = constants["EXP_STEP_HI"] + constants["EXP_STEP_LO"]
-        self.assertLessEqual(abs(combined - math.log(2) / 32), constants["EXP_STEP_LO"] * 2.0**-24)
+        self.assertEqual(constants["ONE"], 1.0)
+        self.assertEqual(constants["QUANT_INV_SIX"], float(np.float32(1 / 6)))
+        self.assertEqual(nt.CONSTANTS["GELU_A"], 0x3D372713)
+        self.assertEqual(nt.CONSTANTS["GELU_B"], 0xBFCC422A)
+
+    def test_rounding_of_integers(self):
+        rng = random.Random(SEED + 7)
+        magnitudes = [rng.getrandbits(rng.randint(1, 61)) | 1 for _ in range(4000)]
+        exponents = [rng.randint(-220, 120) for _ in magnitudes]
+        results = nm.round_integer_f32(np.array(magnitudes, dtype=np.int64), np.array(exponents))
+        for magnitude, exponent, bits in zip(magnitudes, exponents, results):
+            self.assertEqual(int(bits), reference_round(Fraction(magnitude) * Fraction(2) ** exponent),
+                             (magnitude, exponent))
 
 
 def sweep_step(coarse, fine):
