@@ -478,7 +478,7 @@ all ended in the chunk sums of the frame adder with 701 to 779 ps of slack.
 
 The vector unit is synthesized with ``scripts/flow.sh unit scn_vector`` and
 timed at the slow corner against 2,500 ps. The flow builds it with the flat
-script and every module kept (section 3.2). Four states of the unit were
+script and every module kept (section 3.2). Five states of the unit were
 measured:
 
 - the baseline, before any change of this section;
@@ -486,7 +486,9 @@ measured:
   operands;
 - state B, state A with the block descriptions of the tile path in a RAM
   line and the stage enables distributed as described below;
-- state C, state B with the scale byte of the next MX tile row registered.
+- state C, state B with the scale byte of the next MX tile row registered;
+- state D, state C with the fixed-point function units and the pipelines
+  rebuilt around them.
 
 The figures of each run are listed in the following table. Cells, flops
 and macros are ``scn_cells``, ``scn_flops`` and ``scn_macros`` of
@@ -504,6 +506,7 @@ Baseline        2,932,759 402,983 8      --         -1,299.4  -27.9   --        
 State A         2,327,900 291,836 17     346,773    -1,836.2  -51.5   25:10     11.3 GB
 State B         2,317,462 292,027 18     346,251    -108.8    -51.9   20:56     11.0 GB
 State C         2,318,744 292,036 18     346,400    43.2      -51.9   20:21     11.0 GB
+State D         1,636,139 178,765 13     234,312    43.2      -51.9   22:44     7.4 GB
 Target          1,000,000 120,000 --     --         0         --      --        --
 =============== ========= ======= ====== ========== ========= ======= ========= =======
 
@@ -564,20 +567,36 @@ Cells and flops by module, summed over every instance from
 ``reports/asap7/scn_vector/base/synth_stat.txt`` of each run, are listed in
 the following table.
 
-============================ ====== ========= ======= ========= ======= ========= =======
-Module                       Count  Baseline          State A           State C
-                                    cells     flops   cells     flops   cells     flops
-============================ ====== ========= ======= ========= ======= ========= =======
-``scn_vec_func``             1      711,075   98,219  611,319   78,359  613,130   79,860
-``scn_vec_norm``             1      794,152   129,726 418,118   55,463  420,262   56,894
-``scn_vec_attn``             1      599,932   83,373  440,801   60,918  448,266   62,626
-``scn_vec_job``              1      409,246   46,760  418,165   46,760  413,838   46,769
-``scn_vec_convert``          32     275,584   24,128  273,600   24,128  273,600   24,128
-``scn_vec_add``              32     77,824    7,968   77,056    7,968   75,040    7,968
-``scn_vector``, own logic    1      32,722    5,769   32,940    5,801   18,570    1,346
-Others                       --     32,224    7,032   55,901    12,422  56,038    12,427
-Total                        --     2,932,759 402,975 2,327,900 291,819 2,318,744 292,018
-============================ ====== ========= ======= ========= ======= ========= =======
+============================ ====== ========= ======= ========= ======= ========= ======= ========= =======
+Module                       Count  Baseline          State A           State C           State D
+                                    cells     flops   cells     flops   cells     flops   cells     flops
+============================ ====== ========= ======= ========= ======= ========= ======= ========= =======
+``scn_vec_func``             1      711,075   98,219  611,319   78,359  613,130   79,860  276,276   29,712
+``scn_vec_norm``             1      794,152   129,726 418,118   55,463  420,262   56,894  254,199   26,150
+``scn_vec_attn``             1      599,932   83,373  440,801   60,918  448,266   62,626  264,807   30,252
+``scn_vec_job``              1      409,246   46,760  418,165   46,760  413,838   46,769  415,726   46,769
+``scn_vec_convert``          32     275,584   24,128  273,600   24,128  273,600   24,128  273,600   24,128
+``scn_vec_add``              32     77,824    7,968   77,056    7,968   75,040    7,968   76,928    7,968
+``scn_vector``, own logic    1      32,722    5,769   32,940    5,801   18,570    1,346   18,565    1,346
+Others                       --     32,224    7,032   55,901    12,422  56,038    12,427  56,038    12,427
+Total                        --     2,932,759 402,975 2,327,900 291,819 2,318,744 292,018 1,636,139 178,752
+============================ ====== ========= ======= ========= ======= ========= ======= ========= =======
+
+State D misses both targets, by 636,139 cells and 58,765 flops. The
+function units now account for 13 exponential, six reciprocal and one
+reciprocal square root instances, 278,068 cells in all (the function unit
+table of this section gives each unit). A GELU lane takes 61,171 cells
+and 5,886 flops, against 146,005 and 18,084 in state A. The largest blocks
+left are outside the function pipelines. The DWCONV sum path
+(``scn_vec_dwconv`` in ``scn_vec_job``) takes 370,765 cells and 41,756
+flops, of which its 32 multiply and add lanes take 266,912 cells, and the
+32 column-scale converters take 273,600. Both run at one row per cycle and
+were not changed. Setup and hold are those of state C, because the worst
+paths are unchanged. They start at ``u_job/dwconv_q`` and cross the
+192-pin scale byte net of the 32 MX converters into the output buffer of
+``scn_vec_norm`` (43.2 ps), and the failing hold path ends at the macro of
+the description line (-51.9 ps). State D was built with ``BUILD=build/syn
+NUM_CORES=2 scripts/flow.sh unit scn_vector``.
 
 The baseline was built from a few blocks used many times. Their figures per
 instance in the baseline are listed in the following table. In state A a
@@ -666,29 +685,48 @@ made. The first four came before state A.
 - The tile reader registers the scale byte of the MX row it presents
   next, and its first MX row waits one cycle more after the scale run.
   (State C.)
+- Exponential, reciprocal and reciprocal square root are the fixed-point
+  units ``scn_vec_exp``, ``scn_vec_recip`` and ``scn_vec_rsqrt`` of at
+  most 10 stages. The GELU lane is composed of them and shrank from 179
+  to 65 stages. The softmax, layer normalization and attention pipelines
+  keep four lanes over the eight cycles of a row, with four instances of
+  each function they need. (State D.)
+- The values formed once per row run on plain instances of the units
+  beside the lanes, so the function engines ``scn_vec_norm_func`` and
+  ``scn_vec_attn_func``, their step sequences and the phase alignment of
+  rows are gone. SOFTMAX shortened from 194 to 77 stages, LAYERNORM from
+  171 to 114, the attention S path from 136 to 73 and the PV path from
+  71 to 33. Every delay line follows the shorter depths, and the GELU
+  input and attention PV lines left their RAMs. (State D.)
+- Every registered copy of a stage enable is reset. (State D.)
 
-Each change kept every result bit-exact. The ``vector`` and
+Each change up to state C kept every result bit-exact. The ``vector`` and
 ``vector_dwconv`` unit tests (``scripts/run_tests.sh vector
-vector_dwconv``) passed after each change. The ``vector`` test also checks
-the exp, reciprocal and rsqrt step sequences at the row rate, each on a
-multiplier and adder of its own, against the reference model for every
-function input it uses, special values included. ``scripts/lint.sh``
-passed on the final tree, which differs from state C only in the place of
+vector_dwconv``) passed after each change. ``scripts/lint.sh``
+passed on the state C tree, which differs from state C only in the place of
 one declaration and a bound checker of the output buffers. The three mutants drawn
 on the vector unit were run again on it (``scripts/mutants_run.sh M017
 M037 M038``), with the outcomes that the verification document lists. The top-level cases were run with ``JOBS=4
 scripts/run_tests.sh <cases>`` on every ``vec_*`` and ``attn_*`` case, ``iso_hp_mxfp8_64_lp_attn``,
 ``preempt_attn_split_s``, ``conv_e5m2_dilated_gelu`` and
 ``conv_int8_stride2_gelu``. All 19 passed on state A (10 minutes of wall
-time with the top build). All 19 passed again on the final tree (7 minutes of wall
+time with the top build). All 19 passed again on that tree (7 minutes of wall
 time with the top build).
 
-The row latency seen at the ports changes with these changes, and the
-interface specification states no vector unit latency, so it is not
-affected. A SOFTMAX row takes 3 cycles more, a LAYERNORM row 26 fewer, and
-a PV or LAST row 3 more. A row of either path that follows a gap waits up
-to seven cycles for its phase, and the first S row after a LAST tile waits
-for the LAST rows to leave.
+State D changes the function results to those of the fixed-point units
+(numerics chapter, section 7.6), and the operation order of every lane
+computation is unchanged, so its outputs match the reference model of
+those units bit for bit. The ``vector`` test checks each of the four
+function lanes (exp, recip, rsqrt and GELU) at one input per cycle against
+the model, special values included, and checks the shortest row latencies
+of the interface specification (section 6.13). Both unit tests passed on
+state D (``JOBS=2 scripts/run_tests.sh vector vector_dwconv``).
+TOPLEVEL_RESULT
+
+The row latencies are given in the interface specification (section
+6.13). A row of SOFTMAX, LAYERNORM or the attention epilogue that follows a
+gap no longer waits for a phase, and an S row may follow the rows of a
+last PV tile at once.
 
 4.3 Host interface and command processor
 ----------------------------------------

@@ -91,33 +91,28 @@ its features and no known data corruption or hang.
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
    * - Vector unit size
-     - ``scripts/flow.sh unit scn_vector`` gave 2,318,744 cells and
-       292,036 flops (state C of the implementation document, section 4.2),
-       against a target of at most 1,000,000 cells and 120,000 flops. The
-       baseline had 2,932,759 cells and 402,983 flops. The row-rate
-       functions now run on two shared engines, but the lane-rate function
-       hardware remains: 12 exp lanes (four each in softmax, attention and
-       the GELU lanes), four GELU reciprocals and the multiply and add lanes
-       of the tile path and DWCONV. In state A an exp lane took 60,897
-       cells and 7,850 flops and a GELU lane 146,005 cells and 18,084
-       flops. The exp lanes of softmax, attention and GELU never serve one
-       row, but the three pipelines can hold rows of different contexts at
-       once, so sharing them would need the pipelines to take turns and
-       would break the bound of eight cycles per row when they alternate.
-   * - Vector enable copies not reset
-     - Each function module of the vector pipelines (``scn_vec_fmul``,
-       ``scn_vec_fadd``, ``scn_vec_exp`` and the others) keeps a registered
-       copy of its stage enable, which takes the enable one cycle early.
-       These copies have no reset, because the datapath modules have no
-       reset port. A copy is loaded in every cycle from an enable that the
-       reset pipeline state defines, so it is known after the first clock
-       edge in reset, but it is control state without a reset. The
-       phase alignment of rows to eight cycles and the rule that the first
-       S row after a LAST tile waits for the LAST rows (architecture
-       document, section 3.3) have had no design review.
+     - ``scripts/flow.sh unit scn_vector`` gave 1,636,139 cells and
+       178,765 flops (state D of the implementation document, section
+       4.2), against a target of at most 1,000,000 cells and 120,000
+       flops. State C had 2,318,744 cells and 292,036 flops. The function
+       pipelines now use the fixed-point units and shrank from 1,481,658
+       to 795,282 cells, but the blocks that run at one row per cycle were
+       not changed. The DWCONV sum path takes 370,765 cells and 41,756
+       flops, its 32 multiply and add lanes 266,912 cells, and the 32
+       column-scale converters 273,600 cells. An exponential unit takes
+       16,704 cells, past the 12,000 planned for it, and there are 13.
+   * - Vector row order without review
+     - Every registered copy of a stage enable in the vector unit is now
+       reset, and the rows of SOFTMAX, LAYERNORM and the attention
+       epilogue no longer wait for a phase of eight cycles. An S row now
+       enters the attention epilogue right after the rows of a last PV
+       tile instead of waiting for them to leave, because its path is the
+       longer one and the row-rate units are no longer shared (architecture
+       document, section 3.3). These changes of the row order have had no
+       design review.
    * - Vector unit hold and margin
      - ``scripts/flow.sh unit scn_vector`` meets 2.5 ns at the slow corner
-       with 43.2 ps of setup slack (state C of the implementation document,
+       with 43.2 ps of setup slack (state D of the implementation document,
        section 4.2). The worst hold slack before clock tree synthesis is
        -51.9 ps, on the path from the input skid buffer into the macro of
        the description line. The worst setup paths still cross one net of
