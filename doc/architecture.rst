@@ -669,8 +669,8 @@ until the rows in flight have left, so rows stay in order.
 The values formed once per row run on row-rate units of their own beside
 the four lanes, each a plain pipelined instance that takes its input in the
 stage where chunk 0 of the row arrives. Rows are at least eight stages
-apart, so a row-rate unit takes at most one input every eight cycles and
-never stalls. SOFTMAX has one ``scn_vec_recip``. LAYERNORM has the mean and
+apart, so a row-rate unit takes at most one input every eight cycles, and
+it advances with the stages around it. SOFTMAX has one ``scn_vec_recip``. LAYERNORM has the mean and
 variance multiplies, the eps add and one ``scn_vec_rsqrt``. The reciprocal
 of the lane count comes from ``RECIP_COUNT_TABLE``, which holds
 ``recip(count)`` of the numerics chapter for every count. The eps of a row
