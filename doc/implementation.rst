@@ -721,7 +721,13 @@ function lanes (exp, recip, rsqrt and GELU) at one input per cycle against
 the model, special values included, and checks the shortest row latencies
 of the interface specification (section 6.13). Both unit tests passed on
 state D (``JOBS=2 scripts/run_tests.sh vector vector_dwconv``).
-TOPLEVEL_RESULT
+The same 19 top-level cases passed on state D with ``JOBS=2
+scripts/run_tests.sh <cases>`` (12 minutes of wall time with the top
+build), the 17 whose names start with ``vec_`` or ``attn_`` or name GELU,
+softmax, layer normalization or DWCONV, ``iso_hp_mxfp8_64_lp_attn`` and
+``preempt_attn_split_s``. ``scripts/lint.sh`` passed on state D. Of the
+three mutants of the vector unit, M017 and M037 were killed and M038
+survived under its waiver (``scripts/mutants_run.sh M017 M037 M038``).
 
 The row latencies are given in the interface specification (section
 6.13). A row of SOFTMAX, LAYERNORM or the attention epilogue that follows a
