@@ -445,33 +445,38 @@ of the channel.
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The error of each function was measured against float64 evaluation of the
-exact function of the same FP32 input by ``dv/model/tests/test_numerics.py
---full``. An ulp is that of the exact result in FP32 (2^-149 in the subnormal
-range). The results are given in the following table. The CI run of the same
-script repeats the sweeps with a step of 9973 instead of 97 and checks the
-same bounds.
+exact function of the same FP32 input by ``python3
+dv/model/tests/test_numerics.py --full``, which ran the reference model of
+the fixed-point units of sections 7.6.3 to 7.6.5. An ulp is that of the
+exact result in FP32 (2^-149 in the subnormal range). The results are given
+in the following table. The CI run of the same script repeats the sweeps
+with a step of 9973 instead of 97 (7 and 5 for the significand sweeps, 997
+for the edges) and checks the same bounds.
 
 ============== ================================================= ======== ============= ==========
 Function       Sweep                                             Points   Maximum error Bound
 ============== ================================================= ======== ============= ==========
-exp            every 97th bit pattern in [-104, 89] of both      23.3 M   1.025 ulp     1.05 ulp
+exp            every 97th bit pattern in [-104, 89] of both      23.3 M   0.523 ulp     1.05 ulp
                signs, and 200,000 random inputs
-recip          every significand in [1, 2)                       8.39 M   1.010 ulp     1.05 ulp
-recip          every 31st subnormal input and every 31st input   0.81 M   0.997 ulp     1.05 ulp
+recip          every significand in [1, 2)                       8.39 M   0.513 ulp     1.05 ulp
+recip          every 31st subnormal input and every 31st input   0.81 M   0.510 ulp     1.05 ulp
                above 2^126 (subnormal results)
-rsqrt          every significand in [1, 4), which covers every   16.8 M   1.002 ulp     1.05 ulp
+rsqrt          every significand in [1, 4), which covers every   16.8 M   0.519 ulp     1.05 ulp
                positive input
-GELU x >= -1   every 97th finite bit pattern of both signs       44.1 M   3.29 ulp      3.5 ulp
-GELU [-3, -1)  as above                                          44.1 M   14.6 ulp      16 ulp
-GELU x < -3    as above                                          44.1 M   3.1e-9        4e-9
+GELU x >= -1   every 97th finite bit pattern of both signs       44.1 M   2.81 ulp      3.5 ulp
+GELU [-3, -1)  as above                                          44.1 M   13.5 ulp      16 ulp
+GELU x < -3    as above                                          44.1 M   3.0e-9        4e-9
                                                                           absolute      absolute
 ============== ================================================= ======== ============= ==========
 
 The significand sweeps are exhaustive, because recip and rsqrt scale the
-result of the significand by an exact power of two. GELU becomes
-ill-conditioned for negative inputs, because exp multiplies the relative
-error of its argument ``z`` by ``|z|``. Its relative error therefore grows in
-the negative tail while the absolute error stays small.
+result of the significand by an exact power of two. The same run checks the
+ranges that sections 7.6.3 to 7.6.5 state for the intermediate values
+(``Y`` of each function, ``e`` of recip and rsqrt and ``Y0`` of rsqrt) over
+its sweeps. GELU becomes ill-conditioned for negative inputs, because exp
+multiplies the relative error of its argument ``z`` by ``|z|``. Its relative
+error therefore grows in the negative tail while the absolute error stays
+small.
 
 
 7.7 Quantizer

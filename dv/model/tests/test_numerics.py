@@ -639,6 +639,25 @@ class FunctionTest(unittest.TestCase):
         overflow = nm.as_f32(nm.exp_f32(bits[~finite]))
         self.assertTrue(np.all(np.isposinf(overflow)))
 
+    def test_exp_ranges(self):
+        # Every table index and every offset within a segment at both ends,
+        # and the swept inputs, keep Y in [2^32 - 5, 2^33)
+        step = sweep_step(9973, 97)
+        bits = np.concatenate([pattern_sweep(0, 0x43000000, step), pattern_sweep(0x80000000, 0xC3000000, step)])
+        y, k = nm.exp_core(bits)
+        self.assertGreaterEqual(int(y.min()), 2**32 - 5)
+        self.assertLess(int(y.max()), 2**33)
+        self.assertGreaterEqual(int(k.min()), -185)
+        self.assertLessEqual(int(k.max()), 184)
+
+    def test_exp_thresholds(self):
+        # Overflow and underflow thresholds of the exactly rounded exponential
+        cases = {0x42B17217: 0x7F7FFF84, 0x42B17218: nm.F32_POS_INF, 0xC2CFF1B4: 0x00000001,
+                 0xC2CFF1B5: 0x00000000, 0x42FFFFFF: nm.F32_POS_INF, 0x43000000: nm.F32_POS_INF,
+                 0xC2FFFFFF: 0, 0xC3000000: 0}
+        for x, expected in cases.items():
+            self.assertEqual(int(nm.exp_f32(np.array([x], dtype=np.uint32))[0]), expected, hex(x))
+
     def test_exp_specials(self):
         cases = [
             (0.0, 1.0), (-0.0, 1.0), (1e-45, 1.0), (-1e-45, 1.0), (float("inf"), float("inf")),
@@ -655,6 +674,12 @@ class FunctionTest(unittest.TestCase):
         errors = error_ulp(nm.recip_f32(significands), reference)
         MEASURED["recip"] = (len(significands), float(errors.max()))
         self.assertLessEqual(errors.max(), RECIP_BOUND)
+        m = (significands.astype(np.int64) & 0x7FFFFF) | (1 << 23)
+        y, _, e = nm.recip_core(m)
+        self.assertGreaterEqual(int(e.min()), -(2**17))
+        self.assertLess(int(e.max()), 2**17)
+        self.assertGreaterEqual(int(y.min()), 2**31)
+        self.assertLess(int(y.max()), 2**32)
         # Subnormal results, subnormal inputs and overflow
         step = sweep_step(997, 31)
         bits = np.concatenate([pattern_sweep(0x7E800000, 0x7F800000, step), pattern_sweep(0x00000001, 0x00800000, step)])
@@ -688,6 +713,15 @@ class FunctionTest(unittest.TestCase):
         errors = error_ulp(nm.rsqrt_f32(bits), reference)
         MEASURED["rsqrt"] = (len(bits), float(errors.max()))
         self.assertLessEqual(errors.max(), RSQRT_BOUND)
+        _, biased, fraction = nm.f32_fields(bits)
+        m, e = nm.normalize_f32(biased, fraction)
+        y, _, y0, error = nm.rsqrt_core(m, e)
+        self.assertGreaterEqual(int(y0.min()), 2**18)
+        self.assertLess(int(y0.max()), 2**19)
+        self.assertGreaterEqual(int(error.min()), -(2**18))
+        self.assertLess(int(error.max()), 2**18)
+        self.assertGreaterEqual(int(y.min()), 2**31)
+        self.assertLess(int(y.max()), 2**32)
         rng = np.random.default_rng(SEED)
         bits = rng.integers(1, 0x7F800000, 200000, dtype=np.uint32)
         reference = 1.0 / np.sqrt(nm.as_f32(bits).astype(np.float64))
