@@ -128,3 +128,13 @@ The following table lists every finding.
      - medium
      - The element decode flags E4M3 S.1111.111 as NaN, and the flag travels with the span into the shared path.
      - Unit test ``block_acc`` (E4M3 NaN in A and in B of every FP8 pairing with an E4M3 side, in every column phase, also against a zero partner). Top-level case ``fmt_special_elements``.
+   * - DR-15
+     - An attention S tile with 32 valid keys needs 32 exponentials of ``x_i − m_new`` and the rescale factor ``exp(m_old − m_new)`` after the new maximum is known. Four exponential units over the eight cycles of a row give 32 slots, so every row slips one cycle, 9 cycles per row and 288 per block, past the bound of eight per row.
+     - high
+     - Values formed once per row (the rescale factor, the reciprocal of a row sum, the reciprocal square root of a variance) run on a row-rate unit of their own beside the four lanes.
+     - Top-level case ``attn_epilogue_rate_dr15`` (LK=128, so all eight S tiles have 32 valid keys), which measures the cycles per row of every S, PV and LAST block at the epilogue input and fails above eight.
+   * - DR-17
+     - Three compute jobs of one context: A writes X behind a GELU epilogue, B is one short unrelated tile, C reads X. Checked against B's outputs only, C could start about 8 cycles after A's last tile entered and read X about 400 cycles before A's last rows land.
+     - high
+     - A job's inputs are checked against every earlier compute job of its context that has not completed, as the interface specification states.
+     - Top-level case ``gemm_gelu_chain_dr17`` (A, B and C with no fence or event between them, C's output compared with the model).

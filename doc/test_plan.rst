@@ -50,6 +50,13 @@ Component            Behavior
                      descriptor read waits for a landing fetch beat (``F``).
 ``tb_reset_probe``   Bound to the fault unit's ``fault_all_clear``, records the
                      cycle in which a context reset ends.
+``tb_epi_probe``     Bound to the top's ``arr_vec_row_*``, ``vec_quant_row_*``,
+                     ``cmd_stg_tile_*``, ``wb_spad_req_*`` and
+                     ``arr_stg_chain_ready`` nets. It measures the cycles per
+                     row of every array block at the epilogue input, the
+                     cycles in which the quantizer holds an epilogue row and
+                     the longest hold of the shadow chain, and it checks the
+                     attention order rules in every case (section 2.8).
 ==================== ===============================================================
 
 The model lists the array tiles of every GEMM, CONV and ATTN descriptor that
@@ -249,6 +256,23 @@ Command                                         Action
 ``SHARE_FROM mark offset window n tol ctx``     Shares of array cycles in n windows from the mark
 ``weight ...``                                  plus the offset, every context backlogged
                                                 throughout, ``METRIC share_from``
+``EPI_RATE class bound blocks``                 Worst cycles per row of the blocks of one class
+                                                (``gemm``, ``gelu``, ``attn_s``, ``attn_pv``,
+                                                ``attn_last``) at the epilogue input, ``METRIC
+                                                epilogue_cycles_per_row_<class>``, fails above
+                                                the bound or with fewer blocks
+``EPI_REPORT``                                  Prints the measurements of ``EPI_RATE`` for every
+                                                class and of ``CHAIN_WAIT``, checks nothing
+``CHAIN_WAIT cycles``                           Longest run of ``arr_stg_chain_ready`` low,
+                                                ``METRIC chain_wait``, fails above the cycles
+``QUANT_STALL ctx min``                         Cycles in which the quantizer held a row of the
+                                                context at ``vec_quant_row``, ``METRIC
+                                                quant_stall``, fails below min
+``VEC_BUSY ctx``                                Fails unless rows of the context that entered the
+                                                epilogue have not yet left it
+``ATTN_ORDER pv blocks``                        Fails when fewer PV tiles were checked against
+                                                their P write-back, or fewer attention blocks
+                                                against the tile order, than given
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -808,6 +832,54 @@ the comparison, because the interface specification names no unit for it.
 The partition fault of a save is compared with the address masked to the
 4 KiB of the save area and with OVERFLOW masked, because the order of the
 saved rows and whether the later rows are also reported are free.
+
+2.8 Epilogue rate, write-back and attention order
+-------------------------------------------------
+
+``tb_epi_probe`` watches the nets between the units at the top level and
+checks two attention rules of interface specification section 6.6 in every
+case that runs ATTN. A PV or LAST tile accepted on ``cmd_stg_tile`` fails
+the case unless every word of its key tile's P rows, P scales and row values
+(the scratch layout of section 6.6, rows below ``m_valid``) was written on a
+write-back lane after the commit of that key tile's S tile. The attention
+blocks of one job must also leave ``vec_quant_row`` in the order in which
+they entered ``arr_vec_row``, which is the tile order, so the S block of a
+query block never overtakes the LAST blocks of the query block before it.
+The probe also measures the epilogue of each array block. Its cycles per
+row are the cycles from the handshake of its first row at ``arr_vec_row``
+to that of its last row, less the cycles in which the array offered no row,
+over the rows less one. The architecture bounds this at eight cycles per
+row, 256 per block, and the drain buffer that follows the shadow chain keeps
+a slow epilogue from delaying the next exchange by more than one tile. The
+case below takes that as the longest run of ``arr_stg_chain_ready`` low, at
+most one tile of 256 array cycles plus the 32 cycles of the chain shift.
+
+The cases of the following table show these rules, the epilogue under
+backpressure from the write-back, and a context reset with rows in the
+vector unit. In the backpressure cases a high-priority context copies
+twelve blocks of 16 KiB through its own granules while context 0 runs, so
+its DMA words win the banks that the write-back needs (interface
+specification, section 8.8), and ``QUANT_STALL`` fails the case when the
+quantizer held context 0's rows for fewer than 32 cycles.
+
+================================ ====================================================== ===========================
+Case                             Shows                                                  Checks
+================================ ====================================================== ===========================
+``attn_epilogue_rate_dr15``      ATTN with LQ=64, LK=128 and D=64, so all eight S tiles ``EPI_RATE`` of S, PV and
+                                 have 32 valid keys (DR-15), two query blocks           LAST at 8, ``CHAIN_WAIT``
+                                                                                        288, ``ATTN_ORDER``
+``gemm_gelu_chain_dr17``         A writes X behind GELU, B is one INT8 tile and C reads memory, so C read X after
+                                 X, with no fence between them (DR-17)                  A's last rows landed
+``vec_softmax_wb_stall``         256 FP32 rows of SOFTMAX beside the high-priority      ``QUANT_STALL`` 0 32
+                                 copies
+``vec_layernorm_wb_stall``       256 FP32 rows of LAYERNORM, the same                   ``QUANT_STALL`` 0 32
+``vec_gelu_wb_stall``            256 FP32 rows of ELEMENTWISE with GELU, the same       ``QUANT_STALL`` 0 32
+``attn_wb_stall``                The ATTN of ``attn_epilogue_rate_dr15``, the same      ``QUANT_STALL`` 0 32,
+                                                                                        ``ATTN_ORDER``
+``reset_ctx_vec_rows``           Manager reset of context 0 while rows of its GELU GEMM ``VEC_BUSY`` at the reset,
+                                 are in the vector unit, beside context 1's GELU GEMM,  ``RESET_DONE``, memory of
+                                 then a new GELU GEMM in the same partition (DR-6)      both contexts
+================================ ====================================================== ===========================
 
 3. Model checks
 ===============

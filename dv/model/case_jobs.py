@@ -2,7 +2,7 @@
 # case_jobs.py
 # Format, CONV, ATTN and VECTOR jobs of the case generator
 # ============================================================================
-"""Job kinds mm, conv, attn and vector for gen_cases.py. Every scratchpad
+"""Job kinds mm, conv, attn, vector and chain for gen_cases.py. Every scratchpad
 tensor is laid out in memory exactly as in the scratchpad and moved by one
 DMA_LOAD, and every output region is stored whole, gaps included."""
 
@@ -11,7 +11,7 @@ import numpy as np
 from scn_model import descriptors as desc
 from scn_model import numerics as nm
 
-KINDS = ("mm", "conv", "attn", "vector")
+KINDS = ("mm", "conv", "attn", "vector", "chain")
 
 SUBOP_NAMES = {"elementwise": desc.SUBOP_ELEMENTWISE, "softmax": desc.SUBOP_SOFTMAX,
                "layernorm": desc.SUBOP_LAYERNORM, "dwconv": desc.SUBOP_DWCONV}
@@ -233,6 +233,68 @@ def mm_job(build, job):
         g["out_scale_addr"] = loader.reserve(out_blocks * scale_pitch)
         outputs.append((g["out_scale_addr"], out_blocks * scale_pitch))
     run_job(build, loader, desc.gemm(g), outputs, job.get("irq", True))
+
+
+def chain_job(build, job):
+    """Three GEMMs without fences between them: A writes X as MXFP8 E4M3
+    behind a GELU epilogue, B is one short unrelated tile, and C reads X as
+    its A operand. Only the overlap rule of the dispatch keeps C behind A."""
+    rng = build.rng
+    loader = Loader(build)
+    e4m3 = nm.FMT_E4M3
+    mode = nm.SCALE_E8M0_32
+    m, n, k = job.get("m", 64), job.get("n", 32), job.get("k", 64)
+    rows_padded = desc.ceil32(m)
+    scale_pitch = rows_padded // 16
+
+    # A: X = GELU(A_in x W), MXFP8 E4M3 out
+    a_codes, w_codes, a_scales, w_scales = mm_operands(
+        build, {"m": m, "n": n, "k": k, "data": "gaussian"}, e4m3, e4m3, mode)
+    a_pitch = desc.ceil16(k) // 16
+    first = {"a_fmt": e4m3, "b_fmt": e4m3, "scale_mode": mode, "out_fmt": nm.OUT_MXFP8_E4M3,
+             "m": m, "n": n, "k": k, "gelu": 1, "a_pitch": a_pitch, "b_pitch": a_pitch,
+             "a_scale_pitch": scale_pitch, "b_scale_pitch": 2}
+    first["a_addr"] = loader.place(element_image(a_codes, e4m3, a_pitch * 16))
+    first["b_addr"] = loader.place(element_image(w_codes, e4m3, a_pitch * 16))
+    first["a_scale_addr"] = loader.place(scale_image(a_scales, scale_pitch * 16))
+    first["b_scale_addr"] = loader.place(scale_image(w_scales, 32))
+    first["out_pitch"] = desc.ceil16(n) // 16
+    first["out_addr"] = loader.reserve(rows_padded * first["out_pitch"] * 16)
+    first["out_scale_addr"] = loader.reserve(desc.ceil_div(n, 32) * scale_pitch * 16)
+
+    # B: one INT8 tile of 32 cycles on its own operands
+    short_a = random_codes(rng, (32, 32), nm.FMT_INT8)
+    short_b = random_codes(rng, (32, 32), nm.FMT_INT8)
+    second = {"a_fmt": nm.FMT_INT8, "b_fmt": nm.FMT_INT8, "scale_mode": nm.SCALE_NONE,
+              "out_fmt": nm.OUT_FP32, "m": 32, "n": 32, "k": 32, "a_pitch": 2, "b_pitch": 2,
+              "out_pitch": 8}
+    second["a_addr"] = loader.place(element_image(short_a, nm.FMT_INT8, 32))
+    second["b_addr"] = loader.place(element_image(short_b, nm.FMT_INT8, 32))
+    second["out_addr"] = loader.reserve(32 * 128)
+
+    # C: X x V, with X and its scales read where A writes them
+    v_codes, v_scales = gaussian_mx(rng, 32, n, e4m3, mode)
+    third = {"a_fmt": e4m3, "b_fmt": e4m3, "scale_mode": mode, "out_fmt": nm.OUT_FP32,
+             "m": m, "n": 32, "k": n, "a_pitch": first["out_pitch"], "b_pitch": desc.ceil16(n) // 16,
+             "a_addr": first["out_addr"], "a_scale_addr": first["out_scale_addr"],
+             "a_scale_pitch": scale_pitch, "b_scale_pitch": 2, "out_pitch": 8}
+    third["b_addr"] = loader.place(element_image(v_codes, e4m3, third["b_pitch"] * 16))
+    third["b_scale_addr"] = loader.place(scale_image(v_scales, 32))
+    third["out_addr"] = loader.reserve(rows_padded * 128)
+
+    # A waits for the loads, B and C follow it with no fence or event
+    build.emit(desc.gemm(first, fence=True))
+    build.emit(desc.gemm(second))
+    build.emit(desc.gemm(third))
+    outputs = [(first["out_addr"], m * first["out_pitch"] * 16),
+               (first["out_scale_addr"], desc.ceil_div(n, 32) * scale_pitch * 16),
+               (second["out_addr"], 32 * 128), (third["out_addr"], m * 128)]
+    for index, (spad, size) in enumerate(outputs):
+        mem = build.out.take(size)
+        build.outputs.append((mem, size))
+        last = index == len(outputs) - 1
+        build.emit(desc.dma(desc.OP_DMA_STORE, mem, spad, size, 1, 1, size, 0, size, 0, fence=True,
+                            irq=last and job.get("irq", True)))
 
 
 def col_scales(rng, job, count):
@@ -554,4 +616,5 @@ def vector_job(build, job):
 
 
 def add_job(build, job):
-    {"mm": mm_job, "conv": conv_job, "attn": attn_job, "vector": vector_job}[job["kind"]](build, job)
+    {"mm": mm_job, "conv": conv_job, "attn": attn_job, "vector": vector_job,
+     "chain": chain_job}[job["kind"]](build, job)

@@ -504,6 +504,9 @@ def expand(name, spec):
     for ctx in builds:
         if npu.contexts[ctx].state != reg.STATE_FAULTED:
             script.add("TILES_DONE", ctx)
+    # Measurements of the testbench's unit-port probes, checked at the end
+    for line in spec.get("checks", []):
+        script.add(*str(line).split())
     script.add("END")
     scenario.check_save_areas(name, builds)
     script.tiles = scenario.tile_lines(builds, npu.scale_notes)

@@ -16,7 +16,9 @@ dv/tb/tb_top.vlt
 -f rtl/quantizer/quantizer_chk.f
 dv/tb/tb_top_pkg.sv
 dv/tb/tb_tile_pkg.sv
+dv/tb/tb_epi_pkg.sv
 dv/tb/tb_probes.sv
+dv/tb/tb_epi_probe.sv
 dv/tb/tb_host.sv
 dv/tb/tb_mem.sv
 dv/tb/tb_axi_chk.sv

@@ -1606,6 +1606,84 @@ module tb_top;
           check_share_from(longint'(marks[fields[1]]) + fields[2].atoi(), fields[3].atoi(),
                            fields[4].atoi(), real'(fields[5].atoi()), ctx_list, weight_list);
         end
+        "EPI_RATE": begin
+          int cls;
+          count = $sscanf(text, "%s %s %d %d", word, response, first, second);
+          cls = tb_epi_pkg::class_of_name(response);
+          if (count != 4 || cls < 0) fail("bad EPI_RATE line");
+          $display("METRIC epilogue_cycles_per_row_%s %0.3f", response,
+                   tb_epi_pkg::worst_rate[cls]);
+          $display("EPI_RATE %s: %0d blocks, worst %0.3f cycles per row, %0.0f cycles from %0d",
+                   response, tb_epi_pkg::blocks[cls], tb_epi_pkg::worst_rate[cls],
+                   tb_epi_pkg::worst_span[cls], tb_epi_pkg::worst_at[cls]);
+          if (tb_epi_pkg::blocks[cls] < second) begin
+            fail($sformatf("line %0d: %0d %s blocks measured, the case needs %0d", line_number,
+                           tb_epi_pkg::blocks[cls], response, second));
+          end
+          if (tb_epi_pkg::worst_rate[cls] > real'(first)) begin
+            fail($sformatf("%s epilogue took %0.3f cycles per row, past the bound of %0d",
+                           response, tb_epi_pkg::worst_rate[cls], first));
+          end
+        end
+        "EPI_REPORT": begin
+          for (int cls = 0; cls < tb_epi_pkg::NumClasses; cls++) begin
+            $display("EPI_REPORT %s: %0d blocks, worst %0.3f cycles per row, %0.0f cycles from %0d",
+                     tb_epi_pkg::class_name(cls), tb_epi_pkg::blocks[cls],
+                     tb_epi_pkg::worst_rate[cls], tb_epi_pkg::worst_span[cls],
+                     tb_epi_pkg::worst_at[cls]);
+          end
+          $display("EPI_REPORT chain held %0d cycles at most, ending at %0d",
+                   tb_epi_pkg::chain_wait_worst, tb_epi_pkg::chain_wait_at);
+        end
+        "CHAIN_WAIT": begin
+          count = $sscanf(text, "%s %d", word, first);
+          if (count != 2) fail("bad CHAIN_WAIT line");
+          $display("METRIC chain_wait %0d", tb_epi_pkg::chain_wait_worst);
+          $display("CHAIN_WAIT longest run of arr_stg_chain_ready low %0d cycles, ending at %0d",
+                   tb_epi_pkg::chain_wait_worst, tb_epi_pkg::chain_wait_at);
+          if (tb_epi_pkg::chain_wait_worst > first) begin
+            fail($sformatf("shadow chain held for %0d cycles, past the bound of %0d",
+                           tb_epi_pkg::chain_wait_worst, first));
+          end
+        end
+        "QUANT_STALL": begin
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          if (count != 3) fail("bad QUANT_STALL line");
+          $display("METRIC quant_stall %0d", tb_epi_pkg::quant_stall[first]);
+          $display("QUANT_STALL context %0d rows held %0d cycles at vec_quant_row", first,
+                   tb_epi_pkg::quant_stall[first]);
+          $display("QUANT_STALL context %0d write-back waited %0d cycles for a bank", first,
+                   tb_epi_pkg::wb_wait[first]);
+          for (int cls = 0; cls < tb_epi_pkg::NumClasses; cls++) begin
+            $display("QUANT_STALL class %s %0d cycles", tb_epi_pkg::class_name(cls),
+                     tb_epi_pkg::quant_stall_cls[cls]);
+          end
+          if (tb_epi_pkg::quant_stall[first] < second) begin
+            fail($sformatf("context %0d rows were held %0d cycles at the quantizer, the case needs %0d",
+                           first, tb_epi_pkg::quant_stall[first], second));
+          end
+        end
+        "VEC_BUSY": begin
+          count = $sscanf(text, "%s %d", word, first);
+          if (count != 2) fail("bad VEC_BUSY line");
+          $display("VEC_BUSY context %0d: %0d rows in, %0d rows out at cycle %0d", first,
+                   tb_epi_pkg::rows_in[first], tb_epi_pkg::rows_out[first], cycle);
+          if (tb_epi_pkg::rows_in[first] <= tb_epi_pkg::rows_out[first]) begin
+            fail($sformatf("line %0d: no row of context %0d in the vector unit", line_number,
+                           first));
+          end
+        end
+        "ATTN_ORDER": begin
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          if (count != 3) fail("bad ATTN_ORDER line");
+          $display("ATTN_ORDER %0d PV tiles checked against their P write-back, %0d blocks in order",
+                   tb_epi_pkg::pv_checked, tb_epi_pkg::attn_blocks_ordered);
+          if (tb_epi_pkg::pv_checked < first || tb_epi_pkg::attn_blocks_ordered < second) begin
+            fail($sformatf("line %0d: %0d PV tiles and %0d blocks checked, the case needs %0d and %0d",
+                           line_number, tb_epi_pkg::pv_checked, tb_epi_pkg::attn_blocks_ordered,
+                           first, second));
+          end
+        end
         "END":   ended = 1'b1;
         default: fail($sformatf("line %0d: unknown command %s", line_number, command));
       endcase

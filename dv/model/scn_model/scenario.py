@@ -714,6 +714,16 @@ class Scenario:
             mark, offset, window, windows, tolerance, pairs = args
             s.add("SHARE_FROM", mark, offset, window, windows, tolerance,
                   *[v for pair in pairs for v in pair])
+        elif op == "epi_rate":
+            s.add("EPI_RATE", args[0], args[1], args[2])
+        elif op == "chain_wait":
+            s.add("CHAIN_WAIT", args[0])
+        elif op == "quant_stall":
+            s.add("QUANT_STALL", args[0], args[1])
+        elif op == "vec_busy":
+            s.add("VEC_BUSY", args[0])
+        elif op == "attn_order":
+            s.add("ATTN_ORDER", args[0], args[1])
         elif op == "raw":
             s.add(*str(args[0]).split())
         else:
