@@ -856,26 +856,29 @@ most one tile of 256 array cycles plus the 32 cycles of the chain shift.
 
 The cases of the following table show these rules, the epilogue under
 backpressure from the write-back, and a context reset with rows in the
-vector unit. In the backpressure cases a high-priority context copies
-twelve blocks of 16 KiB through its own granules while context 0 runs, so
-its DMA words win the banks that the write-back needs (interface
-specification, section 8.8), and ``QUANT_STALL`` fails the case when the
-quantizer held context 0's rows for fewer than 32 cycles.
+vector unit. In the backpressure cases two low-priority contexts alternate
+32x32x2048 MXFP4 GEMMs at ``QUANTUM`` 8, so every switch drains a saved
+block of 32 rows at one row per cycle through the quantizer and the
+write-back, and a high-priority context copies twelve blocks of 16 KiB
+through its own granules, so its DMA words win the banks that the
+write-back needs (interface specification, section 8.8). ``QUANT_STALL``
+fails such a case when the quantizer held context 0's rows at
+``vec_quant_row`` for fewer cycles than the table gives, so a case that no
+longer reaches backpressure does not pass silently.
 
 ================================ ====================================================== ===========================
 Case                             Shows                                                  Checks
 ================================ ====================================================== ===========================
 ``attn_epilogue_rate_dr15``      ATTN with LQ=64, LK=128 and D=64, so all eight S tiles ``EPI_RATE`` of S, PV and
                                  have 32 valid keys (DR-15), two query blocks           LAST at 8, ``CHAIN_WAIT``
-                                                                                        288, ``ATTN_ORDER``
+                                                                                        288, ``ATTN_ORDER`` 16 24
 ``gemm_gelu_chain_dr17``         A writes X behind GELU, B is one INT8 tile and C reads memory, so C read X after
                                  X, with no fence between them (DR-17)                  A's last rows landed
-``vec_softmax_wb_stall``         256 FP32 rows of SOFTMAX beside the high-priority      ``QUANT_STALL`` 0 32
-                                 copies
+``vec_softmax_wb_stall``         256 FP32 rows of SOFTMAX beside the saves and copies   ``QUANT_STALL`` 0 32
 ``vec_layernorm_wb_stall``       256 FP32 rows of LAYERNORM, the same                   ``QUANT_STALL`` 0 32
 ``vec_gelu_wb_stall``            256 FP32 rows of ELEMENTWISE with GELU, the same       ``QUANT_STALL`` 0 32
-``attn_wb_stall``                The ATTN of ``attn_epilogue_rate_dr15``, the same      ``QUANT_STALL`` 0 32,
-                                                                                        ``ATTN_ORDER``
+``attn_wb_stall``                The ATTN of ``attn_epilogue_rate_dr15``, the same,     ``QUANT_STALL`` 0 8,
+                                 with the array shared three ways                       ``ATTN_ORDER`` 16 24
 ``reset_ctx_vec_rows``           Manager reset of context 0 while rows of its GELU GEMM ``VEC_BUSY`` at the reset,
                                  are in the vector unit, beside context 1's GELU GEMM,  ``RESET_DONE``, memory of
                                  then a new GELU GEMM in the same partition (DR-6)      both contexts
