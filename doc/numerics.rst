@@ -473,7 +473,9 @@ The significand sweeps are exhaustive, because recip and rsqrt scale the
 result of the significand by an exact power of two. The same run checks the
 ranges that sections 7.6.3 to 7.6.5 state for the intermediate values
 (``Y`` of each function, ``e`` of recip and rsqrt and ``Y0`` of rsqrt) over
-its sweeps. GELU becomes ill-conditioned for negative inputs, because exp
+its sweeps, and it compares the model's array code bit for bit with a
+step-by-step transcription of those sections on Python integers, on 45,015
+inputs (6,765 in CI). GELU becomes ill-conditioned for negative inputs, because exp
 multiplies the relative error of its argument ``z`` by ``|z|``. Its relative
 error therefore grows in the negative tail while the absolute error stays
 small.

@@ -620,6 +620,103 @@ class TableTest(unittest.TestCase):
                              (magnitude, exponent))
 
 
+# ----------------------------------------------------------------------------
+# Fixed-point units, step by step on Python integers
+# ----------------------------------------------------------------------------
+def scalar_normalize(biased, fraction):
+    if biased > 0:
+        return fraction + (1 << 23), biased - 127
+    length = fraction.bit_length()
+    return fraction << (24 - length), length - 150
+
+
+def scalar_exp(x):
+    sign, biased, fraction = x >> 31, (x >> 23) & 0xFF, x & 0x7FFFFF
+    if biased == 0xFF and fraction:
+        return nm.F32_CANONICAL_NAN
+    if biased >= 134:
+        return 0 if sign else nm.F32_POS_INF
+    m = fraction + (1 << 23) if biased else fraction
+    a = (m * nt.INTEGER_CONSTANTS["EXP_LOG2E"]) >> (157 - max(biased, 1))
+    t = -a - 1 if sign else a
+    k = t >> 32
+    u = t - k * 2**32
+    j = u >> 26
+    g = u - j * 2**26 - 2**25
+    linear = (nt.EXP_U_TABLE[j] * g) >> 28
+    h = g if g >= 0 else -g - 1
+    q = ((h >> 9) * (h >> 9)) >> 16
+    c = nt.INTEGER_CONSTANTS["EXP_SQUARE_COEF"] + ((nt.INTEGER_CONSTANTS["EXP_CUBE_COEF"] * (g >> 12)) >> 18)
+    w = (q * c) >> 16
+    y = nt.EXP_T_TABLE[j] + linear + (((nt.EXP_T_TABLE[j] >> 17) * w) >> 15)
+    return reference_round(Fraction(y) * Fraction(2) ** (k - 32))
+
+
+def scalar_recip(x):
+    sign, biased, fraction = x >> 31, (x >> 23) & 0xFF, x & 0x7FFFFF
+    if biased == 0xFF:
+        return nm.F32_CANONICAL_NAN if fraction else sign << 31
+    if biased == 0 and fraction == 0:
+        return nm.F32_POS_INF | sign << 31
+    m, e = scalar_normalize(biased, fraction)
+    index = (m >> 16) - 128
+    offset = m % 2**16 - 2**15
+    y0 = nt.RECIP_A_TABLE[index] - ((nt.RECIP_B_TABLE[index] * offset) >> 16)
+    error = (2**43 - 1 - m * y0) >> 11
+    y = y0 * 2**12 + (((y0 >> 4) * error) >> 16)
+    return reference_round(Fraction(y) * Fraction(2) ** (-32 - e)) | sign << 31
+
+
+def scalar_rsqrt(x):
+    sign, biased, fraction = x >> 31, (x >> 23) & 0xFF, x & 0x7FFFFF
+    if biased == 0xFF and fraction:
+        return nm.F32_CANONICAL_NAN
+    if biased == 0 and fraction == 0:
+        return nm.F32_POS_INF | sign << 31
+    if sign:
+        return nm.F32_CANONICAL_NAN
+    if biased == 0xFF:
+        return 0
+    m, e = scalar_normalize(biased, fraction)
+    parity = e % 2
+    index = 64 * parity + (m >> 17) - 64
+    offset = m % 2**17 - 2**16
+    y0 = nt.RSQRT_A_TABLE[index] - ((nt.RSQRT_B_TABLE[index] * offset) >> 18)
+    error = (2**55 - 1 - m * ((y0 * y0) >> 6) * 2**parity) >> 23
+    y = y0 * 2**13 + (((y0 >> 3) * error) >> 17)
+    return reference_round(Fraction(y) * Fraction(2) ** (-32 - (e - parity) // 2))
+
+
+class FixedPointTest(unittest.TestCase):
+    """The array code of the model against a step-by-step transcription of
+    the integer algorithms, rounded by the independent reference_round."""
+
+    def inputs(self):
+        rng = random.Random(SEED + 8)
+        count = 20000 if FULL_SWEEP else 3000
+        values = [rng.getrandbits(32) for _ in range(count)]
+        values += [rng.randint(0, 1) << 31 | rng.randint(88, 140) << 23 | rng.getrandbits(23) for _ in range(count)]
+        values += [rng.randint(0, 1) << 31 | rng.getrandbits(rng.randint(1, 23)) for _ in range(count // 4)]
+        values += [0, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x00800000, 0x7F7FFFFF, 0x42B17217,
+                   0x42B17218, 0xC2CFF1B4, 0xC2CFF1B5, 0x3F800000, 0x3FFFFFFF, 0x407FFFFF, 0x00000001]
+        return values
+
+    def check(self, model, transcription):
+        values = self.inputs()
+        results = model(np.array(values, dtype=np.uint32))
+        mismatches = [(hex(x), hex(int(y))) for x, y in zip(values, results) if int(y) != transcription(x)]
+        self.assertEqual(mismatches[:5], [])
+
+    def test_exp(self):
+        self.check(nm.exp_f32, scalar_exp)
+
+    def test_recip(self):
+        self.check(nm.recip_f32, scalar_recip)
+
+    def test_rsqrt(self):
+        self.check(nm.rsqrt_f32, scalar_rsqrt)
+
+
 def sweep_step(coarse, fine):
     return fine if FULL_SWEEP else coarse
 
