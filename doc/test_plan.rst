@@ -848,8 +848,8 @@ query block never overtakes the LAST blocks of the query block before it.
 The probe also measures the epilogue of each array block. Its cycles per
 row are the cycles from the handshake of its first row at ``arr_vec_row``
 to that of its last row, less the cycles in which the array offered no row,
-over the rows less one. The architecture bounds this at eight cycles per
-row, 256 per block, and the drain buffer that follows the shadow chain keeps
+divided by the rows of the block. The architecture bounds this at eight
+cycles per row, 256 per block, and the drain buffer that follows the shadow chain keeps
 a slow epilogue from delaying the next exchange by more than one tile. The
 case below takes that as the longest run of ``arr_stg_chain_ready`` low, at
 most one tile of 256 array cycles plus the 32 cycles of the chain shift.
