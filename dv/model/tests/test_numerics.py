@@ -563,10 +563,39 @@ class TableTest(unittest.TestCase):
         reference = np.array(exact_values, dtype=np.float64)
         self.assertTrue(np.all(np.abs(values - reference) <= 0.5 * ulp_of(reference) * (1 + 1e-6)))
 
-    def test_tables(self):
-        self.check_table(nt.EXP_TABLE, [2.0 ** (i / 32) for i in range(32)])
-        self.check_table(nt.RECIP_TABLE, [1 / (1 + i / 64) for i in range(64)])
-        self.check_table(nt.RSQRT_TABLE, [1 / math.sqrt((1 + (i % 64) / 64) * 2 ** (i // 64)) for i in range(128)])
+    def check_integers(self, name, table, exact_values, width):
+        """Each entry within half a unit of a float64 evaluation, and the
+        width that of the largest entry."""
+        table = [int(value) for value in table]
+        reference = np.array(exact_values, dtype=np.float64)
+        distance = np.abs(np.array(table, dtype=np.float64) - reference)
+        self.assertTrue(np.all(distance <= 0.5 + 1e-6 * np.maximum(reference, 1) * 2.0**-30), name)
+        self.assertEqual(max(value.bit_length() for value in table), width, name)
+
+    def test_integer_tables(self):
+        ln2 = math.log(2)
+        exp_centres = [2 ** ((2 * i + 1) / 128) for i in range(64)]
+        self.check_integers("EXP_T_TABLE", nt.EXP_T_TABLE, [2.0**32 * c for c in exp_centres], 33)
+        self.check_integers("EXP_U_TABLE", nt.EXP_U_TABLE, [2.0**28 * ln2 * c for c in exp_centres], 29)
+        recip_centres = [1 + (2 * i + 1) / 256 for i in range(128)]
+        self.check_integers("RECIP_A_TABLE", nt.RECIP_A_TABLE, [2.0**20 / c for c in recip_centres], 20)
+        self.check_integers("RECIP_B_TABLE", nt.RECIP_B_TABLE, [2.0**13 / c**2 for c in recip_centres], 13)
+        rsqrt_centres = [2 ** (i // 64) * (1 + (2 * (i % 64) + 1) / 128) for i in range(128)]
+        self.check_integers("RSQRT_A_TABLE", nt.RSQRT_A_TABLE, [2.0**19 / math.sqrt(c) for c in rsqrt_centres], 19)
+        self.check_integers("RSQRT_B_TABLE", nt.RSQRT_B_TABLE,
+                            [2.0**14 * 2.0 ** (i // 64 - 1) / c**1.5 for i, c in enumerate(rsqrt_centres)], 13)
+
+    def test_integer_constants(self):
+        ln2 = math.log(2)
+        constants = nt.INTEGER_CONSTANTS
+        self.assertEqual(constants["EXP_LOG2E"], 0xB8AA3B295C)
+        self.assertEqual(constants["EXP_SQUARE_COEF"], 0xF5FE)
+        self.assertEqual(constants["EXP_CUBE_COEF"], 0xE36)
+        self.assertLessEqual(abs(constants["EXP_LOG2E"] - 2.0**39 / ln2), 0.5)
+        self.assertLessEqual(abs(constants["EXP_SQUARE_COEF"] - 2.0**18 * ln2**2 / 2), 0.5)
+        self.assertLessEqual(abs(constants["EXP_CUBE_COEF"] - 2.0**16 * ln2**3 / 6), 0.5)
+
+    def test_e4m3_recip_table(self):
         e4m3 = [1 / nm.decode_element_float(code, nm.FMT_E4M3) for code in range(1, 127)]
         self.check_table(nt.E4M3_RECIP_TABLE[1:], e4m3)
         self.assertEqual(nt.E4M3_RECIP_TABLE[0], 0)
@@ -574,14 +603,118 @@ class TableTest(unittest.TestCase):
 
     def test_constants(self):
         constants = {name: float(nm.f32_constant(name)) for name in nt.CONSTANTS}
-        self.assertEqual(constants["EXP_INV_STEP"], float(np.float32(32 / math.log(2))))
         self.assertEqual(constants["GELU_B"], float(np.float32(-2 * math.sqrt(2 / math.pi))))
         self.assertEqual(constants["GELU_A"], float(np.float32(0.044715)))
-        self.assertEqual(constants["EXP_C3"], float(np.float32(1 / 6)))
-        high = Fraction(constants["EXP_STEP_HI"])
-        self.assertLessEqual(high.numerator.bit_length(), 11)
-        combined = constants["EXP_STEP_HI"] + constants["EXP_STEP_LO"]
-        self.assertLessEqual(abs(combined - math.log(2) / 32), constants["EXP_STEP_LO"] * 2.0**-24)
+        self.assertEqual(constants["ONE"], 1.0)
+        self.assertEqual(constants["QUANT_INV_SIX"], float(np.float32(1 / 6)))
+        self.assertEqual(nt.CONSTANTS["GELU_A"], 0x3D372713)
+        self.assertEqual(nt.CONSTANTS["GELU_B"], 0xBFCC422A)
+
+    def test_rounding_of_integers(self):
+        rng = random.Random(SEED + 7)
+        magnitudes = [rng.getrandbits(rng.randint(1, 61)) | 1 for _ in range(4000)]
+        exponents = [rng.randint(-220, 120) for _ in magnitudes]
+        results = nm.round_integer_f32(np.array(magnitudes, dtype=np.int64), np.array(exponents))
+        for magnitude, exponent, bits in zip(magnitudes, exponents, results):
+            self.assertEqual(int(bits), reference_round(Fraction(magnitude) * Fraction(2) ** exponent),
+                             (magnitude, exponent))
+
+
+# ----------------------------------------------------------------------------
+# Fixed-point units, step by step on Python integers
+# ----------------------------------------------------------------------------
+def scalar_normalize(biased, fraction):
+    if biased > 0:
+        return fraction + (1 << 23), biased - 127
+    length = fraction.bit_length()
+    return fraction << (24 - length), length - 150
+
+
+def scalar_exp(x):
+    sign, biased, fraction = x >> 31, (x >> 23) & 0xFF, x & 0x7FFFFF
+    if biased == 0xFF and fraction:
+        return nm.F32_CANONICAL_NAN
+    if biased >= 134:
+        return 0 if sign else nm.F32_POS_INF
+    m = fraction + (1 << 23) if biased else fraction
+    a = (m * nt.INTEGER_CONSTANTS["EXP_LOG2E"]) >> (157 - max(biased, 1))
+    t = -a - 1 if sign else a
+    k = t >> 32
+    u = t - k * 2**32
+    j = u >> 26
+    g = u - j * 2**26 - 2**25
+    linear = (nt.EXP_U_TABLE[j] * g) >> 28
+    h = g if g >= 0 else -g - 1
+    q = ((h >> 9) * (h >> 9)) >> 16
+    c = nt.INTEGER_CONSTANTS["EXP_SQUARE_COEF"] + ((nt.INTEGER_CONSTANTS["EXP_CUBE_COEF"] * (g >> 12)) >> 18)
+    w = (q * c) >> 16
+    y = nt.EXP_T_TABLE[j] + linear + (((nt.EXP_T_TABLE[j] >> 17) * w) >> 15)
+    return reference_round(Fraction(y) * Fraction(2) ** (k - 32))
+
+
+def scalar_recip(x):
+    sign, biased, fraction = x >> 31, (x >> 23) & 0xFF, x & 0x7FFFFF
+    if biased == 0xFF:
+        return nm.F32_CANONICAL_NAN if fraction else sign << 31
+    if biased == 0 and fraction == 0:
+        return nm.F32_POS_INF | sign << 31
+    m, e = scalar_normalize(biased, fraction)
+    index = (m >> 16) - 128
+    offset = m % 2**16 - 2**15
+    y0 = nt.RECIP_A_TABLE[index] - ((nt.RECIP_B_TABLE[index] * offset) >> 16)
+    error = (2**43 - 1 - m * y0) >> 11
+    y = y0 * 2**12 + (((y0 >> 4) * error) >> 16)
+    return reference_round(Fraction(y) * Fraction(2) ** (-32 - e)) | sign << 31
+
+
+def scalar_rsqrt(x):
+    sign, biased, fraction = x >> 31, (x >> 23) & 0xFF, x & 0x7FFFFF
+    if biased == 0xFF and fraction:
+        return nm.F32_CANONICAL_NAN
+    if biased == 0 and fraction == 0:
+        return nm.F32_POS_INF | sign << 31
+    if sign:
+        return nm.F32_CANONICAL_NAN
+    if biased == 0xFF:
+        return 0
+    m, e = scalar_normalize(biased, fraction)
+    parity = e % 2
+    index = 64 * parity + (m >> 17) - 64
+    offset = m % 2**17 - 2**16
+    y0 = nt.RSQRT_A_TABLE[index] - ((nt.RSQRT_B_TABLE[index] * offset) >> 18)
+    error = (2**55 - 1 - m * ((y0 * y0) >> 6) * 2**parity) >> 23
+    y = y0 * 2**13 + (((y0 >> 3) * error) >> 17)
+    return reference_round(Fraction(y) * Fraction(2) ** (-32 - (e - parity) // 2))
+
+
+class FixedPointTest(unittest.TestCase):
+    """The array code of the model against a step-by-step transcription of
+    the integer algorithms, rounded by the independent reference_round."""
+
+    def inputs(self):
+        rng = random.Random(SEED + 8)
+        count = 20000 if FULL_SWEEP else 3000
+        values = [rng.getrandbits(32) for _ in range(count)]
+        values += [rng.randint(0, 1) << 31 | rng.randint(88, 140) << 23 | rng.getrandbits(23) for _ in range(count)]
+        values += [rng.randint(0, 1) << 31 | rng.getrandbits(rng.randint(1, 23)) for _ in range(count // 4)]
+        values += [0, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x00800000, 0x7F7FFFFF, 0x42B17217,
+                   0x42B17218, 0xC2CFF1B4, 0xC2CFF1B5, 0x3F800000, 0x3FFFFFFF, 0x407FFFFF, 0x00000001]
+        return values
+
+    def check(self, model, transcription):
+        values = self.inputs()
+        results = model(np.array(values, dtype=np.uint32))
+        mismatches = [(hex(x), hex(int(y))) for x, y in zip(values, results) if int(y) != transcription(x)]
+        self.assertEqual(mismatches[:5], [])
+
+    def test_exp(self):
+        self.check(nm.exp_f32, scalar_exp)
+
+    def test_recip(self):
+        self.check(nm.recip_f32, scalar_recip)
+
+    def test_rsqrt(self):
+        self.check(nm.rsqrt_f32, scalar_rsqrt)
 
 
 def sweep_step(coarse, fine):
@@ -603,6 +736,25 @@ class FunctionTest(unittest.TestCase):
         overflow = nm.as_f32(nm.exp_f32(bits[~finite]))
         self.assertTrue(np.all(np.isposinf(overflow)))
 
+    def test_exp_ranges(self):
+        # Every table index and every offset within a segment at both ends,
+        # and the swept inputs, keep Y in [2^32 - 5, 2^33)
+        step = sweep_step(9973, 97)
+        bits = np.concatenate([pattern_sweep(0, 0x43000000, step), pattern_sweep(0x80000000, 0xC3000000, step)])
+        y, k = nm.exp_core(bits)
+        self.assertGreaterEqual(int(y.min()), 2**32 - 5)
+        self.assertLess(int(y.max()), 2**33)
+        self.assertGreaterEqual(int(k.min()), -185)
+        self.assertLessEqual(int(k.max()), 184)
+
+    def test_exp_thresholds(self):
+        # Overflow and underflow thresholds of the exactly rounded exponential
+        cases = {0x42B17217: 0x7F7FFF84, 0x42B17218: nm.F32_POS_INF, 0xC2CFF1B4: 0x00000001,
+                 0xC2CFF1B5: 0x00000000, 0x42FFFFFF: nm.F32_POS_INF, 0x43000000: nm.F32_POS_INF,
+                 0xC2FFFFFF: 0, 0xC3000000: 0}
+        for x, expected in cases.items():
+            self.assertEqual(int(nm.exp_f32(np.array([x], dtype=np.uint32))[0]), expected, hex(x))
+
     def test_exp_specials(self):
         cases = [
             (0.0, 1.0), (-0.0, 1.0), (1e-45, 1.0), (-1e-45, 1.0), (float("inf"), float("inf")),
@@ -619,6 +771,12 @@ class FunctionTest(unittest.TestCase):
         errors = error_ulp(nm.recip_f32(significands), reference)
         MEASURED["recip"] = (len(significands), float(errors.max()))
         self.assertLessEqual(errors.max(), RECIP_BOUND)
+        m = (significands.astype(np.int64) & 0x7FFFFF) | (1 << 23)
+        y, _, e = nm.recip_core(m)
+        self.assertGreaterEqual(int(e.min()), -(2**17))
+        self.assertLess(int(e.max()), 2**17)
+        self.assertGreaterEqual(int(y.min()), 2**31)
+        self.assertLess(int(y.max()), 2**32)
         # Subnormal results, subnormal inputs and overflow
         step = sweep_step(997, 31)
         bits = np.concatenate([pattern_sweep(0x7E800000, 0x7F800000, step), pattern_sweep(0x00000001, 0x00800000, step)])
@@ -652,6 +810,15 @@ class FunctionTest(unittest.TestCase):
         errors = error_ulp(nm.rsqrt_f32(bits), reference)
         MEASURED["rsqrt"] = (len(bits), float(errors.max()))
         self.assertLessEqual(errors.max(), RSQRT_BOUND)
+        _, biased, fraction = nm.f32_fields(bits)
+        m, e = nm.normalize_f32(biased, fraction)
+        y, _, y0, error = nm.rsqrt_core(m, e)
+        self.assertGreaterEqual(int(y0.min()), 2**18)
+        self.assertLess(int(y0.max()), 2**19)
+        self.assertGreaterEqual(int(error.min()), -(2**18))
+        self.assertLess(int(error.max()), 2**18)
+        self.assertGreaterEqual(int(y.min()), 2**31)
+        self.assertLess(int(y.max()), 2**32)
         rng = np.random.default_rng(SEED)
         bits = rng.integers(1, 0x7F800000, 200000, dtype=np.uint32)
         reference = 1.0 / np.sqrt(nm.as_f32(bits).astype(np.float64))
