@@ -27,7 +27,7 @@ module scn_vec_exp
   localparam int unsigned HalfW = 16;
   localparam int unsigned TW = EXP_T_TABLE_W;
   localparam int unsigned UW = EXP_U_TABLE_W;
-  localparam int unsigned UpperW = 32;
+  localparam int unsigned SumW = TW + 28;
   localparam int unsigned YW = 33;
   localparam int unsigned FieldW = 31;
   localparam int unsigned BiasedW = 10;
@@ -56,21 +56,19 @@ module scn_vec_exp
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 1: unpack, partial products of m * EXP_LOG2E
+  // Stage 1: unpack
   // ----------------------------------------------------------------------------
 
-  logic                sign_s0;
-  logic     [     7:0] biased_s0;
-  logic     [    22:0] fraction_s0;
-  logic     [SigW-1:0] m_s0;
-  logic                large_s0;
-  logic     [     7:0] shift_full_s0;
-  special_t            special_s0;
+  logic            sign_s0;
+  logic     [ 7:0] biased_s0;
+  logic     [22:0] fraction_s0;
+  logic            large_s0;
+  logic     [ 7:0] shift_full_s0;
+  special_t        special_s0;
 
   assign sign_s0 = exp_x_s0[31];
   assign biased_s0 = exp_x_s0[30:23];
   assign fraction_s0 = exp_x_s0[22:0];
-  assign m_s0 = {biased_s0 != 8'd0, fraction_s0};
   assign large_s0 = biased_s0 >= LargeBiased;
   assign shift_full_s0 = ShiftBase - ((biased_s0 == 8'd0) ? 8'd1 : biased_s0);
 
@@ -81,52 +79,36 @@ module scn_vec_exp
   special_t              special_s1;
   logic                  sign_s1;
   logic     [ShiftW-1:0] shift_s1;
-  logic     [      31:0] pp_ll_s1;
-  logic     [      31:0] pp_lm_s1;
-  logic     [      23:0] pp_lh_s1;
-  logic     [      23:0] pp_hl_s1;
-  logic     [      23:0] pp_hm_s1;
-  logic     [      15:0] pp_hh_s1;
+  logic     [  SigW-1:0] m_s1;
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
       special_s1 <= special_s0;
       sign_s1    <= sign_s0;
       shift_s1   <= (shift_full_s0 > 8'(ShiftMax)) ? ShiftMax : shift_full_s0[ShiftW-1:0];
-      pp_ll_s1   <= m_s0[15:0] * EXP_LOG2E[15:0];
-      pp_lm_s1   <= m_s0[15:0] * EXP_LOG2E[31:16];
-      pp_lh_s1   <= m_s0[15:0] * EXP_LOG2E[39:32];
-      pp_hl_s1   <= m_s0[23:16] * EXP_LOG2E[15:0];
-      pp_hm_s1   <= m_s0[23:16] * EXP_LOG2E[31:16];
-      pp_hh_s1   <= m_s0[23:16] * EXP_LOG2E[39:32];
+      m_s1       <= {biased_s0 != 8'd0, fraction_s0};
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stages 2 and 3: product bits 24 and up
+  // Stages 2 and 3: bits 24 and up of m * EXP_LOG2E
   // ----------------------------------------------------------------------------
 
-  // The low word and the upper word are summed apart, and the carry of the
-  // low word joins in the next stage
   special_t              special_s2;
   logic                  sign_s2;
   logic     [ShiftW-1:0] shift_s2;
-  logic     [       9:0] low_s2;
-  logic     [UpperW-1:0] upper_s2;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [      33:0] low_sum_s1;
+  logic     [      47:0] pp_low_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign low_sum_s1 = 34'(pp_ll_s1) + 34'({pp_lm_s1[15:0], 16'd0}) + 34'({pp_hl_s1[15:0], 16'd0});
+  logic     [  TopW-1:0] pp_high_s2;
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
       special_s2 <= special_s1;
-      sign_s2 <= sign_s1;
-      shift_s2 <= shift_s1;
-      low_s2 <= low_sum_s1[33:24];
-      upper_s2   <= UpperW'(pp_lm_s1[31:16]) + UpperW'(pp_hl_s1[23:16]) + UpperW'(pp_lh_s1) +
-          UpperW'(pp_hm_s1) + {pp_hh_s1, 16'd0};
+      sign_s2    <= sign_s1;
+      shift_s2   <= shift_s1;
+      pp_low_s2  <= m_s1 * EXP_LOG2E[23:0];
+      pp_high_s2 <= m_s1 * EXP_LOG2E[EXP_LOG2E_W-1:24];
     end
   end
 
@@ -140,7 +122,7 @@ module scn_vec_exp
       special_s3 <= special_s2;
       sign_s3    <= sign_s2;
       shift_s3   <= shift_s2;
-      top_s3     <= {upper_s2, 8'd0} + TopW'(low_s2);
+      top_s3     <= pp_high_s2 + TopW'(pp_low_s2[47:24]);
     end
   end
 
@@ -221,10 +203,8 @@ module scn_vec_exp
   logic signed [PowerW-1:0] power_s6;
   logic        [    TW-1:0] table_t_s6;
   logic        [ HalfW-1:0] weight_s6;
-  logic        [      31:0] pp_ll_s6;
-  logic        [      28:0] pp_hl_s6;
-  logic signed [      25:0] pp_lh_s6;
-  logic signed [      22:0] pp_hh_s6;
+  logic        [   UW+15:0] pp_low_s6;
+  logic signed [    UW+9:0] pp_high_s6;
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
@@ -232,31 +212,24 @@ module scn_vec_exp
       power_s6   <= power_s5;
       table_t_s6 <= table_t_s5;
       weight_s6  <= weight_full_s5[2*HalfW-1:HalfW];
-      pp_ll_s6   <= table_u_s5[15:0] * offset_s5[15:0];
-      pp_hl_s6   <= table_u_s5[UW-1:16] * offset_s5[15:0];
-      pp_lh_s6   <= $signed({1'b0, table_u_s5[15:0]}) * offset_high_s5;
-      pp_hh_s6   <= $signed({1'b0, table_u_s5[UW-1:16]}) * offset_high_s5;
+      pp_low_s6  <= table_u_s5 * offset_s5[15:0];
+      pp_high_s6 <= $signed({1'b0, table_u_s5}) * offset_high_s5;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 7: T * 2^28 + U * g by words, square term
+  // Stage 7: T + L = (T * 2^28 + U * g) >> 28, square term
   // ----------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [      33:0] low_sum_s6;
+  logic [SumW-1:0] sum_s6;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [UpperW-1:0] upper_sum_s6;
 
-  assign low_sum_s6 = 34'(pp_ll_s6) + 34'({pp_hl_s6[15:0], 16'd0}) +
-      34'({pp_lh_s6[15:0], 16'd0}) + 34'({table_t_s6[3:0], 28'd0});
-  assign upper_sum_s6 = UpperW'(pp_hl_s6[28:16]) + UpperW'(pp_lh_s6 >>> 16) + UpperW'(pp_hh_s6) +
-      UpperW'(table_t_s6[TW-1:4]);
+  assign sum_s6 = {table_t_s6, 28'd0} + SumW'(pp_low_s6) + (SumW'(pp_high_s6) << 16);
 
   special_t                  special_s7;
   logic signed [ PowerW-1:0] power_s7;
-  logic        [        5:0] low_s7;
-  logic signed [ UpperW-1:0] upper_s7;
+  logic        [     YW-1:0] linear_s7;
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [2*HalfW-1:0] square_term_s7;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -265,8 +238,7 @@ module scn_vec_exp
     if (enable_q) begin
       special_s7     <= special_s6;
       power_s7       <= power_s6;
-      low_s7         <= low_sum_s6[33:28];
-      upper_s7       <= upper_sum_s6;
+      linear_s7      <= sum_s6[SumW-1:28];
       square_term_s7 <= table_t_s6[TW-1:17] * weight_s6;
     end
   end
@@ -274,13 +246,6 @@ module scn_vec_exp
   // ----------------------------------------------------------------------------
   // Stage 8: Y = T + L + Q
   // ----------------------------------------------------------------------------
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [UpperW+4:0] y_full_s7;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign y_full_s7 = (UpperW + 5)'(upper_s7 * 16) + (UpperW + 5)'(low_s7) +
-      (UpperW + 5)'(square_term_s7[2*HalfW-1:15]);
 
   special_t                 special_s8;
   logic signed [PowerW-1:0] power_s8;
@@ -290,7 +255,7 @@ module scn_vec_exp
     if (enable_q) begin
       special_s8 <= special_s7;
       power_s8   <= power_s7;
-      y_s8       <= y_full_s7[YW-1:0];
+      y_s8       <= linear_s7 + YW'(square_term_s7[2*HalfW-1:15]);
     end
   end
 
