@@ -506,7 +506,7 @@ Baseline        2,932,759 402,983 8      --         -1,299.4  -27.9   --        
 State A         2,327,900 291,836 17     346,773    -1,836.2  -51.5   25:10     11.3 GB
 State B         2,317,462 292,027 18     346,251    -108.8    -51.9   20:56     11.0 GB
 State C         2,318,744 292,036 18     346,400    43.2      -51.9   20:21     11.0 GB
-State D         1,636,139 178,765 13     234,312    43.2      -51.9   22:44     7.4 GB
+State D         1,638,383 177,439 13     234,442    --        --      27:47     6.6 GB
 Target          1,000,000 120,000 --     --         0         --      --        --
 =============== ========= ======= ====== ========== ========= ======= ========= =======
 
@@ -571,32 +571,36 @@ the following table.
 Module                       Count  Baseline          State A           State C           State D
                                     cells     flops   cells     flops   cells     flops   cells     flops
 ============================ ====== ========= ======= ========= ======= ========= ======= ========= =======
-``scn_vec_func``             1      711,075   98,219  611,319   78,359  613,130   79,860  276,276   29,712
-``scn_vec_norm``             1      794,152   129,726 418,118   55,463  420,262   56,894  254,199   26,150
-``scn_vec_attn``             1      599,932   83,373  440,801   60,918  448,266   62,626  264,807   30,252
+``scn_vec_func``             1      711,075   98,219  611,319   78,359  613,130   79,860  277,008   29,304
+``scn_vec_norm``             1      794,152   129,726 418,118   55,463  420,262   56,894  254,932   25,742
+``scn_vec_attn``             1      599,932   83,373  440,801   60,918  448,266   62,626  265,590   29,742
 ``scn_vec_job``              1      409,246   46,760  418,165   46,760  413,838   46,769  415,726   46,769
 ``scn_vec_convert``          32     275,584   24,128  273,600   24,128  273,600   24,128  273,600   24,128
 ``scn_vec_add``              32     77,824    7,968   77,056    7,968   75,040    7,968   76,928    7,968
-``scn_vector``, own logic    1      32,722    5,769   32,940    5,801   18,570    1,346   18,565    1,346
+``scn_vector``, own logic    1      32,722    5,769   32,940    5,801   18,570    1,346   18,561    1,346
 Others                       --     32,224    7,032   55,901    12,422  56,038    12,427  56,038    12,427
-Total                        --     2,932,759 402,975 2,327,900 291,819 2,318,744 292,018 1,636,139 178,752
+Total                        --     2,932,759 402,975 2,327,900 291,819 2,318,744 292,018 1,638,383 177,426
 ============================ ====== ========= ======= ========= ======= ========= ======= ========= =======
 
-State D misses both targets, by 636,139 cells and 58,765 flops. The
+State D misses both targets, by 638,383 cells and 57,439 flops. The
 function units now account for 13 exponential, six reciprocal and one
-reciprocal square root instances, 278,068 cells in all (the function unit
-table of this section gives each unit). A GELU lane takes 61,171 cells
-and 5,886 flops, against 146,005 and 18,084 in state A. The largest blocks
-left are outside the function pipelines. The DWCONV sum path
-(``scn_vec_dwconv`` in ``scn_vec_job``) takes 370,765 cells and 41,756
-flops, of which its 32 multiply and add lanes take 266,912 cells, and the
-32 column-scale converters take 273,600. Both run at one row per cycle and
-were not changed. Setup and hold are those of state C, because the worst
-paths are unchanged. They start at ``u_job/dwconv_q`` and cross the
-192-pin scale byte net of the 32 MX converters into the output buffer of
-``scn_vec_norm`` (43.2 ps), and the failing hold path ends at the macro of
-the description line (-51.9 ps). State D was built with ``BUILD=build/syn
-NUM_CORES=2 scripts/flow.sh unit scn_vector``.
+reciprocal square root instances, 280,316 cells in all (the function unit
+table of this section gives each unit). A GELU lane takes 61,354 cells and
+5,784 flops, against 146,005 and 18,084 in state A. The largest blocks left
+are outside the function pipelines. The DWCONV sum path (``scn_vec_dwconv``
+in ``scn_vec_job``) takes 370,765 cells and 41,756 flops, of which its 32
+multiply and add lanes take 266,912 cells, and the 32 column-scale
+converters take 273,600. Both run at one row per cycle and were not
+changed. The timing step of the state D run ended with exit status 2 on the
+loaded machine after it had written the cell, flop and macro counts, so
+state D has no slack figures. The tree one change of the exponential unit
+before state D (1,636,139 cells and 178,765 flops, 16,704 cells per
+exponential unit) was timed by the same command and met 2,500 ps with 43.2
+ps of setup slack and -51.9 ps of hold slack, on the paths of state C. They
+start at ``u_job/dwconv_q`` and cross the 192-pin scale byte net of the 32
+MX converters into the output buffer of ``scn_vec_norm``, and the failing
+hold path ends at the macro of the description line. State D was built with
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_vector``.
 
 The baseline was built from a few blocks used many times. Their figures per
 instance in the baseline are listed in the following table. In state A a
@@ -721,13 +725,14 @@ function lanes (exp, recip, rsqrt and GELU) at one input per cycle against
 the model, special values included, and checks the shortest row latencies
 of the interface specification (section 6.13). Both unit tests passed on
 state D (``JOBS=2 scripts/run_tests.sh vector vector_dwconv``).
-The same 19 top-level cases passed on state D with ``JOBS=2
-scripts/run_tests.sh <cases>`` (12 minutes of wall time with the top
-build), the 17 whose names start with ``vec_`` or ``attn_`` or name GELU,
-softmax, layer normalization or DWCONV, ``iso_hp_mxfp8_64_lp_attn`` and
-``preempt_attn_split_s``. ``scripts/lint.sh`` passed on state D. Of the
-three mutants of the vector unit, M017 and M037 were killed and M038
-survived under its waiver (``scripts/mutants_run.sh M017 M037 M038``).
+On state D, 25 top-level cases passed with ``JOBS=2 scripts/run_tests.sh
+<cases>`` (11 minutes of wall time with the top build): the 23 whose names
+start with ``vec_`` or ``attn_`` or name GELU, softmax, layer normalization
+or DWCONV, ``iso_hp_mxfp8_64_lp_attn`` and ``preempt_attn_split_s``.
+``scripts/lint.sh`` passed on state D. Of the three mutants of the vector
+unit, M017 and M037 were killed and M038 survived under its waiver
+(``scripts/mutants_run.sh M017 M037 M038``, run before the last change of
+the exponential unit).
 
 The row latencies are given in the interface specification (section
 6.13). A row of SOFTMAX, LAYERNORM or the attention epilogue that follows a

@@ -91,16 +91,16 @@ its features and no known data corruption or hang.
        16-cycle bound of the plan for more than 17 contenders, and 36 lanes
        and the scrub can target one bank.
    * - Vector unit size
-     - ``scripts/flow.sh unit scn_vector`` gave 1,636,139 cells and
-       178,765 flops (state D of the implementation document, section
+     - ``scripts/flow.sh unit scn_vector`` gave 1,638,383 cells and
+       177,439 flops (state D of the implementation document, section
        4.2), against a target of at most 1,000,000 cells and 120,000
        flops. State C had 2,318,744 cells and 292,036 flops. The function
        pipelines now use the fixed-point units and shrank from 1,481,658
-       to 795,282 cells, but the blocks that run at one row per cycle were
+       to 797,530 cells, but the blocks that run at one row per cycle were
        not changed. The DWCONV sum path takes 370,765 cells and 41,756
        flops, its 32 multiply and add lanes 266,912 cells, and the 32
        column-scale converters 273,600 cells. An exponential unit takes
-       16,704 cells, past the 12,000 planned for it, and there are 13.
+       16,854 cells, past the 12,000 planned for it, and there are 13.
    * - Vector row order without review
      - Every registered copy of a stage enable in the vector unit is now
        reset, and the rows of SOFTMAX, LAYERNORM and the attention
@@ -111,14 +111,16 @@ its features and no known data corruption or hang.
        document, section 3.3). These changes of the row order have had no
        design review.
    * - Vector unit hold and margin
-     - ``scripts/flow.sh unit scn_vector`` meets 2.5 ns at the slow corner
-       with 43.2 ps of setup slack (state D of the implementation document,
-       section 4.2). The worst hold slack before clock tree synthesis is
-       -51.9 ps, on the path from the input skid buffer into the macro of
-       the description line. The worst setup paths still cross one net of
-       192 pins, the scale byte of an MX tile row broadcast to the 32 MX
-       converters of the tile reader (925 ps). The unit has not been placed
-       and routed.
+     - The timing step of the state D run of ``scripts/flow.sh unit
+       scn_vector`` (implementation document, section 4.2) ended with exit
+       status 2, so state D has no slack figures. The tree one change of
+       the exponential unit before it met 2.5 ns at the slow corner with
+       43.2 ps of setup slack, and its worst hold slack before clock tree
+       synthesis is -51.9 ps, on the path from the input skid buffer into
+       the macro of the description line. The worst setup paths still cross
+       one net of 192 pins, the scale byte of an MX tile row broadcast to
+       the 32 MX converters of the tile reader (925 ps). The unit has not
+       been placed and routed.
    * - Hold before clock tree synthesis
      - Every unit build meets setup at 2.5 ns at the slow corner, but its
        hold slack at the fast corner before clock tree synthesis lies
