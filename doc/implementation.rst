@@ -506,7 +506,7 @@ Baseline        2,932,759 402,983 8      --         -1,299.4  -27.9   --        
 State A         2,327,900 291,836 17     346,773    -1,836.2  -51.5   25:10     11.3 GB
 State B         2,317,462 292,027 18     346,251    -108.8    -51.9   20:56     11.0 GB
 State C         2,318,744 292,036 18     346,400    43.2      -51.9   20:21     11.0 GB
-State D         1,638,383 177,439 13     234,442    --        --      27:47     6.6 GB
+State D         1,638,383 177,439 13     234,442    43.2      -51.9   27:47     6.6 GB
 Target          1,000,000 120,000 --     --         0         --      --        --
 =============== ========= ======= ====== ========== ========= ======= ========= =======
 
@@ -592,15 +592,16 @@ in ``scn_vec_job``) takes 370,765 cells and 41,756 flops, of which its 32
 multiply and add lanes take 266,912 cells, and the 32 column-scale
 converters take 273,600. Both run at one row per cycle and were not
 changed. The timing step of the state D run ended with exit status 2 on the
-loaded machine after it had written the cell, flop and macro counts, so
-state D has no slack figures. The tree one change of the exponential unit
-before state D (1,636,139 cells and 178,765 flops, 16,704 cells per
-exponential unit) was timed by the same command and met 2,500 ps with 43.2
-ps of setup slack and -51.9 ps of hold slack, on the paths of state C. They
-start at ``u_job/dwconv_q`` and cross the 192-pin scale byte net of the 32
-MX converters into the output buffer of ``scn_vec_norm``, and the failing
-hold path ends at the macro of the description line. State D was built with
-``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_vector``.
+loaded machine after it had written the cell, flop and macro counts. It was
+run again alone on the same netlist, with the flow's ``run`` target and
+``RUN_SCRIPT=syn/timing.tcl`` as ``scripts/flow.sh`` calls it, and its
+slack is the one in the table above. State D meets 2,500 ps with 43.2 ps to
+spare on the paths of state C. They start at ``u_job/dwconv_q`` and cross
+the 192-pin scale byte net of the 32 MX converters into the output buffer
+of ``scn_vec_norm``, and the failing hold path ends at the macro of the
+description line (-51.9 ps). The wall time and peak memory are those of the
+flow run. State D was built with ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit scn_vector``.
 
 The baseline was built from a few blocks used many times. Their figures per
 instance in the baseline are listed in the following table. In state A a

@@ -111,16 +111,14 @@ its features and no known data corruption or hang.
        document, section 3.3). These changes of the row order have had no
        design review.
    * - Vector unit hold and margin
-     - The timing step of the state D run of ``scripts/flow.sh unit
-       scn_vector`` (implementation document, section 4.2) ended with exit
-       status 2, so state D has no slack figures. The tree one change of
-       the exponential unit before it met 2.5 ns at the slow corner with
-       43.2 ps of setup slack, and its worst hold slack before clock tree
-       synthesis is -51.9 ps, on the path from the input skid buffer into
-       the macro of the description line. The worst setup paths still cross
-       one net of 192 pins, the scale byte of an MX tile row broadcast to
-       the 32 MX converters of the tile reader (925 ps). The unit has not
-       been placed and routed.
+     - ``scripts/flow.sh unit scn_vector`` meets 2.5 ns at the slow corner
+       with 43.2 ps of setup slack (state D of the implementation document,
+       section 4.2, timed in a second run of its timing step). The worst
+       hold slack before clock tree synthesis is -51.9 ps, on the path from
+       the input skid buffer into the macro of the description line. The
+       worst setup paths still cross one net of 192 pins, the scale byte of
+       an MX tile row broadcast to the 32 MX converters of the tile reader
+       (925 ps). The unit has not been placed and routed.
    * - Hold before clock tree synthesis
      - Every unit build meets setup at 2.5 ns at the slow corner, but its
        hold slack at the fast corner before clock tree synthesis lies
