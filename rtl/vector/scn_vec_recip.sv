@@ -1,344 +1,287 @@
 // ============================================================================
 // scn_vec_recip.sv
-// FP32 reciprocal by table and polynomial
+// FP32 reciprocal in fixed point
 // ============================================================================
 
 module scn_vec_recip
-  import scn_pkg::*;
+  import scn_vec_func_pkg::*;
   import scn_vec_table_pkg::*;
 (
-    input  logic             clk,
-    input  logic             recip_enable,
-    input  logic [Fp32W-1:0] recip_x_s0,
-    output logic [Fp32W-1:0] recip_result_s60
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                recip_enable,
+    input  logic [VecFuncW-1:0] recip_x_s0,
+    output logic [VecFuncW-1:0] recip_result_s9
 );
 
-  // The enable comes a cycle early. This module keeps its own copy and
-  // hands the early one on.
-  logic enable_q;
+  localparam logic [VecFuncW-1:0] CanonicalNan = 32'h7FC0_0000;
+  localparam logic [30:0] Infinity = 31'h7F80_0000;
 
-  always_ff @(posedge clk) begin
-    enable_q <= recip_enable;
-  end
-
-  localparam logic [Fp32W-1:0] CanonicalNan = 32'h7FC0_0000;
+  localparam int unsigned SigW = 24;
+  localparam int unsigned LzW = 5;
+  localparam int unsigned ExpW = 9;
+  localparam int unsigned OffsetW = 16;
+  localparam int unsigned AW = RECIP_A_TABLE_W;
+  localparam int unsigned BW = RECIP_B_TABLE_W;
+  localparam int unsigned SlopeW = 29;
+  localparam int unsigned LowW = 29;
+  localparam int unsigned ErrorW = 18;
+  localparam int unsigned YW = 32;
+  localparam int unsigned FieldW = 31;
+  localparam int unsigned BiasedW = 10;
 
   typedef struct packed {
     logic nan;
-    logic zero;
     logic infinite;
+    logic zero;
     logic sign;
   } special_t;
 
+  // The enable comes a cycle ahead of the data it moves
+  logic enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= recip_enable;
+    end
+  end
+
   // ----------------------------------------------------------------------------
-  // Stage 1: normalize a subnormal input
+  // Stage 1: unpack, normalize, seed table
   // ----------------------------------------------------------------------------
 
-  special_t special_s0;
-  logic [4:0] mantissa_lz;
+  logic     [     7:0] biased_s0;
+  logic     [    22:0] fraction_s0;
+  logic     [ LzW-1:0] lz_s0;
+  logic     [SigW-1:0] m_s0;
+  logic     [ExpW-1:0] exponent_s0;
+  special_t            special_s0;
 
-  assign special_s0.nan = recip_x_s0[30:23] == 8'hFF && recip_x_s0[22:0] != '0;
-  assign special_s0.zero = recip_x_s0[30:0] == '0;
-  assign special_s0.infinite = recip_x_s0[30:0] == 31'h7F80_0000;
+  assign biased_s0 = recip_x_s0[30:23];
+  assign fraction_s0 = recip_x_s0[22:0];
+
+  assign special_s0.nan = biased_s0 == 8'hFF && fraction_s0 != '0;
+  assign special_s0.infinite = biased_s0 == 8'd0 && fraction_s0 == '0;
+  assign special_s0.zero = biased_s0 == 8'hFF && fraction_s0 == '0;
   assign special_s0.sign = recip_x_s0[31];
 
   always_comb begin
-    mantissa_lz = 5'd0;
+    lz_s0 = LzW'(22);
     for (int bit_index = 0; bit_index < 23; bit_index++) begin
-      if (recip_x_s0[bit_index]) begin
-        mantissa_lz = 5'(22 - bit_index);
+      if (fraction_s0[bit_index]) begin
+        lz_s0 = LzW'(22 - bit_index);
       end
     end
   end
-
-  logic        [22:0] fraction_s1;
-  logic signed [ 9:0] exponent_s1;
-  special_t           special_s1;
-  special_t           special_s59;
 
   // A subnormal input's leading one becomes the hidden bit
-  always_ff @(posedge clk) begin
-    if (enable_q) begin
-      special_s1 <= special_s0;
-      if (recip_x_s0[30:23] == 8'd0) begin
-        fraction_s1 <= 23'(recip_x_s0[22:0] << (mantissa_lz + 5'd1));
-        exponent_s1 <= -10'sd127 - 10'(mantissa_lz);
-      end else begin
-        fraction_s1 <= recip_x_s0[22:0];
-        exponent_s1 <= $signed({2'b00, recip_x_s0[30:23]}) - 10'sd127;
-      end
-    end
-  end
+  assign m_s0 = (biased_s0 == 8'd0) ? SigW'({fraction_s0, 1'b0} << lz_s0) : {1'b1, fraction_s0};
+  assign exponent_s0 = (biased_s0 == 8'd0) ? -ExpW'(127) - ExpW'(lz_s0) :
+      ExpW'(biased_s0) - ExpW'(127);
 
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH($bits(special_t)),
-      .DEPTH(58)
-  ) u_special_delay (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (special_s1),
-      .delay_out   (special_s59)
-  );
-
-  // ----------------------------------------------------------------------------
-  // Stage 2: table point and remainder d = M - (1 + i/64)
-  // ----------------------------------------------------------------------------
-
-  logic [4:0] remainder_lz;
-  logic [Fp32W-1:0] remainder;
-
-  always_comb begin
-    remainder_lz = 5'd17;
-    for (int bit_index = 0; bit_index < 17; bit_index++) begin
-      if (fraction_s1[bit_index]) begin
-        remainder_lz = 5'(16 - bit_index);
-      end
-    end
-    // d = fraction[16:0] * 2^-23, exact, with its leading one at 2^(-7 - lz)
-    if (fraction_s1[16:0] == '0) begin
-      remainder = '0;
-    end else begin
-      remainder = {
-        1'b0,
-        8'(8'd120 - {3'd0, remainder_lz}),
-        23'({fraction_s1[16:0], 6'd0} << (remainder_lz + 5'd1))
-      };
-    end
-  end
-
-  logic [Fp32W-1:0] table_s2;
-  logic [Fp32W-1:0] remainder_s2;
+  special_t            special_s1;
+  logic     [ExpW-1:0] exponent_s1;
+  logic     [SigW-1:0] m_s1;
+  logic     [  AW-1:0] table_a_s1;
+  logic     [  BW-1:0] table_b_s1;
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
-      table_s2     <= RECIP_TABLE[fraction_s1[22:17]];
-      remainder_s2 <= remainder;
+      special_s1  <= special_s0;
+      exponent_s1 <= exponent_s0;
+      m_s1        <= m_s0;
+      table_a_s1  <= RECIP_A_TABLE[m_s0[22:16]];
+      table_b_s1  <= RECIP_B_TABLE[m_s0[22:16]];
     end
   end
 
   // ----------------------------------------------------------------------------
-  // h = u(-1 + u(1 + u(-1 + u))), u = d * R
+  // Stages 2 and 3: seed y0 = A - B * v
   // ----------------------------------------------------------------------------
 
-  logic [Fp32W-1:0] u_s9;
-  logic [Fp32W-1:0] u_s14;
-  logic [Fp32W-1:0] u_s26;
-  logic [Fp32W-1:0] u_s38;
-  logic [Fp32W-1:0] h1_s14;
-  logic [Fp32W-1:0] h2_s21;
-  logic [Fp32W-1:0] h3_s26;
-  logic [Fp32W-1:0] h4_s33;
-  logic [Fp32W-1:0] h5_s38;
-  logic [Fp32W-1:0] h_s45;
+  // The offset from the segment centre is the low 16 bits less 2^15
+  logic signed [OffsetW-1:0] offset_s1;
 
-  scn_vec_fmul #(
-      .AHEAD(1'b1)
+  assign offset_s1 = {~m_s1[15], m_s1[14:0]};
 
-  ) u_u_mul (
-      .clk           (clk),
-      .fmul_enable   (recip_enable),
-      .fmul_a_s0     (remainder_s2),
-      .fmul_b_s0     (table_s2),
-      .fmul_result_s7(u_s9)
-  );
+  special_t                 special_s2;
+  logic        [  ExpW-1:0] exponent_s2;
+  logic        [  SigW-1:0] m_s2;
+  logic        [    AW-1:0] table_a_s2;
+  logic signed [SlopeW-1:0] slope_s2;
 
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(Fp32W),
-      .DEPTH(5)
-  ) u_u_delay_1 (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (u_s9),
-      .delay_out   (u_s14)
-  );
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      special_s2  <= special_s1;
+      exponent_s2 <= exponent_s1;
+      m_s2        <= m_s1;
+      table_a_s2  <= table_a_s1;
+      slope_s2    <= $signed({1'b0, table_b_s1}) * offset_s1;
+    end
+  end
 
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(Fp32W),
-      .DEPTH(12)
-  ) u_u_delay_2 (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (u_s14),
-      .delay_out   (u_s26)
-  );
+  special_t            special_s3;
+  logic     [ExpW-1:0] exponent_s3;
+  logic     [SigW-1:0] m_s3;
+  logic     [  AW-1:0] seed_s3;
 
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(Fp32W),
-      .DEPTH(12)
-  ) u_u_delay_3 (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (u_s26),
-      .delay_out   (u_s38)
-  );
-
-  scn_vec_fadd #(
-      .AHEAD(1'b1),
-      .B_CONSTANT(1'b1),
-      .B_VALUE   (MINUS_ONE)
-  ) u_h1_add (
-      .clk           (clk),
-      .fadd_enable   (recip_enable),
-      .fadd_a_s0     (u_s9),
-      .fadd_b_s0     (MINUS_ONE),
-      .fadd_result_s5(h1_s14)
-  );
-
-  scn_vec_fmul #(
-      .AHEAD(1'b1)
-
-  ) u_h2_mul (
-      .clk           (clk),
-      .fmul_enable   (recip_enable),
-      .fmul_a_s0     (h1_s14),
-      .fmul_b_s0     (u_s14),
-      .fmul_result_s7(h2_s21)
-  );
-
-  scn_vec_fadd #(
-      .AHEAD(1'b1),
-      .B_CONSTANT(1'b1),
-      .B_VALUE   (ONE)
-  ) u_h3_add (
-      .clk           (clk),
-      .fadd_enable   (recip_enable),
-      .fadd_a_s0     (h2_s21),
-      .fadd_b_s0     (ONE),
-      .fadd_result_s5(h3_s26)
-  );
-
-  scn_vec_fmul #(
-      .AHEAD(1'b1)
-
-  ) u_h4_mul (
-      .clk           (clk),
-      .fmul_enable   (recip_enable),
-      .fmul_a_s0     (h3_s26),
-      .fmul_b_s0     (u_s26),
-      .fmul_result_s7(h4_s33)
-  );
-
-  scn_vec_fadd #(
-      .AHEAD(1'b1),
-      .B_CONSTANT(1'b1),
-      .B_VALUE   (MINUS_ONE)
-  ) u_h5_add (
-      .clk           (clk),
-      .fadd_enable   (recip_enable),
-      .fadd_a_s0     (h4_s33),
-      .fadd_b_s0     (MINUS_ONE),
-      .fadd_result_s5(h5_s38)
-  );
-
-  scn_vec_fmul #(
-      .AHEAD(1'b1)
-
-  ) u_h_mul (
-      .clk           (clk),
-      .fmul_enable   (recip_enable),
-      .fmul_a_s0     (h5_s38),
-      .fmul_b_s0     (u_s38),
-      .fmul_result_s7(h_s45)
-  );
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      special_s3  <= special_s2;
+      exponent_s3 <= exponent_s2;
+      m_s3        <= m_s2;
+      seed_s3     <= table_a_s2 - AW'(slope_s2 >>> 16);
+    end
+  end
 
   // ----------------------------------------------------------------------------
-  // y = R + R * h, then y * 2^-E with the input sign
+  // Stages 4 and 5: error e = 1 - m * y0
   // ----------------------------------------------------------------------------
 
-  logic [Fp32W-1:0] table_s45;
-  logic [Fp32W-1:0] table_s52;
-  logic [Fp32W-1:0] product_s52;
-  // The polynomial result is positive, so its sign bit is not read
+  // m * y0 lies within 2^28 of 2^43, so its low 29 bits, read as a signed
+  // number, are m * y0 - 2^43, and the partial products above them are not
+  // formed
+  special_t            special_s4;
+  logic     [ExpW-1:0] exponent_s4;
+  logic     [  AW-1:0] seed_s4;
+  logic     [LowW-1:0] pp_ll_s4;
+  logic     [    12:0] pp_lh_s4;
+  logic     [    12:0] pp_hl_s4;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Fp32W-1:0] y_s57;
+  logic     [    31:0] pp_ll_full_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [9:0] exponent_s57;
-  logic [Fp32W-2:0] scaled_s59;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [    19:0] pp_lh_full_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [    23:0] pp_hl_full_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(Fp32W),
-      .DEPTH(43)
-  ) u_table_delay_1 (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (table_s2),
-      .delay_out   (table_s45)
-  );
-
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(Fp32W),
-      .DEPTH(7)
-  ) u_table_delay_2 (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (table_s45),
-      .delay_out   (table_s52)
-  );
-
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(10),
-      .DEPTH(56)
-  ) u_exponent_delay (
-      .clk         (clk),
-      .delay_enable(recip_enable),
-      .delay_in    (exponent_s1),
-      .delay_out   (exponent_s57)
-  );
-
-  scn_vec_fmul #(
-      .AHEAD(1'b1)
-
-  ) u_y_mul (
-      .clk           (clk),
-      .fmul_enable   (recip_enable),
-      .fmul_a_s0     (table_s45),
-      .fmul_b_s0     (h_s45),
-      .fmul_result_s7(product_s52)
-  );
-
-  scn_vec_fadd #(
-      .AHEAD(1'b1)
-
-  ) u_y_add (
-      .clk           (clk),
-      .fadd_enable   (recip_enable),
-      .fadd_a_s0     (table_s52),
-      .fadd_b_s0     (product_s52),
-      .fadd_result_s5(y_s57)
-  );
-
-  scn_vec_ldexp #(
-      .AHEAD(1'b1)
-
-  ) u_ldexp (
-      .clk               (clk),
-      .ldexp_enable      (recip_enable),
-      .ldexp_magnitude_s0(y_s57[30:0]),
-      .ldexp_power_s0    (-exponent_s57),
-      .ldexp_magnitude_s2(scaled_s59)
-  );
-
-  // ----------------------------------------------------------------------------
-  // Special cases
-  // ----------------------------------------------------------------------------
+  assign pp_ll_full_s3 = m_s3[15:0] * seed_s3[15:0];
+  assign pp_lh_full_s3 = m_s3[15:0] * seed_s3[AW-1:16];
+  assign pp_hl_full_s3 = m_s3[SigW-1:16] * seed_s3[15:0];
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
-      if (special_s59.nan) begin
-        recip_result_s60 <= CanonicalNan;
-      end else if (special_s59.zero) begin
-        recip_result_s60 <= {special_s59.sign, 8'hFF, 23'd0};
-      end else if (special_s59.infinite) begin
-        recip_result_s60 <= {special_s59.sign, 31'd0};
+      special_s4  <= special_s3;
+      exponent_s4 <= exponent_s3;
+      seed_s4     <= seed_s3;
+      pp_ll_s4    <= pp_ll_full_s3[LowW-1:0];
+      pp_lh_s4    <= pp_lh_full_s3[12:0];
+      pp_hl_s4    <= pp_hl_full_s3[12:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LowW-1:0] low_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign low_s4 = pp_ll_s4 + {pp_lh_s4, 16'd0} + {pp_hl_s4, 16'd0};
+
+  special_t                 special_s5;
+  logic        [  ExpW-1:0] exponent_s5;
+  logic        [    AW-1:0] seed_s5;
+  logic signed [ErrorW-1:0] error_s5;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      special_s5  <= special_s4;
+      exponent_s5 <= exponent_s4;
+      seed_s5     <= seed_s4;
+      error_s5    <= ~low_s4[LowW-1:11];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stages 6 and 7: y = y0 + y0 * e
+  // ----------------------------------------------------------------------------
+
+  special_t               special_s6;
+  logic        [ExpW-1:0] exponent_s6;
+  logic        [  AW-1:0] seed_s6;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    31:0] pp_low_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [    17:0] pp_high_s6;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      special_s6  <= special_s5;
+      exponent_s6 <= exponent_s5;
+      seed_s6     <= seed_s5;
+      pp_low_s6   <= seed_s5[AW-1:4] * error_s5[15:0];
+      pp_high_s6  <= $signed({1'b0, seed_s5[AW-1:4]}) * (error_s5 >>> 16);
+    end
+  end
+
+  special_t            special_s7;
+  logic     [ExpW-1:0] exponent_s7;
+  logic     [  YW-1:0] y_s7;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      special_s7  <= special_s6;
+      exponent_s7 <= exponent_s6;
+      y_s7        <= {seed_s6, 12'd0} + YW'(pp_high_s6) + YW'(pp_low_s6[31:16]);
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 8: exponent, alignment and sticky bit of the rounding
+  // ----------------------------------------------------------------------------
+
+  // y lies in [2^31, 2^32), so the result exponent is 126 - E, and only
+  // E of 126 and 127 give subnormal results
+  logic signed [BiasedW-1:0] biased_s7;
+  logic        [        1:0] subnormal_shift_s7;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [     YW-1:0] aligned_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      lost_s7;
+
+  assign biased_s7 = BiasedW'(126) - BiasedW'($signed(exponent_s7));
+  assign subnormal_shift_s7 = (biased_s7 == BiasedW'(0)) ? 2'd1 :
+      (biased_s7 == -BiasedW'(1)) ? 2'd2 : 2'd0;
+  assign aligned_s7 = y_s7 >> subnormal_shift_s7;
+  assign lost_s7 = (subnormal_shift_s7 == 2'd1 && y_s7[0]) ||
+      (subnormal_shift_s7 == 2'd2 && y_s7[1:0] != 2'd0);
+
+  special_t              special_s8;
+  logic                  overflow_s8;
+  logic     [FieldW-1:0] field_s8;
+  logic                  round_s8;
+  logic                  sticky_s8;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      special_s8  <= special_s7;
+      overflow_s8 <= biased_s7 >= BiasedW'(255);
+      field_s8    <= {(subnormal_shift_s7 != 2'd0) ? 8'd0 : biased_s7[7:0], aligned_s7[30:8]};
+      round_s8    <= aligned_s7[7];
+      sticky_s8   <= aligned_s7[6:0] != '0 || lost_s7;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 9: round to nearest even, special results
+  // ----------------------------------------------------------------------------
+
+  logic [FieldW-1:0] rounded_s8;
+
+  assign rounded_s8 = field_s8 + FieldW'(round_s8 && (sticky_s8 || field_s8[0]));
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      if (special_s8.nan) begin
+        recip_result_s9 <= CanonicalNan;
+      end else if (special_s8.infinite || overflow_s8) begin
+        recip_result_s9 <= {special_s8.sign, Infinity};
+      end else if (special_s8.zero) begin
+        recip_result_s9 <= {special_s8.sign, 31'd0};
       end else begin
-        recip_result_s60 <= {special_s59.sign, scaled_s59};
+        recip_result_s9 <= {special_s8.sign, rounded_s8};
       end
     end
   end
