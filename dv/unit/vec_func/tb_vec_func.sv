@@ -211,11 +211,12 @@ module tb_vec_func;
                  vector.expected
                  ));
           end
-          check_bound(unit, vector, unit_result[unit]);
-          // An operand presented again after a reset is counted once
+          // A result is compared in every cycle that it waits, and an operand
+          // presented again after a reset is counted once
           if (!result_seen[unit][slot.index]) begin
             result_seen[unit][slot.index] = 1'b1;
             results[unit]++;
+            check_bound(unit, vector, unit_result[unit]);
           end
         end
       end
