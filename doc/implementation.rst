@@ -690,6 +690,35 @@ a PV or LAST row 3 more. A row of either path that follows a gap waits up
 to seven cycles for its phase, and the first S row after a LAST tile waits
 for the LAST rows to leave.
 
+The exponential, reciprocal and reciprocal square root units (numerics
+specification, sections 7.6.3 to 7.6.5) were each synthesized alone with
+``scripts/flow.sh unit <module>`` at ``NUM_CORES=2`` and timed at the slow
+corner against 2,500 ps. Their figures are listed in the following table.
+Cells and flops are ``scn_cells`` and ``scn_flops`` of ``syn/timing.tcl``,
+the area is that of ``synth_stat.txt``, and the slack is the worst setup
+slack of ``timing.log``, in picoseconds, with the 750 ps input delay of the
+port budget on the operand. The target is at most 10 stages and about
+12,000 cells per unit.
+
+================= ====== ====== ===== ========== ============
+Module            Stages Cells  Flops Area (um²) Worst setup
+================= ====== ====== ===== ========== ============
+``scn_vec_exp``   10     16,729 629   2,003.5    936.0
+``scn_vec_recip`` 9      8,192  506   1,013.9    697.4
+``scn_vec_rsqrt`` 10     12,119 683   1,508.8    641.9
+================= ====== ====== ===== ========== ============
+
+The exponential misses the cell target by about 40%. Most of its cells are
+in its multipliers (the 24 by 40 bit range reduction product, the 29 by 26
+bit linear term, the 16 by 16 bit square, weight and square term products
+and the cube coefficient product) and in its two 64-entry tables of 33 and
+29 bits. An earlier run, with the range reduction formed from six partial
+products and the linear term from four, gave 16,949 cells, 731 flops and
+387.6 ps, its worst path running from the operand port through a partial
+product. Reaching the target needs a cheaper algorithm, which the numerics
+specification would state first. The worst hold slack before clock tree
+synthesis is -1.1 ps (exp), -0.8 ps (recip) and -1.3 ps (rsqrt).
+
 4.3 Host interface and command processor
 ----------------------------------------
 
