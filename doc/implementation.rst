@@ -712,10 +712,7 @@ The exponential misses the cell target by about 40%. Most of its cells are
 in its multipliers (the 24 by 40 bit range reduction product, the 29 by 26
 bit linear term, the 16 by 16 bit square, weight and square term products
 and the cube coefficient product) and in its two 64-entry tables of 33 and
-29 bits. An earlier run, with the range reduction formed from six partial
-products and the linear term from four, gave 16,949 cells, 731 flops and
-387.6 ps, its worst path running from the operand port through a partial
-product. Reaching the target needs a cheaper algorithm, which the numerics
+29 bits. Reaching the target needs a cheaper algorithm, which the numerics
 specification would state first. The worst hold slack before clock tree
 synthesis is -1.1 ps (exp), -0.8 ps (recip) and -1.3 ps (rsqrt).
 
