@@ -329,8 +329,9 @@ a second table, and the square and cube terms share one small product.
 2. With ``s`` the sign bit, ``b`` the biased exponent field and ``f`` the
    fraction field, ``m = f + 2^23`` when ``b > 0`` and ``m = f`` when
    ``b = 0``. ``P = m * EXP_LOG2E`` (below 2^64) and
-   ``a = P >> (157 - max(b, 1))``. The shift is 24 to 156, so ``a`` is zero
-   for ``b`` below 94 and ``a`` is ``|x| * log2(e) * 2^32`` rounded down.
+   ``a = P >> (157 - max(b, 1))``, which equals ``floor(|x| * EXP_LOG2E /
+   2^7)``, the magnitude of ``t`` with 32 fraction bits. The shift is 24 to
+   156, so ``a`` is zero for ``b`` below 94.
 3. ``t = a`` when ``s = 0`` and ``t = -a - 1`` (the bitwise complement of
    ``a``) when ``s = 1``. ``k = t >> 32``, which lies in [-185, 184], and
    ``u = t - k * 2^32`` is the low 32 bits of ``t``. ``j = u >> 26`` (0 to
