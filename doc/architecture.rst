@@ -41,8 +41,9 @@ table lists them with their top modules.
 
 Shared widths, encodings and the structs that cross unit boundaries are
 defined once in ``scn_pkg``. Array rows and columns, vector lanes, banks and
-bank depth are parameters of their units, fixed by ``scn_pkg`` for the
-shipped top and reduced only for layout runs.
+bank depth, and the contexts of the host interface and the fault unit, are
+parameters of their units, fixed by ``scn_pkg`` for the shipped top and
+reduced only for layout runs.
 
 2. Unit boundaries
 ==================
@@ -101,14 +102,43 @@ Signal                          Dir   Type                         Meaning
 ``cmd_host_done_irq[c]``        in    1                            pulse, a descriptor with the interrupt bit retired
 ``fault_host_state[c]``         in    ``scn_ctx_state_e``          context state
 ``fault_host_busy[c]``          in    1                            something of the context is in flight
-``fault_host_syndrome[c]``      in    ``scn_fault_t``              first fault of the context
-``fault_host_overflow[c]``      in    1                            a later fault was seen
 ``fault_host_irq[c]``           in    1                            pulse, first fault recorded
-``fault_host_busy_cycles[c]``   in    ``CounterW``                 counter
-``fault_host_stall_cycles[c]``  in    ``CounterW``                 counter
-``fault_host_read_bytes[c]``    in    ``CounterW``                 counter
-``fault_host_write_bytes[c]``   in    ``CounterW``                 counter
+``host_fault_rd_valid``         out   1                            pulse, read of a syndrome or counter word
+``host_fault_rd_ctx``           out   ``CtxW``                     context of the read
+``host_fault_rd_word``          out   ``FaultWordW``               word of the read, its context-page offset over 4
+``fault_host_rd_valid``         in    1                            pulse, answer of the read
+``fault_host_rd_data``          in    32                           word read
 =============================== ===== ============================ ==================================================
+
+The syndrome and the four 48-bit counters of every context stay in the
+fault unit and are read one 32-bit word at a time through an addressed port.
+A request names the context and the word by its offset in the context page
+(``FAULT_CAUSE`` 12, ``FAULT_ADDR_LO`` 13, ``FAULT_ADDR_HI`` 14, ``BUSY_LO``
+16 to ``WR_BYTES_HI`` 23, constants of ``scn_host_if_pkg``). A read of the
+manager-page counters at 0x800 + c × 0x20 sends the same words. The fault
+unit registers the request, selects the word from the registers of the next
+cycle and answers from a register ``FaultReadLatency`` (2) cycles after the
+request. It takes a request in every cycle, and the host interface keeps at
+most one open. Because no word is latched, the two halves of a counter are
+read at different times, and software follows the HI, LO, HI rule of the
+interface specification (section 5.3). The request and the answer carry 42
+pins in place of the 2,112 that the syndromes, overflow bits and counters of
+eight contexts took as parallel buses.
+
+The per-context state, busy flag and fault interrupt pulse stay parallel.
+The host interface reads them every cycle, for ``STATUS``, ``CTX_STATUS``,
+the interrupt lines and the write checks, and together they are five bits
+per context. The fault unit receives only the ``ENABLE`` bit and the
+granule mask of each context (``host_fault_enable[c]`` and
+``host_fault_granule_mask[c]``, taken from ``host_all_ctx_cfg`` in the top),
+because it watches every enable for a rising edge and copies the mask of the
+context whose scrub starts in the same cycle.
+
+Both units take a context count ``NUM_CTX`` (default ``NumCtx``) that sets
+the number of per-context ports and registers, so a layout build can shrink
+them. Context numbers keep ``CtxW`` bits. A host interface built with fewer
+contexts answers the pages and manager blocks of the missing contexts with
+DECERR.
 
 2.3 Command processor
 ---------------------
@@ -326,7 +356,11 @@ packed as E4M3 P values and could not be restored.
 The host interface registers every AXI4-Lite channel and applies one write
 or read at a time. A write is followed by four idle cycles before the next
 access, so the reactions of other units (zeroed ring pointers, a new state)
-are visible to the next read. The command processor fetches descriptors in
+are visible to the next read. A read of its own registers is sampled in one
+cycle and answered in the next. A read of a syndrome or counter word sends a
+request to the fault unit in the cycle after sampling and takes the answer
+two cycles later, so it holds the read response three cycles longer, and a
+write waits until the read data is in. The command processor fetches descriptors in
 bursts of at most eight beats per context, one burst outstanding per
 context, into a descriptor RAM of 64 entries of 512 bits. Checks run in a
 pipeline of thirteen stages with the range multiplies split into 16×16

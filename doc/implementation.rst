@@ -328,7 +328,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
 ``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
 ``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
-``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
+``scn_fault_ctr``      full (10)    14,305    2,343   1,055.5   1,657.3   met
 ====================== ============ ========= ======= ========= ========= =======
 
 (1) With ``scn_pe`` as its abstract (section 1). The cells include the 128
@@ -374,6 +374,18 @@ staging register feeding the macro write data without logic.
 (9) State C of section 4.2, which also gives the baseline (2,932,759 cells,
 402,983 flops, -1,299.4 ps). The timing is met, and the cell and flop
 targets of the unit are not.
+
+(10) With the addressed read port of the syndromes and counters
+(microarchitecture document, section 2.2), measured with
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_fault_ctr`` in
+1 min 39 s. The unit has 823 pins (666 inputs and 157 outputs, counted on
+the ports of the synthesized netlist), against 6,837 when it sent every
+syndrome and counter on parallel buses and took the whole configuration
+of every context. The worst path runs from the input
+``sched_fault_busy_inc`` to the low half of a busy counter, and the worst
+register-to-register path is the carry chain of that low half. The worst
+hold slack before clock tree synthesis is -13.7 ps on a flop-to-flop path
+without logic.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -808,7 +820,7 @@ Unit                   Worst path                                     Slack
                        to the doorbell context register
 ``scn_cmd_proc``       ``carry`` to ``carry`` of the geometry         539.3
                        decoder ``scn_cmd_geom``
-``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
+``scn_fault_ctr``      input busy increment to a 48-bit counter       1,055.5
 ====================== ============================================== ========
 
 6. Layout

@@ -106,6 +106,26 @@ low two address bits are ignored. Byte strobes are honoured on every
 writable register. A write with all strobes low changes nothing and has no
 side effect.
 
+The syndrome registers (``FAULT_CAUSE``, ``FAULT_ADDR_LO`` and
+``FAULT_ADDR_HI``) and the counters, in the context page and in the manager
+page, are held by the fault and counter unit and take longer to read. The
+read timing is given in the following table, in cycles after the cycle in
+which ``s_axil_arvalid`` and ``s_axil_arready`` are both high. It holds when
+no write is waiting to be applied, ``s_axil_bvalid`` of the last write rose
+three or more cycles before that cycle, and the previous read response has
+been taken. Otherwise the read is sampled later by the cycles it waits. The
+value returned is the one that the register holds in the sampling cycle.
+
+============================================= ======== ======================
+Registers                                     Sampled  ``s_axil_rvalid`` high
+============================================= ======== ======================
+Syndrome registers and counters               3        6
+Every other register and unnamed offsets      1        3
+============================================= ======== ======================
+
+A write whose address and data are complete while a read waits for its data
+is applied after the read has been sampled.
+
 2.3 Memory port
 ---------------
 

@@ -5,6 +5,7 @@
 
 module scn_npu_top
   import scn_pkg::*;
+  import scn_host_if_pkg::FaultWordW;
 (
     input logic clk,
     input logic rst_n,
@@ -104,13 +105,14 @@ module scn_npu_top
   logic           [     NumCtx-1:0]                   fault_all_clear;
   scn_ctx_state_e [     NumCtx-1:0]                   fault_host_state;
   logic           [     NumCtx-1:0]                   fault_host_busy;
-  scn_fault_t     [     NumCtx-1:0]                   fault_host_syndrome;
-  logic           [     NumCtx-1:0]                   fault_host_overflow;
   logic           [     NumCtx-1:0]                   fault_host_irq;
-  logic           [     NumCtx-1:0][    CounterW-1:0] fault_host_busy_cycles;
-  logic           [     NumCtx-1:0][    CounterW-1:0] fault_host_stall_cycles;
-  logic           [     NumCtx-1:0][    CounterW-1:0] fault_host_read_bytes;
-  logic           [     NumCtx-1:0][    CounterW-1:0] fault_host_write_bytes;
+  logic           [     NumCtx-1:0]                   host_fault_enable;
+  logic           [     NumCtx-1:0][ NumGranules-1:0] host_fault_granule_mask;
+  logic                                               host_fault_rd_valid;
+  logic           [       CtxW-1:0]                   host_fault_rd_ctx;
+  logic           [ FaultWordW-1:0]                   host_fault_rd_word;
+  logic                                               fault_host_rd_valid;
+  logic           [  HostDataW-1:0]                   fault_host_rd_data;
 
   // Fault reports and busy flags
   logic                                               cmd_fault_valid;
@@ -277,14 +279,19 @@ module scn_npu_top
       .fault_all_clear        (fault_all_clear),
       .fault_host_state       (fault_host_state),
       .fault_host_busy        (fault_host_busy),
-      .fault_host_syndrome    (fault_host_syndrome),
-      .fault_host_overflow    (fault_host_overflow),
       .fault_host_irq         (fault_host_irq),
-      .fault_host_busy_cycles (fault_host_busy_cycles),
-      .fault_host_stall_cycles(fault_host_stall_cycles),
-      .fault_host_read_bytes  (fault_host_read_bytes),
-      .fault_host_write_bytes (fault_host_write_bytes)
+      .host_fault_rd_valid    (host_fault_rd_valid),
+      .host_fault_rd_ctx      (host_fault_rd_ctx),
+      .host_fault_rd_word     (host_fault_rd_word),
+      .fault_host_rd_valid    (fault_host_rd_valid),
+      .fault_host_rd_data     (fault_host_rd_data)
   );
+
+  // The fault unit needs only the enable and granule mask of each context
+  for (genvar c = 0; c < NumCtx; c++) begin : g_fault_cfg
+    assign host_fault_enable[c]       = host_all_ctx_cfg[c].enable;
+    assign host_fault_granule_mask[c] = host_all_ctx_cfg[c].granule_mask;
+  end
 
   // --------------------------------------------------------------------------
   // Command processor
@@ -631,7 +638,8 @@ module scn_npu_top
       .vec_fault_busy             (vec_fault_busy),
       .quant_fault_busy           (quant_fault_busy),
       .host_fault_reset_req       (host_fault_reset_req),
-      .host_all_ctx_cfg           (host_all_ctx_cfg),
+      .host_fault_enable          (host_fault_enable),
+      .host_fault_granule_mask    (host_fault_granule_mask),
       .fault_spad_scrub_valid     (fault_spad_scrub_valid),
       .fault_spad_scrub_ctx       (fault_spad_scrub_ctx),
       .fault_spad_scrub_mask      (fault_spad_scrub_mask),
@@ -649,13 +657,12 @@ module scn_npu_top
       .fault_all_clear            (fault_all_clear),
       .fault_host_state           (fault_host_state),
       .fault_host_busy            (fault_host_busy),
-      .fault_host_syndrome        (fault_host_syndrome),
-      .fault_host_overflow        (fault_host_overflow),
       .fault_host_irq             (fault_host_irq),
-      .fault_host_busy_cycles     (fault_host_busy_cycles),
-      .fault_host_stall_cycles    (fault_host_stall_cycles),
-      .fault_host_read_bytes      (fault_host_read_bytes),
-      .fault_host_write_bytes     (fault_host_write_bytes)
+      .host_fault_rd_valid        (host_fault_rd_valid),
+      .host_fault_rd_ctx          (host_fault_rd_ctx),
+      .host_fault_rd_word         (host_fault_rd_word),
+      .fault_host_rd_valid        (fault_host_rd_valid),
+      .fault_host_rd_data         (fault_host_rd_data)
   );
 
 endmodule

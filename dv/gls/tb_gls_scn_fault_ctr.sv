@@ -15,8 +15,8 @@ module tb_gls_scn_fault_ctr;
   logic [ 7:0] fault_all_clear;
   logic [23:0] fault_host_state;
   logic [ 7:0] fault_host_busy;
-  logic [ 7:0] fault_host_overflow;
   logic [ 7:0] fault_host_irq;
+  logic        fault_host_rd_valid;
 
   `include "tb_gls_reset.svh"
 
@@ -29,8 +29,8 @@ module tb_gls_scn_fault_ctr;
       .fault_all_clear       (fault_all_clear),
       .fault_host_state      (fault_host_state),
       .fault_host_busy       (fault_host_busy),
-      .fault_host_overflow   (fault_host_overflow),
-      .fault_host_irq        (fault_host_irq)
+      .fault_host_irq        (fault_host_irq),
+      .fault_host_rd_valid   (fault_host_rd_valid)
   );
 
   function automatic int unsigned unknown_outputs();
@@ -41,8 +41,8 @@ module tb_gls_scn_fault_ctr;
     `GLS_KNOWN(fault_all_clear)
     `GLS_KNOWN(fault_host_state)
     `GLS_KNOWN(fault_host_busy)
-    `GLS_KNOWN(fault_host_overflow)
     `GLS_KNOWN(fault_host_irq)
+    `GLS_KNOWN(fault_host_rd_valid)
     return unknown;
   endfunction
 

@@ -18,6 +18,7 @@ module tb_gls_scn_host_if;
   logic       host_cmd_doorbell_valid;
   logic [7:0] host_cmd_ring_reset;
   logic [7:0] host_fault_reset_req;
+  logic       host_fault_rd_valid;
 
   `include "tb_gls_reset.svh"
 
@@ -32,7 +33,8 @@ module tb_gls_scn_host_if;
       .irq                    (irq),
       .host_cmd_doorbell_valid(host_cmd_doorbell_valid),
       .host_cmd_ring_reset    (host_cmd_ring_reset),
-      .host_fault_reset_req   (host_fault_reset_req)
+      .host_fault_reset_req   (host_fault_reset_req),
+      .host_fault_rd_valid    (host_fault_rd_valid)
   );
 
   function automatic int unsigned unknown_outputs();
@@ -46,6 +48,7 @@ module tb_gls_scn_host_if;
     `GLS_KNOWN(host_cmd_doorbell_valid)
     `GLS_KNOWN(host_cmd_ring_reset)
     `GLS_KNOWN(host_fault_reset_req)
+    `GLS_KNOWN(host_fault_rd_valid)
     return unknown;
   endfunction
 

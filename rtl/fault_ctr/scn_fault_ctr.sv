@@ -5,7 +5,9 @@
 
 module scn_fault_ctr
   import scn_pkg::*;
+  import scn_host_if_pkg::*;
 #(
+    parameter int unsigned NUM_CTX      = NumCtx,
     parameter int unsigned DRAIN_CYCLES = 4
 ) (
     input logic clk,
@@ -22,17 +24,18 @@ module scn_fault_ctr
     input scn_fault_t spad_fault,
 
     // Work in flight
-    input logic [NumCtx-1:0] cmd_fault_busy,
-    input logic [NumCtx-1:0] dma_fault_busy,
-    input logic [NumCtx-1:0] spad_fault_busy,
-    input logic [NumCtx-1:0] stg_fault_busy,
-    input logic [NumCtx-1:0] arr_fault_busy,
-    input logic [NumCtx-1:0] vec_fault_busy,
-    input logic [NumCtx-1:0] quant_fault_busy,
+    input logic [NUM_CTX-1:0] cmd_fault_busy,
+    input logic [NUM_CTX-1:0] dma_fault_busy,
+    input logic [NUM_CTX-1:0] spad_fault_busy,
+    input logic [NUM_CTX-1:0] stg_fault_busy,
+    input logic [NUM_CTX-1:0] arr_fault_busy,
+    input logic [NUM_CTX-1:0] vec_fault_busy,
+    input logic [NUM_CTX-1:0] quant_fault_busy,
 
     // Host interface
-    input logic         [NumCtx-1:0] host_fault_reset_req,
-    input scn_ctx_cfg_t [NumCtx-1:0] host_all_ctx_cfg,
+    input logic [NUM_CTX-1:0]                  host_fault_reset_req,
+    input logic [NUM_CTX-1:0]                  host_fault_enable,
+    input logic [NUM_CTX-1:0][NumGranules-1:0] host_fault_granule_mask,
 
     // Scrub
     output logic                   fault_spad_scrub_valid,
@@ -41,30 +44,31 @@ module scn_fault_ctr
     input  logic                   spad_fault_scrub_done,
 
     // Counter events
-    input logic [NumCtx-1:0] sched_fault_busy_inc,
-    input logic [NumCtx-1:0] sched_fault_stall_inc,
-    input logic              dma_fault_read_bytes_valid,
-    input logic [  CtxW-1:0] dma_fault_read_bytes_ctx,
-    input logic [       6:0] dma_fault_read_bytes,
-    input logic              dma_fault_write_bytes_valid,
-    input logic [  CtxW-1:0] dma_fault_write_bytes_ctx,
-    input logic [       6:0] dma_fault_write_bytes,
+    input logic [NUM_CTX-1:0] sched_fault_busy_inc,
+    input logic [NUM_CTX-1:0] sched_fault_stall_inc,
+    input logic               dma_fault_read_bytes_valid,
+    input logic [   CtxW-1:0] dma_fault_read_bytes_ctx,
+    input logic [        6:0] dma_fault_read_bytes,
+    input logic               dma_fault_write_bytes_valid,
+    input logic [   CtxW-1:0] dma_fault_write_bytes_ctx,
+    input logic [        6:0] dma_fault_write_bytes,
 
     // Context control
-    output logic [NumCtx-1:0]             fault_all_stop,
-    output logic [NumCtx-1:0][EpochW-1:0] fault_all_epoch,
-    output logic [NumCtx-1:0]             fault_all_clear,
+    output logic [NUM_CTX-1:0]             fault_all_stop,
+    output logic [NUM_CTX-1:0][EpochW-1:0] fault_all_epoch,
+    output logic [NUM_CTX-1:0]             fault_all_clear,
 
     // Status to the host interface
-    output scn_ctx_state_e [NumCtx-1:0]               fault_host_state,
-    output logic           [NumCtx-1:0]               fault_host_busy,
-    output scn_fault_t     [NumCtx-1:0]               fault_host_syndrome,
-    output logic           [NumCtx-1:0]               fault_host_overflow,
-    output logic           [NumCtx-1:0]               fault_host_irq,
-    output logic           [NumCtx-1:0][CounterW-1:0] fault_host_busy_cycles,
-    output logic           [NumCtx-1:0][CounterW-1:0] fault_host_stall_cycles,
-    output logic           [NumCtx-1:0][CounterW-1:0] fault_host_read_bytes,
-    output logic           [NumCtx-1:0][CounterW-1:0] fault_host_write_bytes
+    output scn_ctx_state_e [NUM_CTX-1:0] fault_host_state,
+    output logic           [NUM_CTX-1:0] fault_host_busy,
+    output logic           [NUM_CTX-1:0] fault_host_irq,
+
+    // Syndrome and counter reads
+    input  logic                  host_fault_rd_valid,
+    input  logic [      CtxW-1:0] host_fault_rd_ctx,
+    input  logic [FaultWordW-1:0] host_fault_rd_word,
+    output logic                  fault_host_rd_valid,
+    output logic [ HostDataW-1:0] fault_host_rd_data
 );
 
   localparam int unsigned NumSources = 4;
@@ -87,7 +91,7 @@ module scn_fault_ctr
   // Busy inputs
   // ----------------------------------------------------------------------------
 
-  logic [NumCtx-1:0] busy_in_q;
+  logic [NUM_CTX-1:0] busy_in_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,14 +106,11 @@ module scn_fault_ctr
   // Enable edges
   // ----------------------------------------------------------------------------
 
-  logic [NumCtx-1:0] enable_now;
-  logic [NumCtx-1:0] enable_q;
-  logic [NumCtx-1:0] enable_rise;
+  logic [NUM_CTX-1:0] enable_now;
+  logic [NUM_CTX-1:0] enable_q;
+  logic [NUM_CTX-1:0] enable_rise;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_enable
-    assign enable_now[c] = host_all_ctx_cfg[c].enable;
-  end
-
+  assign enable_now  = host_fault_enable;
   assign enable_rise = enable_now & ~enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,10 +125,10 @@ module scn_fault_ctr
   // Scrub queue
   // ----------------------------------------------------------------------------
 
-  logic [     NumCtx-1:0] scrub_pending_q;
-  logic [     NumCtx-1:0] scrub_issue;
-  logic [     NumCtx-1:0] scrub_finish;
-  logic [     NumCtx-1:0] scrub_busy;
+  logic [    NUM_CTX-1:0] scrub_pending_q;
+  logic [    NUM_CTX-1:0] scrub_issue;
+  logic [    NUM_CTX-1:0] scrub_finish;
+  logic [    NUM_CTX-1:0] scrub_busy;
   logic                   scrub_active_q;
   logic [       CtxW-1:0] scrub_ctx_q;
   logic                   scrub_valid_q;
@@ -138,7 +139,7 @@ module scn_fault_ctr
   // Lowest pending context goes first
   always_comb begin
     scrub_next_ctx = '0;
-    for (int c = NumCtx - 1; c >= 0; c--) begin
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
       if (scrub_pending_q[c]) begin
         scrub_next_ctx = CtxW'(c);
       end
@@ -147,7 +148,7 @@ module scn_fault_ctr
 
   assign scrub_start = !scrub_active_q && |scrub_pending_q;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_scrub
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_scrub
     assign scrub_issue[c]  = scrub_start && scrub_next_ctx == CtxW'(c);
     assign scrub_finish[c] = scrub_active_q && spad_fault_scrub_done && scrub_ctx_q == CtxW'(c);
     assign scrub_busy[c]   = scrub_pending_q[c] || (scrub_active_q && scrub_ctx_q == CtxW'(c));
@@ -183,7 +184,7 @@ module scn_fault_ctr
       scrub_mask_q <= '0;
     end else if (scrub_start) begin
       scrub_ctx_q  <= scrub_next_ctx;
-      scrub_mask_q <= host_all_ctx_cfg[scrub_next_ctx].granule_mask;
+      scrub_mask_q <= host_fault_granule_mask[scrub_next_ctx];
     end
   end
 
@@ -195,7 +196,10 @@ module scn_fault_ctr
   // Per-context state
   // ----------------------------------------------------------------------------
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+  scn_fault_t [NUM_CTX-1:0] syndrome_all;
+  logic       [NUM_CTX-1:0] overflow_all;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     logic           [NumSources-1:0] hit;
     logic                            any_hit;
     logic                            multi_hit;
@@ -346,21 +350,26 @@ module scn_fault_ctr
       end
     end
 
-    assign fault_all_stop[c]      = stop_q;
-    assign fault_all_epoch[c]     = epoch_q;
-    assign fault_all_clear[c]     = clear_q;
-    assign fault_host_state[c]    = state_q;
-    assign fault_host_busy[c]     = busy_q;
-    assign fault_host_syndrome[c] = syndrome_q;
-    assign fault_host_overflow[c] = overflow_q;
-    assign fault_host_irq[c]      = irq_q;
+    assign fault_all_stop[c]   = stop_q;
+    assign fault_all_epoch[c]  = epoch_q;
+    assign fault_all_clear[c]  = clear_q;
+    assign fault_host_state[c] = state_q;
+    assign fault_host_busy[c]  = busy_q;
+    assign fault_host_irq[c]   = irq_q;
+    assign syndrome_all[c]     = syndrome_q;
+    assign overflow_all[c]     = overflow_q;
   end
 
   // ----------------------------------------------------------------------------
   // Counters
   // ----------------------------------------------------------------------------
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_count
+  logic [NUM_CTX-1:0][CounterW-1:0] busy_cycles;
+  logic [NUM_CTX-1:0][CounterW-1:0] stall_cycles;
+  logic [NUM_CTX-1:0][CounterW-1:0] read_bytes;
+  logic [NUM_CTX-1:0][CounterW-1:0] write_bytes;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_count
     scn_fault_ctr_count #(
         .WIDTH   (CounterW),
         .LOW_W   (32),
@@ -370,7 +379,7 @@ module scn_fault_ctr
         .rst_n     (rst_n),
         .add_valid (sched_fault_busy_inc[c]),
         .add_amount(1'b1),
-        .count     (fault_host_busy_cycles[c])
+        .count     (busy_cycles[c])
     );
 
     scn_fault_ctr_count #(
@@ -382,7 +391,7 @@ module scn_fault_ctr
         .rst_n     (rst_n),
         .add_valid (sched_fault_stall_inc[c]),
         .add_amount(1'b1),
-        .count     (fault_host_stall_cycles[c])
+        .count     (stall_cycles[c])
     );
 
     scn_fault_ctr_count #(
@@ -394,7 +403,7 @@ module scn_fault_ctr
         .rst_n     (rst_n),
         .add_valid (dma_fault_read_bytes_valid && dma_fault_read_bytes_ctx == CtxW'(c)),
         .add_amount(dma_fault_read_bytes),
-        .count     (fault_host_read_bytes[c])
+        .count     (read_bytes[c])
     );
 
     scn_fault_ctr_count #(
@@ -406,8 +415,30 @@ module scn_fault_ctr
         .rst_n     (rst_n),
         .add_valid (dma_fault_write_bytes_valid && dma_fault_write_bytes_ctx == CtxW'(c)),
         .add_amount(dma_fault_write_bytes),
-        .count     (fault_host_write_bytes[c])
+        .count     (write_bytes[c])
     );
   end
+
+  // ----------------------------------------------------------------------------
+  // Read port
+  // ----------------------------------------------------------------------------
+
+  scn_fault_ctr_rd #(
+      .NUM_CTX(NUM_CTX)
+  ) u_rd (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_fault_rd_valid(host_fault_rd_valid),
+      .host_fault_rd_ctx  (host_fault_rd_ctx),
+      .host_fault_rd_word (host_fault_rd_word),
+      .fault_host_rd_valid(fault_host_rd_valid),
+      .fault_host_rd_data (fault_host_rd_data),
+      .syndrome           (syndrome_all),
+      .overflow           (overflow_all),
+      .busy_cycles        (busy_cycles),
+      .stall_cycles       (stall_cycles),
+      .read_bytes         (read_bytes),
+      .write_bytes        (write_bytes)
+  );
 
 endmodule

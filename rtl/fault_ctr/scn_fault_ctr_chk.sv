@@ -5,19 +5,59 @@
 
 module scn_fault_ctr_chk
   import scn_pkg::*;
-(
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    fault_spad_scrub_valid,
-    input logic                                    spad_fault_scrub_done,
-    input logic           [NumCtx-1:0]             host_fault_reset_req,
-    input logic           [NumCtx-1:0]             fault_all_stop,
-    input logic           [NumCtx-1:0][EpochW-1:0] fault_all_epoch,
-    input logic           [NumCtx-1:0]             fault_all_clear,
-    input scn_ctx_state_e [NumCtx-1:0]             fault_host_state,
-    input logic           [NumCtx-1:0]             fault_host_overflow,
-    input logic           [NumCtx-1:0]             fault_host_irq
+  import scn_host_if_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        fault_spad_scrub_valid,
+    input logic                                        spad_fault_scrub_done,
+    input logic           [   NUM_CTX-1:0]             host_fault_reset_req,
+    input logic           [   NUM_CTX-1:0]             fault_all_stop,
+    input logic           [   NUM_CTX-1:0][EpochW-1:0] fault_all_epoch,
+    input logic           [   NUM_CTX-1:0]             fault_all_clear,
+    input scn_ctx_state_e [   NUM_CTX-1:0]             fault_host_state,
+    input logic           [   NUM_CTX-1:0]             overflow_all,
+    input logic           [   NUM_CTX-1:0]             fault_host_irq,
+    input logic                                        host_fault_rd_valid,
+    input logic           [      CtxW-1:0]             host_fault_rd_ctx,
+    input logic           [FaultWordW-1:0]             host_fault_rd_word,
+    input logic                                        fault_host_rd_valid,
+    input logic           [ HostDataW-1:0]             fault_host_rd_data
 );
+
+  // ----------------------------------------------------------------------------
+  // Read port
+  // ----------------------------------------------------------------------------
+
+  a_rd_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_fault_rd_valid |-> ##FaultReadLatency fault_host_rd_valid)
+  else $error("%m: read request not answered after the port latency");
+
+  a_rd_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_host_rd_valid |-> $past(
+      host_fault_rd_valid, FaultReadLatency
+  ))
+  else $error("%m: read answer without a request");
+
+  a_rd_ctx_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_fault_rd_valid |-> 32'(host_fault_rd_ctx) < NUM_CTX)
+  else $error("%m: read of a context the unit does not hold");
+
+  a_rd_word_named :
+  assert property (@(posedge clk) disable iff (!rst_n) host_fault_rd_valid |-> host_fault_rd_word
+      inside {FaultWordCause, FaultWordAddrLo, FaultWordAddrHi,
+              [FaultWordBusyLo:FaultWordWriteHi]})
+  else $error("%m: read of a word the unit does not hold");
+
+  a_rd_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_host_rd_valid |-> !$isunknown(
+      fault_host_rd_data
+  ))
+  else $error("%m: read answer unknown");
 
   // ----------------------------------------------------------------------------
   // Scrub requests
@@ -45,7 +85,7 @@ module scn_fault_ctr_chk
   // Per-context control
   // ----------------------------------------------------------------------------
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     a_state_legal :
     assert property (@(posedge clk) disable iff (!rst_n) fault_host_state[c] inside {CTX_DISABLED,
         CTX_SCRUBBING, CTX_ACTIVE, CTX_FAULTED, CTX_RESETTING})
@@ -103,13 +143,15 @@ module scn_fault_ctr_chk
 
     a_overflow_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fault_host_overflow[c] |-> fault_host_state[c] inside {CTX_FAULTED, CTX_RESETTING})
+        overflow_all[c] |-> fault_host_state[c] inside {CTX_FAULTED, CTX_RESETTING})
     else $error("%m: overflow of context %0d without a syndrome", c);
   end
 
 endmodule
 
-bind scn_fault_ctr scn_fault_ctr_chk u_scn_fault_ctr_chk (
+bind scn_fault_ctr scn_fault_ctr_chk #(
+    .NUM_CTX(NUM_CTX)
+) u_scn_fault_ctr_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .fault_spad_scrub_valid(fault_spad_scrub_valid),
@@ -119,6 +161,11 @@ bind scn_fault_ctr scn_fault_ctr_chk u_scn_fault_ctr_chk (
     .fault_all_epoch       (fault_all_epoch),
     .fault_all_clear       (fault_all_clear),
     .fault_host_state      (fault_host_state),
-    .fault_host_overflow   (fault_host_overflow),
-    .fault_host_irq        (fault_host_irq)
+    .overflow_all          (overflow_all),
+    .fault_host_irq        (fault_host_irq),
+    .host_fault_rd_valid   (host_fault_rd_valid),
+    .host_fault_rd_ctx     (host_fault_rd_ctx),
+    .host_fault_rd_word    (host_fault_rd_word),
+    .fault_host_rd_valid   (fault_host_rd_valid),
+    .fault_host_rd_data    (fault_host_rd_data)
 );

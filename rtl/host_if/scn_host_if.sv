@@ -6,7 +6,9 @@
 module scn_host_if
   import scn_pkg::*;
   import scn_host_if_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,34 +32,35 @@ module scn_host_if
     input  logic                 s_axil_rready,
     output logic [HostDataW-1:0] s_axil_rdata,
     output logic [          1:0] s_axil_rresp,
-    output logic [   NumCtx-1:0] irq,
+    output logic [  NUM_CTX-1:0] irq,
 
     // Configuration
-    output scn_ctx_cfg_t [NumCtx-1:0] host_all_ctx_cfg,
-    output scn_glb_cfg_t              host_all_glb_cfg,
+    output scn_ctx_cfg_t [NUM_CTX-1:0] host_all_ctx_cfg,
+    output scn_glb_cfg_t               host_all_glb_cfg,
 
     // Command processor
     output logic                              host_cmd_doorbell_valid,
     output logic [    CtxW-1:0]               host_cmd_doorbell_ctx,
     output logic [RingPtrW-1:0]               host_cmd_doorbell_tail,
-    output logic [  NumCtx-1:0]               host_cmd_ring_reset,
-    input  logic [  NumCtx-1:0][RingPtrW-1:0] cmd_host_tail,
-    input  logic [  NumCtx-1:0][RingPtrW-1:0] cmd_host_head,
-    input  logic [  NumCtx-1:0][RingPtrW-1:0] cmd_host_retire,
-    input  logic [  NumCtx-1:0]               cmd_host_done_irq,
+    output logic [ NUM_CTX-1:0]               host_cmd_ring_reset,
+    input  logic [ NUM_CTX-1:0][RingPtrW-1:0] cmd_host_tail,
+    input  logic [ NUM_CTX-1:0][RingPtrW-1:0] cmd_host_head,
+    input  logic [ NUM_CTX-1:0][RingPtrW-1:0] cmd_host_retire,
+    input  logic [ NUM_CTX-1:0]               cmd_host_done_irq,
 
     // Fault and counter unit
-    output logic           [NumCtx-1:0]               host_fault_reset_req,
-    input  logic           [NumCtx-1:0]               fault_all_clear,
-    input  scn_ctx_state_e [NumCtx-1:0]               fault_host_state,
-    input  logic           [NumCtx-1:0]               fault_host_busy,
-    input  scn_fault_t     [NumCtx-1:0]               fault_host_syndrome,
-    input  logic           [NumCtx-1:0]               fault_host_overflow,
-    input  logic           [NumCtx-1:0]               fault_host_irq,
-    input  logic           [NumCtx-1:0][CounterW-1:0] fault_host_busy_cycles,
-    input  logic           [NumCtx-1:0][CounterW-1:0] fault_host_stall_cycles,
-    input  logic           [NumCtx-1:0][CounterW-1:0] fault_host_read_bytes,
-    input  logic           [NumCtx-1:0][CounterW-1:0] fault_host_write_bytes
+    output logic           [NUM_CTX-1:0] host_fault_reset_req,
+    input  logic           [NUM_CTX-1:0] fault_all_clear,
+    input  scn_ctx_state_e [NUM_CTX-1:0] fault_host_state,
+    input  logic           [NUM_CTX-1:0] fault_host_busy,
+    input  logic           [NUM_CTX-1:0] fault_host_irq,
+
+    // Syndrome and counter reads
+    output logic                  host_fault_rd_valid,
+    output logic [      CtxW-1:0] host_fault_rd_ctx,
+    output logic [FaultWordW-1:0] host_fault_rd_word,
+    input  logic                  fault_host_rd_valid,
+    input  logic [ HostDataW-1:0] fault_host_rd_data
 );
 
   // ----------------------------------------------------------------------------
@@ -71,6 +74,7 @@ module scn_host_if
   logic [          1:0] reg_axi_wr_resp;
   logic                 axi_reg_rd_valid;
   logic [HostAddrW-1:0] axi_reg_rd_addr;
+  logic                 reg_axi_rd_done;
   logic [HostDataW-1:0] reg_axi_rd_data;
   logic [          1:0] reg_axi_rd_resp;
 
@@ -101,6 +105,7 @@ module scn_host_if
       .reg_axi_wr_resp (reg_axi_wr_resp),
       .axi_reg_rd_valid(axi_reg_rd_valid),
       .axi_reg_rd_addr (axi_reg_rd_addr),
+      .reg_axi_rd_done (reg_axi_rd_done),
       .reg_axi_rd_data (reg_axi_rd_data),
       .reg_axi_rd_resp (reg_axi_rd_resp)
   );
@@ -111,67 +116,88 @@ module scn_host_if
 
   host_dec_t wr_dec;
   host_dec_t rd_dec;
+  host_dec_t wr_dec_raw;
+  host_dec_t rd_dec_raw;
+  logic      wr_absent;
+  logic      rd_absent;
 
-  assign wr_dec = host_decode(axi_reg_wr_addr[HostAddrW-1:2]);
-  assign rd_dec = host_decode(axi_reg_rd_addr[HostAddrW-1:2]);
+  assign wr_dec_raw = host_decode(axi_reg_wr_addr[HostAddrW-1:2]);
+  assign rd_dec_raw = host_decode(axi_reg_rd_addr[HostAddrW-1:2]);
+
+  // A build with fewer contexts answers the pages of the missing ones with
+  // DECERR
+  if (NUM_CTX < (1 << CtxW)) begin : g_absent
+    assign wr_absent = (wr_dec_raw.iso || wr_dec_raw.ctr || wr_dec_raw.page)
+        && 32'(wr_dec_raw.ctx) >= NUM_CTX;
+    assign rd_absent = (rd_dec_raw.iso || rd_dec_raw.ctr || rd_dec_raw.page)
+        && 32'(rd_dec_raw.ctx) >= NUM_CTX;
+  end else begin : g_present
+    assign wr_absent = 1'b0;
+    assign rd_absent = 1'b0;
+  end
+
+  always_comb begin
+    wr_dec = wr_dec_raw;
+    rd_dec = rd_dec_raw;
+    if (wr_absent) begin
+      wr_dec = '0;
+      wr_dec.decerr = 1'b1;
+    end
+    if (rd_absent) begin
+      rd_dec = '0;
+      rd_dec.decerr = 1'b1;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Contexts
   // ----------------------------------------------------------------------------
 
-  logic [NumCtx-1:0]                ctx_iso_apply;
-  logic [NumCtx-1:0]                ctx_page_apply;
-  logic [NumCtx-1:0][HostDataW-1:0] ctx_iso_word;
-  logic [NumCtx-1:0][HostDataW-1:0] ctx_page_word;
-  logic [NumCtx-1:0][HostDataW-1:0] ctx_ctr_word;
-  logic [NumCtx-1:0][  WeightW-1:0] ctx_weight_raw;
-  logic [NumCtx-1:0]                ctx_busy;
-  logic [NumCtx-1:0]                ctx_ring_idle;
-  logic [NumCtx-1:0]                ctx_irq;
-  logic [NumCtx-1:0]                doorbell_fire;
-  logic [NumCtx-1:0]                ring_reset_fire;
-  logic [NumCtx-1:0]                reset_req_fire;
-  logic [NumCtx-1:0]                enable_lines;
-  logic                             wr_apply;
+  logic [NUM_CTX-1:0]                ctx_iso_apply;
+  logic [NUM_CTX-1:0]                ctx_page_apply;
+  logic [NUM_CTX-1:0][HostDataW-1:0] ctx_iso_word;
+  logic [NUM_CTX-1:0][HostDataW-1:0] ctx_page_word;
+  logic [NUM_CTX-1:0][  WeightW-1:0] ctx_weight_raw;
+  logic [NUM_CTX-1:0]                ctx_busy;
+  logic [NUM_CTX-1:0]                ctx_ring_idle;
+  logic [NUM_CTX-1:0]                ctx_irq;
+  logic [NUM_CTX-1:0]                doorbell_fire;
+  logic [NUM_CTX-1:0]                ring_reset_fire;
+  logic [NUM_CTX-1:0]                reset_req_fire;
+  logic [NUM_CTX-1:0]                enable_lines;
+  logic                              wr_apply;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     assign ctx_iso_apply[c]  = wr_apply && wr_dec.iso && (wr_dec.ctx == CtxW'(c));
     assign ctx_page_apply[c] = wr_apply && wr_dec.page && (wr_dec.ctx == CtxW'(c));
 
     scn_host_if_ctx u_ctx (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .wr_iso_apply           (ctx_iso_apply[c]),
-        .wr_page_apply          (ctx_page_apply[c]),
-        .wr_offset              (wr_dec.offset),
-        .wr_data                (axi_reg_wr_data),
-        .wr_strb                (axi_reg_wr_strb),
-        .rd_offset              (rd_dec.offset),
-        .ctx_iso_word           (ctx_iso_word[c]),
-        .ctx_page_word          (ctx_page_word[c]),
-        .ctx_ctr_word           (ctx_ctr_word[c]),
-        .ctx_cfg                (host_all_ctx_cfg[c]),
-        .ctx_weight_raw         (ctx_weight_raw[c]),
-        .ctx_busy               (ctx_busy[c]),
-        .ctx_ring_idle          (ctx_ring_idle[c]),
-        .ctx_irq                (ctx_irq[c]),
-        .ctx_doorbell_fire      (doorbell_fire[c]),
-        .ctx_ring_reset_fire    (ring_reset_fire[c]),
-        .ctx_reset_req_fire     (reset_req_fire[c]),
-        .cmd_host_tail          (cmd_host_tail[c]),
-        .cmd_host_head          (cmd_host_head[c]),
-        .cmd_host_retire        (cmd_host_retire[c]),
-        .cmd_host_done_irq      (cmd_host_done_irq[c]),
-        .fault_all_clear        (fault_all_clear[c]),
-        .fault_host_state       (fault_host_state[c]),
-        .fault_host_busy        (fault_host_busy[c]),
-        .fault_host_syndrome    (fault_host_syndrome[c]),
-        .fault_host_overflow    (fault_host_overflow[c]),
-        .fault_host_irq         (fault_host_irq[c]),
-        .fault_host_busy_cycles (fault_host_busy_cycles[c]),
-        .fault_host_stall_cycles(fault_host_stall_cycles[c]),
-        .fault_host_read_bytes  (fault_host_read_bytes[c]),
-        .fault_host_write_bytes (fault_host_write_bytes[c])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .wr_iso_apply       (ctx_iso_apply[c]),
+        .wr_page_apply      (ctx_page_apply[c]),
+        .wr_offset          (wr_dec.offset),
+        .wr_data            (axi_reg_wr_data),
+        .wr_strb            (axi_reg_wr_strb),
+        .rd_offset          (rd_dec.offset),
+        .ctx_iso_word       (ctx_iso_word[c]),
+        .ctx_page_word      (ctx_page_word[c]),
+        .ctx_cfg            (host_all_ctx_cfg[c]),
+        .ctx_weight_raw     (ctx_weight_raw[c]),
+        .ctx_busy           (ctx_busy[c]),
+        .ctx_ring_idle      (ctx_ring_idle[c]),
+        .ctx_irq            (ctx_irq[c]),
+        .ctx_doorbell_fire  (doorbell_fire[c]),
+        .ctx_ring_reset_fire(ring_reset_fire[c]),
+        .ctx_reset_req_fire (reset_req_fire[c]),
+        .cmd_host_tail      (cmd_host_tail[c]),
+        .cmd_host_head      (cmd_host_head[c]),
+        .cmd_host_retire    (cmd_host_retire[c]),
+        .cmd_host_done_irq  (cmd_host_done_irq[c]),
+        .fault_all_clear    (fault_all_clear[c]),
+        .fault_host_state   (fault_host_state[c]),
+        .fault_host_busy    (fault_host_busy[c]),
+        .fault_host_irq     (fault_host_irq[c])
     );
 
     assign enable_lines[c] = host_all_ctx_cfg[c].enable;
@@ -222,7 +248,7 @@ module scn_host_if
   // Masks of the enabled contexts other than the one written
   always_comb begin
     wr_other_masks = '0;
-    for (int j = 0; j < NumCtx; j++) begin
+    for (int j = 0; j < NUM_CTX; j++) begin
       if (enable_lines[j] && wr_dec.ctx != CtxW'(j)) begin
         wr_other_masks = wr_other_masks | host_all_ctx_cfg[j].granule_mask;
       end
@@ -330,8 +356,8 @@ module scn_host_if
   logic                doorbell_valid_q;
   logic [    CtxW-1:0] doorbell_ctx_q;
   logic [RingPtrW-1:0] doorbell_tail_q;
-  logic [  NumCtx-1:0] ring_reset_q;
-  logic [  NumCtx-1:0] reset_req_q;
+  logic [ NUM_CTX-1:0] ring_reset_q;
+  logic [ NUM_CTX-1:0] reset_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,10 +385,20 @@ module scn_host_if
   // Read sampling
   // ----------------------------------------------------------------------------
 
-  logic [HostDataW-1:0] glb_word;
-  logic [HostDataW-1:0] rd_word_d;
-  logic [HostDataW-1:0] rd_word_q;
-  logic [          1:0] rd_resp_q;
+  logic [  HostDataW-1:0] glb_word;
+  logic [  HostDataW-1:0] rd_word_d;
+  logic [  HostDataW-1:0] rd_word_q;
+  logic [            1:0] rd_resp_q;
+  logic                   rd_done_q;
+  logic [(1 << CtxW)-1:0] status_busy;
+  logic [(1 << CtxW)-1:0] status_irq;
+
+  always_comb begin
+    status_busy = '0;
+    status_irq = '0;
+    status_busy[NUM_CTX-1:0] = ctx_busy;
+    status_irq[NUM_CTX-1:0] = ctx_irq;
+  end
 
   always_comb begin
     glb_word = '0;
@@ -371,7 +407,7 @@ module scn_host_if
       GlbQuantum:   glb_word = {16'b0, quantum_q};
       GlbLpTags:    glb_word = {19'b0, lp_write_tags_q, 2'b0, lp_read_tags_q};
       GlbHpWindow:  glb_word = hp_window_q;
-      GlbCtxStatus: glb_word = {16'b0, ctx_irq, ctx_busy};
+      GlbCtxStatus: glb_word = {16'b0, status_irq, status_busy};
       default:      glb_word = '0;
     endcase
   end
@@ -382,25 +418,78 @@ module scn_host_if
       rd_word_d = glb_word;
     end else if (rd_dec.iso) begin
       rd_word_d = ctx_iso_word[rd_dec.ctx];
-    end else if (rd_dec.ctr) begin
-      rd_word_d = ctx_ctr_word[rd_dec.ctx];
     end else if (rd_dec.page) begin
       rd_word_d = ctx_page_word[rd_dec.ctx];
+    end
+  end
+
+  // Syndrome and counter words
+  logic                  rd_fault;
+  logic [FaultWordW-1:0] rd_fault_word;
+  logic                  fault_rd_valid_q;
+  logic [      CtxW-1:0] fault_rd_ctx_q;
+  logic [FaultWordW-1:0] fault_rd_word_q;
+
+  assign rd_fault = rd_dec.ctr || (rd_dec.page && (rd_dec.offset == PageCause
+      || rd_dec.offset == PageAddrLo || rd_dec.offset == PageAddrHi
+      || (rd_dec.offset >= PageCtrFirst && rd_dec.offset <= PageCtrLast)));
+
+  assign rd_fault_word = rd_dec.ctr ? FaultWordBusyLo + FaultWordW'(rd_dec.offset[4:2])
+      : rd_dec.offset[FaultWordW+1:2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_rd_valid_q <= 1'b0;
+    end else begin
+      fault_rd_valid_q <= axi_reg_rd_valid && rd_fault;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_rd_ctx_q  <= '0;
+      fault_rd_word_q <= '0;
+    end else if (axi_reg_rd_valid && rd_fault) begin
+      fault_rd_ctx_q  <= rd_dec.ctx;
+      fault_rd_word_q <= rd_fault_word;
+    end
+  end
+
+  // Local words are taken in the sampling cycle, and a fault unit word when
+  // its answer arrives
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done_q <= 1'b0;
+    end else begin
+      rd_done_q <= (axi_reg_rd_valid && !rd_fault) || fault_host_rd_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_word_q <= '0;
+    end else if (axi_reg_rd_valid && !rd_fault) begin
+      rd_word_q <= rd_word_d;
+    end else if (fault_host_rd_valid) begin
+      rd_word_q <= fault_host_rd_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rd_resp_q <= AxiRespOkay;
     end else if (axi_reg_rd_valid) begin
-      rd_word_q <= rd_word_d;
       rd_resp_q <= rd_dec.decerr ? AxiRespDecErr : AxiRespOkay;
     end
   end
 
+  assign reg_axi_rd_done                = rd_done_q;
   assign reg_axi_rd_data                = rd_word_q;
   assign reg_axi_rd_resp                = rd_resp_q;
+
+  assign host_fault_rd_valid            = fault_rd_valid_q;
+  assign host_fault_rd_ctx              = fault_rd_ctx_q;
+  assign host_fault_rd_word             = fault_rd_word_q;
 
   // ----------------------------------------------------------------------------
   // Outputs

@@ -38,6 +38,7 @@ module scn_host_if_axi
     input  logic [          1:0] reg_axi_wr_resp,
     output logic                 axi_reg_rd_valid,
     output logic [HostAddrW-1:0] axi_reg_rd_addr,
+    input  logic                 reg_axi_rd_done,
     input  logic [HostDataW-1:0] reg_axi_rd_data,
     input  logic [          1:0] reg_axi_rd_resp
 );
@@ -68,13 +69,16 @@ module scn_host_if_axi
   logic [  SettleW-1:0] settle_q;
   logic                 settle_done;
 
-  assign aw_accept     = s_axil_awvalid & aw_ready_q;
-  assign w_accept      = s_axil_wvalid & w_ready_q;
-  assign b_accept      = b_valid_q & s_axil_bready;
+  assign aw_accept = s_axil_awvalid & aw_ready_q;
+  assign w_accept  = s_axil_wvalid & w_ready_q;
+  assign b_accept  = b_valid_q & s_axil_bready;
 
+  logic rd_busy_q;
+
+  // A write waits for the data of a read sampled before it
   assign settle_done   = (settle_q == '0);
   assign write_waiting = aw_full_q & w_full_q & ~b_valid_q;
-  assign write_exec    = write_waiting & settle_done;
+  assign write_exec    = write_waiting & settle_done & ~rd_busy_q;
 
   // Both slots stay full until the response is taken, so one write at a time
   assign aw_full_d     = (aw_full_q & ~b_accept) | aw_accept;
@@ -157,7 +161,6 @@ module scn_host_if_axi
   logic                 ar_full_q;
   logic                 ar_full_d;
   logic [HostAddrW-1:0] ar_addr_q;
-  logic                 rd_sampled_q;
   logic                 r_valid_q;
   logic [HostDataW-1:0] r_data_q;
   logic [          1:0] r_resp_q;
@@ -171,7 +174,7 @@ module scn_host_if_axi
 
   // A complete write that is not yet executed goes first, so a read and a
   // write accepted in the same cycle return the written value.
-  assign read_sample = ar_full_q & ~rd_sampled_q & ~r_valid_q & settle_done & ~write_waiting;
+  assign read_sample = ar_full_q & ~rd_busy_q & ~r_valid_q & settle_done & ~write_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,19 +198,21 @@ module scn_host_if_axi
   // Read data
   // ----------------------------------------------------------------------------
 
+  // The register file answers a sampled read after one cycle, or after the
+  // fault unit's read port for the syndrome and counter words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_sampled_q <= 1'b0;
-    end else begin
-      rd_sampled_q <= read_sample;
+      rd_busy_q <= 1'b0;
+    end else if (read_sample | reg_axi_rd_done) begin
+      rd_busy_q <= read_sample;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
-    end else if (rd_sampled_q | r_accept) begin
-      r_valid_q <= rd_sampled_q;
+    end else if (reg_axi_rd_done | r_accept) begin
+      r_valid_q <= reg_axi_rd_done;
     end
   end
 
@@ -215,7 +220,7 @@ module scn_host_if_axi
     if (!rst_n) begin
       r_data_q <= '0;
       r_resp_q <= AxiRespOkay;
-    end else if (rd_sampled_q) begin
+    end else if (reg_axi_rd_done) begin
       r_data_q <= reg_axi_rd_data;
       r_resp_q <= reg_axi_rd_resp;
     end

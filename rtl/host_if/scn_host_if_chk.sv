@@ -5,7 +5,10 @@
 
 module scn_host_if_chk
   import scn_pkg::*;
-(
+  import scn_host_if_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = NumCtx
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         s_axil_awvalid,
@@ -21,14 +24,18 @@ module scn_host_if_chk
     input logic                         s_axil_rready,
     input logic         [HostDataW-1:0] s_axil_rdata,
     input logic         [          1:0] s_axil_rresp,
-    input logic         [   NumCtx-1:0] irq,
-    input scn_ctx_cfg_t [   NumCtx-1:0] host_all_ctx_cfg,
+    input logic         [  NUM_CTX-1:0] irq,
+    input scn_ctx_cfg_t [  NUM_CTX-1:0] host_all_ctx_cfg,
     input logic                         host_cmd_doorbell_valid,
     input logic         [     CtxW-1:0] host_cmd_doorbell_ctx,
-    input logic         [   NumCtx-1:0] host_cmd_ring_reset,
-    input logic         [   NumCtx-1:0] host_fault_reset_req,
+    input logic         [  NUM_CTX-1:0] host_cmd_ring_reset,
+    input logic         [  NUM_CTX-1:0] host_fault_reset_req,
     input logic                         axi_reg_wr_valid,
-    input logic                         axi_reg_rd_valid
+    input logic                         axi_reg_rd_valid,
+    input logic                         reg_axi_rd_done,
+    input logic                         host_fault_rd_valid,
+    input logic         [     CtxW-1:0] host_fault_rd_ctx,
+    input logic                         fault_host_rd_valid
 );
 
   // ----------------------------------------------------------------------------
@@ -126,6 +133,59 @@ module scn_host_if_chk
   else $error("%m: write and read sampled in one cycle");
 
   // ----------------------------------------------------------------------------
+  // Register reads
+  // ----------------------------------------------------------------------------
+
+  logic sample_open_q;
+  logic fault_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_open_q <= 1'b0;
+    end else if (axi_reg_rd_valid || reg_axi_rd_done) begin
+      sample_open_q <= axi_reg_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_open_q <= 1'b0;
+    end else if (host_fault_rd_valid || fault_host_rd_valid) begin
+      fault_open_q <= host_fault_rd_valid;
+    end
+  end
+
+  a_rd_one_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_reg_rd_valid |-> !sample_open_q)
+  else $error("%m: read sampled while another waits for its data");
+
+  a_rd_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_axi_rd_done |-> sample_open_q)
+  else $error("%m: read data without a sampled read");
+
+  a_rd_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_open_q |-> !axi_reg_wr_valid)
+  else $error("%m: write executed while a read waits for its data");
+
+  a_fault_rd_one :
+  assert property (@(posedge clk) disable iff (!rst_n) host_fault_rd_valid |-> !fault_open_q)
+  else $error("%m: second fault unit read while one is open");
+
+  a_fault_rd_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_fault_rd_valid |-> 32'(host_fault_rd_ctx) < NUM_CTX)
+  else $error("%m: fault unit read of a missing context");
+
+  a_fault_rd_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_fault_rd_valid |-> ##FaultReadLatency fault_host_rd_valid)
+  else $error("%m: fault unit read not answered after the port latency");
+
+  a_fault_rd_answer_open :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_host_rd_valid |-> fault_open_q)
+  else $error("%m: fault unit answer without a read");
+
+  // ----------------------------------------------------------------------------
   // Pulses to other units
   // ----------------------------------------------------------------------------
 
@@ -154,8 +214,8 @@ module scn_host_if_chk
   // Isolation invariants
   // ----------------------------------------------------------------------------
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
-    for (genvar j = c + 1; j < NumCtx; j++) begin : g_pair
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    for (genvar j = c + 1; j < NUM_CTX; j++) begin : g_pair
       a_masks_disjoint :
       assert property (@(posedge clk) disable iff (!rst_n)
           host_all_ctx_cfg[c].enable && host_all_ctx_cfg[j].enable
@@ -184,7 +244,9 @@ module scn_host_if_chk
 
 endmodule
 
-bind scn_host_if scn_host_if_chk u_scn_host_if_chk (
+bind scn_host_if scn_host_if_chk #(
+    .NUM_CTX(NUM_CTX)
+) u_scn_host_if_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .s_axil_awvalid         (s_axil_awvalid),
@@ -207,5 +269,9 @@ bind scn_host_if scn_host_if_chk u_scn_host_if_chk (
     .host_cmd_ring_reset    (host_cmd_ring_reset),
     .host_fault_reset_req   (host_fault_reset_req),
     .axi_reg_wr_valid       (axi_reg_wr_valid),
-    .axi_reg_rd_valid       (axi_reg_rd_valid)
+    .axi_reg_rd_valid       (axi_reg_rd_valid),
+    .reg_axi_rd_done        (reg_axi_rd_done),
+    .host_fault_rd_valid    (host_fault_rd_valid),
+    .host_fault_rd_ctx      (host_fault_rd_ctx),
+    .fault_host_rd_valid    (fault_host_rd_valid)
 );

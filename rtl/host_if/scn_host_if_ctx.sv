@@ -21,7 +21,6 @@ module scn_host_if_ctx
     input  logic [PageAddrW-1:0] rd_offset,
     output logic [HostDataW-1:0] ctx_iso_word,
     output logic [HostDataW-1:0] ctx_page_word,
-    output logic [HostDataW-1:0] ctx_ctr_word,
 
     // Configuration and status
     output scn_ctx_cfg_t ctx_cfg,
@@ -42,16 +41,10 @@ module scn_host_if_ctx
     input logic                cmd_host_done_irq,
 
     // Fault and counter unit
-    input logic                          fault_all_clear,
-    input scn_ctx_state_e                fault_host_state,
-    input logic                          fault_host_busy,
-    input scn_fault_t                    fault_host_syndrome,
-    input logic                          fault_host_overflow,
-    input logic                          fault_host_irq,
-    input logic           [CounterW-1:0] fault_host_busy_cycles,
-    input logic           [CounterW-1:0] fault_host_stall_cycles,
-    input logic           [CounterW-1:0] fault_host_read_bytes,
-    input logic           [CounterW-1:0] fault_host_write_bytes
+    input logic           fault_all_clear,
+    input scn_ctx_state_e fault_host_state,
+    input logic           fault_host_busy,
+    input logic           fault_host_irq
 );
 
   // ----------------------------------------------------------------------------
@@ -360,19 +353,6 @@ module scn_host_if_ctx
   // Read words
   // ----------------------------------------------------------------------------
 
-  logic [HostDataW-1:0] ctr_words[CtrWords];
-
-  assign ctr_words[0] = fault_host_busy_cycles[31:0];
-  assign ctr_words[1] = {16'b0, fault_host_busy_cycles[CounterW-1:32]};
-  assign ctr_words[2] = fault_host_stall_cycles[31:0];
-  assign ctr_words[3] = {16'b0, fault_host_stall_cycles[CounterW-1:32]};
-  assign ctr_words[4] = fault_host_read_bytes[31:0];
-  assign ctr_words[5] = {16'b0, fault_host_read_bytes[CounterW-1:32]};
-  assign ctr_words[6] = fault_host_write_bytes[31:0];
-  assign ctr_words[7] = {16'b0, fault_host_write_bytes[CounterW-1:32]};
-
-  assign ctx_ctr_word = ctr_words[rd_offset[4:2]];
-
   // Isolation block
   always_comb begin
     logic [1:0] window;
@@ -401,38 +381,23 @@ module scn_host_if_ctx
     end
   end
 
-  // Context page
+  // Context page. The syndrome and counter words are read from the fault
+  // unit instead.
   always_comb begin
     ctx_page_word = '0;
-    if (rd_offset >= PageCtrFirst && rd_offset <= PageCtrLast) begin
-      ctx_page_word = ctr_words[rd_offset[4:2]];
-    end else begin
-      case (rd_offset)
-        PageTail:      ctx_page_word = {19'b0, cmd_host_tail};
-        PageHead:      ctx_page_word = {19'b0, cmd_host_head};
-        PageRetire:    ctx_page_word = {19'b0, cmd_host_retire};
-        PageRingLo:    ctx_page_word = {ring_base_lo_q, 6'b0};
-        PageRingHi:    ctx_page_word = {16'b0, ring_base_hi_q};
-        PageRingSize:  ctx_page_word = {28'b0, ring_log2_q};
-        PageSaveBase:  ctx_page_word = {12'b0, save_base_q, 12'b0};
-        PageStatus:    ctx_page_word = {28'b0, busy_q, fault_host_state};
-        PageIrqStatus: ctx_page_word = {30'b0, irq_status_q};
-        PageIrqEnable: ctx_page_word = {30'b0, irq_enable_q};
-        PageCause: begin
-          ctx_page_word = {
-            4'b0,
-            fault_host_syndrome.desc_idx,
-            7'b0,
-            fault_host_overflow,
-            fault_host_syndrome.unit,
-            fault_host_syndrome.cause
-          };
-        end
-        PageAddrLo:    ctx_page_word = fault_host_syndrome.addr[31:0];
-        PageAddrHi:    ctx_page_word = {16'b0, fault_host_syndrome.addr[MemAddrW-1:32]};
-        default:       ctx_page_word = '0;
-      endcase
-    end
+    case (rd_offset)
+      PageTail:      ctx_page_word = {19'b0, cmd_host_tail};
+      PageHead:      ctx_page_word = {19'b0, cmd_host_head};
+      PageRetire:    ctx_page_word = {19'b0, cmd_host_retire};
+      PageRingLo:    ctx_page_word = {ring_base_lo_q, 6'b0};
+      PageRingHi:    ctx_page_word = {16'b0, ring_base_hi_q};
+      PageRingSize:  ctx_page_word = {28'b0, ring_log2_q};
+      PageSaveBase:  ctx_page_word = {12'b0, save_base_q, 12'b0};
+      PageStatus:    ctx_page_word = {28'b0, busy_q, fault_host_state};
+      PageIrqStatus: ctx_page_word = {30'b0, irq_status_q};
+      PageIrqEnable: ctx_page_word = {30'b0, irq_enable_q};
+      default:       ctx_page_word = '0;
+    endcase
   end
 
   // ----------------------------------------------------------------------------
@@ -466,12 +431,11 @@ module scn_host_if_ctx
   assign ctx_ring_idle  = ring_idle_q;
   assign ctx_irq        = irq_q;
 
-  // Merged words are wider than their fields, and the syndrome's context is
-  // implied by the page
+  // Merged words are wider than their fields
   logic unused_bits;
   assign unused_bits = ^{ctrl_new[31:12], ctrl_new[7:2], stream_new[31:16], tb_rate_new[31:16],
                          tb_depth_new[31:24], ring_lo_new[5:0], ring_hi_new[31:16],
                          ring_size_new[31:4], save_base_new[31:20], save_base_new[11:0],
-                         irq_enable_new[31:2], fault_host_syndrome.ctx};
+                         irq_enable_new[31:2]};
 
 endmodule

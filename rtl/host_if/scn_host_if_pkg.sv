@@ -55,8 +55,28 @@ package scn_host_if_pkg;
   localparam logic [PageAddrW-1:0] PageCtrFirst = 12'h040;
   localparam logic [PageAddrW-1:0] PageCtrLast = 12'h05C;
 
-  // Counter words, in order BUSY, STALL, RD_BYTES, WR_BYTES, each LO then HI
-  localparam int unsigned CtrWords = 8;
+  // ----------------------------------------------------------------------------
+  // Read port of the fault unit
+  // ----------------------------------------------------------------------------
+
+  // A register of the fault unit is named by its word in the context page.
+  // The counters follow in the order BUSY, STALL, RD_BYTES, WR_BYTES, each LO
+  // then HI.
+  localparam int unsigned FaultWordW = 5;
+  localparam logic [FaultWordW-1:0] FaultWordCause = PageCause[6:2];
+  localparam logic [FaultWordW-1:0] FaultWordAddrLo = PageAddrLo[6:2];
+  localparam logic [FaultWordW-1:0] FaultWordAddrHi = PageAddrHi[6:2];
+  localparam logic [FaultWordW-1:0] FaultWordBusyLo = PageCtrFirst[6:2];
+  localparam logic [FaultWordW-1:0] FaultWordBusyHi = FaultWordBusyLo + 5'd1;
+  localparam logic [FaultWordW-1:0] FaultWordStallLo = FaultWordBusyLo + 5'd2;
+  localparam logic [FaultWordW-1:0] FaultWordStallHi = FaultWordBusyLo + 5'd3;
+  localparam logic [FaultWordW-1:0] FaultWordReadLo = FaultWordBusyLo + 5'd4;
+  localparam logic [FaultWordW-1:0] FaultWordReadHi = FaultWordBusyLo + 5'd5;
+  localparam logic [FaultWordW-1:0] FaultWordWriteLo = FaultWordBusyLo + 5'd6;
+  localparam logic [FaultWordW-1:0] FaultWordWriteHi = FaultWordBusyLo + 5'd7;
+
+  // Cycles from a request on the port to its answer
+  localparam int unsigned FaultReadLatency = 2;
 
   // ----------------------------------------------------------------------------
   // Field limits

@@ -5,6 +5,7 @@
 
 module tb_fault_ctr;
   import scn_pkg::*;
+  import scn_host_if_pkg::*;
 
   localparam string TestName = "fault_ctr";
   localparam int unsigned Ctxs = 8;
@@ -20,37 +21,43 @@ module tb_fault_ctr;
   // DUT
   // ----------------------------------------------------------------------------
 
-  logic                                           clk;
-  logic                                           rst_n;
-  logic           [    Sources-1:0]               f_valid;
-  scn_fault_t     [    Sources-1:0]               f_fault;
-  logic           [      Units-1:0][  NumCtx-1:0] busy_raw;
-  logic           [     NumCtx-1:0]               reset_req;
-  scn_ctx_cfg_t   [     NumCtx-1:0]               ctx_cfg;
-  logic                                           scrub_valid;
-  logic           [       CtxW-1:0]               scrub_ctx;
-  logic           [NumGranules-1:0]               scrub_mask;
-  logic                                           scrub_done;
-  logic           [     NumCtx-1:0]               busy_inc;
-  logic           [     NumCtx-1:0]               stall_inc;
-  logic                                           rd_valid;
-  logic           [       CtxW-1:0]               rd_ctx;
-  logic           [            6:0]               rd_bytes;
-  logic                                           wr_valid;
-  logic           [       CtxW-1:0]               wr_ctx;
-  logic           [            6:0]               wr_bytes;
-  logic           [     NumCtx-1:0]               stop;
-  logic           [     NumCtx-1:0][  EpochW-1:0] epoch;
-  logic           [     NumCtx-1:0]               clear;
-  scn_ctx_state_e [     NumCtx-1:0]               state;
-  logic           [     NumCtx-1:0]               busy;
-  scn_fault_t     [     NumCtx-1:0]               syndrome;
-  logic           [     NumCtx-1:0]               overflow;
-  logic           [     NumCtx-1:0]               fault_irq;
-  logic           [     NumCtx-1:0][CounterW-1:0] busy_cycles;
-  logic           [     NumCtx-1:0][CounterW-1:0] stall_cycles;
-  logic           [     NumCtx-1:0][CounterW-1:0] read_bytes;
-  logic           [     NumCtx-1:0][CounterW-1:0] write_bytes;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic           [    Sources-1:0]                  f_valid;
+  scn_fault_t     [    Sources-1:0]                  f_fault;
+  logic           [      Units-1:0][     NumCtx-1:0] busy_raw;
+  logic           [     NumCtx-1:0]                  reset_req;
+  scn_ctx_cfg_t   [     NumCtx-1:0]                  ctx_cfg;
+  logic           [     NumCtx-1:0]                  cfg_enable;
+  logic           [     NumCtx-1:0][NumGranules-1:0] cfg_mask;
+  logic                                              scrub_valid;
+  logic           [       CtxW-1:0]                  scrub_ctx;
+  logic           [NumGranules-1:0]                  scrub_mask;
+  logic                                              scrub_done;
+  logic           [     NumCtx-1:0]                  busy_inc;
+  logic           [     NumCtx-1:0]                  stall_inc;
+  logic                                              rd_valid;
+  logic           [       CtxW-1:0]                  rd_ctx;
+  logic           [            6:0]                  rd_bytes;
+  logic                                              wr_valid;
+  logic           [       CtxW-1:0]                  wr_ctx;
+  logic           [            6:0]                  wr_bytes;
+  logic           [     NumCtx-1:0]                  stop;
+  logic           [     NumCtx-1:0][     EpochW-1:0] epoch;
+  logic           [     NumCtx-1:0]                  clear;
+  scn_ctx_state_e [     NumCtx-1:0]                  state;
+  logic           [     NumCtx-1:0]                  busy;
+  logic           [     NumCtx-1:0]                  fault_irq;
+  logic                                              req_valid;
+  logic           [       CtxW-1:0]                  req_ctx;
+  logic           [ FaultWordW-1:0]                  req_word;
+  logic                                              answer_valid;
+  logic           [  HostDataW-1:0]                  answer_data;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_cfg
+    assign cfg_enable[c] = ctx_cfg[c].enable;
+    assign cfg_mask[c]   = ctx_cfg[c].granule_mask;
+  end
 
   scn_fault_ctr u_dut (
       .clk                        (clk),
@@ -71,7 +78,8 @@ module tb_fault_ctr;
       .vec_fault_busy             (busy_raw[5]),
       .quant_fault_busy           (busy_raw[6]),
       .host_fault_reset_req       (reset_req),
-      .host_all_ctx_cfg           (ctx_cfg),
+      .host_fault_enable          (cfg_enable),
+      .host_fault_granule_mask    (cfg_mask),
       .fault_spad_scrub_valid     (scrub_valid),
       .fault_spad_scrub_ctx       (scrub_ctx),
       .fault_spad_scrub_mask      (scrub_mask),
@@ -89,13 +97,12 @@ module tb_fault_ctr;
       .fault_all_clear            (clear),
       .fault_host_state           (state),
       .fault_host_busy            (busy),
-      .fault_host_syndrome        (syndrome),
-      .fault_host_overflow        (overflow),
       .fault_host_irq             (fault_irq),
-      .fault_host_busy_cycles     (busy_cycles),
-      .fault_host_stall_cycles    (stall_cycles),
-      .fault_host_read_bytes      (read_bytes),
-      .fault_host_write_bytes     (write_bytes)
+      .host_fault_rd_valid        (req_valid),
+      .host_fault_rd_ctx          (req_ctx),
+      .host_fault_rd_word         (req_word),
+      .fault_host_rd_valid        (answer_valid),
+      .fault_host_rd_data         (answer_data)
   );
 
   // Narrow counter, so the carry into the high half happens often
@@ -141,39 +148,40 @@ module tb_fault_ctr;
   // Context behaviour follows the state table: a fault of an ACTIVE context
   // is recorded, a reset request always enters RESETTING, and RESETTING ends
   // once the context has been idle for DrainCycles cycles.
-  scn_ctx_state_e         m_state               [Ctxs];
-  int unsigned            m_idle_run            [Ctxs];
-  bit              [ 3:0] m_epoch               [Ctxs];
-  scn_fault_t             m_syndrome            [Ctxs];
-  bit                     m_held                [Ctxs];
-  bit                     m_overflow            [Ctxs];
-  bit                     m_stop                [Ctxs];
-  bit                     m_clear               [Ctxs];
-  bit                     m_irq                 [Ctxs];
-  bit                     m_busy_out            [Ctxs];
-  bit                     m_busy_seen           [Ctxs];
-  bit                     m_enable_was          [Ctxs];
-  bit                     m_pending             [Ctxs];
+  scn_ctx_state_e         m_state               [         Ctxs];
+  int unsigned            m_idle_run            [         Ctxs];
+  bit              [ 3:0] m_epoch               [         Ctxs];
+  scn_fault_t             m_syndrome            [         Ctxs];
+  bit                     m_held                [         Ctxs];
+  bit                     m_overflow            [         Ctxs];
+  bit                     m_stop                [         Ctxs];
+  bit                     m_clear               [         Ctxs];
+  bit                     m_irq                 [         Ctxs];
+  bit                     m_busy_out            [         Ctxs];
+  bit                     m_busy_seen           [         Ctxs];
+  bit                     m_enable_was          [         Ctxs];
+  bit                     m_pending             [         Ctxs];
   bit                     m_scrub_on;
   int unsigned            m_scrub_ctx;
   bit                     m_scrub_valid;
   bit              [31:0] m_scrub_mask;
-  longint unsigned        m_busy_cycles         [Ctxs];
-  longint unsigned        m_stall_cycles        [Ctxs];
-  longint unsigned        m_read_bytes          [Ctxs];
-  longint unsigned        m_write_bytes         [Ctxs];
+  longint unsigned        m_busy_cycles         [         Ctxs];
+  longint unsigned        m_stall_cycles        [         Ctxs];
+  longint unsigned        m_read_bytes          [         Ctxs];
+  longint unsigned        m_write_bytes         [         Ctxs];
   longint unsigned        m_small;
   bit                     m_small_wrapped;
+  bit                     m_low_wrapped         [            4] [Ctxs];
 
   // Spec-level history: raw idle cycles before each edge
-  int unsigned            raw_idle_run          [Ctxs];
-  int unsigned            raw_idle_at_edge      [Ctxs];
+  int unsigned            raw_idle_run          [         Ctxs];
+  int unsigned            raw_idle_at_edge      [         Ctxs];
 
   // Coverage
   int unsigned            cov_record;
   int unsigned            cov_multi;
   int unsigned            cov_overflow_late;
-  int unsigned            cov_reset_from        [   5];
+  int unsigned            cov_reset_from        [            5];
   int unsigned            cov_complete;
   int unsigned            cov_complete_enabled;
   int unsigned            cov_scrub_queue;
@@ -184,6 +192,10 @@ module tb_fault_ctr;
   int unsigned            cov_small_wrap;
   int unsigned            cov_rst;
   int unsigned            cov_first_cycle;
+  int unsigned            cov_reads             [2**FaultWordW];
+  int unsigned            cov_read_high;
+  int unsigned            cov_read_carry;
+  int unsigned            cov_read_back_to_back;
 
   function automatic void model_reset();
     for (int c = 0; c < Ctxs; c++) begin
@@ -212,6 +224,14 @@ module tb_fault_ctr;
     m_scrub_mask    = '0;
     m_small         = 0;
     m_small_wrapped = 1'b0;
+  endfunction
+
+  // A 48-bit counter advances by an amount. A carry out of the low half is
+  // noted, because the high word may read one less for the next cycle.
+  function automatic void count_add(inout longint unsigned value, input int unsigned amount,
+                                    output bit wrapped);
+    wrapped = ((value % (longint'(1) << 32)) + amount) >= (longint'(1) << 32);
+    value   = (value + amount) % (longint'(1) << CounterW);
   endfunction
 
   function automatic bit raw_busy(input int c);
@@ -341,11 +361,12 @@ module tb_fault_ctr;
 
     // Counters
     for (int c = 0; c < Ctxs; c++) begin
-      if (busy_inc[c]) m_busy_cycles[c]++;
-      if (stall_inc[c]) m_stall_cycles[c]++;
+      for (int k = 0; k < 4; k++) m_low_wrapped[k][c] = 1'b0;
+      if (busy_inc[c]) count_add(m_busy_cycles[c], 1, m_low_wrapped[0][c]);
+      if (stall_inc[c]) count_add(m_stall_cycles[c], 1, m_low_wrapped[1][c]);
     end
-    if (rd_valid) m_read_bytes[rd_ctx] += rd_bytes;
-    if (wr_valid) m_write_bytes[wr_ctx] += wr_bytes;
+    if (rd_valid) count_add(m_read_bytes[rd_ctx], rd_bytes, m_low_wrapped[2][rd_ctx]);
+    if (wr_valid) count_add(m_write_bytes[wr_ctx], wr_bytes, m_low_wrapped[3][wr_ctx]);
     m_small_wrapped = 1'b0;
     if (small_valid) begin
       m_small_wrapped = ((m_small % (1 << SmallLow)) + small_amount) >= (1 << SmallLow);
@@ -369,6 +390,100 @@ module tb_fault_ctr;
   end
 
   // ----------------------------------------------------------------------------
+  // Read port model
+  // ----------------------------------------------------------------------------
+
+  // A request is taken at the clock edge, reads the registers of the next
+  // cycle and is answered FaultReadLatency cycles after it was presented. The
+  // words follow the FAULT_CAUSE, FAULT_ADDR and counter register tables.
+  localparam int unsigned CauseWord = 'h030 / 4;
+  localparam int unsigned AddrLoWord = 'h034 / 4;
+  localparam int unsigned AddrHiWord = 'h038 / 4;
+  localparam int unsigned CounterWord = 'h040 / 4;
+
+  function automatic bit [31:0] model_word(input int unsigned c, input int unsigned word,
+                                           output bit may_lag);
+    longint unsigned value;
+    int unsigned     kind;
+    may_lag = 1'b0;
+    case (word)
+      CauseWord: begin
+        return {
+          4'b0,
+          m_syndrome[c].desc_idx,
+          7'b0,
+          m_overflow[c],
+          4'(m_syndrome[c].unit),
+          4'(m_syndrome[c].cause)
+        };
+      end
+      AddrLoWord: return m_syndrome[c].addr[31:0];
+      AddrHiWord: return {16'b0, m_syndrome[c].addr[47:32]};
+      default: begin
+        kind = (word - CounterWord) / 2;
+        case (kind)
+          0:       value = m_busy_cycles[c];
+          1:       value = m_stall_cycles[c];
+          2:       value = m_read_bytes[c];
+          default: value = m_write_bytes[c];
+        endcase
+        if ((word - CounterWord) % 2 == 0) return value[31:0];
+        may_lag = m_low_wrapped[kind][c];
+        return {16'b0, value[47:32]};
+      end
+    endcase
+  endfunction
+
+  bit                 sampled_valid;
+  int unsigned        sampled_ctx;
+  int unsigned        sampled_word;
+  bit                 due_valid;
+  bit          [31:0] due_data;
+  bit                 due_may_lag;
+  int unsigned        due_word;
+  bit                 last_due_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sampled_valid = 1'b0;
+    end else begin
+      sampled_valid = req_valid;
+      sampled_ctx   = req_ctx;
+      sampled_word  = req_word;
+    end
+  end
+
+  // Called once per cycle between the clock edges
+  task automatic check_port();
+    if (!rst_n) begin
+      due_valid     = 1'b0;
+      sampled_valid = 1'b0;
+    end
+    if (answer_valid !== due_valid) begin
+      fail($sformatf("read answer valid %b, expected %b", answer_valid, due_valid));
+    end
+    if (due_valid && answer_data !== due_data) begin
+      if (!(due_may_lag && answer_data == due_data - 32'd1)) begin
+        fail($sformatf("read of word %0d answered %h, expected %h", due_word, answer_data, due_data
+             ));
+      end
+      cov_read_carry++;
+    end
+    if (due_valid) begin
+      cov_reads[due_word]++;
+      if (due_word >= CounterWord && due_word % 2 == 1 && due_data != 0) cov_read_high++;
+      if (last_due_valid) cov_read_back_to_back++;
+    end
+    last_due_valid = due_valid;
+
+    due_valid = sampled_valid;
+    if (due_valid) begin
+      due_word = sampled_word;
+      due_data = model_word(sampled_ctx, sampled_word, due_may_lag);
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Output comparison
   // ----------------------------------------------------------------------------
 
@@ -384,15 +499,8 @@ module tb_fault_ctr;
       if (clear[c] !== m_clear[c]) fail($sformatf("context %0d clear %b", c, clear[c]));
       if (fault_irq[c] !== m_irq[c]) fail($sformatf("context %0d irq %b", c, fault_irq[c]));
       if (busy[c] !== m_busy_out[c]) fail($sformatf("context %0d busy %b", c, busy[c]));
-      if (syndrome[c] !== m_syndrome[c]) begin
-        fail($sformatf("context %0d syndrome %h, expected %h", c, syndrome[c], m_syndrome[c]));
-      end
-      if (overflow[c] !== m_overflow[c]) fail($sformatf("context %0d overflow %b", c, overflow[c]));
-      if (busy_cycles[c] !== CounterW'(m_busy_cycles[c])) fail($sformatf("busy count %0d", c));
-      if (stall_cycles[c] !== CounterW'(m_stall_cycles[c])) fail($sformatf("stall count %0d", c));
-      if (read_bytes[c] !== CounterW'(m_read_bytes[c])) fail($sformatf("read bytes %0d", c));
-      if (write_bytes[c] !== CounterW'(m_write_bytes[c])) fail($sformatf("write bytes %0d", c));
     end
+    check_port();
     if (scrub_valid !== m_scrub_valid) fail("scrub valid");
     if (m_scrub_valid && (scrub_ctx !== 3'(m_scrub_ctx) || scrub_mask !== m_scrub_mask)) begin
       fail(
@@ -439,6 +547,9 @@ module tb_fault_ctr;
     wr_bytes     = '0;
     small_valid  = 1'b0;
     small_amount = '0;
+    req_valid    = 1'b0;
+    req_ctx      = '0;
+    req_word     = '0;
     for (int u = 0; u < Units; u++) for (int c = 0; c < Ctxs; c++) busy_timer[u][c] = 0;
     scrub_timer = 0;
     scrubs_open = 0;
@@ -513,6 +624,86 @@ module tb_fault_ctr;
     wr_bytes     = 7'($urandom_range(1, 64));
     small_valid  = $urandom_range(0, 2) != 0;
     small_amount = 7'($urandom_range(1, 64));
+
+    drive_read();
+  endtask
+
+  // Reads of random syndrome and counter words, often back to back. A high
+  // word whose low half carries at the coming edge is read at once, in the
+  // cycle in which the carry is still on its way.
+  task automatic drive_read();
+    int unsigned pick;
+    req_valid = $urandom_range(0, 3) != 0;
+    req_ctx   = 3'($urandom_range(0, Ctxs - 1));
+    pick      = $urandom_range(0, 10);
+    req_word  = FaultWordW'(pick < 3 ? CauseWord + pick : CounterWord + pick - 3);
+    for (int c = 0; c < Ctxs; c++) begin
+      bit [3:0] wraps;
+      wraps[0] = busy_inc[c] && m_busy_cycles[c][31:0] == 32'hFFFF_FFFF;
+      wraps[1] = stall_inc[c] && m_stall_cycles[c][31:0] == 32'hFFFF_FFFF;
+      wraps[2] = rd_valid && rd_ctx == 3'(c) && 33'(m_read_bytes[c][31:0]) + 33'(rd_bytes) > 33'hFFFF_FFFF;
+      wraps[3] = wr_valid && wr_ctx == 3'(c) && 33'(m_write_bytes[c][31:0]) + 33'(wr_bytes) > 33'hFFFF_FFFF;
+      for (int k = 0; k < 4; k++) begin
+        if (wraps[k] && $urandom_range(0, 1) == 0) begin
+          req_valid = 1'b1;
+          req_ctx   = 3'(c);
+          req_word  = FaultWordW'(CounterWord + 2 * k + 1);
+        end
+      end
+    end
+  endtask
+
+  // Low halves of counters preset just below the carry, so the high words
+  // and the carry are read while the counters run. The preset is forced
+  // right after a clock edge and released at the next falling edge, and the
+  // model takes the same values after its step of that edge.
+  localparam int unsigned PresetGap = 3000;
+
+  bit        preset_go;
+  bit [31:0] preset_low[4][Ctxs];
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_preset
+    always @(posedge preset_go) begin
+      force u_dut.g_count[c].u_busy_cycles.low_q = preset_low[0][c];
+      force u_dut.g_count[c].u_stall_cycles.low_q = preset_low[1][c];
+      force u_dut.g_count[c].u_read_bytes.low_q = preset_low[2][c];
+      force u_dut.g_count[c].u_write_bytes.low_q = preset_low[3][c];
+    end
+
+    always @(negedge preset_go) begin
+      release u_dut.g_count[c].u_busy_cycles.low_q;
+      release u_dut.g_count[c].u_stall_cycles.low_q;
+      release u_dut.g_count[c].u_read_bytes.low_q;
+      release u_dut.g_count[c].u_write_bytes.low_q;
+    end
+  end
+
+  // The counter checker sees the preset as lost events, so assertions are
+  // off from the preset until the edge after its release
+  task automatic preset_counters();
+    for (int c = 0; c < Ctxs; c++) begin
+      for (int k = 0; k < 4; k++)
+      preset_low[k][c] = 32'hFFFF_FFFF - 32'($urandom_range(0, PresetGap));
+    end
+    $assertoff;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        preset_go = 1'b1;
+        for (int c = 0; c < Ctxs; c++) begin
+          m_busy_cycles[c]  = {m_busy_cycles[c][63:32], preset_low[0][c]};
+          m_stall_cycles[c] = {m_stall_cycles[c][63:32], preset_low[1][c]};
+          m_read_bytes[c]   = {m_read_bytes[c][63:32], preset_low[2][c]};
+          m_write_bytes[c]  = {m_write_bytes[c][63:32], preset_low[3][c]};
+        end
+        @(negedge clk);
+        preset_go = 1'b0;
+        @(posedge clk);
+        @(negedge clk);
+        $asserton;
+      end
+    join_none
   endtask
 
   // ----------------------------------------------------------------------------
@@ -562,11 +753,13 @@ module tb_fault_ctr;
         compare();
         for (int c = 0; c < Ctxs; c++) ctx_cfg[c].enable = 1'b1;
         reset_req[0] = 1'b1;
+        drive_read();
         cov_first_cycle++;
         continue;
       end
 
       drive_cycle();
+      if (cycle % 12000 == 2000) preset_counters();
     end
 
     if (cov_record == 0) fail("no fault recorded");
@@ -583,10 +776,18 @@ module tb_fault_ctr;
     if (cov_drain_restart == 0) fail("no drain restarted by busy");
     if (cov_small_wrap == 0) fail("no counter carry");
     if (cov_rst == 0 || cov_first_cycle == 0) fail("no reset in mid-traffic");
+    for (int w = CauseWord; w < CounterWord + 8; w++) begin
+      if (w != AddrHiWord + 1 && cov_reads[w] == 0) fail($sformatf("word %0d never read", w));
+    end
+    if (cov_read_high == 0) fail("no counter read with its high word set");
+    if (cov_read_carry == 0) fail("no high word read in the cycle of its carry");
+    if (cov_read_back_to_back == 0) fail("no back-to-back reads");
 
     $display("fault_ctr: recorded %0d multi %0d late %0d completes %0d scrubs %0d restarts %0d",
              cov_record, cov_multi, cov_overflow_late, cov_complete, cov_scrub_done,
              cov_drain_restart);
+    $display("fault_ctr: reads of high words %0d, in a carry cycle %0d, back to back %0d",
+             cov_read_high, cov_read_carry, cov_read_back_to_back);
     $display("TEST %s PASS", TestName);
     $finish;
   end

@@ -5,6 +5,8 @@
 
 module tb_host_if;
   import scn_pkg::*;
+  import scn_host_if_pkg::FaultWordW;
+  import scn_host_if_pkg::FaultReadLatency;
 
   localparam string TestName = "host_if";
   localparam int unsigned Ctxs = 8;
@@ -34,6 +36,11 @@ module tb_host_if;
   localparam bit [15:0] CtxAddrLo = 16'h034;
   localparam bit [15:0] CtxAddrHi = 16'h038;
 
+  // Cycles from the read address handshake to the read response of an idle
+  // port, for registers of the host interface and for those of the fault unit
+  localparam int unsigned LocalReadCycles = 3;
+  localparam int unsigned FaultReadCycles = 6;
+
   localparam bit [1:0] Okay = 2'b00;
   localparam bit [1:0] SlvErr = 2'b10;
   localparam bit [1:0] DecErr = 2'b11;
@@ -42,47 +49,52 @@ module tb_host_if;
   // DUT
   // ----------------------------------------------------------------------------
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        awvalid;
-  logic                                        awready;
-  logic           [        15:0]               awaddr;
-  logic                                        wvalid;
-  logic                                        wready;
-  logic           [        31:0]               wdata;
-  logic           [         3:0]               wstrb;
-  logic                                        bvalid;
-  logic                                        bready;
-  logic           [         1:0]               bresp;
-  logic                                        arvalid;
-  logic                                        arready;
-  logic           [        15:0]               araddr;
-  logic                                        rvalid;
-  logic                                        rready;
-  logic           [        31:0]               rdata;
-  logic           [         1:0]               rresp;
-  logic           [  NumCtx-1:0]               irq;
-  scn_ctx_cfg_t   [  NumCtx-1:0]               ctx_cfg;
-  scn_glb_cfg_t                                glb_cfg;
-  logic                                        doorbell_valid;
-  logic           [    CtxW-1:0]               doorbell_ctx;
-  logic           [RingPtrW-1:0]               doorbell_tail;
-  logic           [  NumCtx-1:0]               ring_reset;
-  logic           [  NumCtx-1:0]               reset_req;
-  logic           [  NumCtx-1:0][RingPtrW-1:0] env_tail;
-  logic           [  NumCtx-1:0][RingPtrW-1:0] env_head;
-  logic           [  NumCtx-1:0][RingPtrW-1:0] env_retire;
-  logic           [  NumCtx-1:0]               env_done_irq;
-  logic           [  NumCtx-1:0]               env_clear;
-  scn_ctx_state_e [  NumCtx-1:0]               env_state;
-  logic           [  NumCtx-1:0]               env_busy;
-  scn_fault_t     [  NumCtx-1:0]               env_syndrome;
-  logic           [  NumCtx-1:0]               env_overflow;
-  logic           [  NumCtx-1:0]               env_fault_irq;
-  logic           [  NumCtx-1:0][CounterW-1:0] env_busy_cycles;
-  logic           [  NumCtx-1:0][CounterW-1:0] env_stall_cycles;
-  logic           [  NumCtx-1:0][CounterW-1:0] env_read_bytes;
-  logic           [  NumCtx-1:0][CounterW-1:0] env_write_bytes;
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          awvalid;
+  logic                                          awready;
+  logic           [          15:0]               awaddr;
+  logic                                          wvalid;
+  logic                                          wready;
+  logic           [          31:0]               wdata;
+  logic           [           3:0]               wstrb;
+  logic                                          bvalid;
+  logic                                          bready;
+  logic           [           1:0]               bresp;
+  logic                                          arvalid;
+  logic                                          arready;
+  logic           [          15:0]               araddr;
+  logic                                          rvalid;
+  logic                                          rready;
+  logic           [          31:0]               rdata;
+  logic           [           1:0]               rresp;
+  logic           [    NumCtx-1:0]               irq;
+  scn_ctx_cfg_t   [    NumCtx-1:0]               ctx_cfg;
+  scn_glb_cfg_t                                  glb_cfg;
+  logic                                          doorbell_valid;
+  logic           [      CtxW-1:0]               doorbell_ctx;
+  logic           [  RingPtrW-1:0]               doorbell_tail;
+  logic           [    NumCtx-1:0]               ring_reset;
+  logic           [    NumCtx-1:0]               reset_req;
+  logic           [    NumCtx-1:0][RingPtrW-1:0] env_tail;
+  logic           [    NumCtx-1:0][RingPtrW-1:0] env_head;
+  logic           [    NumCtx-1:0][RingPtrW-1:0] env_retire;
+  logic           [    NumCtx-1:0]               env_done_irq;
+  logic           [    NumCtx-1:0]               env_clear;
+  scn_ctx_state_e [    NumCtx-1:0]               env_state;
+  logic           [    NumCtx-1:0]               env_busy;
+  scn_fault_t     [    NumCtx-1:0]               env_syndrome;
+  logic           [    NumCtx-1:0]               env_overflow;
+  logic           [    NumCtx-1:0]               env_fault_irq;
+  logic           [    NumCtx-1:0][CounterW-1:0] env_busy_cycles;
+  logic           [    NumCtx-1:0][CounterW-1:0] env_stall_cycles;
+  logic           [    NumCtx-1:0][CounterW-1:0] env_read_bytes;
+  logic           [    NumCtx-1:0][CounterW-1:0] env_write_bytes;
+  logic                                          port_req_valid;
+  logic           [      CtxW-1:0]               port_req_ctx;
+  logic           [FaultWordW-1:0]               port_req_word;
+  logic                                          port_answer_valid;
+  logic           [          31:0]               port_answer_data;
 
   scn_host_if u_dut (
       .clk                    (clk),
@@ -121,13 +133,12 @@ module tb_host_if;
       .fault_all_clear        (env_clear),
       .fault_host_state       (env_state),
       .fault_host_busy        (env_busy),
-      .fault_host_syndrome    (env_syndrome),
-      .fault_host_overflow    (env_overflow),
       .fault_host_irq         (env_fault_irq),
-      .fault_host_busy_cycles (env_busy_cycles),
-      .fault_host_stall_cycles(env_stall_cycles),
-      .fault_host_read_bytes  (env_read_bytes),
-      .fault_host_write_bytes (env_write_bytes)
+      .host_fault_rd_valid    (port_req_valid),
+      .host_fault_rd_ctx      (port_req_ctx),
+      .host_fault_rd_word     (port_req_word),
+      .fault_host_rd_valid    (port_answer_valid),
+      .fault_host_rd_data     (port_answer_data)
   );
 
   // ----------------------------------------------------------------------------
@@ -197,6 +208,7 @@ module tb_host_if;
   int unsigned        cov_partial_strobe;
   int unsigned        cov_zero_strobe;
   int unsigned        cov_irq_line;
+  int unsigned        cov_fault_read;
 
   function automatic void model_reset();
     m_quantum   = 32'h0000_0100;
@@ -515,6 +527,61 @@ module tb_host_if;
     end
   end
 
+  // Fault unit read port: a request names a context and a word of the
+  // context page, and its answer follows FaultReadLatency cycles later. The
+  // stand-in answers from the environment's syndrome and counters.
+  function automatic bit [31:0] port_word(input int c, input int unsigned word);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    model_read(16'h1000 * 16'(c + 1) + 16'(word * 4), data, resp);
+    return data;
+  endfunction
+
+  bit          [31:0] port_pipe_data [FaultReadLatency];
+  bit                 port_pipe_valid[FaultReadLatency];
+  int unsigned        port_reads;
+
+  assign port_answer_valid = port_pipe_valid[FaultReadLatency-1];
+  assign port_answer_data  = port_pipe_data[FaultReadLatency-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < FaultReadLatency; i++) port_pipe_valid[i] <= 1'b0;
+    end else begin
+      for (int i = FaultReadLatency - 1; i > 0; i--) begin
+        port_pipe_valid[i] <= port_pipe_valid[i-1];
+        port_pipe_data[i]  <= port_pipe_data[i-1];
+      end
+      port_pipe_valid[0] <= port_req_valid;
+      if (port_req_valid) begin
+        if (!(port_req_word inside {'h30 / 4, 'h34 / 4, 'h38 / 4, ['h40 / 4 : 'h5C / 4]})) begin
+          fail($sformatf("fault unit read of word %0d", port_req_word));
+        end
+        port_pipe_data[0] <= port_word(port_req_ctx, port_req_word);
+        port_reads++;
+      end
+    end
+  end
+
+  // Read latency: the cycle of the address handshake and of the first
+  // response cycle
+  longint unsigned cycle_count;
+  longint unsigned ar_cycle;
+  longint unsigned r_cycle;
+  bit              r_seen;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (arvalid && arready) begin
+      ar_cycle = cycle_count;
+      r_seen   = 1'b0;
+    end
+    if (rvalid && !r_seen) begin
+      r_cycle = cycle_count;
+      r_seen  = 1'b1;
+    end
+  end
+
   // ----------------------------------------------------------------------------
   // AXI4-Lite master
   // ----------------------------------------------------------------------------
@@ -802,12 +869,22 @@ module tb_host_if;
     check_outputs();
   endtask
 
+  // Syndrome and counter registers, which the fault unit holds
+  function automatic bit fault_register(input bit [15:0] addr);
+    int unsigned off;
+    off = addr & 16'h0FFC;
+    if (addr >= 16'h9000) return 1'b0;
+    if (addr < 16'h1000) return off >= 'h800 && off < 'h900;
+    return off == CtxCause || off == CtxAddrLo || off == CtxAddrHi || (off >= 'h40 && off < 'h60);
+  endfunction
+
   task automatic checked_read(input bit [15:0] addr);
-    bit [31:0] expected;
-    bit [ 1:0] expected_resp;
-    bit [31:0] data;
-    bit [ 1:0] resp;
-    bit        aborted;
+    int unsigned        expected_cycles;
+    bit          [31:0] expected;
+    bit          [ 1:0] expected_resp;
+    bit          [31:0] data;
+    bit          [ 1:0] resp;
+    bit                 aborted;
     model_read(addr, expected, expected_resp);
     axi_read(addr, data, resp, aborted);
     if (aborted) fail("read aborted without reset");
@@ -817,6 +894,16 @@ module tb_host_if;
            ));
     end
     if (resp == DecErr) cov_decerr++;
+    expected_cycles = fault_register(addr) ? FaultReadCycles : LocalReadCycles;
+    if (r_cycle - ar_cycle != longint'(expected_cycles)) begin
+      fail($sformatf(
+           "read %h answered %0d cycles after its address, expected %0d",
+           addr,
+           r_cycle - ar_cycle,
+           expected_cycles
+           ));
+    end
+    if (fault_register(addr)) cov_fault_read++;
   endtask
 
   // Write and read presented in the same cycle. The read must see the write.
@@ -1248,6 +1335,7 @@ module tb_host_if;
     if (cov_zero_strobe == 0) fail("no write without strobes");
     if (cov_irq_line == 0) fail("no interrupt line raised");
     if (o_reset_req_count == 0) fail("no context reset requested");
+    if (cov_fault_read == 0 || port_reads == 0) fail("no syndrome or counter read");
 
     $display("host_if: slverr iso %0d overlap %0d enable %0d disable %0d resetting %0d ring %0d",
              cov_slverr_iso, cov_slverr_overlap, cov_slverr_enable, cov_slverr_disable,
