@@ -1138,7 +1138,7 @@ Unit                   Layout size Control outputs
 ``scn_fault_ctr``      full        ``fault_spad_scrub_valid``, ``fault_all_stop``,
                                    ``fault_all_epoch``, ``fault_all_clear``,
                                    ``fault_host_state``, ``fault_host_busy``,
-                                   ``fault_host_overflow``, ``fault_host_irq``
+                                   ``fault_host_irq``, ``fault_host_rd_valid``
 ``scn_ctx_sched``      full        ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
                                    ``sched_fault_valid``, ``sched_fault_busy_inc``,
                                    ``sched_fault_stall_inc``
@@ -1146,7 +1146,8 @@ Unit                   Layout size Control outputs
                                    ``s_axil_bvalid``, ``s_axil_arready``,
                                    ``s_axil_rvalid``, ``irq``,
                                    ``host_cmd_doorbell_valid``,
-                                   ``host_cmd_ring_reset``, ``host_fault_reset_req``
+                                   ``host_cmd_ring_reset``, ``host_fault_reset_req``,
+                                   ``host_fault_rd_valid``
 ``scn_cmd_proc``       full        ``cmd_host_tail``, ``cmd_host_head``,
                                    ``cmd_host_retire``, ``cmd_host_done_irq``,
                                    ``cmd_dma_fetch_valid``, ``cmd_dma_job_valid``,
