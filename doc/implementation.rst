@@ -327,7 +327,7 @@ Unit                   Parameters   Cells     Flops   Worst     Worst     Result
 ``scn_ctx_sched``      full         26,016    1,169   182.3     182.3     met
 ``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
 ``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
-``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
+``scn_host_if``        full (11)    29,332    4,414   998.1     1,215.9   met
 ``scn_fault_ctr``      full (10)    14,305    2,343   1,055.5   1,657.3   met
 ====================== ============ ========= ======= ========= ========= =======
 
@@ -386,6 +386,17 @@ of every context. The worst path runs from the input
 register-to-register path is the carry chain of that low half. The worst
 hold slack before clock tree synthesis is -13.7 ps on a flop-to-flop path
 without logic.
+
+(11) Measured with ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit
+scn_host_if`` after the syndrome and counter words moved to the read port
+of the fault unit (section 4.3).
+
+Both units take a context count ``NUM_CTX`` for layout builds. At their
+shipped eight contexts ``scn_fault_ctr`` has 823 pins and ``scn_host_if``
+29,332 cells, so neither needs a reduced size, and ``scripts/flow.sh`` sets
+none. ``NUM_CTX 2`` shrinks the configuration outputs of ``scn_host_if``
+to 1,052 pins. Both units elaborate with slang at ``NUM_CTX`` 2, 3 and 8,
+and neither was synthesized at a reduced size.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -717,16 +728,24 @@ Unit                   Cells       Flops      Macros    Area (um²) Setup     Ho
                                                                    slack     slack      peak
                                                                    (ps)      (ps)       memory
 ====================== =========== ========== ========= ========== ========= ========== =========
-``scn_host_if``        33,759      4,404      0         4,191      896.9     -13.0      3 min,
+``scn_host_if``        29,332      4,414      0         3,876      998.1     -13.1      1 min,
                                                                                         0.5 GB
 ``scn_cmd_proc``       248,252     29,415     2         35,539     539.3     -37.4      31 min,
                                                                                         1.6 GB
 ====================== =========== ========== ========= ========== ========= ========== =========
 
-The worst setup path of ``scn_host_if`` starts at the input
-``fault_host_state`` and ends in the doorbell context register, and its
+The ``scn_host_if`` row was measured after the syndrome and counter words
+moved behind the read port of the fault unit, with ``BUILD=build/syn
+NUM_CORES=2 scripts/flow.sh unit scn_host_if``. Its wall time is that of
+the flow steps, without the 20 minutes in which the command waited for a
+build slot. The unit has 4,840 pins (482 inputs and 4,358 outputs, counted
+on the ports of the synthesized netlist), against 6,910 in the previous
+revision, and 4,208 of them are the configuration outputs
+``host_all_ctx_cfg``. The worst setup path of ``scn_host_if`` starts at the
+input ``fault_host_state`` and ends in the doorbell tail register, and its
 worst register-to-register path runs from the write address register of
-``scn_host_if_axi`` to the same register. In ``scn_cmd_proc`` the worst
+``scn_host_if_axi`` to the configuration register of a context. In
+``scn_cmd_proc`` the worst
 path runs between two ``carry`` registers of the geometry decoder
 (``u_decode/u_geom``). The negative hold slack lies on flop-to-flop and
 flop-to-macro paths without logic under an ideal clock (in ``scn_cmd_proc``
@@ -814,10 +833,10 @@ Unit                   Worst path                                     Slack
                        accumulator's frame adder
 ``scn_ctx_sched``      ``deficit_q`` through the credit subtract and  182.3
                        the round skip to ``deficit_q`` (51 cells)
-``scn_host_if``        input ``fault_host_state`` to the doorbell     896.9
-                       context register
-``scn_host_if``        write address register of ``scn_host_if_axi``  1,190.9
-                       to the doorbell context register
+``scn_host_if``        input ``fault_host_state`` to the doorbell     998.1
+                       tail register
+``scn_host_if``        write address register of ``scn_host_if_axi``  1,215.9
+                       to the configuration register of a context
 ``scn_cmd_proc``       ``carry`` to ``carry`` of the geometry         539.3
                        decoder ``scn_cmd_geom``
 ``scn_fault_ctr``      input busy increment to a 48-bit counter       1,055.5
