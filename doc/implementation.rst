@@ -365,28 +365,6 @@ table. Cells include macros, and slack is in picoseconds. A stalled unit
 did not get through ABC (section 3), a stopped one was ended by its time
 limit, and a refused one failed the flow's memory check.
 
-Unit                   Parameters   Cells     Flops   Worst     Worst     Result
-                                                      slack     reg to
-                                                                reg slack
-====================== ============ ========= ======= ========= ========= =======
-``scn_pe_group``       full (5)     85,577    6,887   756.1     756.1     met
-``scn_pe``             full (6)     22,449    2,029   700.6     700.6     met
-``scn_mac_array``      ROWS 4 (1)   28,557    6,043   818.5     818.5     met
-``scn_mac_drain``      full (8)     45,003    6,976   1,348.4   1,857.4   met
-``scn_quantizer``      full (4)     325,350   34,136  651.6     651.6     met
-``scn_vector`` (9)     full         2,318,744 292,036 43.2      43.2      met
-``scn_spad``           NUM_BANKS 4  83,812    5,153   404.9     1,301.2   met
-``scn_spad`` (2)       full         387,174   14,553  154.8     996.7     met
-``scn_dma``            full (3)     251,995   36,664  187.0     507.7     met
-``scn_dma_rd``         full         116,650   18,171  172.7     953.2     met
-``scn_cmd_proc``       full         248,995   29,415  539.3     539.3     met
-``scn_ctx_sched``      full         32,562    1,177   152.1     361.0     met
-``scn_operand_stager`` Rows/Cols 8  203,516   29,711  105.3     105.3     met
-``scn_operand_stager`` full (7)     716,700   150,678 263.7     263.7     met
-``scn_host_if``        full         33,759    4,404   896.9     1,190.9   met
-``scn_fault_ctr``      full         14,282    2,325   1,081.5   1,696.8   met
-====================== ============ ========= ======= ========= ========= =======
-=======
 ====================== ===================== ========= ======= ========= ========= =======
 Unit                   Parameters            Cells     Flops   Worst     Worst     Result
                                                                slack     reg to
@@ -402,7 +380,7 @@ Unit                   Parameters            Cells     Flops   Worst     Worst  
 ``scn_mac_drain``      full (8)              45,003    6,976   1,348.4   1,857.4   met
 ``scn_quantizer``      full (4)              325,350   34,136  651.6     651.6     met
 ``scn_quantizer``      full (15)             324,151   34,136  855.5     855.5     met
-``scn_vector`` (9)     full                  2,318,744 292,036 43.2      43.2      met
+``scn_vector`` (9)     full                  1,638,383 177,439 43.2      43.2      met
 ``scn_spad``           NUM_BANKS 2,          28,057    2,619   457.3     1,396.7   met
                        BANK_WORDS 256,
                        lanes 6/4/4/2/2 (12)
@@ -420,8 +398,8 @@ Unit                   Parameters            Cells     Flops   Worst     Worst  
 ``scn_operand_stager`` Rows 8, Cols 8        211,797   29,711  262.9     262.9     met
 ``scn_operand_stager`` Rows 8, Cols 4 (14)   182,274   24,203  185.5     185.5     met
 ``scn_operand_stager`` full (7)              716,700   150,678 263.7     263.7     met
-``scn_host_if``        full                  33,759    4,404   896.9     1,190.9   met
-``scn_fault_ctr``      full                  14,282    2,325   1,081.5   1,696.8   met
+``scn_host_if``        full (17)             29,332    4,414   998.1     1,215.9   met
+``scn_fault_ctr``      full (16)             14,305    2,343   1,055.5   1,657.3   met
 ====================== ===================== ========= ======= ========= ========= =======
 
 (1) With the PE group of two PEs as its abstract, eight macros, measured by
@@ -501,6 +479,29 @@ builds (sections 4.4 and 6.1).
 scn_quantizer`` on this revision, with the prescale multipliers and the
 lanes in the build (section 6.1). The worst path runs from the write-back
 skid register through the pipeline advance to a lane's exponent register.
+
+(16) With the addressed read port of the syndromes and counters
+(microarchitecture document, section 2.2), measured with
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_fault_ctr`` in
+1 min 39 s. The unit has 823 pins (666 inputs and 157 outputs, counted on
+the ports of the synthesized netlist), against 6,837 when it sent every
+syndrome and counter on parallel buses and took the whole configuration
+of every context. The worst path runs from the input
+``sched_fault_busy_inc`` to the low half of a busy counter, and the worst
+register-to-register path is the carry chain of that low half. The worst
+hold slack before clock tree synthesis is -13.7 ps on a flop-to-flop path
+without logic.
+
+(17) Measured with ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit
+scn_host_if`` after the syndrome and counter words moved to the read port
+of the fault unit (section 4.3).
+
+Both units take a context count ``NUM_CTX`` for layout builds. At their
+shipped eight contexts ``scn_fault_ctr`` has 823 pins and ``scn_host_if``
+29,332 cells, so neither needs a reduced size, and ``scripts/flow.sh`` sets
+none. ``NUM_CTX 2`` shrinks the configuration outputs of ``scn_host_if``
+to 1,052 pins. Both units elaborate with slang at ``NUM_CTX`` 2, 3 and 8,
+and neither was synthesized at a reduced size.
 
 The ``scn_quantizer`` figures include the prescale stages of output format
 5, which hold 34 FP32 multipliers and delay every row and its description
@@ -917,16 +918,24 @@ Unit                   Cells       Flops      Macros    Area (um²) Setup     Ho
                                                                    slack     slack      peak
                                                                    (ps)      (ps)       memory
 ====================== =========== ========== ========= ========== ========= ========== =========
-``scn_host_if``        33,759      4,404      0         4,191      896.9     -13.0      3 min,
+``scn_host_if``        29,332      4,414      0         3,876      998.1     -13.1      1 min,
                                                                                         0.5 GB
 ``scn_cmd_proc``       248,252     29,415     2         35,539     539.3     -37.4      31 min,
                                                                                         1.6 GB
 ====================== =========== ========== ========= ========== ========= ========== =========
 
-The worst setup path of ``scn_host_if`` starts at the input
-``fault_host_state`` and ends in the doorbell context register, and its
+The ``scn_host_if`` row was measured after the syndrome and counter words
+moved behind the read port of the fault unit, with ``BUILD=build/syn
+NUM_CORES=2 scripts/flow.sh unit scn_host_if``. Its wall time is that of
+the flow steps, without the 20 minutes in which the command waited for a
+build slot. The unit has 4,840 pins (482 inputs and 4,358 outputs, counted
+on the ports of the synthesized netlist), against 6,910 in the previous
+revision, and 4,208 of them are the configuration outputs
+``host_all_ctx_cfg``. The worst setup path of ``scn_host_if`` starts at the
+input ``fault_host_state`` and ends in the doorbell tail register, and its
 worst register-to-register path runs from the write address register of
-``scn_host_if_axi`` to the same register. In ``scn_cmd_proc`` the worst
+``scn_host_if_axi`` to the configuration register of a context. In
+``scn_cmd_proc`` the worst
 path runs between two ``carry`` registers of the geometry decoder
 (``u_decode/u_geom``). The negative hold slack lies on flop-to-flop and
 flop-to-macro paths without logic under an ideal clock (in ``scn_cmd_proc``
@@ -1113,13 +1122,13 @@ Unit                   Worst path                                     Slack
 ``scn_ctx_sched``      input ``stg_sched_owner_ctx`` through the      152.1
                        reservation payment and the refund choice to
                        ``credit_q``
-``scn_host_if``        input ``fault_host_state`` to the doorbell     896.9
-                       context register
-``scn_host_if``        write address register of ``scn_host_if_axi``  1,190.9
-                       to the doorbell context register
+``scn_host_if``        input ``fault_host_state`` to the doorbell     998.1
+                       tail register
+``scn_host_if``        write address register of ``scn_host_if_axi``  1,215.9
+                       to the configuration register of a context
 ``scn_cmd_proc``       ``carry`` to ``carry`` of the geometry         539.3
                        decoder ``scn_cmd_geom``
-``scn_fault_ctr``      input stall increment to a 48-bit counter      1,081.5
+``scn_fault_ctr``      input busy increment to a 48-bit counter       1,055.5
 ====================== ============================================== ========
 
 6. Layout
