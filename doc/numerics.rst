@@ -503,10 +503,10 @@ Function       Sweep                                             Points   Maximu
 ============== ================================================= ======== ============= ==========
 exp            every 97th bit pattern in [-104, 89] of both      23.3 M   0.523 ulp     1.05 ulp
                signs, and 200,000 random inputs
-recip          every significand in [1, 2)                       8.39 M   0.513 ulp     1.05 ulp
+recip          every significand in [1, 2)                       8.39 M   0.512 ulp     1.05 ulp
 recip          every 31st subnormal input and every 31st input   0.81 M   0.510 ulp     1.05 ulp
                above 2^126 (subnormal results)
-rsqrt          every significand in [1, 4), which covers every   16.8 M   0.519 ulp     1.05 ulp
+rsqrt          every significand in [1, 4), which covers every   16.8 M   0.518 ulp     1.05 ulp
                positive input
 GELU x >= -1   every 97th finite bit pattern of both signs       44.1 M   2.81 ulp      3.5 ulp
 GELU [-3, -1)  as above                                          44.1 M   13.5 ulp      16 ulp
