@@ -884,6 +884,18 @@ Case                             Shows                                          
                                  then a new GELU GEMM in the same partition (DR-6)      both contexts
 ================================ ====================================================== ===========================
 
+The cases of the table, with every other case that runs ATTN, VECTOR or a
+GELU epilogue (30 in all), passed in one run of ``scripts/run_tests.sh``
+with ``SEED`` 1 and ``JOBS`` 2 on the tree with the fixed-point exp, recip
+and rsqrt units. In that run ``attn_epilogue_rate_dr15`` measured 7.75
+cycles per row (248 per block) for its S, PV and LAST blocks and a longest
+hold of the shadow chain of 254 cycles, and it checked 16 PV tiles and 24
+blocks. The quantizer held context 0's rows for 109 cycles in
+``vec_softmax_wb_stall``, 100 in ``vec_layernorm_wb_stall``, 103 in
+``vec_gelu_wb_stall`` and 11 in ``attn_wb_stall``. In
+``reset_ctx_vec_rows`` 31 of context 0's rows were inside the vector unit
+when the reset was written.
+
 3. Model checks
 ===============
 
