@@ -459,23 +459,23 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Read and write paths
   // --------------------------------------------------------------------------
-  logic                      rd_fault_pending;
-  logic                      rd_fault_valid;
-  scn_fault_t                rd_fault;
-  logic                      rd_fault_ready;
-  logic                      rd_error_valid;
-  logic       [ DmaJobW-1:0] rd_error_job;
-  logic       [ NUM_CTX-1:0] rd_busy;
-  logic       [NUM_JOBS-1:0] job_words_busy;
-  logic                      read_bytes_valid;
-  logic       [    CtxW-1:0] read_bytes_ctx;
+  logic                        rd_fault_pending;
+  logic                        rd_fault_valid;
+  scn_fault_t                  rd_fault;
+  logic                        rd_fault_ready;
+  logic                        rd_error_valid;
+  logic       [   DmaJobW-1:0] rd_error_job;
+  logic       [   NUM_CTX-1:0] rd_busy;
+  logic       [  NUM_JOBS-1:0] job_words_busy;
+  logic                        read_bytes_valid;
+  logic       [      CtxW-1:0] read_bytes_ctx;
   logic       [ByteCountW-1:0] read_bytes;
-  logic                      wr_fault_valid;
-  scn_fault_t                wr_fault;
-  logic                      wr_fault_ready;
-  logic                      wr_error_valid;
-  logic       [ DmaJobW-1:0] wr_error_job;
-  logic       [ NUM_CTX-1:0] wr_busy;
+  logic                        wr_fault_valid;
+  scn_fault_t                  wr_fault;
+  logic                        wr_fault_ready;
+  logic                        wr_error_valid;
+  logic       [   DmaJobW-1:0] wr_error_job;
+  logic       [   NUM_CTX-1:0] wr_busy;
 
   scn_dma_rd #(
       .NUM_CTX(NUM_CTX),
