@@ -128,3 +128,8 @@ The following table lists every finding.
      - medium
      - The element decode flags E4M3 S.1111.111 as NaN, and the flag travels with the span into the shared path.
      - Unit test ``block_acc`` (E4M3 NaN in A and in B of every FP8 pairing with an E4M3 side, in every column phase, also against a zero partner). Top-level case ``fmt_special_elements``.
+   * - DR-16
+     - A busy counter at 0x0000_FFFF_FFF8 read through the narrow read port as LO, then HI a few cycles later after the low half wrapped, assembles a value 2^32 too high. A holding register per counter does not help, because the manager page and the context page read the same counter.
+     - medium
+     - The two halves are read at different times, and software reads HI, LO and HI again and retries when the two HI values differ (interface specification, section 5.3).
+     - Top-level case ``counters_read_while_counting`` (every counter of two contexts read from both pages with the retry while they count, each value against the last one read and its bound, then the final values against the model and the definitions of section 6.11). The low half does not wrap within a simulation, so the retry itself is not taken.

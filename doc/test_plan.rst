@@ -249,6 +249,23 @@ Command                                         Action
 ``SHARE_FROM mark offset window n tol ctx``     Shares of array cycles in n windows from the mark
 ``weight ...``                                  plus the offset, every context backlogged
                                                 throughout, ``METRIC share_from``
+``COUNTER_SWEEP cycles ctx user rd wr ...``     Reads every counter of the contexts as HI, LO and
+                                                HI from the manager page and the context page
+                                                until every context's interrupt line is high.
+                                                Each value must be at least the last value read
+                                                of its counter from either page and at most its
+                                                bound, and every counter must change during the
+                                                sweep (``METRIC counter_sweep``)
+``COUNTERS_EXACT ctx user rd wr``               Counters from both pages equal to each other,
+                                                bytes equal to the model's, busy and stall equal
+                                                to the scheduler's counting pulses and to their
+                                                definitions on the scheduler's boundary
+``IDLE_READY mark later limit``                 Idle scheduler runs with a tile ready between the
+                                                marks (``now`` for the present cycle), each from
+                                                its first cycle to the next grant, ``METRIC
+                                                sched_idle_ready``, fails above the limit. The
+                                                cycles with no tile streaming while a tile is
+                                                ready are printed as ``METRIC array_idle_ready``
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -388,6 +405,16 @@ Case                             Shows                                          
                                  gap, then an idle gap, a second doorbell and              ``bucket_floor``, fetch
                                  the raise, so the fetch of the second batch               after a refill
                                  meets a full bucket
+``counters_read_while_counting`` Every counter of contexts 2 and 5 read as HI,  DR-16      ``METRIC counter_sweep``,
+                                 LO and HI from both pages while both run                  both pages, unaligned
+                                 GEMMs, loads and unaligned copies, then bytes             copies
+                                 against the model and busy and stall against
+                                 their definitions
+``sched_work_conserving``        Short MXFP4 tiles whose operands arrive from   --         ``METRIC sched_idle_ready``,
+                                 memory at 200 cycles of latency beside long               ``array_idle_ready``
+                                 MXFP8 tiles with resident operands, every idle
+                                 scheduler run with a tile ready within 32
+                                 cycles of its grant
 ``share_weight_change``          Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
                                  rewritten to 3:1, the 100,000-cycle window
                                  from the eighth cycle after the last write
@@ -434,6 +461,26 @@ outputs behind a fenced DMA_STORE, so that their saved and restored blocks are
 compared with the model. Faulting contexts ring their doorbell 150 cycles
 after the others, so that their fault meets bursts of at least two other
 streams, which ``INFLIGHT_AT_IRQ`` checks.
+
+The counter and scheduler checks read the scheduler's boundary through a
+probe of the testbench: ``cmd_sched_tile_ready``, ``stg_sched_slot_free``,
+``stg_sched_pending_valid``, ``sched_cmd_grant_valid``, ``cmd_sched_tile_valid``,
+``stg_sched_owner_valid`` and ``stg_sched_owner_ctx``, and the counting
+pulses ``sched_fault_busy_inc`` and ``sched_fault_stall_inc``. In
+``counters_read_while_counting`` a busy or stall value read during the sweep
+must not exceed the pulses sent so far, and a byte count must not exceed
+the bytes of the stream's beats on the memory port so far nor the model's
+total. After the work ends the bytes must equal the model's totals, which
+count the 64 bytes of every fetched descriptor, the bytes that each
+DMA_LOAD uses and the bytes that each DMA_STORE writes, so the unaligned
+copies tell a count of used bytes from a count of whole beats. Busy must
+equal the cycles in which the stager reports the array assigned to the
+context, and stall the cycles in which the context has a tile ready while
+the array is assigned to another context. The low half of a counter does not
+wrap within a simulation, so the sweep never sees two HI values differ and
+the retry is never taken. ``sched_work_conserving`` takes an idle scheduler
+cycle as one with the slot free, no tile pending and no granted tile between
+its grant and the stager's ``cmd_sched_tile_valid``.
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first

@@ -89,6 +89,56 @@ module tb_fetch_probe (
 
 endmodule
 
+// Readiness, slot, grants, array owner and counter pulses at the scheduler's
+// boundary (cmd_sched_tile_ready, stg_sched_slot_free,
+// stg_sched_pending_valid, sched_cmd_grant_valid, cmd_sched_tile_valid,
+// stg_sched_owner_*, sched_fault_busy_inc, sched_fault_stall_inc)
+module tb_sched_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] tile_ready,
+    input logic       owner_valid,
+    input logic [2:0] owner_ctx,
+    input logic       pending_valid,
+    input logic       slot_free,
+    input logic       grant_valid,
+    input logic       tile_valid,
+    input logic [7:0] busy_inc,
+    input logic [7:0] stall_inc
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      tb_tile_pkg::sched_sample(tile_ready, owner_valid === 1'b1, int'(owner_ctx),
+                                pending_valid === 1'b1, slot_free === 1'b1, grant_valid === 1'b1,
+                                tile_valid === 1'b1, busy_inc, stall_inc);
+    end
+  end
+
+endmodule
+
+// Byte counts that the DMA engine reports to the fault unit
+// (dma_fault_read_bytes_*, dma_fault_write_bytes_*)
+module tb_bytes_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       read_valid,
+    input logic [2:0] read_ctx,
+    input logic [6:0] read_bytes,
+    input logic       write_valid,
+    input logic [2:0] write_ctx,
+    input logic [6:0] write_bytes
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (read_valid === 1'b1) tb_tile_pkg::read_reported[read_ctx] += read_bytes;
+      if (write_valid === 1'b1) tb_tile_pkg::write_reported[write_ctx] += write_bytes;
+    end
+  end
+
+endmodule
+
 bind scn_operand_stager tb_restore_probe u_tb_restore_probe (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -123,4 +173,29 @@ bind scn_fault_ctr tb_reset_probe u_tb_reset_probe (
     .clk  (clk),
     .rst_n(rst_n),
     .clear(fault_all_clear)
+);
+
+bind scn_ctx_sched tb_sched_probe u_tb_sched_probe (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tile_ready   (cmd_sched_tile_ready),
+    .owner_valid  (stg_sched_owner_valid),
+    .owner_ctx    (stg_sched_owner_ctx),
+    .pending_valid(stg_sched_pending_valid),
+    .slot_free    (stg_sched_slot_free),
+    .grant_valid  (sched_cmd_grant_valid),
+    .tile_valid   (cmd_sched_tile_valid),
+    .busy_inc     (sched_fault_busy_inc),
+    .stall_inc    (sched_fault_stall_inc)
+);
+
+bind scn_fault_ctr tb_bytes_probe u_tb_bytes_probe (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .read_valid (dma_fault_read_bytes_valid),
+    .read_ctx   (dma_fault_read_bytes_ctx),
+    .read_bytes (dma_fault_read_bytes),
+    .write_valid(dma_fault_write_bytes_valid),
+    .write_ctx  (dma_fault_write_bytes_ctx),
+    .write_bytes(dma_fault_write_bytes)
 );

@@ -62,6 +62,23 @@ package tb_tile_pkg;
   longint unsigned fetch_at_commit = 0;
 
   // --------------------------------------------------------------------------
+  // Scheduler boundary, sampled every cycle
+  // --------------------------------------------------------------------------
+  // One trace entry per cycle: [7:0] tile ready, [8] owner valid, [11:9]
+  // owner, [12] pending tile, [13] slot free, [14] grant, [15] tile taken
+  shortint unsigned sched_trace      [$];
+  longint unsigned  sched_base = 0;
+  longint unsigned  owner_cycles     [NumCtx];
+  longint unsigned  ready_cycles     [NumCtx];
+  longint unsigned  stall_by_owner   [NumCtx];
+  longint unsigned  stall_unserved   [NumCtx];
+  longint unsigned  busy_pulses      [NumCtx];
+  longint unsigned  stall_pulses     [NumCtx];
+  longint unsigned  read_reported    [NumCtx];
+  longint unsigned  unassigned_at    [NumCtx] [$];
+  longint unsigned  write_reported   [NumCtx];
+
+  // --------------------------------------------------------------------------
   // Events for the cover points
   // --------------------------------------------------------------------------
   typedef struct {
@@ -89,6 +106,8 @@ package tb_tile_pkg;
 
   function automatic void clear_all();
     runs.delete();
+    sched_trace.delete();
+    sched_base = 0;
     last_ctx = -1;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       commit_cycles[ctx].delete();
@@ -114,6 +133,15 @@ package tb_tile_pkg;
       out_at_job_end[ctx] = 1'b0;
       save_cycle[ctx]   = 0;
       restore_cycle[ctx] = 0;
+      owner_cycles[ctx] = 0;
+      ready_cycles[ctx] = 0;
+      stall_by_owner[ctx] = 0;
+      stall_unserved[ctx] = 0;
+      busy_pulses[ctx] = 0;
+      stall_pulses[ctx] = 0;
+      read_reported[ctx] = 0;
+      unassigned_at[ctx].delete();
+      write_reported[ctx] = 0;
     end
   endfunction
 
@@ -223,6 +251,28 @@ package tb_tile_pkg;
     reset_done_cycle[ctx] = now_cycle;
   endfunction
 
+  function automatic void sched_sample(input logic [7:0] ready, input bit owner_valid,
+                                       input int unsigned owner, input bit pending,
+                                       input bit slot_free, input bit grant, input bit taken,
+                                       input logic [7:0] busy_inc, input logic [7:0] stall_inc);
+    if (sched_trace.size() == 0) sched_base = now_cycle;
+    sched_trace.push_back(
+        shortint'({taken, grant, slot_free, pending, 3'(owner), owner_valid, ready}));
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      bit served;
+      served = owner_valid && owner == ctx;
+      if (served) owner_cycles[ctx]++;
+      if (ready[ctx] === 1'b1) begin
+        ready_cycles[ctx]++;
+        if (owner_valid && !served) stall_by_owner[ctx]++;
+        if (!served) stall_unserved[ctx]++;
+        if (!owner_valid && unassigned_at[ctx].size() < 16) unassigned_at[ctx].push_back(now_cycle);
+      end
+      if (busy_inc[ctx] === 1'b1) busy_pulses[ctx]++;
+      if (stall_inc[ctx] === 1'b1) stall_pulses[ctx]++;
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Queries
   // --------------------------------------------------------------------------
@@ -259,6 +309,126 @@ package tb_tile_pkg;
                                                          input longint unsigned from);
     foreach (commit_cycles[ctx][i]) if (commit_cycles[ctx][i] >= from) return commit_cycles[ctx][i];
     return 0;
+  endfunction
+
+  // Cycles of [low, high) in which no tile streams on the tile timeline
+  // while some context has a tile ready at the scheduler (idle_ready), or
+  // has one ready or pending in the stager (idle_waiting), with the first
+  // cycle of each
+  function automatic void idle_in(input longint unsigned low, input longint unsigned high,
+                                  output longint unsigned idle_ready,
+                                  output longint unsigned idle_waiting,
+                                  output longint unsigned first_ready,
+                                  output longint unsigned first_waiting);
+    bit streaming[];
+    idle_ready    = 0;
+    idle_waiting  = 0;
+    first_ready   = 0;
+    first_waiting = 0;
+    if (high <= low) return;
+    streaming = new[high - low];
+    foreach (runs[i]) begin
+      longint unsigned stop;
+      stop = runs[i].start + runs[i].cycles;
+      if (i + 1 < runs.size() && runs[i+1].start < stop) stop = runs[i+1].start;
+      for (longint unsigned at = runs[i].start; at < stop; at++) begin
+        if (at >= low && at < high) streaming[at-low] = 1'b1;
+      end
+    end
+    for (longint unsigned at = low; at < high; at++) begin
+      shortint unsigned entry;
+      if (at < sched_base || at - sched_base >= sched_trace.size()) continue;
+      if (streaming[at-low]) continue;
+      entry = sched_trace[at-sched_base];
+      if (entry[7:0] != 0) begin
+        if (idle_ready == 0) first_ready = at;
+        idle_ready++;
+      end
+      if (entry[7:0] != 0 || entry[12]) begin
+        if (idle_waiting == 0) first_waiting = at;
+        idle_waiting++;
+      end
+    end
+  endfunction
+
+  // Idle scheduler cycles while a context is ready (interface specification,
+  // section 6.11): the slot is free, nothing is pending and no granted tile
+  // is on its way to the slot. Each run of them ends at the next grant, and
+  // its length is counted from its first cycle to the grant's cycle.
+  function automatic void idle_grants(input longint unsigned low, input longint unsigned high,
+                                      output longint unsigned worst,
+                                      output longint unsigned worst_at,
+                                      output int unsigned episodes,
+                                      output longint unsigned total);
+    bit on_way;
+    bit open;
+    longint unsigned start;
+    worst    = 0;
+    worst_at = 0;
+    episodes = 0;
+    total    = 0;
+    on_way   = 1'b0;
+    open     = 1'b0;
+    start    = 0;
+    for (longint unsigned at = sched_base; at < sched_base + sched_trace.size() && at < high;
+         at++) begin
+      shortint unsigned entry;
+      bit idle;
+      entry = sched_trace[at-sched_base];
+      if (entry[15] || entry[12] || !entry[13]) on_way = 1'b0;
+      idle = entry[13] && !entry[12] && !on_way;
+      if (!open && idle && entry[7:0] != 0 && at >= low) begin
+        open  = 1'b1;
+        start = at;
+      end
+      if (open && entry[14]) begin
+        open = 1'b0;
+        episodes++;
+        total += at - start;
+        if (at - start > worst) begin
+          worst    = at - start;
+          worst_at = start;
+        end
+      end else if (open && !(idle && entry[7:0] != 0)) begin
+        open = 1'b0;
+      end
+      if (entry[14]) on_way = 1'b1;
+    end
+  endfunction
+
+  // Waits of a context from each cycle in which its tile ready rises to its
+  // next commit, in array cycles of the other contexts' tiles in between
+  function automatic void ready_waits(input int unsigned ctx, input longint unsigned low,
+                                      input longint unsigned high, output longint unsigned worst,
+                                      output longint unsigned worst_at,
+                                      output int unsigned episodes);
+    bit was_ready;
+    worst    = 0;
+    worst_at = 0;
+    episodes = 0;
+    was_ready   = 1'b0;
+    for (longint unsigned at = sched_base; at < sched_base + sched_trace.size() && at < high;
+         at++) begin
+      bit now_ready;
+      now_ready = sched_trace[at-sched_base][ctx];
+      if (now_ready && !was_ready && at >= low) begin
+        longint unsigned commit;
+        longint unsigned waited;
+        commit = first_commit_after(ctx, at);
+        if (commit != 0) begin
+          waited = 0;
+          for (int other = 0; other < NumCtx; other++) begin
+            if (other != ctx) waited += cycles_in(other, at, commit);
+          end
+          episodes++;
+          if (waited > worst) begin
+            worst    = waited;
+            worst_at = at;
+          end
+        end
+      end
+      was_ready = now_ready;
+    end
   endfunction
 
   function automatic bit all_tiles_done(input int unsigned ctx);

@@ -441,6 +441,9 @@ module tb_top;
     end
   endtask
 
+  // Reads that found the two HI values of a counter different
+  int unsigned counter_retries = 0;
+
   // Reads a 48-bit counter as HI, LO, HI and retries when the halves tear
   task automatic read_counter(input logic [HostAddrW-1:0] addr, output longint unsigned value);
     logic [31:0] high_first;
@@ -450,10 +453,15 @@ module tb_top;
       host_read(addr + 4, high_first, RespOkay);
       host_read(addr, low, RespOkay);
       host_read(addr + 4, high_second, RespOkay);
+      if (high_first[31:16] != 16'h0 || high_second[31:16] != 16'h0) begin
+        fail($sformatf("line %0d: counter at %h reads %h and %h in its reserved high bits",
+                       line_number, addr + 4, high_first, high_second));
+      end
       if (high_first == high_second) begin
         value = {16'h0, high_first[15:0], low};
         return;
       end
+      counter_retries++;
     end
     fail($sformatf("line %0d: counter at %h keeps tearing", line_number, addr));
   endtask
@@ -1013,6 +1021,223 @@ module tb_top;
     if (tb_tile_pkg::model_cycles[ctx] > 0) begin
       $display("METRIC counters_busy_over_model context %0d %0.2f%%", ctx,
                100.0 * real'(busy) / real'(tb_tile_pkg::model_cycles[ctx]));
+    end
+  endtask
+
+  // The counter and scheduler checks let the case run on after a finding, so
+  // that the later checks still report, and the case fails at its end
+  string deferred_problem = "";
+
+  function automatic void defer_fail(input string text);
+    $display("DEFERRED FAIL %s", text);
+    if (deferred_problem == "") deferred_problem = text;
+  endfunction
+
+  // Keeps the first problem of a check and prints the first few, so that a
+  // check reports more than its first finding before it fails
+  function automatic void note_problem(inout string first, inout int unsigned count,
+                                       input string text);
+    if (count < 8) $display("PROBLEM %s", text);
+    if (count == 0) first = text;
+    count++;
+  endfunction
+
+  // Upper bounds of a counter at this cycle: busy and stall by the
+  // scheduler's pulses so far, bytes by the stream's port counts so far and
+  // by the model's totals
+  function automatic longint unsigned counter_bound(input int unsigned ctx, input int unsigned user,
+                                                    input int unsigned index,
+                                                    input longint unsigned model_read,
+                                                    input longint unsigned model_write);
+    longint unsigned port;
+    case (index)
+      0: return tb_tile_pkg::busy_pulses[ctx];
+      1: return tb_tile_pkg::stall_pulses[ctx];
+      2: begin
+        port = u_stream_mon.read_data_bytes.exists(user) ? u_stream_mon.read_data_bytes[user] : 0;
+        return port < model_read ? port : model_read;
+      end
+      default: begin
+        port = u_stream_mon.write_strb_bytes.exists(user) ? u_stream_mon.write_strb_bytes[user] : 0;
+        return port < model_write ? port : model_write;
+      end
+    endcase
+  endfunction
+
+  // Reads every counter of the contexts from both pages, manager and context
+  // page of one counter back to back in alternating order, until every
+  // context's interrupt line is high. Each value must not fall below the
+  // last value read of that counter from either page, nor exceed its bound.
+  task automatic sweep_counters(input longint unsigned timeout, input int unsigned ctxs[$],
+                                input int unsigned users[$], input longint unsigned reads[$],
+                                input longint unsigned writes[$]);
+    string names[4] = '{"BUSY", "STALL", "RD_BYTES", "WR_BYTES"};
+    longint unsigned last[int unsigned];
+    int unsigned rises[int unsigned];
+    longint unsigned stop;
+    int unsigned sweeps;
+    int unsigned values;
+    int unsigned problems;
+    string problem;
+    problems = 0;
+    problem = "";
+    stop   = cycle + timeout;
+    sweeps = 0;
+    values = 0;
+    forever begin
+      bit all_done;
+      all_done = 1'b1;
+      foreach (ctxs[i]) if (irq[ctxs[i]] !== 1'b1) all_done = 1'b0;
+      if (all_done) break;
+      if (cycle >= stop) fail($sformatf("line %0d: counter sweep still running after %0d cycles",
+                                        line_number, timeout));
+      for (int index = 0; index < 4; index++) begin
+        foreach (ctxs[i]) begin
+          for (int order = 0; order < 2; order++) begin
+            bit manager;
+            logic [HostAddrW-1:0] addr;
+            longint unsigned value;
+            longint unsigned bound;
+            int unsigned key;
+            manager = (order ^ (sweeps & 1)) != 0;
+            addr = manager ? HostAddrW'(32'h800 + ctxs[i] * 32'h20 + 8 * index) :
+                ctx_page(ctxs[i], 'h040 + 8 * index);
+            read_counter(addr, value);
+            bound = counter_bound(ctxs[i], users[i], index, reads[i], writes[i]);
+            key = ctxs[i] * 4 + index;
+            values++;
+            if (last.exists(key) && value < last[key]) begin
+              note_problem(problem, problems, $sformatf(
+                           "line %0d: context %0d %s read %0d at %h in cycle %0d, below the %0d read before",
+                           line_number, ctxs[i], names[index], value, addr, cycle, last[key]));
+            end
+            if (value > bound) begin
+              note_problem(problem, problems, $sformatf(
+                           "line %0d: context %0d %s read %0d at %h in cycle %0d, above the bound %0d",
+                           line_number, ctxs[i], names[index], value, addr, cycle, bound));
+            end
+            if (last.exists(key) && value > last[key]) begin
+              rises[key] = rises.exists(key) ? rises[key] + 1 : 1;
+            end
+            last[key] = value;
+          end
+        end
+      end
+      sweeps++;
+    end
+    $display("METRIC counter_sweep %0d sweeps, %0d values, %0d retries, ending at cycle %0d",
+             sweeps, values, counter_retries, cycle);
+    foreach (ctxs[i]) begin
+      for (int index = 0; index < 4; index++) begin
+        int unsigned key;
+        key = ctxs[i] * 4 + index;
+        $display("SWEEP context %0d %s rose in %0d reads, last %0d", ctxs[i], names[index],
+                 rises.exists(key) ? rises[key] : 0, last.exists(key) ? last[key] : 0);
+        if (!rises.exists(key)) begin
+          note_problem(problem, problems, $sformatf(
+                       "context %0d %s never changed while the sweep read it", ctxs[i],
+                       names[index]));
+        end
+      end
+    end
+    if (problems > 0) defer_fail($sformatf("%s (%0d problems in the sweep)", problem, problems));
+  endtask
+
+  // Counters after the work has ended against the values that the interface
+  // specification makes exact: bytes from the model, busy and stall by
+  // their definitions on the scheduler's boundary and by its pulses
+  task automatic check_counters_exact(input int unsigned ctx, input int unsigned user,
+                                      input longint unsigned model_read,
+                                      input longint unsigned model_write);
+    longint unsigned busy;
+    longint unsigned stall;
+    longint unsigned value[4];
+    longint unsigned manager_value[4];
+    string problem;
+    problem = "";
+    for (int index = 0; index < 4; index++) begin
+      read_counter(ctx_page(ctx, 'h040 + 8 * index), value[index]);
+      read_counter(HostAddrW'(32'h800 + ctx * 32'h20 + 8 * index), manager_value[index]);
+      if (value[index] != manager_value[index] && problem == "") begin
+        problem = $sformatf("context %0d counter %0d reads %0d in its page and %0d in the manager page",
+                            ctx, index, value[index], manager_value[index]);
+      end
+    end
+    busy  = value[0];
+    stall = value[1];
+    $display("COUNTERS_EXACT context %0d busy %0d (assigned %0d, pulses %0d, model array cycles %0d)",
+             ctx, busy, tb_tile_pkg::owner_cycles[ctx], tb_tile_pkg::busy_pulses[ctx],
+             tb_tile_pkg::model_cycles[ctx]);
+    $display("COUNTERS_EXACT context %0d stall %0d (ready while another holds the array %0d, ready and not assigned %0d, pulses %0d, ready %0d)",
+             ctx, stall, tb_tile_pkg::stall_by_owner[ctx], tb_tile_pkg::stall_unserved[ctx],
+             tb_tile_pkg::stall_pulses[ctx], tb_tile_pkg::ready_cycles[ctx]);
+    foreach (tb_tile_pkg::unassigned_at[ctx][i]) begin
+      $display("COUNTERS_EXACT context %0d ready with the array assigned to none in cycle %0d", ctx,
+               tb_tile_pkg::unassigned_at[ctx][i]);
+    end
+    $display("COUNTERS_EXACT context %0d read %0d (model %0d, reported by the DMA engine %0d), written %0d (model %0d, reported %0d)",
+             ctx, value[2], model_read, tb_tile_pkg::read_reported[ctx], value[3], model_write,
+             tb_tile_pkg::write_reported[ctx]);
+    if (problem == "" && value[2] != model_read) begin
+      problem = $sformatf("context %0d RD_BYTES %0d, the model gives %0d", ctx, value[2], model_read);
+    end
+    if (problem == "" && value[3] != model_write) begin
+      problem = $sformatf("context %0d WR_BYTES %0d, the model gives %0d", ctx, value[3],
+                          model_write);
+    end
+    if (problem == "" && busy != tb_tile_pkg::busy_pulses[ctx]) begin
+      problem = $sformatf("context %0d BUSY %0d, the scheduler sent %0d busy pulses", ctx, busy,
+                          tb_tile_pkg::busy_pulses[ctx]);
+    end
+    if (problem == "" && stall != tb_tile_pkg::stall_pulses[ctx]) begin
+      problem = $sformatf("context %0d STALL %0d, the scheduler sent %0d stall pulses", ctx, stall,
+                          tb_tile_pkg::stall_pulses[ctx]);
+    end
+    if (problem == "" && busy != tb_tile_pkg::owner_cycles[ctx]) begin
+      problem = $sformatf("context %0d BUSY %0d, the array was assigned to it in %0d cycles", ctx,
+                          busy, tb_tile_pkg::owner_cycles[ctx]);
+    end
+    if (problem == "" && stall != tb_tile_pkg::stall_by_owner[ctx]) begin
+      problem = $sformatf("context %0d STALL %0d, it had a tile ready while another context held the array in %0d cycles",
+                          ctx, stall, tb_tile_pkg::stall_by_owner[ctx]);
+    end
+    if (problem == "" && busy < tb_tile_pkg::model_cycles[ctx]) begin
+      problem = $sformatf("context %0d BUSY %0d below the %0d array cycles of its tiles", ctx,
+                          busy, tb_tile_pkg::model_cycles[ctx]);
+    end
+    if (problem != "") defer_fail($sformatf("line %0d: %s", line_number, problem));
+  endtask
+
+  // Idle scheduler runs while a context is ready, each from its first cycle
+  // to the next grant, against the bound of interface specification section
+  // 6.11, and the cycles in which the array streams no tile while a context
+  // has one ready or pending, reported only. The cases that use it have
+  // low-priority contexts only, so a ready context may always be granted.
+  task automatic check_idle_ready(input longint unsigned low, input longint unsigned high,
+                                  input longint unsigned limit);
+    longint unsigned idle_ready;
+    longint unsigned idle_waiting;
+    longint unsigned first_ready;
+    longint unsigned first_waiting;
+    longint unsigned busy;
+    longint unsigned worst;
+    longint unsigned worst_at;
+    longint unsigned total;
+    int unsigned episodes;
+    busy = 0;
+    for (int ctx = 0; ctx < tb_tile_pkg::NumCtx; ctx++) begin
+      busy += tb_tile_pkg::cycles_in(ctx, low, high);
+    end
+    tb_tile_pkg::idle_in(low, high, idle_ready, idle_waiting, first_ready, first_waiting);
+    tb_tile_pkg::idle_grants(low, high, worst, worst_at, episodes, total);
+    $display("METRIC array_idle_ready %0d cycles with no tile streaming and a tile ready (first at %0d), %0d with one ready or pending (first at %0d), %0d streaming, of %0d from cycle %0d",
+             idle_ready, first_ready, idle_waiting, first_waiting, busy, high - low, low);
+    $display("METRIC sched_idle_ready worst %0d cycles to the grant (from cycle %0d), %0d runs, %0d cycles in all (limit %0d)",
+             worst, worst_at, episodes, total, limit);
+    if (worst > limit) begin
+      defer_fail($sformatf(
+                 "line %0d: scheduler idle for %0d cycles from cycle %0d with a tile ready before its grant, limit %0d",
+                 line_number, worst, worst_at, limit));
     end
   endtask
 
@@ -1606,6 +1831,56 @@ module tb_top;
           check_share_from(longint'(marks[fields[1]]) + fields[2].atoi(), fields[3].atoi(),
                            fields[4].atoi(), real'(fields[5].atoi()), ctx_list, weight_list);
         end
+        "COUNTER_SWEEP": begin
+          string fields[$];
+          int unsigned ctx_list[$];
+          int unsigned user_list[$];
+          longint unsigned read_list[$];
+          longint unsigned write_list[$];
+          split_fields(text, fields);
+          if (fields.size() < 6 || (fields.size() - 2) % 4 != 0) fail("bad COUNTER_SWEEP line");
+          for (int i = 2; i < fields.size(); i += 4) begin
+            ctx_list.push_back(fields[i].atoi());
+            user_list.push_back(fields[i+1].atohex());
+            read_list.push_back(fields[i+2].atoi());
+            write_list.push_back(fields[i+3].atoi());
+          end
+          sweep_counters(fields[1].atoi(), ctx_list, user_list, read_list, write_list);
+        end
+        "COUNTERS_EXACT": begin
+          longint unsigned model_read;
+          longint unsigned model_write;
+          count = $sscanf(text, "%s %d %h %d %d", word, first, second, model_read, model_write);
+          if (count != 5) fail("bad COUNTERS_EXACT line");
+          check_counters_exact(first, second, model_read, model_write);
+        end
+        "READY_WAIT": begin
+          string later;
+          longint unsigned worst;
+          longint unsigned worst_at;
+          int unsigned episodes;
+          count = $sscanf(text, "%s %d %s %s %d", word, first, response, later, second);
+          if (count != 5 || !marks.exists(response) || !(later == "now" || marks.exists(later))) begin
+            fail("bad READY_WAIT line");
+          end
+          tb_tile_pkg::ready_waits(first, marks[response], later == "now" ? cycle : marks[later],
+                                   worst, worst_at, episodes);
+          $display("METRIC ready_wait context %0d worst %0d array cycles of other contexts from its tile ready to its commit (ready from cycle %0d), %0d waits (limit %0d)",
+                   first, worst, worst_at, episodes, second);
+          if (episodes == 0) defer_fail($sformatf("line %0d: context %0d never waited ready", line_number, first));
+          if (worst > second) begin
+            defer_fail($sformatf("line %0d: context %0d waited %0d array cycles of other contexts from cycle %0d, limit %0d",
+                                 line_number, first, worst, worst_at, second));
+          end
+        end
+        "IDLE_READY": begin
+          string later;
+          count = $sscanf(text, "%s %s %s %d", word, response, later, first);
+          if (count != 4 || !marks.exists(response) || !(later == "now" || marks.exists(later))) begin
+            fail("bad IDLE_READY line");
+          end
+          check_idle_ready(marks[response], later == "now" ? cycle : marks[later], first);
+        end
         "END":   ended = 1'b1;
         default: fail($sformatf("line %0d: unknown command %s", line_number, command));
       endcase
@@ -1629,6 +1904,7 @@ module tb_top;
     compare_memory(mismatches);
     if (mismatches != 0) fail($sformatf("%0d memory mismatches", mismatches));
     check_interrupts();
+    if (deferred_problem != "") fail(deferred_problem);
   endtask
 
   // --------------------------------------------------------------------------

@@ -210,11 +210,24 @@ class ScenarioNpu(Npu):
         return cache[key]
 
     def run_descriptor(self, context, index, d):
+        # Every descriptor that runs was fetched as one whole 64-byte beat
+        context.read_bytes = getattr(context, "read_bytes", 0) + desc.DESC_BYTES
         waits = d["wait_en"] and context.events[d["wait_event"]] == 0
         if waits and getattr(context, "wdog_limit", 0) and not desc.check(d, context.granule_mask):
             context.record_fault(reg.CAUSE_WATCHDOG, reg.UNIT_SCHED, index, 0)
             return
         super().run_descriptor(context, index, d)
+
+    # Byte counters (interface specification, section 6.11): the bytes that
+    # a DMA_LOAD uses and the strobed bytes of a DMA_STORE, whatever the
+    # alignment of its beats
+    def dma_load(self, context, d):
+        super().dma_load(context, d)
+        context.read_bytes = getattr(context, "read_bytes", 0) + d["row_bytes"] * d["rows"] * d["planes"]
+
+    def dma_store(self, context, d):
+        super().dma_store(context, d)
+        context.write_bytes = getattr(context, "write_bytes", 0) + d["row_bytes"] * d["rows"] * d["planes"]
 
 
 def fresh_context(old):
@@ -223,6 +236,9 @@ def fresh_context(old):
     for field in ("granule_mask", "stream_id", "windows", "ring_base", "ring_log2", "enabled"):
         setattr(context, field, getattr(old, field))
     context.wdog_limit = getattr(old, "wdog_limit", 0)
+    # Counters are cleared only by rst_n
+    context.read_bytes = getattr(old, "read_bytes", 0)
+    context.write_bytes = getattr(old, "write_bytes", 0)
     context.state = reg.STATE_ACTIVE if old.enabled else reg.STATE_DISABLED
     return context
 
@@ -674,6 +690,36 @@ class Scenario:
             s.add("COUNTERS_SPAN", args[0])
         elif op == "stall_at_least":
             s.add("STALL_AT_LEAST", args[0], args[1])
+        elif op == "counter_sweep":
+            # Reads every counter of the contexts while they count, bounded by
+            # the model's byte totals of the batches rung so far
+            ctxs, timeout = args[0], args[1] if len(args) > 1 else self.g.WAIT_CYCLES
+            fields = []
+            for ctx in ctxs:
+                context = self.npu.contexts[ctx]
+                fields += [ctx, user(ctx), getattr(context, "read_bytes", 0),
+                           getattr(context, "write_bytes", 0)]
+            s.add("COUNTER_SWEEP", timeout, *fields)
+        elif op == "counters_exact":
+            context = self.npu.contexts[args[0]]
+            s.add("COUNTERS_EXACT", args[0], user(args[0]), getattr(context, "read_bytes", 0),
+                  getattr(context, "write_bytes", 0))
+        elif op == "idle_ready":
+            s.add("IDLE_READY", args[0], args[1], args[2])
+        elif op == "ready_wait":
+            # A context that stays ready waits at most one turn of every other
+            # context, two quanta and one tile of charged cycles each
+            # (interface specification, section 6.11)
+            ctx, mark, later = args[:3]
+            quantum = max(1, int(str(self.spec.get("quantum", 256)), 0))
+            bound = 0
+            for other in self.spec["contexts"]:
+                if other["ctx"] == ctx:
+                    continue
+                longest = max((cycles for _, cycles, _, _ in context_tiles(self.builds[other["ctx"]])),
+                              default=0)
+                bound += 2 * max(1, other.get("weight", 1)) * quantum + longest
+            s.add("READY_WAIT", ctx, mark, later, bound)
         elif op == "tiles_done":
             s.add("TILES_DONE", args[0])
         elif op == "write":
