@@ -709,7 +709,9 @@ class Scenario:
         elif op == "ready_wait":
             # A context that stays ready waits at most one turn of every other
             # context, two quanta and one tile of charged cycles each
-            # (interface specification, section 6.11)
+            # (interface specification, section 6.11). The tile that streams
+            # when the wait starts may belong to an earlier turn, so one more
+            # tile is allowed.
             ctx, mark, later = args[:3]
             quantum = max(1, int(str(self.spec.get("quantum", 256)), 0))
             bound = 0
@@ -718,7 +720,7 @@ class Scenario:
                     continue
                 longest = max((cycles for _, cycles, _, _ in context_tiles(self.builds[other["ctx"]])),
                               default=0)
-                bound += 2 * max(1, other.get("weight", 1)) * quantum + longest
+                bound += 2 * max(1, other.get("weight", 1)) * quantum + 2 * longest
             s.add("READY_WAIT", ctx, mark, later, bound)
         elif op == "tiles_done":
             s.add("TILES_DONE", args[0])
