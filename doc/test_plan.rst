@@ -266,6 +266,11 @@ Command                                         Action
                                                 sched_idle_ready``, fails above the limit. The
                                                 cycles with no tile streaming while a tile is
                                                 ready are printed as ``METRIC array_idle_ready``
+``READY_WAIT ctx mark later limit``             From each rise of the context's tile ready
+                                                between the marks to its next commit, the array
+                                                cycles of the other contexts' tiles, ``METRIC
+                                                ready_wait``, fails above the limit or when the
+                                                context never waited
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -414,7 +419,8 @@ Case                             Shows                                          
                                  memory at 200 cycles of latency beside long               ``array_idle_ready``
                                  MXFP8 tiles with resident operands, every idle
                                  scheduler run with a tile ready within 32
-                                 cycles of its grant
+                                 cycles of its grant, every wait of the short
+                                 context within one turn of the other
 ``share_weight_change``          Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
                                  rewritten to 3:1, the 100,000-cycle window
                                  from the eighth cycle after the last write
@@ -480,7 +486,11 @@ the array is assigned to another context. The low half of a counter does not
 wrap within a simulation, so the sweep never sees two HI values differ and
 the retry is never taken. ``sched_work_conserving`` takes an idle scheduler
 cycle as one with the slot free, no tile pending and no granted tile between
-its grant and the stager's ``cmd_sched_tile_valid``.
+its grant and the stager's ``cmd_sched_tile_valid``. The limit of its ready
+wait is one turn of every other context (two quanta and one tile of charged
+cycles, interface specification section 6.11) and one more tile for the tile
+that streams when the wait starts, 1,024 cycles for the one other context at
+weight 1 with 256-cycle tiles.
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first
