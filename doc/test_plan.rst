@@ -482,7 +482,7 @@ DMA_LOAD uses and the bytes that each DMA_STORE writes, so the unaligned
 copies tell a count of used bytes from a count of whole beats. Busy must
 equal the cycles in which the stager reports the array assigned to the
 context, and stall the cycles in which the context has a tile ready while
-the array is assigned to another context. The low half of a counter does not
+the array is not assigned to it. The low half of a counter does not
 wrap within a simulation, so the sweep never sees two HI values differ and
 the retry is never taken. ``sched_work_conserving`` takes an idle scheduler
 cycle as one with the slot free, no tile pending and no granted tile between

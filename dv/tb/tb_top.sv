@@ -1197,9 +1197,9 @@ module tb_top;
       problem = $sformatf("context %0d BUSY %0d, the array was assigned to it in %0d cycles", ctx,
                           busy, tb_tile_pkg::owner_cycles[ctx]);
     end
-    if (problem == "" && stall != tb_tile_pkg::stall_by_owner[ctx]) begin
-      problem = $sformatf("context %0d STALL %0d, it had a tile ready while another context held the array in %0d cycles",
-                          ctx, stall, tb_tile_pkg::stall_by_owner[ctx]);
+    if (problem == "" && stall != tb_tile_pkg::stall_unserved[ctx]) begin
+      problem = $sformatf("context %0d STALL %0d, it had a tile ready while the array was not assigned to it in %0d cycles",
+                          ctx, stall, tb_tile_pkg::stall_unserved[ctx]);
     end
     if (problem == "" && busy < tb_tile_pkg::model_cycles[ctx]) begin
       problem = $sformatf("context %0d BUSY %0d below the %0d array cycles of its tiles", ctx,
