@@ -847,22 +847,13 @@ Unit                   Worst path                                     Slack
 ``scn_pe``             ``small_b`` through a 26-bit chunk add with    700.6
                        carry in one to ``sum1_c`` in the block
                        accumulator's frame adder
-<<<<<<< HEAD
 ``scn_ctx_sched``      input ``stg_sched_owner_ctx`` through the      152.1
                        reservation payment and the refund choice to
                        ``credit_q``
-``scn_host_if``        input ``fault_host_state`` to the doorbell     896.9
-                       context register
-``scn_host_if``        write address register of ``scn_host_if_axi``  1,190.9
-                       to the doorbell context register
-=======
-``scn_ctx_sched``      ``deficit_q`` through the credit subtract and  182.3
-                       the round skip to ``deficit_q`` (51 cells)
 ``scn_host_if``        input ``fault_host_state`` to the doorbell     998.1
                        tail register
 ``scn_host_if``        write address register of ``scn_host_if_axi``  1,215.9
                        to the configuration register of a context
->>>>>>> h-faultport
 ``scn_cmd_proc``       ``carry`` to ``carry`` of the geometry         539.3
                        decoder ``scn_cmd_geom``
 ``scn_fault_ctr``      input busy increment to a 48-bit counter       1,055.5
