@@ -133,6 +133,11 @@ The following table lists every finding.
      - high
      - Values formed once per row (the rescale factor, the reciprocal of a row sum, the reciprocal square root of a variance) run on a row-rate unit of their own beside the four lanes.
      - Top-level case ``attn_epilogue_rate_dr15`` (LK=128, so all eight S tiles have 32 valid keys), which measures the cycles per row of every S, PV and LAST block at the epilogue input and fails above eight.
+   * - DR-16
+     - A busy counter at 0x0000_FFFF_FFF8 read through the narrow read port as LO, then HI a few cycles later after the low half wrapped, assembles a value 2^32 too high. A holding register per counter does not help, because the manager page and the context page read the same counter.
+     - medium
+     - The two halves are read at different times, and software reads HI, LO and HI again and retries when the two HI values differ (interface specification, section 5.3).
+     - Top-level case ``counters_read_while_counting`` (every counter of two contexts read from both pages with the retry while they count, each value against the last one read and its bound, then the final values against the model and the definitions of section 6.11). The low half does not wrap within a simulation, so the retry itself is not taken.
    * - DR-17
      - Three compute jobs of one context: A writes X behind a GELU epilogue, B is one short unrelated tile, C reads X. Checked against B's outputs only, C could start about 8 cycles after A's last tile entered and read X about 400 cycles before A's last rows land.
      - high
