@@ -83,7 +83,6 @@ module scn_ctx_sched
       ctx_turn_wait[c] = ctx_ready[c] & ~ctx_charge[c];
       ctx_uncommitted[c] = (outstanding_q && (grant_ctx_q == CtxW'(c))) ||
           (stg_sched_pending_valid && (stg_sched_pending_ctx == CtxW'(c)));
-      ctx_backlog[c] = (ctx_ready[c] | ctx_uncommitted[c] | ctx_hold[c]) & ctx_eligible[c];
     end
   end
 
@@ -111,6 +110,10 @@ module scn_ctx_sched
 
     assign ctx_hold[c] = (restart | (hold_q != '0)) & ctx_work[c];
   end
+
+  // Outside the process above, which the hold terms read back through
+  // ctx_work, so that no word-level loop is formed
+  assign ctx_backlog = (ctx_ready | ctx_uncommitted | ctx_hold) & ctx_eligible;
 
   // ----------------------------------------------------------------------------
   // High-priority budget
