@@ -130,32 +130,41 @@ its features and no known data corruption or hang.
    * - Hold before clock tree synthesis
      - Every unit build meets setup at 2.5 ns at the slow corner, but its
        hold slack at the fast corner before clock tree synthesis lies
-       between -13 and -52 ps (implementation document, section 4), on
+       between -1 and -52 ps (implementation document, section 4), on
        flop-to-flop and flop-to-macro paths without logic under an ideal
        clock with 50 ps of uncertainty. Hold is repaired after clock tree
-       synthesis, and the one routed unit, ``scn_ctx_sched``, still ends
-       at -2.4 ps at the fast corner.
+       synthesis with a margin of 25 ps. Unit port delays refer to the clock
+       at one flop of the unit (implementation document, section 2), and
+       without that reference every registered input of ``scn_mac_drain``
+       missed hold by up to 566 ps after clock tree synthesis.
    * - Whole design timing
-     - ``make synth`` wrote the netlist of the full design with the PE group
-       as an abstract (4,676,649 cells) and timed it at the slow corner. The
-       worst setup slack is -723.8 ps, on the GELU stage advance of the
-       vector unit before its changes, which drove 922 pins from one buffer
-       (implementation document, section 7.2). The changed vector unit
-       meets 2.5 ns alone, but the top was not synthesized again with it.
-       The timing is that of a netlist before placement, with an ideal
-       clock and the reset synchronizer not timed, because buffer trees are
-       built only after placement. The array alone is about 11 million
-       cells (128 groups of 85,577), which this machine cannot lay out
-       flat.
+     - ``make synth`` last wrote the netlist of the full design on the
+       previous revision, with the PE group as an abstract (4,676,649
+       cells), and its worst setup slack was -723.8 ps on the GELU stage
+       advance of the vector unit before its redesign (implementation
+       document, section 7.2). The top has not been synthesized again since
+       the vector unit's fixed-point redesign, the work-conserving
+       scheduler, the addressed read port of the fault unit or the shared
+       geometry multiplier of the command processor, so no whole-design
+       figure of this revision exists and the paths into the scratchpad and
+       the vector unit are still not listed. The cut abstract of the PE group
+       is still made from pin placement, because the group has no layout.
+       The array alone is about 11 million cells (128 groups of 85,577),
+       which this machine cannot lay out flat.
    * - Units past 40,000 cells in ``make pnr``
-     - ``scn_cmd_proc`` (248,995 cells), ``scn_dma`` (251,995),
-       ``scn_quantizer`` (325,350), ``scn_vector`` (2,318,744) and, even at
-       their reduced sizes, ``scn_spad`` (83,812 at four banks) and
-       ``scn_operand_stager`` (203,516 at 8 by 8) are past the 40,000 cells
-       to which this machine lays out a unit in reasonable time. The first
-       four have no reduced size in ``scripts/flow.sh``, because their size
-       follows the 32 lanes and eight contexts that the block is built for.
-       None of them was laid out.
+     - Every layout build of ``scripts/flow.sh`` is under 50,000 cells after
+       synthesis except ``scn_vector`` (1,638,383 cells), which has no lane
+       parameter yet and has no reduced build. The command processor, DMA
+       engine, operand stager and quantizer are laid out as sub-modules that
+       the unit takes as abstracts. Their cells were read from one
+       synthesis of the whole unit at the same parameters, and their
+       abstracts have not been cut: the first cut, of the geometry decoder
+       inside ``scn_cmd_decode``, was stopped after 13 minutes of macro
+       placement. Paths that cross a sub-module boundary are timed only in
+       the whole unit. The reduced depths ``RESP_DEPTH 4`` of ``scn_dma_wr``
+       and ``KnDepth 4`` of ``scn_stg_wave`` exist only in their layout
+       builds and have not been simulated. ``make gls`` cannot check the
+       reset of a layout build that holds abstracts.
    * - Unit layouts not clean
      - No unit layout is clean. ``scn_ctx_sched`` before it became
        work-conserving was routed to the end with every net routed and setup
@@ -181,16 +190,21 @@ its features and no known data corruption or hang.
        into the scratchpad and the vector unit were not listed
        (implementation document, section 7.2).
    * - Gate-level simulation
-     - ``make gls`` fails. The reset check from X passes for the netlists of
-       eight units and fails for ``scn_mac_array`` and ``scn_vector``,
-       which have no netlist of the present RTL at their layout size. The
-       top-level case with the unit netlists has no result, because none
-       of its three builds got through the Verilator pass on a machine
-       shared with layout runs (verification document, section 11.3). Icarus ignores the specify blocks of the
-       ASAP7 cell models and no delays are annotated, so the simulations
-       have zero delay. The top-level case runs in Verilator, which has no
-       X, so it checks function only, and it reads the netlists rewritten
-       as assignments by a script of the project.
+     - ``make gls`` fails. On this revision the reset check from X was run
+       for the netlists of ``scn_fault_ctr`` and ``scn_host_if`` only, and
+       both pass. Every other unit changed in this revision (parameters,
+       reset of the vector enable copies, the scheduler, the command
+       processor's decoder), so none of them has a netlist of the present
+       RTL at its layout size, and layout builds that take abstracts cannot
+       be simulated from X at all. The top-level case with the unit netlists
+       has no result: it was not run in this revision, and none of its
+       three earlier builds got through the Verilator pass on a machine
+       shared with layout runs (verification document, section 11.3).
+       Icarus ignores the specify blocks of the ASAP7 cell models and no
+       delays are annotated, so the simulations have zero delay. The
+       top-level case runs in Verilator, which has no X, so it checks
+       function only, and it reads the netlists rewritten as assignments by
+       a script of the project.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
@@ -225,6 +239,24 @@ its features and no known data corruption or hang.
        one that passes turns at will at weight 1, and its induction of 56
        cycles is the longest step of ``make formal`` (verification
        document, section 8.1).
+   * - Counter retry at the top level
+     - ``counters_read_while_counting`` reads every counter of two contexts
+       as HI, LO and HI while they count, but no low half wraps within the
+       case, so the retry of the read rule is never taken at the top level.
+       The fault unit's own test forces the low halves below the carry and
+       reads HI in the carry cycle.
+   * - Work-conserving case margin
+     - ``sched_work_conserving`` bounds the idle cycles of the scheduler
+       while a context has a tile ready (4 cycles against 32), but the
+       scheduler before the change gave 8 cycles in the same case, so the
+       case checks the bound and does not tell the two rules apart. The
+       kept credit is checked in the scheduler's unit test. The check
+       treats every ready context as grantable and fits only cases without
+       high-priority contexts.
+   * - Write-back stall of attention rows
+     - ``attn_wb_stall`` held the attention rows at the quantizer for 11
+       cycles against the 8 that the case requires, so a small change of
+       timing can make the case fail without a fault of the design.
    * - File length
      - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
        lines of logic.

@@ -52,7 +52,9 @@ windows and interrupt line.
   back to back.
 - Two-level deficit round-robin scheduling on array cycles with a
   high-priority budget per window, a per-context watchdog, and preemption at
-  tile boundaries with accumulator save and restore.
+  tile boundaries with accumulator save and restore. The scheduler is
+  work-conserving: a holder without a ready tile hands on its turn and keeps
+  its credit for its next one.
 - AXI4 master with 32 read and 16 write tags, 3-D strided byte-granular
   transfers, seam merging of split scratchpad words, four windows and a token
   bucket per context, and the stream ID on AxUSER.
@@ -70,9 +72,13 @@ windows and interrupt line.
   ELEMENTWISE, SOFTMAX, LAYERNORM and DWCONV jobs.
 - Quantizer writing FP32, INT8, MXFP8 (E4M3, E5M2), MXFP4 and E2M1 with
   E4M3 scales per 16.
+- Exponential, reciprocal and reciprocal square root as fixed-point units
+  of at most 10 stages with one rounding into FP32, within 0.52 ulp of
+  float64.
 - Faults stop only their context. Work in flight carries a per-context
   epoch, and a context reset completes only when nothing of the context is in
-  flight. Per-context busy, stall and byte counters.
+  flight. Per-context busy, stall and byte counters, read with the syndromes
+  through an addressed read port of the fault unit.
 
 Open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -111,26 +117,57 @@ needs numpy, ml-dtypes, onnxruntime and onnx, which `.ci/run` installs into
 one flow configuration (`syn/config.mk`) and one constraint file
 (`syn/constraint.sdc`). `make synth` synthesizes and times the full
 `scn_npu_top` with the PE group (`scn_pe_group`) taken as an abstract.
-`make pnr` places and routes each unit, with `scn_spad` at 4 banks,
-`scn_mac_array` at 4 rows and `scn_operand_stager` at 8 by 8 to keep them
-small, and every other unit at its shipped size, because its size follows
-the 32 lanes and eight contexts of the block (`scripts/flow.sh`).
-`scripts/pnr_report.py` fails a unit with negative setup or hold slack at
-the slow or fast corner, a router DRC violation or an unrouted net. `make gls` checks in Icarus that each unit netlist leaves reset
-with its control outputs known, then runs `gemm_single_tile_store` with the
-unit netlists in place of their RTL. `make pe-chk` runs one top-level case
-with the PE checkers bound. Which of these runs have completed, and with
-what result, is recorded in the implementation and verification documents.
-`make synth` has written a netlist of the whole design and its timing
-report, and one unit layout (`scn_ctx_sched`) has been routed to the end, but
-not cleanly (see the known issues).
+`make gls` checks in Icarus that each unit netlist leaves reset with its
+control outputs known, then runs `gemm_single_tile_store` with the unit
+netlists in place of their RTL. `make pe-chk` runs one top-level case with
+the PE checkers bound.
+
+`make pnr` places and routes the layout builds of `scripts/flow.sh` one
+after another, and `scripts/pnr_report.py` fails a build with negative setup
+or hold slack at the slow or fast corner, a router DRC violation or an
+unrouted net. Units past 50,000 cells are laid out at reduced parameters,
+and a unit that no parameter brings there is laid out as its largest
+sub-modules, which the unit then takes as abstracts. The builds are listed
+in the following table with their cells after synthesis at 2.5 ns
+(`scripts/flow.sh unit <build>`; a figure marked * is the module's share of
+one synthesis of the whole unit at the same parameters, `WHOLE=1`).
+
+| Build | Parameters, abstracts | Cells |
+|---|---|---|
+| `scn_fault_ctr` | shipped | 14,305 |
+| `scn_ctx_sched` | shipped | 32,562 |
+| `scn_host_if` | shipped | 29,332 |
+| `scn_cmd_geom` | shipped | 28,254 * |
+| `scn_cmd_decode` | `NUM_CTX 2`, `scn_cmd_geom` abstract | 45,178 * |
+| `scn_cmd_tile_gen` | `NUM_CTX 2` | 25,674 * |
+| `scn_cmd_proc` | `NUM_CTX 2`, decode and tile generator abstracts | 30,051 * |
+| `scn_dma_rd` | `NUM_CTX 2`, `RD_TAGS 4` | 46,638 |
+| `scn_dma_wr` | `NUM_CTX 2`, `WR_TAGS 2`, `RESP_DEPTH 4` | 41,646 |
+| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, read and write path abstracts | 21,676 * |
+| `scn_spad` | 2 banks of 256 words, lanes 6/4/4/2/2 | 28,057 |
+| `scn_stg_wave` | `Rows 8`, `Cols 4`, `KnDepth 4` | 40,528 |
+| `scn_stg_conv_rows`, `scn_stg_scale_gather` | `Rows 8` | 27,671 *, 10,805 * |
+| `scn_stg_walkers`, `scn_stg_slots` | `Rows 8`, `Cols 4` | 38,218 *, 13,424 * |
+| `scn_operand_stager` | `Rows 8`, `Cols 4`, wave, walker and slot abstracts | 32,956 * |
+| `scn_pe_group` | `GROUP 2` | 30,851 |
+| `scn_mac_drain` | shipped | 45,003 |
+| `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2`, group abstracts | 13,226 |
+| `scn_vec_fmul`, `scn_quant_lane` | shipped | 5,913 *, 1,409 * |
+| `scn_quant_prescale`, `scn_quant_wb` | shipped | 16,702 *, 20,292 * |
+| `scn_quantizer` | shipped, prescale, lane and write-back abstracts | 41,095 * |
+| `scn_vector` | shipped, no reduced build yet | 1,638,383 |
+
+Which of these runs have completed, and with what result, is recorded in
+the implementation and verification documents and in the known issues.
 
 ## Release
 
 This revision is not release 1.0. Of the release criteria, these are unmet
-(known issues): no unit layout is clean, the gate-level top-level case has
-no result, the whole design misses 2.5 ns before placement, and the vector
-unit is past its cell and flop targets.
+(known issues): no unit layout is clean and most builds have not been laid
+out, the vector unit has no reduced layout build, the gate-level top-level
+case has no result, the whole design has not been synthesized again since
+the vector unit's redesign, and the vector unit is past its cell and flop
+targets.
 
 ## Measured results
 
@@ -138,18 +175,22 @@ The following results were measured with the make target named in each row.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
-| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,505 cycles) | `make test`, case `utilization_mxfp4_256` |
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,481 cycles) | `make test`, case `utilization_mxfp4_256` |
 | Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level; 0.41 points in the scheduler unit test | `scripts/run_tests.sh` (behind `make test`), case `share_weighted_1124` and unit test `ctx_sched` |
-| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 104.2% (MXFP8) and 107.7% (MXFP4); with low-priority ATTN at most 502 cycles and 106.6% | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
+| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 104.2% (MXFP8) and 107.7% (MXFP4); with low-priority ATTN at most 501 cycles and 106.5% | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
+| Work conservation, idle scheduler while a context has a tile ready | the bound of the interface specification, 32 cycles | 4 cycles at most (122 runs) | `make test`, case `sched_work_conserving` |
+| Epilogue rate of attention blocks with 32 valid keys per tile | at most 8 cycles per row | 7.75 cycles per row | `make test`, case `attn_epilogue_rate_dr15` |
+| Exponential, reciprocal and reciprocal square root against float64 | 1.05 ulp | 0.523, 0.512 and 0.518 ulp | `python3 dv/model/tests/test_numerics.py --full` |
+| Vector unit size at 32 lanes | at most 1,000,000 cells and 120,000 flops, 2.5 ns | 1,638,383 cells and 177,439 flops (missed), 43.2 ps of slack | `scripts/flow.sh unit scn_vector` |
 | Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
 | Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.5% | `make coverage` |
-| Line and branch coverage of `rtl/` over the unit tests and 18 top-level cases | 90% | 99.6% and 96.6% | `make coverage` with `COVERAGE_CASES` (verification document, section 10.3) |
+| Line and branch coverage of `rtl/` over the unit tests and 18 top-level cases | 90% | 99.6% and 96.6% on the previous revision | `make coverage` with `COVERAGE_CASES` (verification document, section 10.3) |
 | Cover points of the test plan over the top-level cases | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 missed (known issues) | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
-| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,770 cycles/s (2,400 cycles in 1.38 s), measured beside seven other cases, not alone on an idle machine | binary of `make test` |
+| Top-level simulation speed, `mxfp4_square_64` | ten times the `-O0` build (about 1,000 cycles/s) | about 1,770 cycles/s (2,400 cycles in 1.38 s) on the previous revision, measured beside seven other cases, not alone on an idle machine | binary of `make test` |
 
 Every top-level case and the known failures are listed in
 [doc/test_plan.rst](doc/test_plan.rst) and
