@@ -1311,6 +1311,27 @@ load average of 10 to 35.
        the checks of the merged tree, so no figure exists
      - ``BUILD=build/syn scripts/flow.sh pnr scn_host_if``
 
+   * - ``scn_mac_drain``
+     - full, 30%, reset timed, port delays at the clock port
+     - ended by the flow after 27 min in clock tree synthesis: the hold
+       repair inserted 10,351 buffers and reached its buffer limit
+       (RSZ-0060) with -466.0 ps left. The tree had 309 to 741 ps of
+       latency, and the worst paths ran from registered inputs
+       (section 2)
+     - ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_mac_drain`` on
+       this revision, before the port delays took a reference pin
+   * - ``scn_mac_drain``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - ended by hand after 2 h 3 min in the timing repair after global
+       routing, to free memory for the check run of this revision. Clock
+       tree synthesis had closed hold to its 25 ps margin with 9,611
+       buffers (setup met), but after global routing one macro write-data
+       pin (``u_row_ram``, ``wd_in[46]``) stayed at -175.4 ps of hold for
+       over 1,300 repair iterations. Estimated at placement the same pin had
+       26.8 ps. Not routed
+     - ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_mac_drain`` on
+       this revision
+
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over
 both corners. They are not a layout result. The previous revision's runs
@@ -1341,8 +1362,8 @@ revision, one instance
 PEs of that revision (1,024)   22,987,776   2,077,696   the row above times 1,024
 ``scn_mac_array`` at 4 rows    28,557       6,043       ``synth`` with ``SCN_ABSTRACTS=scn_pe``
 with 128 PE macros                                      and ``SCN_PARAMS="ROWS 4"`` (section 4)
-``scn_npu_top``, each PE      4,676,649    605,461     ``scripts/flow.sh synth`` (section 7.2)
-group one cell
+``scn_npu_top``, each PE       4,676,649    605,461     ``scripts/flow.sh synth`` (section 7.2),
+group one cell                                          previous revision
 ============================== ============ =========== ==========================================
 
 At 22,449 cells per PE the array alone was about 23 million cells, and at

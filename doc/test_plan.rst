@@ -1038,6 +1038,17 @@ AXI4 master with a scoreboard. It fails unless both address-first and
 data-first writes, reordered and interleaved reads, reordered write responses,
 error responses and the exact 200-cycle latency were all seen.
 
+The fixed-point function units have a unit test of their own,
+``dv/unit/vec_func``. It drives ``scn_vec_exp``, ``scn_vec_recip`` and
+``scn_vec_rsqrt`` with random stalls and three resets in mid-traffic, each
+followed by an advance in the first cycle after it ends, and compares 12,912
+results bit for bit with the model and with float64 within 1.05 ulp. The
+operands cover every special class, the overflow and underflow thresholds of
+the exponential, the smallest and largest inputs of the reciprocal and the
+reciprocal square root, subnormal inputs and results, and final roundings
+that tie in both directions. The ties were found by running the algorithm on
+random operands and keeping those whose dropped bits were exactly one half.
+
 4. Not yet covered
 ==================
 
