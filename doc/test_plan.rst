@@ -817,7 +817,9 @@ Case                        Shows                                          Cover
                             preempted context resumes its block
 ``fault_after_fetch``       Window, SLVERR and DECERR faults on the first  ``fault_<cause>_x_fetching``
                             burst of the first descriptor of three
-                            contexts in turn
+                            contexts in turn. The first context rings a
+                            second batch at once, so that its next fetch
+                            is open at the window fault
 =========================== ============================================== ===========================================
 
 Those cases did not force the timing of the fault, and several of their
