@@ -541,11 +541,23 @@ beside lint (12.6), elaboration (10.8), formal (12.5, four proofs) and
 mutants (12.3).
 
 The last run of ``.ci/run`` was made on a clean clone of this revision
-with an empty ``HOME``, with no other run on the machine. It took 838
-seconds (14.0 minutes, lint 7.8,
-elaboration 7.2, formal 4.5, test 9.6 and mutants 5.3 minutes, partly side
-by side) and ended with 168 passed and 0 failed, with the drain buffer
-cover point listed as known failing and M038 waived.
+with an empty ``HOME``, beside one layout run on two cores. It took 1,161
+seconds (19.4 minutes, lint 13.3, elaboration 12.9, formal 12.1, test 14.1
+and mutants 5.6 minutes, partly side by side) and ended with 178 passed and
+0 failed: lint 3 of 3, elaboration 2 of 2, formal 6 of 6, 135 tests (21
+unit tests, 4 model tests and 110 top-level cases), line and branch
+coverage, the cover points with the drain buffer point listed as known
+failing, and the 30 mutant rows (28 killed, M013 equivalent, M038 waived).
+The run before it, on the merged tree before two directed cases were moved
+back onto their timing, took 1,298 seconds beside two layout runs and
+ended with 177 passed and 2 failed. The failures were
+``preempt_reset_before_restore``, whose high-priority tile now committed
+after the last tile of the block that the case meant to interrupt, and the
+cover point ``fault_window_x_fetching``, whose case no longer had a fetch
+open within 32 cycles of its window fault. The descriptor check, which now
+takes up to nine cycles per descriptor, moved both. The first case rings its
+high-priority context one tile earlier, and the second rings a second batch
+of its first context at once, and neither check changed.
 
 An earlier run of ``.ci/run`` was made on a clean clone of the merged tree
 of the previous revision, on a machine shared with other builds at a load

@@ -175,18 +175,18 @@ The following results were measured with the make target named in each row.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
-| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,481 cycles) | `make test`, case `utilization_mxfp4_256` |
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency, array cycles counted by the testbench | at least 80% | 87.4% (32,768 of 37,489 cycles) | `make test`, case `utilization_mxfp4_256` |
 | Fair sharing, 1:1:2:4 weights, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level; 0.41 points in the scheduler unit test | `scripts/run_tests.sh` (behind `make test`), case `share_weighted_1124` and unit test `ctx_sched` |
-| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 104.2% (MXFP8) and 107.7% (MXFP4); with low-priority ATTN at most 501 cycles and 106.5% | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
+| High-priority start and completion under seven loaded contexts | 1,000 cycles, 125% | 422 cycles, 103.8% (MXFP8) and 106.8% (MXFP4); with low-priority ATTN at most 488 cycles and 105.7% | `scripts/run_tests.sh` (behind `make test`), cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Work conservation, idle scheduler while a context has a tile ready | the bound of the interface specification, 32 cycles | 4 cycles at most (122 runs) | `make test`, case `sched_work_conserving` |
 | Epilogue rate of attention blocks with 32 valid keys per tile | at most 8 cycles per row | 7.75 cycles per row | `make test`, case `attn_epilogue_rate_dr15` |
 | Exponential, reciprocal and reciprocal square root against float64 | 1.05 ulp | 0.523, 0.512 and 0.518 ulp | `python3 dv/model/tests/test_numerics.py --full` |
 | Vector unit size at 32 lanes | at most 1,000,000 cells and 120,000 flops, 2.5 ns | 1,638,383 cells and 177,439 flops (missed), 43.2 ps of slack | `scripts/flow.sh unit scn_vector` |
 | Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.262 over 17,151 cycles | `make test`, case `tbkt_rate_window` |
+| Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.255 over 17,159 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
 | Scratchpad longest wait under full contention, 36 lanes | 16 cycles | 15 cycles | `make test`, unit test `spad` |
-| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.5% | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit tests | 90% | 99.3% and 95.6% | `make coverage` |
 | Line and branch coverage of `rtl/` over the unit tests and 18 top-level cases | 90% | 99.6% and 96.6% on the previous revision | `make coverage` with `COVERAGE_CASES` (verification document, section 10.3) |
 | Cover points of the test plan over the top-level cases | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 missed (known issues) | `make coverage` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), all unbounded by k-induction | pass | 6 of 6 | `make formal` |
