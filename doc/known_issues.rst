@@ -166,19 +166,21 @@ its features and no known data corruption or hang.
        builds and have not been simulated. ``make gls`` cannot check the
        reset of a layout build that holds abstracts.
    * - Unit layouts not clean
-     - No unit layout is clean. ``scn_ctx_sched`` before it became
-       work-conserving was routed to the end with every net routed and setup
-       met at both corners (46.4 ps at the slow corner), but with -2.4 ps of
-       hold slack at the fast corner and 2 router DRC violations.
-       ``scn_fault_ctr`` failed three times: its pins did not fit the die at
-       30% utilization, and at 20% the out-of-memory killer ended detailed
-       routing twice (at 8.0 GB after its first iteration with 4,438
-       violations, and at 7.2 GB at 60% of its first iteration with 1,690).
-       Its die is sized by its 6,837 pins, and its best figures are those
-       after global routing (978.6 ps setup, 0.5 ps hold, worst over both
-       corners). The ``scn_host_if`` layout was ended at the start of detailed
-       routing (328.8 ps setup and 0.1 ps hold after global routing). Commands
-       and figures are in the implementation document, section 6.1.
+     - One layout build is clean: ``scn_fault_ctr`` with the addressed read
+       port (823 pins) was routed with every net routed, no DRC violation
+       and positive setup and hold slack at both corners (implementation
+       document, section 6.2). ``scn_mac_drain`` failed twice. Before the
+       port delays took a reference pin, the hold repair of clock tree
+       synthesis reached its buffer limit at -466.0 ps. After it, clock
+       tree synthesis closed hold, but after global routing one macro
+       write-data pin stayed at -175.4 ps of hold through more than 1,300
+       repair iterations, and the run was ended unrouted. Its best figures
+       are those after clock tree synthesis (setup met, hold at the 25 ps
+       margin). ``scn_ctx_sched`` was routed on the previous revision, before
+       it became work-conserving, with -2.4 ps of hold at the fast corner
+       and 2 router DRC violations, and has not been laid out again.
+       ``scn_host_if`` has not been routed to the end. No other build of
+       ``make pnr`` was laid out.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section

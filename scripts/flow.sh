@@ -64,8 +64,9 @@ declare -A UNIT_ABSTRACTS=(
 )
 
 # Make variables of single units. The vector unit skips resource sharing
-# (syn/config.mk, SCN_SHARE). The fault unit has 6,837 pins on 2,054 um2 of
-# cells, and at 30% utilization its die edge holds only 6,768 pin positions.
+# (syn/config.mk, SCN_SHARE). The fault unit keeps the 20% utilization of its
+# earlier layouts, when 6,837 pins sized its die, because its clean layout
+# with the 823 pins of the read port was made at 20%.
 declare -A UNIT_VARS=(
   [scn_vector]="SCN_SHARE=0"
   [scn_fault_ctr]="CORE_UTILIZATION=20"
