@@ -1337,14 +1337,15 @@ load average of 10 to 35.
        of the addressed read port
      - clean, routed in 2 h 8 min (peak 7.71 GB) on a machine shared with
        the check runs. 21,719 cells, 2,697.9 um², 25.6% utilized, every net
-       routed, no router DRC violation (19 detailed routing iterations, the
-       last 12 with one violation left), no antenna violation. Setup slack
+       routed, no router DRC violation (19 detailed routing iterations,
+       iterations 8 to 18 with one violation left), no antenna violation. Setup slack
        815.2 ps (slow) and 1,293.1 ps (fast), hold slack 68.5 ps (slow) and
        19.5 ps (fast)
      - ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_fault_ctr`` on
        a clone with the fault unit, packages and constraints of this
        revision and the flow configuration before the sub-module abstracts,
        which do not touch this unit
+
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over
 both corners. They are not a layout result. The previous revision's runs
