@@ -18,7 +18,6 @@ module scn_vec_recip
   localparam logic [30:0] Infinity = 31'h7F80_0000;
 
   localparam int unsigned SigW = 24;
-  localparam int unsigned LzW = 5;
   localparam int unsigned ExpW = 9;
   localparam int unsigned OffsetW = 16;
   localparam int unsigned AW = RECIP_A_TABLE_W;
@@ -54,7 +53,6 @@ module scn_vec_recip
 
   logic     [     7:0] biased_s0;
   logic     [    22:0] fraction_s0;
-  logic     [ LzW-1:0] lz_s0;
   logic     [SigW-1:0] m_s0;
   logic     [ExpW-1:0] exponent_s0;
   special_t            special_s0;
@@ -67,19 +65,15 @@ module scn_vec_recip
   assign special_s0.zero = biased_s0 == 8'hFF && fraction_s0 == '0;
   assign special_s0.sign = recip_x_s0[31];
 
-  always_comb begin
-    lz_s0 = LzW'(22);
-    for (int bit_index = 0; bit_index < 23; bit_index++) begin
-      if (fraction_s0[bit_index]) begin
-        lz_s0 = LzW'(22 - bit_index);
-      end
-    end
-  end
-
-  // A subnormal input's leading one becomes the hidden bit
-  assign m_s0 = (biased_s0 == 8'd0) ? SigW'({fraction_s0, 1'b0} << lz_s0) : {1'b1, fraction_s0};
-  assign exponent_s0 = (biased_s0 == 8'd0) ? -ExpW'(127) - ExpW'(lz_s0) :
-      ExpW'(biased_s0) - ExpW'(127);
+  scn_vec_normalize #(
+      .SIG_W(SigW),
+      .EXP_W(ExpW)
+  ) u_normalize (
+      .normalize_biased     (biased_s0),
+      .normalize_fraction   (fraction_s0),
+      .normalize_significand(m_s0),
+      .normalize_exponent   (exponent_s0)
+  );
 
   special_t            special_s1;
   logic     [ExpW-1:0] exponent_s1;

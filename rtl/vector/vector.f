@@ -7,6 +7,7 @@ rtl/vector/scn_vec_delay.sv
 rtl/vector/scn_vec_delay_ram.sv
 rtl/vector/scn_vec_fmul.sv
 rtl/vector/scn_vec_fadd.sv
+rtl/vector/scn_vec_normalize.sv
 rtl/vector/scn_vec_exp.sv
 rtl/vector/scn_vec_recip.sv
 rtl/vector/scn_vec_rsqrt.sv
