@@ -76,8 +76,7 @@ module scn_ctx_sched
   always_comb begin
     for (int c = 0; c < int'(NumCtx); c++) begin
       ctx_eligible[c] = host_all_ctx_cfg[c].enable & ~fault_all_stop[c] & ~fault_all_clear[c];
-      ctx_ready[c] = cmd_sched_tile_ready[c] & host_all_ctx_cfg[c].enable & ~fault_all_stop[c] &
-          ~fault_all_clear[c];
+      ctx_ready[c] = cmd_sched_tile_ready[c] & ctx_eligible[c];
       ctx_work[c] = cmd_sched_work[c] & ctx_eligible[c];
       ctx_charge[c] = stg_sched_owner_valid && (stg_sched_owner_ctx == CtxW'(c));
       ctx_turn_wait[c] = ctx_ready[c] & ~ctx_charge[c];
