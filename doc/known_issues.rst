@@ -250,11 +250,15 @@ its features and no known data corruption or hang.
    * - Work-conserving case margin
      - ``sched_work_conserving`` bounds the idle cycles of the scheduler
        while a context has a tile ready (4 cycles against 32), but the
-       scheduler before the change gave 8 cycles in the same case, so the
-       case checks the bound and does not tell the two rules apart. The
-       kept credit is checked in the scheduler's unit test. The check
-       treats every ready context as grantable and fits only cases without
-       high-priority contexts.
+       scheduler before the change gave 8 cycles in the same case. That
+       scheduler also handed on the turn within a few cycles of a holder
+       running out of ready tiles, so no idle bound tells the two rules
+       apart. ``sched_kept_credit_slow_loads`` tells them apart by the
+       kept credit instead: with ``SEED`` 1 it passed on this revision
+       (5 turns above 319 charged cycles) and failed on a copy of the tree
+       before the change (0 of 20 turns, verification document, section
+       8.4). The idle check treats every ready context as grantable and
+       fits only cases without high-priority contexts.
    * - Write-back stall of attention rows
      - ``attn_wb_stall`` held the attention rows at the quantizer for 11
        cycles against the 8 that the case requires, so a small change of

@@ -290,6 +290,11 @@ Command                                         Action
                                                 sched_idle_ready``, fails above the limit. The
                                                 cycles with no tile streaming while a tile is
                                                 ready are printed as ``METRIC array_idle_ready``
+``KEPT_CREDIT ctx mark later limit min``        Turns of the context between the marks, each a run
+                                                of its commits with no commit of another context
+                                                in between, charged the model's array cycles of
+                                                their tiles, ``METRIC kept_credit``, fails when
+                                                fewer than min turns are above the limit
 ``READY_WAIT ctx mark later limit``             From each rise of the context's tile ready
                                                 between the marks to its next commit, the array
                                                 cycles of the other contexts' tiles, ``METRIC
@@ -445,6 +450,12 @@ Case                             Shows                                          
                                  scheduler run with a tile ready within 32
                                  cycles of its grant, every wait of the short
                                  context within one turn of the other
+``sched_kept_credit_slow_loads`` INT8 GEMMs of six 64-cycle tiles whose         --         ``METRIC kept_credit``,
+                                 operands are loaded at 200 cycles of latency              ``sched_idle_ready``,
+                                 behind the store of the GEMM before, beside               ``ready_wait``
+                                 256-cycle MXFP8 tiles with resident operands
+                                 at ``QUANTUM`` 256, five turns of the short
+                                 context above one quantum and one tile
 ``share_weight_change``          Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
                                  rewritten to 3:1, the 100,000-cycle window
                                  from the eighth cycle after the last write
@@ -515,6 +526,20 @@ wait is one turn of every other context (two quanta and one tile of charged
 cycles, interface specification section 6.11) and one more tile for the tile
 that streams when the wait starts, 1,024 cycles for the one other context at
 weight 1 with 256-cycle tiles.
+
+``sched_kept_credit_slow_loads`` checks the credit that a holder keeps when
+it hands on the turn with work left (interface specification, section
+6.11). Its context 0 runs ten INT8 GEMMs of six 64-cycle tiles at weight 1
+and ``QUANTUM`` 256. The store of each GEMM waits for the GEMM at the head
+of the DMA queue, so the loads of the next GEMM start only after it, and
+the next GEMM waits in the compute queue, so the context keeps its work
+while it has no tile ready. By the rules of the specification the first
+GEMM takes a turn of four tiles and one of two, the context hands on the
+turn with 128 cycles of credit, and the next GEMM runs in one turn that
+starts with 384 cycles and charges all six tiles. The pattern repeats, so
+five of the ten GEMMs run in one turn. A turn that starts with at most one
+quantum charges less than one quantum and one tile (319 cycles here), so
+``KEPT_CREDIT`` requires five turns of context 0 above 319 charged cycles.
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first

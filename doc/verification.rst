@@ -830,6 +830,40 @@ turn in every unit test and top-level case. The bound of
 will, keep the turn through the four cycles after each commit and start a turn
 with two quanta (section 8.2).
 
+At the top level, ``sched_kept_credit_slow_loads`` tells the two credit
+rules apart (test plan, section 2.3). It was run with ``SEED`` 1 on one top
+build of this revision and on a copy of the tree at the revision before
+the scheduler became work-conserving, checked out under ``build/`` with
+the testbench, model and cases of this revision copied over it
+(``JOBS=2 scripts/run_tests.sh sched_kept_credit_slow_loads
+sched_work_conserving`` in each tree). The following table gives both
+runs.
+
+================================ ======================= =======================
+Figure                           This revision           Before the change
+================================ ======================= =======================
+``sched_kept_credit_slow_loads`` pass                    fail
+Turns of context 0 above 319     5 of 15, largest 384    0 of 20, largest 256
+charged cycles (5 needed)
+Worst idle scheduler run with a  8 cycles                8 cycles
+tile ready (limit 32)
+Worst ready wait of context 0    755 cycles              755 cycles
+(limit 1,024)
+``sched_work_conserving`` worst  4 cycles                8 cycles
+idle scheduler run (limit 32)
+================================ ======================= =======================
+
+The scheduler before the change also handed on the turn within a few cycles
+when its holder had no tile ready, because its holder counted as active
+only for the four cycles after a commit, so the idle bound of 32 cycles
+does not separate the two rules. What changed is the credit. Before the
+change context 0 lost the rest of its quantum at the end of every GEMM and
+split every GEMM into two turns. In both runs the array streamed no tile
+in 2,500 cycles in which a tile was ready. The scheduler was idle in 288 of
+them (325 before the change), and in the rest a granted tile was on its
+way to the stager or waited in its one pending slot, which the change does
+not touch.
+
 On one top build of this revision (``JOBS=2 scripts/run_tests.sh`` with the
 cases named here, ``SEED`` 1) the 19 cases of the fair-sharing, isolation,
 utilization, preemption, watchdog and single-tile checks and

@@ -431,6 +431,46 @@ package tb_tile_pkg;
     end
   endfunction
 
+  // Turns of a context between the marks, each a run of its commits with no
+  // commit of another context in between, and the model's array cycles of
+  // its tiles. Runs above the limit are counted, with the largest run.
+  function automatic void turn_charges(input int unsigned ctx, input longint unsigned low,
+                                       input longint unsigned high,
+                                       input longint unsigned limit,
+                                       output int unsigned turns, output int unsigned above,
+                                       output longint unsigned worst,
+                                       output longint unsigned worst_at);
+    longint unsigned charged;
+    longint unsigned first;
+    bit open;
+    turns    = 0;
+    above    = 0;
+    worst    = 0;
+    worst_at = 0;
+    charged  = 0;
+    first    = 0;
+    open     = 1'b0;
+    for (int i = 0; i <= runs.size(); i++) begin
+      bit mine;
+      mine = i < runs.size() && runs[i].start >= low && runs[i].start < high && runs[i].ctx == ctx;
+      if (mine && !open) begin
+        open    = 1'b1;
+        charged = 0;
+        first   = runs[i].start;
+      end
+      if (mine) charged += runs[i].cycles;
+      if (!mine && open) begin
+        open = 1'b0;
+        turns++;
+        if (charged > limit) above++;
+        if (charged > worst) begin
+          worst    = charged;
+          worst_at = first;
+        end
+      end
+    end
+  endfunction
+
   function automatic bit all_tiles_done(input int unsigned ctx);
     return tile_unchecked[ctx] || tile_cursor[ctx] == tiles[ctx].size();
   endfunction

@@ -1951,6 +1951,26 @@ module tb_top;
                                  line_number, first, worst, worst_at, second));
           end
         end
+        "KEPT_CREDIT": begin
+          string later;
+          longint unsigned limit;
+          int unsigned turns;
+          int unsigned above;
+          longint unsigned worst;
+          longint unsigned worst_at;
+          count = $sscanf(text, "%s %d %s %s %d %d", word, first, response, later, limit, second);
+          if (count != 6 || !marks.exists(response) || !(later == "now" || marks.exists(later))) begin
+            fail("bad KEPT_CREDIT line");
+          end
+          tb_tile_pkg::turn_charges(first, marks[response], later == "now" ? cycle : marks[later],
+                                    limit, turns, above, worst, worst_at);
+          $display("METRIC kept_credit context %0d %0d of %0d turns charged above %0d array cycles, largest %0d (from cycle %0d), at least %0d needed",
+                   first, above, turns, limit, worst, worst_at, second);
+          if (above < second) begin
+            defer_fail($sformatf("line %0d: context %0d charged more than %0d array cycles in %0d turns, the case needs %0d",
+                                 line_number, first, limit, above, second));
+          end
+        end
         "IDLE_READY": begin
           string later;
           count = $sscanf(text, "%s %s %s %d", word, response, later, first);

@@ -722,6 +722,15 @@ class Scenario:
                               default=0)
                 bound += 2 * max(1, other.get("weight", 1)) * quantum + 2 * longest
             s.add("READY_WAIT", ctx, mark, later, bound)
+        elif op == "kept_credit":
+            # A turn that starts with at most one quantum charges less than
+            # one quantum and one tile. A turn above that used credit kept
+            # from an earlier turn (interface specification, section 6.11).
+            ctx, mark, later, turns = args[:4]
+            quantum = max(1, int(str(self.spec.get("quantum", 256)), 0))
+            weight = max(1, self.ctx_spec(ctx).get("weight", 1))
+            longest = max((cycles for _, cycles, _, _ in context_tiles(self.builds[ctx])), default=0)
+            s.add("KEPT_CREDIT", ctx, mark, later, weight * quantum + longest - 1, turns)
         elif op == "tiles_done":
             s.add("TILES_DONE", args[0])
         elif op == "write":
