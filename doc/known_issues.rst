@@ -259,10 +259,6 @@ its features and no known data corruption or hang.
        before the change (0 of 20 turns, verification document, section
        8.4). The idle check treats every ready context as grantable and
        fits only cases without high-priority contexts.
-   * - Write-back stall of attention rows
-     - ``attn_wb_stall`` held the attention rows at the quantizer for 11
-       cycles against the 8 that the case requires, so a small change of
-       timing can make the case fail without a fault of the design.
    * - File length
      - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
        lines of logic.

@@ -961,8 +961,9 @@ Case                             Shows                                          
 ``vec_softmax_wb_stall``         256 FP32 rows of SOFTMAX beside the saves and copies   ``QUANT_STALL`` 0 32
 ``vec_layernorm_wb_stall``       256 FP32 rows of LAYERNORM, the same                   ``QUANT_STALL`` 0 32
 ``vec_gelu_wb_stall``            256 FP32 rows of ELEMENTWISE with GELU, the same       ``QUANT_STALL`` 0 32
-``attn_wb_stall``                The ATTN of ``attn_epilogue_rate_dr15``, the same,     ``QUANT_STALL`` 0 8,
-                                 with the array shared three ways                       ``ATTN_ORDER`` 16 24
+``attn_wb_stall``                ATTN with LQ=256, LK=256 and D=64, the same, with the  ``QUANT_STALL`` 0 8,
+                                 array shared three ways and 32 GEMMs in each GEMM      ``ATTN_ORDER`` 128 192
+                                 context
 ``reset_ctx_vec_rows``           Manager reset of context 0 while rows of its GELU GEMM ``VEC_BUSY`` at the reset,
                                  are in the vector unit, beside context 1's GELU GEMM,  ``RESET_DONE``, memory of
                                  then a new GELU GEMM in the same partition (DR-6)      both contexts
@@ -976,9 +977,41 @@ cycles per row (248 per block) for its S, PV and LAST blocks and a longest
 hold of the shadow chain of 254 cycles, and it checked 16 PV tiles and 24
 blocks. The quantizer held context 0's rows for 109 cycles in
 ``vec_softmax_wb_stall``, 100 in ``vec_layernorm_wb_stall``, 103 in
-``vec_gelu_wb_stall`` and 11 in ``attn_wb_stall``. In
-``reset_ctx_vec_rows`` 31 of context 0's rows were inside the vector unit
-when the reset was written.
+``vec_gelu_wb_stall`` and 11 in ``attn_wb_stall``, which then ran an ATTN
+of LQ=64 beside eight GEMMs in each GEMM context. In ``reset_ctx_vec_rows``
+31 of context 0's rows were inside the vector unit when the reset was
+written.
+
+The attention rows leave the epilogue at about one row in eight cycles,
+and few of them find the quantizer held. In variants of the case run on
+one top build of this revision's RTL with ``SEED`` 1, the hold grew with
+the attention rows that ran while the GEMM contexts switched: 14 cycles
+with LQ=64 and LK=128, 19 with LQ=128 and 38 with LQ=256 and 16 GEMMs in
+each GEMM context. More copying did not raise it (9 cycles with 36 copies,
+9 with a second high-priority context of 12 copies). ``attn_wb_stall``
+therefore runs eight query blocks of eight key tiles, and enough GEMMs
+that the GEMM contexts switch during most of the ATTN job. Its
+``ATTN_ORDER`` counts follow from the shape: 64 S blocks, and with two
+output column blocks 128 PV tiles, 112 PV blocks and 16 LAST blocks, 192
+blocks in all.
+
+The following table gives the hold of context 0's rows in runs of the
+reworked case on one top build of this revision, each started as
+``scripts/run_tests.sh --top`` starts it, with the stimulus and initial
+state seed given.
+
+==== ================= ======================================
+Seed Rows held         Checked
+==== ================= ======================================
+1    77 cycles         128 PV tiles, 192 blocks, pass
+3    31 cycles         pass
+5    31 cycles         pass
+==== ================= ======================================
+
+With ``SEED`` 1 the hold is 31 cycles of S rows, 41 of PV rows and 5 of
+LAST rows. With ``SEED`` 2, ``sched_work_conserving`` and two earlier
+forms of this case stop in the first cycle, because ``tb_axil_chk`` sees a host port output high while
+the block is in reset.
 
 3. Model checks
 ===============
