@@ -834,7 +834,7 @@ At the top level, ``sched_kept_credit_slow_loads`` tells the two credit
 rules apart (test plan, section 2.3). It was run with ``SEED`` 1 on one top
 build of this revision and on a copy of the tree at the revision before
 the scheduler became work-conserving, checked out under ``build/`` with
-the testbench, model and cases of this revision copied over it
+the testbench, model, cases and scripts of this revision copied over it
 (``JOBS=2 scripts/run_tests.sh sched_kept_credit_slow_loads
 sched_work_conserving`` in each tree). The following table gives both
 runs.
