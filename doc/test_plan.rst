@@ -1009,7 +1009,10 @@ Seed Rows held         Checked
 ==== ================= ======================================
 
 With ``SEED`` 1 the hold is 31 cycles of S rows, 41 of PV rows and 5 of
-LAST rows. With ``SEED`` 2, ``sched_work_conserving`` and two earlier
+LAST rows, also in ``JOBS=2 scripts/run_tests.sh attn_wb_stall
+sched_kept_credit_slow_loads sched_work_conserving`` on a fresh top build,
+where all three cases passed. ``model_cases`` also passed on the reworked
+case. With ``SEED`` 2, ``sched_work_conserving`` and two earlier
 forms of this case stop in the first cycle, because ``tb_axil_chk`` sees a host port output high while
 the block is in reset.
 
