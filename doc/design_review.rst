@@ -9,7 +9,8 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults that they could show with a failing case. A second review of
 the plan added the cases R2-1 to R2-6, and the review of the span path that
-eight PEs of an array row share added DR-12 to DR-14. Each finding below gives the failing
+eight PEs of an array row share added DR-12 to DR-14. The review of the row
+order of the vector unit (section 3) added DR-18. Each finding below gives the failing
 case, its severity, the fix now in the design, and the test or run that covers
 it. Whether each named test passes today is given by ``make test`` and the
 known-issues list, not by this record.
@@ -143,3 +144,65 @@ The following table lists every finding.
      - high
      - A job's inputs are checked against every earlier compute job of its context that has not completed, as the interface specification states.
      - Top-level case ``gemm_gelu_chain_dr17`` (A, B and C with no fence or event between them, C's output compared with the model).
+   * - DR-18
+     - Two contexts run ATTN at ``QUANTUM`` 8, so their tiles alternate on the array. A PV or LAST block of one context reaches the attention epilogue right behind an S block of the other. A PV row may enter only when no S row is in flight, so the block waits up to the 73 stages of the S path before its first row enters. It takes 322 cycles at the epilogue input (10.06 per row) and holds the shadow chain for 328 cycles, past the 256 cycles per block of the interface specification (section 6.13) and the 288 of one tile and the chain shift.
+     - medium
+     - None yet. The outputs and the row order stay correct, so no data is lost. A fix would delay PV results to the output stage of the S path, so that a PV row can follow an S row at once and rows still leave in the order they were taken. Listed in the known-issues list.
+     - Top-level case ``attn_order_pv_behind_s_rate`` (``CHAIN_WAIT`` 288 and ``EPI_RATE`` of PV and LAST at 8), which fails. ``attn_order_two_contexts`` runs the same interleaving and compares every output with the model.
+
+3. Vector row order
+===================
+
+The change to the row order of the vector unit was reviewed from the
+interface specification (sections 6.6, 6.7, 6.13 and 8), the architecture
+plan and the microarchitecture document (section 3.3), before any RTL body
+was read. Every registered copy of a stage enable is reset, SOFTMAX,
+LAYERNORM and attention rows no longer wait for a phase of eight cycles, and
+an S row enters the attention epilogue right after the rows of a PV or LAST
+tile. Each case was written as a top-level case and run with
+``scripts/run_tests.sh`` at ``SEED`` 1. The only fault shown is DR-18. The
+cases that found no fault are listed in the following table with the reason
+the design holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 40 18
+
+   * - Case worked
+     - Severity
+     - Reason for no fix
+     - Covering test or run
+   * - An S row of the next key tile, or of the next query block, enters right behind the rows of a PV or LAST tile, and the S rows of key tile 1 read the running maximum and sum that key tile 0 wrote.
+     - none
+     - Rows enter the S and PV paths one chunk per cycle from one serializer, and the S path is the longer one, so no output stage holds two chunks and rows leave in order. The loader reads the row values of a PV or LAST row before the S rows behind it enter, and an S row writes them only at its write-back. The row values of key tile t land before the first PV tile of key tile t issues, so the S rows of key tile t + 1 read them after they landed. Measured 7.75 cycles per row for S blocks and at most 7.28 for PV and LAST blocks.
+     - ``attn_order_s_behind_last`` (LQ=88, LK=40, D=32)
+   * - The same rows while the quantizer holds rows at ``vec_quant_row``, because saves of two other contexts and high-priority copies take the write-back banks.
+     - none
+     - Every stage takes the registered enable of the same cycle, and the two-row output buffer keeps a free row for the row that leaves in the cycle of the stall. The quantizer held context 0's rows for 15 cycles, and 16 PV tiles and 32 blocks were checked in order.
+     - ``attn_order_s_behind_last_wb_stall``
+   * - Tiles of two ATTN contexts alternate at ``QUANTUM`` 8, so S rows of one context follow PV or LAST rows of the other and the S rows of both read and write their own row values.
+     - none for the order
+     - Each S row keeps its row values in the side buffer entry of its sequence number, and at most 11 S rows are in flight in 16 entries. Every output matched the model and 20 blocks left in order. The rate of this case is DR-18.
+     - ``attn_order_two_contexts``
+   * - Manager reset of one ATTN context while its rows are in the attention epilogue, beside another ATTN context, then a new ATTN in the same partition.
+     - none
+     - The epilogue keeps the rows of the reset context and the write-back drops them by epoch, and the reset waits until the loader, the block table and the output buffer hold nothing of the context. Four of its rows were in the epilogue at the reset, and both contexts' outputs matched the model.
+     - ``attn_order_reset_rows``
+   * - SOFTMAX and LAYERNORM rows of up to four contexts, with rows every cycle from the tile reader (MXFP4 input), with gaps (attention reads take the read lanes first) and under write-back stalls, with rows that pass the norm stage unchanged and GELU rows of the array and of tiles.
+     - none
+     - The per-row values (maximum, reciprocal of the sum, mean, reciprocal standard deviation) are held from chunk 0 to chunk 7 of their row and rows start at least eight cycles apart, so a row never reads a value of the row behind it. Rows of the other operation and passing rows wait for an empty pipeline. The lane count and eps travel with each row, and the eps queue holds 16 rows against at most 12 in flight.
+     - ``vec_order_norm_mix``, ``vec_order_norm_mix_wb_stall``, ``vec_order_norm_elementwise_mix``, ``vec_order_same_op_contexts``
+   * - SOFTMAX and LAYERNORM tile blocks of two contexts beside an MXFP4 GEMM of 8-cycle tiles, so an array block always waits in the drain buffer behind a tile block.
+     - none
+     - Array rows win at a block boundary, so an array block waits for at most one tile block. The longest hold of the shadow chain was 274 cycles, within 288.
+     - ``vec_order_norm_switch_chain``, ``vec_order_norm_switch_rate``
+
+The reset of the stage enables was read but not shown to fail. The
+function units (``scn_vec_exp``, ``scn_vec_recip`` and ``scn_vec_rsqrt``)
+reset their enable copy to 0, where the other copies and the registered
+enable reset to 1. The two differ only in the first cycle after ``rst_n``,
+when no row is in any stage, so no output changes. A block reset with
+rows in the vector unit and an ATTN job followed at once by a compute job
+of the same context were not run in this review. The second cannot be
+built from the case generator, which fences every compute job behind its
+own loads.

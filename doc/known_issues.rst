@@ -110,14 +110,19 @@ its features and no known data corruption or hang.
        column-scale converters 273,600 cells. An exponential unit takes
        16,854 cells, past the 12,000 planned for it, and there are 13.
    * - Vector row order without review
-     - Every registered copy of a stage enable in the vector unit is now
-       reset, and the rows of SOFTMAX, LAYERNORM and the attention
-       epilogue no longer wait for a phase of eight cycles. An S row now
-       enters the attention epilogue right after the rows of a last PV
-       tile instead of waiting for them to leave, because its path is the
-       longer one and the row-rate units are no longer shared (architecture
-       document, section 3.3). These changes of the row order have had no
-       design review.
+     - The row order of the vector unit (stage enables reset, no phase of
+       eight cycles for SOFTMAX, LAYERNORM and attention rows, and S rows
+       right behind PV and LAST rows) was reviewed in section 3 of the
+       design review record, with eleven top-level cases run at ``SEED`` 1
+       (test plan, section 2.9). Every output matched the model and every
+       attention block left in order, but ``attn_order_pv_behind_s_rate``
+       fails (DR-18). A PV or LAST block of one context that follows an S
+       block of another waits for the S rows to leave, takes 322 cycles at
+       the epilogue input against the 256 of the interface specification
+       (section 6.13) and holds the shadow chain for 328 cycles against 288.
+       Not reviewed: a block reset with rows in the vector unit, and an
+       ATTN job followed at once by another compute job of its context,
+       which the case generator cannot build.
    * - Vector unit hold and margin
      - ``scripts/flow.sh unit scn_vector`` meets 2.5 ns at the slow corner
        with 43.2 ps of setup slack (state D of the implementation document,

@@ -955,6 +955,58 @@ blocks. The quantizer held context 0's rows for 109 cycles in
 ``reset_ctx_vec_rows`` 31 of context 0's rows were inside the vector unit
 when the reset was written.
 
+2.9 Vector row order
+--------------------
+
+The cases of the following table work the row order of the vector unit
+(design review record, section 3). They run S rows right behind the rows
+of PV and LAST tiles, ATTN blocks of two contexts, write-back stalls, a
+context reset with attention rows in flight, and SOFTMAX and LAYERNORM
+rows of several contexts. Every case compares memory with the model, and
+``tb_epi_probe`` checks the attention order rules of section 2.8 in every
+case that runs ATTN.
+
+====================================== ====================================================== ===========================
+Case                                   Shows                                                  Checks
+====================================== ====================================================== ===========================
+``attn_order_s_behind_last``           ATTN with LQ=88, LK=40 and D=32, so S rows follow PV   ``ATTN_ORDER`` 6 12,
+                                       and LAST rows at once and key tile 1 reads the row     ``EPI_RATE`` of S, PV and
+                                       values of key tile 0                                   LAST at 8, ``CHAIN_WAIT``
+                                                                                              288
+``attn_order_s_behind_last_wb_stall``  ATTN with LQ=120, LK=104 and D=32 beside the saves     ``QUANT_STALL`` 0 8,
+                                       and copies of section 2.8                              ``ATTN_ORDER`` 16 32
+``attn_order_two_contexts``            Two ATTN contexts at ``QUANTUM`` 8 (D=32 in E4M3, D=64 ``ATTN_ORDER`` 12 20
+                                       in MXFP4), so their tiles alternate
+``attn_order_pv_behind_s_rate``        The same on other seeds, a PV block behind an S block  ``CHAIN_WAIT`` 288,
+                                       of the other context (DR-18)                           ``EPI_RATE`` of S, PV and
+                                                                                              LAST at 8
+``attn_order_reset_rows``              Manager reset of an ATTN context with rows in the      ``VEC_BUSY`` at the reset,
+                                       attention epilogue, beside another ATTN context, then  ``RESET_DONE``, memory of
+                                       a new ATTN in the same partition                       both contexts
+``vec_order_norm_mix``                 SOFTMAX (FP32 and MXFP4 input), LAYERNORM (24 columns) memory
+                                       and ATTN of four contexts at once
+``vec_order_norm_mix_wb_stall``        SOFTMAX over MXFP4 rows and LAYERNORM beside the saves ``QUANT_STALL`` 0 8 and
+                                       and copies of section 2.8                              4 8
+``vec_order_norm_elementwise_mix``     SOFTMAX, ELEMENTWISE with GELU, LAYERNORM into MXFP8   memory
+                                       and a GEMM with GELU in four contexts
+``vec_order_same_op_contexts``         LAYERNORM blocks of two contexts with eps 1e-5 and     memory
+                                       0.25, SOFTMAX blocks of 32 and 7 columns
+``vec_order_norm_switch_chain``        SOFTMAX and LAYERNORM tile blocks beside a 128x128x64  ``CHAIN_WAIT`` 288
+                                       MXFP8 GEMM
+``vec_order_norm_switch_rate``         The same with 256 rows each beside 8-cycle MXFP4 tiles ``CHAIN_WAIT`` 288
+====================================== ====================================================== ===========================
+
+In one run of ``scripts/run_tests.sh`` with ``SEED`` 1 and ``JOBS`` 2 every
+case of the table passed except ``attn_order_pv_behind_s_rate``. There a
+PV or LAST block that follows an S block of the other context took 322
+cycles at the epilogue input (10.06 per row) and the shadow chain was held
+for 328 cycles, so the case fails at ``CHAIN_WAIT`` 288 (DR-18). The same
+interleaving in ``attn_order_two_contexts`` matched the model and left 20
+blocks in order. The quantizer held context 0's rows for 15 cycles in
+``attn_order_s_behind_last_wb_stall``, and context 0's and context 4's rows
+for 27 and 50 cycles in ``vec_order_norm_mix_wb_stall``. The longest hold of
+the shadow chain was 274 cycles in both ``vec_order_norm_switch`` cases.
+
 3. Model checks
 ===============
 
