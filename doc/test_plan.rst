@@ -996,8 +996,9 @@ Case                                   Shows                                    
 ``vec_order_norm_switch_rate``         The same with 256 rows each beside 8-cycle MXFP4 tiles ``CHAIN_WAIT`` 288
 ====================================== ====================================================== ===========================
 
-In one run of ``scripts/run_tests.sh`` with ``SEED`` 1 and ``JOBS`` 2 every
-case of the table passed except ``attn_order_pv_behind_s_rate``. There a
+In runs of ``scripts/run_tests.sh`` with ``SEED`` 1 and ``JOBS`` 2 every
+case of the table passed except ``attn_order_pv_behind_s_rate``, and
+``model_cases`` passed with them. There a
 PV or LAST block that follows an S block of the other context took 322
 cycles at the epilogue input (10.06 per row) and the shadow chain was held
 for 328 cycles, so the case fails at ``CHAIN_WAIT`` 288 (DR-18). The same
