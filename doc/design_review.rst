@@ -153,10 +153,11 @@ The following table lists every finding.
 3. Vector row order
 ===================
 
-The change to the row order of the vector unit was reviewed from the
-interface specification (sections 6.6, 6.7, 6.13 and 8), the architecture
-plan and the microarchitecture document (section 3.3), before any RTL body
-was read. Every registered copy of a stage enable is reset, SOFTMAX,
+The cases for the change to the row order of the vector unit were written
+from the interface specification (sections 6.6, 6.7, 6.13 and 8), the
+architecture plan and the microarchitecture document (section 3.3) before
+any RTL body was read. The reasons given below were then checked in the RTL
+of the vector unit. Every registered copy of a stage enable is reset, SOFTMAX,
 LAYERNORM and attention rows no longer wait for a phase of eight cycles, and
 an S row enters the attention epilogue right after the rows of a PV or LAST
 tile. Each case was written as a top-level case and run with
