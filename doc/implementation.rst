@@ -1345,6 +1345,19 @@ load average of 10 to 35.
        a clone with the fault unit, packages and constraints of this
        revision and the flow configuration before the sub-module abstracts,
        which do not touch this unit
+   * - ``scn_ctx_sched``
+     - full, 30%, reset timed, port delays at a flop's clock pin, the
+       work-conserving scheduler
+     - routed in 83.6 min (peak 10.53 GB) beside a whole-design synthesis.
+       34,628 cells, 4,098.6 um², 31.5% utilized, every net routed, no
+       antenna violation. Setup slack 57.3 ps (slow) and 977.2 ps (fast),
+       hold slack 78.6 ps (slow) and 14.9 ps (fast). Two router DRC
+       violations (metal spacing on M5 at the lower die edge, between the
+       ``clk`` pin and the pins of ``host_all_ctx_cfg`` bits 1253 and 1256)
+       stayed from iteration 33 to the end, so the unit fails. The
+       previous attempt ended with two violations as well
+     - ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_ctx_sched`` on
+       a clone of this revision before the vector row-order cases
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over

@@ -181,9 +181,14 @@ its features and no known data corruption or hang.
        write-data pin stayed at -175.4 ps of hold through more than 1,300
        repair iterations, and the run was ended unrouted. Its best figures
        are those after clock tree synthesis (setup met, hold at the 25 ps
-       margin). ``scn_ctx_sched`` was routed on the previous revision, before
-       it became work-conserving, with -2.4 ps of hold at the fast corner
-       and 2 router DRC violations, and has not been laid out again.
+       margin). ``scn_ctx_sched`` failed twice, each time with every net
+       routed and 2 router DRC violations left. The first run, before the
+       scheduler became work-conserving, also had -2.4 ps of hold at the
+       fast corner. The second, on this revision, met setup and hold at
+       both corners (57.3 ps setup at the slow corner, 14.9 ps hold at the
+       fast corner), and its two violations are metal spacing on M5 at the
+       die edge between the ``clk`` pin and two neighbouring input pins,
+       which points at pin placement rather than at the unit's logic.
        ``scn_host_if`` has not been routed to the end. No other build of
        ``make pnr`` was laid out.
    * - Paths between units
