@@ -6,10 +6,14 @@
 module scn_dma_formal_chk
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = NumCtx,
+    parameter int unsigned RD_TAGS = NumReadTags,
+    parameter int unsigned WR_TAGS = NumWriteTags
+) (
     input logic                        clk,
     input logic                        rst_n,
-    input scn_ctx_cfg_t [  NumCtx-1:0] host_all_ctx_cfg,
+    input scn_ctx_cfg_t [ NUM_CTX-1:0] host_all_ctx_cfg,
     input logic                        m_axi_arvalid,
     input logic                        m_axi_arready,
     input logic         [  MemIdW-1:0] m_axi_arid,
@@ -37,22 +41,22 @@ module scn_dma_formal_chk
 
   // A stream ID shared by two contexts names no single owner. Window checks
   // then accept any context with that ID, and owner checks are skipped.
-  function automatic logic [NumCtx-1:0] user_match(input logic [MemUserW-1:0] user);
-    for (int c = 0; c < int'(NumCtx); c++) begin
+  function automatic logic [NUM_CTX-1:0] user_match(input logic [MemUserW-1:0] user);
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       user_match[c] = (host_all_ctx_cfg[c].stream_id == user);
     end
   endfunction
 
   function automatic logic [CtxW-1:0] user_ctx(input logic [MemUserW-1:0] user);
     user_ctx = '0;
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       if (host_all_ctx_cfg[c].stream_id == user) begin
         user_ctx = CtxW'(c);
       end
     end
   endfunction
 
-  function automatic logic burst_allowed(input logic [NumCtx-1:0] owners, input logic write,
+  function automatic logic burst_allowed(input logic [NUM_CTX-1:0] owners, input logic write,
                                          input logic [MemAddrW-1:0] addr,
                                          input logic [MemLenW-1:0] len);
     logic [MemAddrW-1:0] last;
@@ -60,7 +64,7 @@ module scn_dma_formal_chk
     last = addr + MemAddrW'({len, 6'd0}) + MemAddrW'(63);
     page = addr[MemAddrW-1:12];
     burst_allowed = 1'b0;
-    for (int c = 0; c < int'(NumCtx); c++) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
       for (int w = 0; w < int'(NumWindows); w++) begin
         burst_allowed = burst_allowed | (owners[c] &&
             (write ? host_all_ctx_cfg[c].window[w].write_en :
@@ -76,16 +80,16 @@ module scn_dma_formal_chk
   // Outstanding bursts
   // ----------------------------------------------------------------------------
 
-  logic                              ar_fire;
-  logic                              r_last_fire;
-  logic                              aw_fire;
-  logic                              b_fire;
-  logic [ NumReadTags-1:0]           read_open_q;
-  logic [ NumReadTags-1:0]           read_known_q;
-  logic [ NumReadTags-1:0][CtxW-1:0] read_ctx_q;
-  logic [NumWriteTags-1:0]           write_open_q;
-  logic [NumWriteTags-1:0]           write_known_q;
-  logic [NumWriteTags-1:0][CtxW-1:0] write_ctx_q;
+  logic                         ar_fire;
+  logic                         r_last_fire;
+  logic                         aw_fire;
+  logic                         b_fire;
+  logic [RD_TAGS-1:0]           read_open_q;
+  logic [RD_TAGS-1:0]           read_known_q;
+  logic [RD_TAGS-1:0][CtxW-1:0] read_ctx_q;
+  logic [WR_TAGS-1:0]           write_open_q;
+  logic [WR_TAGS-1:0]           write_known_q;
+  logic [WR_TAGS-1:0][CtxW-1:0] write_ctx_q;
 
   assign ar_fire     = m_axi_arvalid && m_axi_arready;
   assign r_last_fire = m_axi_rvalid && m_axi_rready && m_axi_rlast;
@@ -142,7 +146,7 @@ module scn_dma_formal_chk
 
   a_aw_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_fire |-> (m_axi_awid < MemIdW'(NumWriteTags)) && !write_open_q[WriteTagW'(m_axi_awid)])
+      aw_fire |-> (m_axi_awid < MemIdW'(WR_TAGS)) && !write_open_q[WriteTagW'(m_axi_awid)])
   else $error("%m: write ID reused while outstanding");
 
   // ----------------------------------------------------------------------------
@@ -188,7 +192,11 @@ module scn_dma_formal_chk
 
 endmodule
 
-bind scn_dma scn_dma_formal_chk u_scn_dma_formal_chk (
+bind scn_dma scn_dma_formal_chk #(
+    .NUM_CTX(NUM_CTX),
+    .RD_TAGS(RD_TAGS),
+    .WR_TAGS(WR_TAGS)
+) u_scn_dma_formal_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .host_all_ctx_cfg(host_all_ctx_cfg),

@@ -7,13 +7,15 @@ module scn_dma_wr_formal_chk
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
+    parameter int unsigned NUM_CTX = NumCtx,
+    parameter int unsigned WR_TAGS = NumWriteTags,
     parameter int unsigned B_BOUND = 3
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  issue_valid,
     input scn_dma_store_t                        issue,
-    input logic           [      NumCtx-1:0]     stop,
+    input logic           [     NUM_CTX-1:0]     stop,
     input logic                                  m_axi_awvalid,
     input logic                                  m_axi_awready,
     input logic           [      MemIdW-1:0]     m_axi_awid,
@@ -27,7 +29,7 @@ module scn_dma_wr_formal_chk
     input logic                                  fault_ready,
     input logic                                  error_valid,
     input logic           [     DmaJobW-1:0]     error_job,
-    input logic           [NumWriteTags-1:0]     tag_valid,
+    input logic           [     WR_TAGS-1:0]     tag_valid,
     input logic                                  free_valid,
     input scn_dma_free_t                         free
 );
@@ -38,20 +40,20 @@ module scn_dma_wr_formal_chk
   // Burst records
   // ----------------------------------------------------------------------------
 
-  logic [NumWriteTags-1:0]                open_q;
-  logic [NumWriteTags-1:0]                aw_done_q;
-  logic [NumWriteTags-1:0]                b_done_q;
-  logic [NumWriteTags-1:0]                b_error_q;
-  logic [NumWriteTags-1:0][     CtxW-1:0] ctx_q;
-  logic [NumWriteTags-1:0][  DmaJobW-1:0] job_q;
-  logic [NumWriteTags-1:0]                low_class_q;
-  logic [NumWriteTags-1:0][StreamIdW-1:0] stream_q;
-  logic [NumWriteTags-1:0][     AgeW-1:0] b_age_q;
-  logic [NumWriteTags-1:0]                fell;
-  logic [NumWriteTags-1:0]                tag_valid_q;
+  logic [     WR_TAGS-1:0]                open_q;
+  logic [     WR_TAGS-1:0]                aw_done_q;
+  logic [     WR_TAGS-1:0]                b_done_q;
+  logic [     WR_TAGS-1:0]                b_error_q;
+  logic [     WR_TAGS-1:0][     CtxW-1:0] ctx_q;
+  logic [     WR_TAGS-1:0][  DmaJobW-1:0] job_q;
+  logic [     WR_TAGS-1:0]                low_class_q;
+  logic [     WR_TAGS-1:0][StreamIdW-1:0] stream_q;
+  logic [     WR_TAGS-1:0][     AgeW-1:0] b_age_q;
+  logic [     WR_TAGS-1:0]                fell;
+  logic [     WR_TAGS-1:0]                tag_valid_q;
   logic                                   free_valid_q;
   scn_dma_free_t                          free_q;
-  logic [      NumCtx-1:0]                stop_q;
+  logic [     NUM_CTX-1:0]                stop_q;
   logic                                   fault_taken_q;
   scn_fault_t                             fault_info_q;
   logic                                   error_valid_q;
@@ -106,7 +108,7 @@ module scn_dma_wr_formal_chk
       stream_q    <= '0;
       b_age_q     <= '0;
     end else begin
-      for (int t = 0; t < int'(NumWriteTags); t++) begin
+      for (int t = 0; t < int'(WR_TAGS); t++) begin
         if (open_q[t] && b_done_q[t] && !fault_stall && (b_age_q[t] != '1)) begin
           b_age_q[t] <= b_age_q[t] + AgeW'(1);
         end
@@ -140,7 +142,7 @@ module scn_dma_wr_formal_chk
 
   a_b_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid |-> (m_axi_bid < MemIdW'(NumWriteTags)) && open_q[b_tag] && aw_done_q[b_tag] &&
+      m_axi_bvalid |-> (m_axi_bid < MemIdW'(WR_TAGS)) && open_q[b_tag] && aw_done_q[b_tag] &&
       !b_done_q[b_tag])
   else $error("%m: write response for a burst with no address outstanding");
 
@@ -159,11 +161,11 @@ module scn_dma_wr_formal_chk
 
   a_aw_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid |-> (m_axi_awid < MemIdW'(NumWriteTags)) && open_q[aw_tag] &&
+      m_axi_awvalid |-> (m_axi_awid < MemIdW'(WR_TAGS)) && open_q[aw_tag] &&
       !aw_done_q[aw_tag] && (m_axi_awuser == stream_q[aw_tag]))
   else $error("%m: write address for a tag not issued or with another stream ID");
 
-  for (genvar t = 0; t < NumWriteTags; t++) begin : g_tag
+  for (genvar t = 0; t < WR_TAGS; t++) begin : g_tag
     a_close_record :
     assert property (@(posedge clk) disable iff (!rst_n)
         fell[t] |-> (free_q.ctx == ctx_q[t]) && (free_q.job == job_q[t]) &&
@@ -199,7 +201,10 @@ module scn_dma_wr_formal_chk
 
 endmodule
 
-bind scn_dma_wr scn_dma_wr_formal_chk u_scn_dma_wr_formal_chk (
+bind scn_dma_wr scn_dma_wr_formal_chk #(
+    .NUM_CTX(NUM_CTX),
+    .WR_TAGS(WR_TAGS)
+) u_scn_dma_wr_formal_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .issue_valid  (issue_valid),

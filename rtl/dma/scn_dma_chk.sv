@@ -6,59 +6,63 @@
 module scn_dma_chk
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             m_axi_arvalid,
-    input logic                             m_axi_arready,
-    input logic          [      MemIdW-1:0] m_axi_arid,
-    input logic          [    MemAddrW-1:0] m_axi_araddr,
-    input logic          [     MemLenW-1:0] m_axi_arlen,
-    input logic          [    MemUserW-1:0] m_axi_aruser,
-    input logic                             m_axi_awvalid,
-    input logic                             m_axi_awready,
-    input logic          [      MemIdW-1:0] m_axi_awid,
-    input logic          [    MemAddrW-1:0] m_axi_awaddr,
-    input logic          [     MemLenW-1:0] m_axi_awlen,
-    input logic          [    MemUserW-1:0] m_axi_awuser,
-    input logic                             m_axi_wvalid,
-    input logic                             m_axi_wready,
-    input logic                             m_axi_wlast,
-    input logic          [    MemStrbW-1:0] m_axi_wstrb,
-    input logic                             cmd_dma_job_valid,
-    input logic                             cmd_dma_job_ready,
-    input logic                             cmd_dma_fetch_valid,
-    input logic                             cmd_dma_fetch_ready,
-    input logic                             dma_fault_valid,
+#(
+    parameter int unsigned NUM_CTX = NumCtx,
+    parameter int unsigned RD_TAGS = NumReadTags,
+    parameter int unsigned WR_TAGS = NumWriteTags
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           m_axi_arvalid,
+    input logic                           m_axi_arready,
+    input logic          [    MemIdW-1:0] m_axi_arid,
+    input logic          [  MemAddrW-1:0] m_axi_araddr,
+    input logic          [   MemLenW-1:0] m_axi_arlen,
+    input logic          [  MemUserW-1:0] m_axi_aruser,
+    input logic                           m_axi_awvalid,
+    input logic                           m_axi_awready,
+    input logic          [    MemIdW-1:0] m_axi_awid,
+    input logic          [  MemAddrW-1:0] m_axi_awaddr,
+    input logic          [   MemLenW-1:0] m_axi_awlen,
+    input logic          [  MemUserW-1:0] m_axi_awuser,
+    input logic                           m_axi_wvalid,
+    input logic                           m_axi_wready,
+    input logic                           m_axi_wlast,
+    input logic          [  MemStrbW-1:0] m_axi_wstrb,
+    input logic                           cmd_dma_job_valid,
+    input logic                           cmd_dma_job_ready,
+    input logic                           cmd_dma_fetch_valid,
+    input logic                           cmd_dma_fetch_ready,
+    input logic                           dma_fault_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input scn_fault_t                       dma_fault,
+    input scn_fault_t                     dma_fault,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [  DmaRdLanes-1:0] dma_spad_rd_req_valid,
-    input scn_spad_req_t [  DmaRdLanes-1:0] dma_spad_rd_req,
-    input logic          [  DmaRdLanes-1:0] spad_dma_rd_req_ready,
-    input logic          [  DmaWrLanes-1:0] dma_spad_wr_req_valid,
-    input scn_spad_req_t [  DmaWrLanes-1:0] dma_spad_wr_req,
-    input logic          [  DmaWrLanes-1:0] spad_dma_wr_req_ready,
-    input logic                             rd_alloc,
-    input logic                             rd_alloc_low,
-    input logic                             wr_alloc_low,
-    input logic          [    ReadTagW-1:0] rd_alloc_tag,
-    input logic          [ NumReadTags-1:0] rd_tag_valid,
-    input logic                             wr_alloc,
-    input logic          [   WriteTagW-1:0] wr_alloc_tag,
-    input logic          [NumWriteTags-1:0] wr_tag_valid,
-    input logic          [             5:0] rd_used_q,
-    input logic          [             5:0] rd_low_used_q,
-    input logic          [             4:0] wr_used_q,
-    input logic          [             4:0] wr_low_used_q,
-    input logic                             any_high_q,
-    input logic          [             5:0] lp_read_tags_q,
-    input logic          [             4:0] lp_write_tags_q,
-    input logic          [      NumCtx-1:0] fault_all_stop,
-    input logic          [      NumCtx-1:0] burst_issue,
-    input logic          [      NumCtx-1:0] fetch_issue,
-    input logic                             berr_take_rd,
-    input logic                             berr_take_wr
+    input logic          [DmaRdLanes-1:0] dma_spad_rd_req_valid,
+    input scn_spad_req_t [DmaRdLanes-1:0] dma_spad_rd_req,
+    input logic          [DmaRdLanes-1:0] spad_dma_rd_req_ready,
+    input logic          [DmaWrLanes-1:0] dma_spad_wr_req_valid,
+    input scn_spad_req_t [DmaWrLanes-1:0] dma_spad_wr_req,
+    input logic          [DmaWrLanes-1:0] spad_dma_wr_req_ready,
+    input logic                           rd_alloc,
+    input logic                           rd_alloc_low,
+    input logic                           wr_alloc_low,
+    input logic          [  ReadTagW-1:0] rd_alloc_tag,
+    input logic          [   RD_TAGS-1:0] rd_tag_valid,
+    input logic                           wr_alloc,
+    input logic          [ WriteTagW-1:0] wr_alloc_tag,
+    input logic          [   WR_TAGS-1:0] wr_tag_valid,
+    input logic          [           5:0] rd_used_q,
+    input logic          [           5:0] rd_low_used_q,
+    input logic          [           4:0] wr_used_q,
+    input logic          [           4:0] wr_low_used_q,
+    input logic                           any_high_q,
+    input logic          [           5:0] lp_read_tags_q,
+    input logic          [           4:0] lp_write_tags_q,
+    input logic          [   NUM_CTX-1:0] fault_all_stop,
+    input logic          [   NUM_CTX-1:0] burst_issue,
+    input logic          [   NUM_CTX-1:0] fetch_issue,
+    input logic                           berr_take_rd,
+    input logic                           berr_take_wr
 );
 
   // --------------------------------------------------------------------------
@@ -161,7 +165,7 @@ module scn_dma_chk
   a_rd_low_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       any_high_q && rd_alloc && rd_alloc_low |->
-      (rd_low_used_q < lp_read_tags_q) && (rd_used_q < 6'(NumReadTags - 2)));
+      (rd_low_used_q < lp_read_tags_q) && (rd_used_q < 6'(RD_TAGS - 2)));
 
   a_wr_low_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,4 +209,8 @@ module scn_dma_chk
 
 endmodule
 
-bind scn_dma scn_dma_chk u_scn_dma_chk (.*);
+bind scn_dma scn_dma_chk #(
+    .NUM_CTX(NUM_CTX),
+    .RD_TAGS(RD_TAGS),
+    .WR_TAGS(WR_TAGS)
+) u_scn_dma_chk (.*);

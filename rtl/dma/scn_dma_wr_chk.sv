@@ -6,24 +6,26 @@
 module scn_dma_wr_chk
   import scn_pkg::*;
   import scn_dma_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    issue_valid,
-    input logic                    slot_free,
-    input logic [     WrSlots-1:0] slot_valid_q,
-    input logic [     WrSlots-1:0] slot_filled_q,
-    input logic [     WrSlotW-1:0] fill_ptr_q,
-    input logic [     WrSlotW-1:0] w_ptr_q,
-    input logic                    fill_step,
-    input logic                    w_read,
-    input logic                    aw_issue,
-    input logic [             1:0] aw_open_q,
-    input logic [NumWriteTags-1:0] wtag_valid_q,
-    input logic                    b_valid,
-    input logic [   WriteTagW-1:0] b_tag,
-    input logic                    w_inflight_q,
-    input logic                    w_fifo_in_ready
+#(
+    parameter int unsigned WR_TAGS = NumWriteTags
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 issue_valid,
+    input logic                 slot_free,
+    input logic [  WrSlots-1:0] slot_valid_q,
+    input logic [  WrSlots-1:0] slot_filled_q,
+    input logic [  WrSlotW-1:0] fill_ptr_q,
+    input logic [  WrSlotW-1:0] w_ptr_q,
+    input logic                 fill_step,
+    input logic                 w_read,
+    input logic                 aw_issue,
+    input logic [          1:0] aw_open_q,
+    input logic [  WR_TAGS-1:0] wtag_valid_q,
+    input logic                 b_valid,
+    input logic [WriteTagW-1:0] b_tag,
+    input logic                 w_inflight_q,
+    input logic                 w_fifo_in_ready
 );
 
   a_issue_slot :
@@ -52,7 +54,9 @@ module scn_dma_wr_chk
 
 endmodule
 
-bind scn_dma_wr scn_dma_wr_chk u_scn_dma_wr_chk (
+bind scn_dma_wr scn_dma_wr_chk #(
+    .WR_TAGS(WR_TAGS)
+) u_scn_dma_wr_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .issue_valid    (issue_valid),

@@ -5,7 +5,10 @@
 
 module scn_operand_stager_chk
   import scn_pkg::*;
-(
+#(
+    parameter int unsigned Rows = ArrayRows,
+    parameter int unsigned Cols = ArrayCols
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           cmd_stg_tile_valid,
@@ -85,8 +88,8 @@ module scn_operand_stager_chk
 
   a_tile_valid_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_stg_tile_valid |-> (cmd_stg_tile.blk.m_valid != '0) && (cmd_stg_tile.blk.m_valid <= 6'(ArrayRows))
-      && (cmd_stg_tile.blk.n_valid != '0) && (cmd_stg_tile.blk.n_valid <= 6'(ArrayCols)))
+      cmd_stg_tile_valid |-> (cmd_stg_tile.blk.m_valid != '0) && (cmd_stg_tile.blk.m_valid <= 6'(Rows))
+      && (cmd_stg_tile.blk.n_valid != '0) && (cmd_stg_tile.blk.n_valid <= 6'(Cols)))
   else $error("%m: tile valid rows or columns out of range");
 
   // --------------------------------------------------------------------------
@@ -214,7 +217,10 @@ module scn_operand_stager_chk
 
 endmodule
 
-bind scn_operand_stager scn_operand_stager_chk u_scn_operand_stager_chk (
+bind scn_operand_stager scn_operand_stager_chk #(
+    .Rows(Rows),
+    .Cols(Cols)
+) u_scn_operand_stager_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .cmd_stg_tile_valid     (cmd_stg_tile_valid),
