@@ -3,16 +3,25 @@
 // DMA engine testbench with memory and scratchpad models
 // ============================================================================
 
-module tb_dma;
-
+module tb_dma
   import scn_pkg::*;
+#(
+    parameter int unsigned NUM_CTX  = NumCtx,
+    parameter int unsigned RD_TAGS  = NumReadTags,
+    parameter int unsigned WR_TAGS  = NumWriteTags,
+    parameter string       TestName = "dma"
+);
 
   // --------------------------------------------------------------------------
   // Test constants
   // --------------------------------------------------------------------------
   localparam int unsigned SpadBytes = 1 << SpadAddrW;
-  localparam int unsigned CtxSpadBytes = SpadBytes / NumCtx;
-  localparam int unsigned StoreSrcOffset = 96 * 1024;
+  localparam int unsigned CtxSpadBytes = SpadBytes / NUM_CTX;
+
+  // Loads fill the lower three quarters of a partition, and stores read
+  // the upper quarter
+  localparam int unsigned StoreSrcOffset = CtxSpadBytes / 4 * 3;
+
   localparam longint unsigned CtxMemBase = 64'h0000_1000_0000;
   localparam longint unsigned CtxMemSpan = 64'h0000_0100_0000;
   localparam longint unsigned LoadSrcSpan = 64'h0000_0020_0000;
@@ -20,6 +29,16 @@ module tb_dma;
   localparam longint unsigned RingBase = 64'h0000_0080_0000;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned StopLimit = 20000;
+
+  // Scenarios spread over at most four contexts, and the low-class
+  // scenario over at most three beside its high context
+  localparam int unsigned SpreadCtx = (NUM_CTX < 4) ? NUM_CTX : 4;
+  localparam int unsigned LowCtx = (NUM_CTX - 1 < 3) ? NUM_CTX - 1 : 3;
+
+  // Low-class tag caps of the priority scenario. Two read tags stay with the
+  // high class, and one write tag is left to it.
+  localparam int unsigned LowReadCap = (RD_TAGS - 2 < 6) ? RD_TAGS - 2 : 6;
+  localparam int unsigned LowWriteCap = (WR_TAGS - 1 < 2) ? WR_TAGS - 1 : 2;
 
   // --------------------------------------------------------------------------
   // Clock, reset and test selection
@@ -36,8 +55,8 @@ module tb_dma;
   always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string why);
-    $display("TEST dma FAIL: %s (cycle %0d)", why, cycle);
-    $fatal(1, "TEST dma FAIL");
+    $display("TEST %s FAIL: %s (cycle %0d)", TestName, why, cycle);
+    $fatal(1, "TEST FAIL");
   endtask
 
   // --------------------------------------------------------------------------
@@ -81,18 +100,18 @@ module tb_dma;
   scn_fetch_rsp_t dma_cmd_fetch;
   logic cmd_dma_job_valid, cmd_dma_job_ready;
   scn_dma_cmd_t                                     cmd_dma_job;
-  logic          [    NumCtx-1:0]                   dma_cmd_slot_free;
+  logic          [   NUM_CTX-1:0]                   dma_cmd_slot_free;
   logic                                             dma_cmd_done_valid;
   scn_dma_done_t                                    dma_cmd_done;
-  scn_ctx_cfg_t  [    NumCtx-1:0]                   host_all_ctx_cfg;
+  scn_ctx_cfg_t  [   NUM_CTX-1:0]                   host_all_ctx_cfg;
   scn_glb_cfg_t                                     host_all_glb_cfg;
-  logic          [    NumCtx-1:0]                   fault_all_stop;
-  logic          [    NumCtx-1:0][      EpochW-1:0] fault_all_epoch;
-  logic          [    NumCtx-1:0]                   fault_all_clear;
+  logic          [   NUM_CTX-1:0]                   fault_all_stop;
+  logic          [   NUM_CTX-1:0][      EpochW-1:0] fault_all_epoch;
+  logic          [   NUM_CTX-1:0]                   fault_all_clear;
   logic                                             dma_fault_valid;
   scn_fault_t                                       dma_fault;
-  logic          [    NumCtx-1:0]                   dma_fault_busy;
-  logic          [    NumCtx-1:0]                   dma_sched_wait;
+  logic          [   NUM_CTX-1:0]                   dma_fault_busy;
+  logic          [   NUM_CTX-1:0]                   dma_sched_wait;
   logic                                             dma_fault_read_bytes_valid;
   logic          [      CtxW-1:0]                   dma_fault_read_bytes_ctx;
   logic          [           6:0]                   dma_fault_read_bytes;
@@ -109,7 +128,13 @@ module tb_dma;
   logic          [DmaWrLanes-1:0]                   spad_dma_wr_req_ready;
 
 
-  scn_dma u_dut (.*);
+  scn_dma #(
+      .NUM_CTX(NUM_CTX),
+      .RD_TAGS(RD_TAGS),
+      .WR_TAGS(WR_TAGS)
+  ) u_dut (
+      .*
+  );
 
   // --------------------------------------------------------------------------
   // Knobs
@@ -162,15 +187,15 @@ module tb_dma;
   burst_t rd_q[$];
   burst_t aw_q[$];
   burst_t b_q[$];
-  int rd_out_ctx[NumCtx];
-  int wr_out_ctx[NumCtx];
+  int rd_out_ctx[NUM_CTX];
+  int wr_out_ctx[NUM_CTX];
   int rd_out_low_max;
   int wr_out_low_max;
-  longint unsigned ar_bytes_ctx[NumCtx];
-  longint unsigned rd_beats_ctx[NumCtx];
-  longint unsigned load_bytes_ctx[NumCtx];
-  longint unsigned fetch_beats_ctx[NumCtx];
-  longint unsigned wr_bytes_model_ctx[NumCtx];
+  longint unsigned ar_bytes_ctx[NUM_CTX];
+  longint unsigned rd_beats_ctx[NUM_CTX];
+  longint unsigned load_bytes_ctx[NUM_CTX];
+  longint unsigned fetch_beats_ctx[NUM_CTX];
+  longint unsigned wr_bytes_model_ctx[NUM_CTX];
   int stream_ctx[int];
 
   function automatic int ctx_of_user(input logic [15:0] user);
@@ -254,7 +279,7 @@ module tb_dma;
       rd_low   = 0;
       wr_low   = 0;
       any_high = 0;
-      for (int c = 0; c < NumCtx; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         if (host_all_ctx_cfg[c].enable && host_all_ctx_cfg[c].high_prio) any_high = 1;
         if (!host_all_ctx_cfg[c].high_prio) begin
           rd_low += rd_out_ctx[c];
@@ -473,14 +498,14 @@ module tb_dma;
   } job_t;
 
   job_t jobs[int];
-  scn_dma_cmd_t job_q[NumCtx][$];
-  int next_desc[NumCtx];
+  scn_dma_cmd_t job_q[NUM_CTX][$];
+  int next_desc[NUM_CTX];
   int jobs_open;
   int dones;
-  longint unsigned load_alloc[NumCtx];
-  longint unsigned store_alloc[NumCtx];
-  int spad_load_alloc[NumCtx];
-  bit ctx_faulted[NumCtx];
+  longint unsigned load_alloc[NUM_CTX];
+  longint unsigned store_alloc[NUM_CTX];
+  int spad_load_alloc[NUM_CTX];
+  bit ctx_faulted[NUM_CTX];
   int offset_walk = 0;
 
   function automatic int job_key(input int c, input int d);
@@ -611,9 +636,9 @@ module tb_dma;
         cmd_dma_job_valid <= 1'b0;
       end
       if (!(cmd_dma_job_valid && !cmd_dma_job_ready)) begin
-        for (int k = 0; k < NumCtx; k++) begin
+        for (int k = 0; k < NUM_CTX; k++) begin
           int c;
-          c = (job_rr + k) % NumCtx;
+          c = (job_rr + k) % NUM_CTX;
           if (!(cmd_dma_job_valid && cmd_dma_job_ready) && job_q[c].size() > 0 &&
               dma_cmd_slot_free[c] && !fault_all_stop[c] &&
               !(cmd_dma_job_valid && cmd_dma_job.ctx == CtxW'(c))) begin
@@ -633,7 +658,7 @@ module tb_dma;
   end
 
   // Done port. A done may still leave in the first cycle of a stop.
-  logic [NumCtx-1:0] stop_prev;
+  logic [NUM_CTX-1:0] stop_prev;
   always @(posedge clk) stop_prev <= fault_all_stop;
 
   always @(posedge clk) begin
@@ -660,11 +685,11 @@ module tb_dma;
   // --------------------------------------------------------------------------
   // Descriptor fetches
   // --------------------------------------------------------------------------
-  longint unsigned fetch_expect[NumCtx][$];
-  bit fetch_last_expect[NumCtx][$];
+  longint unsigned fetch_expect[NUM_CTX][$];
+  bit fetch_last_expect[NUM_CTX][$];
   scn_fetch_req_t fetch_pending[$];
   int fetch_beats_seen;
-  bit fetch_error_ok[NumCtx];
+  bit fetch_error_ok[NUM_CTX];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -714,9 +739,9 @@ module tb_dma;
   // Fault unit model
   // --------------------------------------------------------------------------
   scn_fault_t faults[$];
-  longint unsigned stop_since[NumCtx];
+  longint unsigned stop_since[NUM_CTX];
   bit auto_release = 1;
-  int clears_done[NumCtx];
+  int clears_done[NUM_CTX];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -731,7 +756,7 @@ module tb_dma;
         if (!fault_all_stop[dma_fault.ctx]) stop_since[dma_fault.ctx] = cycle;
         fault_all_stop[dma_fault.ctx] <= 1'b1;
       end
-      for (int c = 0; c < NumCtx; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         if (fault_all_stop[c] && auto_release) begin
           if (cycle - stop_since[c] > StopLimit) fail($sformatf("context %0d never drained", c));
           if (!dma_fault_busy[c] && cycle - stop_since[c] > 8 &&
@@ -759,8 +784,8 @@ module tb_dma;
   // --------------------------------------------------------------------------
   // Byte counters
   // --------------------------------------------------------------------------
-  longint unsigned rd_bytes_ctr[NumCtx];
-  longint unsigned wr_bytes_ctr[NumCtx];
+  longint unsigned rd_bytes_ctr[NUM_CTX];
+  longint unsigned wr_bytes_ctr[NUM_CTX];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -799,7 +824,7 @@ module tb_dma;
     host_all_glb_cfg = '0;
     host_all_glb_cfg.lp_read_tags = LpReadTagsReset;
     host_all_glb_cfg.lp_write_tags = LpWriteTagsReset;
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       longint unsigned base;
       host_all_ctx_cfg[c] = '0;
       host_all_ctx_cfg[c].enable = 1'b1;
@@ -863,7 +888,7 @@ module tb_dma;
   function automatic int fetch_open();
     int n;
     n = 0;
-    for (int c = 0; c < NumCtx; c++) if (!ctx_faulted[c]) n += fetch_expect[c].size();
+    for (int c = 0; c < NUM_CTX; c++) if (!ctx_faulted[c]) n += fetch_expect[c].size();
     return n;
   endfunction
 
@@ -873,12 +898,12 @@ module tb_dma;
     wait_idle(WatchdogCycles);
     check_single_writes();
     for (int w = 0; w < SpadBytes / 16; w++) spad_writes[w] = 0;
-    for (int c = 0; c < NumCtx; c++) spad_load_alloc[c] = 0;
+    for (int c = 0; c < NUM_CTX; c++) spad_load_alloc[c] = 0;
   endtask
 
   task automatic final_checks();
     // Every byte of every context that never faulted matches the model
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       if (ctx_faulted[c]) continue;
       for (int unsigned a = c * CtxSpadBytes; a < (c + 1) * CtxSpadBytes; a++) begin
         if (spad[a] !== exp_spad[a]) fail($sformatf("final spad byte %h of context %0d", a, c));
@@ -892,7 +917,7 @@ module tb_dma;
     foreach (jobs[k]) begin
       if (!jobs[k].done && !jobs[k].expect_fault && !ctx_faulted[k/65536]) fail("job never done");
     end
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       // A context counts the bytes that its loads and fetches use. A context
       // with a faulting job loses the rest of its bursts, so only the beat
       // bound holds there.
@@ -925,7 +950,7 @@ module tb_dma;
     rd_q.delete();
     aw_q.delete();
     b_q.delete();
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       rd_out_ctx[c] = 0;
       wr_out_ctx[c] = 0;
     end
@@ -939,7 +964,7 @@ module tb_dma;
     for (int i = 0; i < n_jobs; i++) begin
       scn_dma_cmd_t j;
       int c;
-      c = $urandom_range(n_ctx - 1);
+      c = $urandom_range(((n_ctx < NUM_CTX) ? n_ctx : NUM_CTX) - 1);
       make_job(c, chance(40), max_row, 3, 2, j);
       submit(j, 0);
       if (chance(20)) add_fetch(c, $urandom_range(16, 1), $urandom_range(200));
@@ -950,7 +975,7 @@ module tb_dma;
     // Every memory offset mod 64, rows crossing 1 KiB and 4 KiB cuts
     for (int i = 0; i < 64; i++) begin
       scn_dma_cmd_t j;
-      make_job(i % 4, 0, 5000, 1, 1, j, 5000 - 37 * i);
+      make_job(i % SpreadCtx, 0, 5000, 1, 1, j, 5000 - 37 * i);
       submit(j, 0);
     end
     add_fetch(0, 16, 60);
@@ -973,17 +998,24 @@ module tb_dma;
     submit(j, 1);
     wait_idle(WatchdogCycles);
     check_fault(1, FAULT_WINDOW, CtxMemBase + CtxMemSpan + LoadSrcSpan);
-    // A fetch outside every window of context 2
+    // A fetch outside every window of context 2, or of context 0 with two
     begin
       scn_fetch_req_t f;
-      f.ctx   = 3'd2;
-      f.addr  = MemAddrW'(CtxMemBase + 2 * CtxMemSpan + StoreDstBase);
+      f.ctx   = CtxW'(2 % NUM_CTX);
+      f.addr  = MemAddrW'(CtxMemBase + (2 % NUM_CTX) * CtxMemSpan + StoreDstBase);
       f.beats = 5'd4;
       fetch_pending.push_back(f);
     end
-    wait_fault(2);
+    wait_fault(2 % NUM_CTX);
     run_random(10, 4, 1000);
     batch_end();
+  endtask
+
+  // A scenario that needs more contexts than the engine has cannot run
+  task automatic need_ctx(input int unsigned n);
+    if (NUM_CTX < n) begin
+      fail($sformatf("test %s needs %0d contexts, the engine has %0d", test_name, n, NUM_CTX));
+    end
   endtask
 
   task automatic wait_fault(input int c);
@@ -1033,6 +1065,7 @@ module tb_dma;
   task automatic scenario_fetch_fault();
     scn_fetch_req_t f;
     // SLVERR on the third beat of the second burst of a fetch split at a page
+    need_ctx(5);
     run_random(20, 2, 2000);
     fetch_error_ok[3] = 1;
     err_lo.push_back(ring_addr(3, 66));
@@ -1082,16 +1115,16 @@ module tb_dma;
         fail("SLVERR fault address is not its burst");
       end
     end
-    // A store of context 2 that gets DECERR
+    // A store of context 2, or of context 0 with two, that gets DECERR
     batch_end();
-    make_job(2, 1, 800, 1, 1, j, 800);
+    make_job(2 % NUM_CTX, 1, 800, 1, 1, j, 800);
     err_lo.push_back(j.mem_addr);
     err_hi.push_back(j.mem_addr);
     err_resp.push_back(2'b11);
     submit(j, 1);
     run_random(20, 4, 2000);
     batch_end();
-    check_fault(2, FAULT_DECERR, 0);
+    check_fault(2 % NUM_CTX, FAULT_DECERR, 0);
   endtask
 
   // Both paths offer a bus error report in one cycle
@@ -1109,6 +1142,7 @@ module tb_dma;
     scn_fault_cause_e cause[2] = '{FAULT_SLVERR, FAULT_DECERR};
     // Loads and stores of four contexts meet bus errors together while
     // context 0 keeps running, and each faulting context must report its own
+    need_ctx(5);
     pair_errors = 1;
     for (int round = 0; round < 16; round++) begin
       first = faults.size();
@@ -1158,7 +1192,7 @@ module tb_dma;
     end
     run_random(30, 1, 3000);
     for (int i = 0; i < 10; i++) begin
-      make_job(2, chance(50), 3000, 2, 2, j);
+      make_job(2 % NUM_CTX, chance(50), 3000, 2, 2, j);
       submit(j, 0);
     end
     repeat (300) @(posedge clk);
@@ -1168,7 +1202,7 @@ module tb_dma;
     foreach (jobs[k]) if (k / 65536 == 1 && !jobs[k].done) jobs[k].expect_fault = 1;
     ctx_faulted[1] = 0;
     for (int w = 0; w < SpadBytes / 16; w++) spad_writes[w] = 0;
-    for (int c = 0; c < NumCtx; c++) spad_load_alloc[c] = 0;
+    for (int c = 0; c < NUM_CTX; c++) spad_load_alloc[c] = 0;
     for (int unsigned a = CtxSpadBytes; a < 2 * CtxSpadBytes; a++) exp_spad[a] = spad[a];
     for (int i = 0; i < 8; i++) begin
       make_job(1, chance(50), 3000, 2, 2, j);
@@ -1212,16 +1246,17 @@ module tb_dma;
 
   task automatic scenario_lpcap();
     scn_dma_cmd_t j;
-    // Context 0 is high priority; 1 to 3 are low and limited to 6 reads and 2 writes
+    // Context 0 is high priority; 1 to 3 are low and limited to 6 reads and 2
+    // writes, or fewer when the engine has fewer tags
     host_all_ctx_cfg[0].high_prio = 1'b1;
-    host_all_glb_cfg.lp_read_tags = 6'd6;
-    host_all_glb_cfg.lp_write_tags = 5'd2;
+    host_all_glb_cfg.lp_read_tags = 6'(LowReadCap);
+    host_all_glb_cfg.lp_write_tags = 5'(LowWriteCap);
     rd_lat_min = 100;
     rd_lat_max = 200;
     wr_lat_min = 100;
     wr_lat_max = 200;
     for (int i = 0; i < 30; i++) begin
-      make_job(1 + i % 3, chance(40), 4000, 2, 1, j);
+      make_job(1 + i % LowCtx, chance(40), 4000, 2, 1, j);
       submit(j, 0);
     end
     for (int i = 0; i < 10; i++) begin
@@ -1230,7 +1265,7 @@ module tb_dma;
     end
     batch_end();
     $display("low class peaks: %0d reads, %0d writes", rd_out_low_max, wr_out_low_max);
-    if (rd_out_low_max != 6) fail("low-class read cap never reached");
+    if (rd_out_low_max != LowReadCap) fail("low-class read cap never reached");
     host_all_ctx_cfg[0].high_prio  = 1'b0;
     host_all_glb_cfg.lp_read_tags  = LpReadTagsReset;
     host_all_glb_cfg.lp_write_tags = LpWriteTagsReset;
@@ -1244,7 +1279,7 @@ module tb_dma;
     rst_n <= 1'b0;
     @(posedge clk);
     jobs.delete();
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       job_q[c].delete();
       fetch_expect[c].delete();
       fetch_last_expect[c].delete();
@@ -1254,7 +1289,7 @@ module tb_dma;
     // The scratchpad and memory keep whatever landed before the reset
     for (int a = 0; a < SpadBytes; a++) exp_spad[a] = spad[a];
     foreach (exp_mem[a]) exp_mem[a] = mem_read(a);
-    for (int c = 0; c < NumCtx; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       rd_bytes_ctr[c] = 0;
       rd_beats_ctx[c] = 0;
       load_bytes_ctx[c] = 0;
@@ -1263,8 +1298,8 @@ module tb_dma;
       wr_bytes_model_ctx[c] = 0;
     end
     for (int w = 0; w < SpadBytes / 16; w++) spad_writes[w] = 0;
-    make_job(3, 0, 2000, 2, 1, j);
-    j.epoch = fault_all_epoch[3];
+    make_job(3 % NUM_CTX, 0, 2000, 2, 1, j);
+    j.epoch = fault_all_epoch[3%NUM_CTX];
     model_job(j);
     begin
       job_t rec;
@@ -1292,7 +1327,7 @@ module tb_dma;
     release cmd_dma_job_valid;
     release cmd_dma_job;
     cmd_dma_job_valid = 1'b0;
-    for (int c = 0; c < NumCtx; c++) spad_load_alloc[c] = 64 * 1024;
+    for (int c = 0; c < NUM_CTX; c++) spad_load_alloc[c] = 64 * 1024;
     run_random(20, 4, 2000);
     batch_end();
   endtask
@@ -1309,7 +1344,7 @@ module tb_dma;
       spad[a] = spad_pattern(a);
       exp_spad[a] = spad[a];
     end
-    for (int c = 0; c < NumCtx; c++) fault_all_epoch[c] = '0;
+    for (int c = 0; c < NUM_CTX; c++) fault_all_epoch[c] = '0;
     config_default();
     cmd_dma_job_valid = 1'b0;
     cmd_dma_fetch_valid = 1'b0;
@@ -1339,7 +1374,7 @@ module tb_dma;
     $display("jobs done %0d, fetch beats %0d, faults %0d, cycles %0d", dones, fetch_beats_seen,
              faults.size(), cycle);
     if (dones == 0) fail("no job completed");
-    $display("TEST dma PASS");
+    $display("TEST %s PASS", TestName);
     $finish;
   end
 

@@ -1,0 +1,2 @@
+-f dv/unit/dma/tb.f
+dv/unit/dma_layout/tb_dma_layout.sv
