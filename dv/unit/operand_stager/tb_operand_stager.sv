@@ -5,14 +5,18 @@
 
 
 
-module tb_operand_stager;
+module tb_operand_stager
   import scn_pkg::*;
+#(
+    parameter int unsigned Rows     = ArrayRows,
+    parameter int unsigned Cols     = ArrayCols,
+    parameter string       TestName = "operand_stager"
+);
 
-  localparam int unsigned Rows = ArrayRows;
-  localparam int unsigned Cols = ArrayCols;
   localparam int unsigned MemWords = 1 << SpadWordAddrW;
   localparam int unsigned Ring = 64;
-  localparam int unsigned SkewSpan = Cols - 1;
+  // The wavefront is complete when the last row and the last column hold it
+  localparam int unsigned SkewSpan = ((Rows > Cols) ? Rows : Cols) - 1;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned NumTiles = 160;
   localparam int unsigned TestCtx = 4;
@@ -39,7 +43,7 @@ module tb_operand_stager;
   always #1 clk = ~clk;
 
   task automatic fail(input string reason);
-    $display("TEST operand_stager FAIL: %s (cycle %0d)", reason, cycle);
+    $display("TEST %s FAIL: %s (cycle %0d)", TestName, reason, cycle);
     $fatal(1);
   endtask
 
@@ -81,7 +85,10 @@ module tb_operand_stager;
   logic          [    NumCtx-1:0]                   fault_all_clear;
   logic          [    NumCtx-1:0]                   stg_fault_busy;
 
-  scn_operand_stager u_dut (
+  scn_operand_stager #(
+      .Rows(Rows),
+      .Cols(Cols)
+  ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cmd_stg_tile_valid      (cmd_stg_tile_valid),
@@ -305,8 +312,8 @@ module tb_operand_stager;
     t.cmd.blk.epoch = t.cmd.epoch;
     t.cmd.blk.save = 1'b0;
     t.cmd.blk.out_fmt = scn_out_fmt_e'($urandom_range(5));
-    t.cmd.blk.m_valid = ($urandom_range(2) == 0) ? 6'($urandom_range(32, 1)) : 6'd32;
-    t.cmd.blk.n_valid = ($urandom_range(2) == 0) ? 6'($urandom_range(32, 1)) : 6'd32;
+    t.cmd.blk.m_valid = ($urandom_range(2) == 0) ? 6'($urandom_range(Rows, 1)) : 6'(Rows);
+    t.cmd.blk.n_valid = ($urandom_range(2) == 0) ? 6'($urandom_range(Cols, 1)) : 6'(Cols);
     row_bytes = (t.cmd.a_fmt == ELEM_E2M1) ? (int'(t.cmd.k_len) + 1) / 2 : int'(t.cmd.k_len);
     t.cmd.a_pitch16 = Pitch16W'((row_bytes + 15) / 16 + $urandom_range(3));
     t.cmd.a_addr = SpadAddrW'(16 * $urandom_range(32767));
@@ -326,8 +333,8 @@ module tb_operand_stager;
     if (rate_run) begin
       t.cmd.k_len = TileKW'(kmax);
       t.cmd.b_kn = 1'b0;
-      t.cmd.blk.m_valid = 6'd32;
-      t.cmd.blk.n_valid = 6'd32;
+      t.cmd.blk.m_valid = 6'(Rows);
+      t.cmd.blk.n_valid = 6'(Cols);
       t.cmd.a_pitch16 = Pitch16W'(32 + $urandom_range(3));
       t.cmd.b_pitch16 = Pitch16W'(32 + $urandom_range(3));
       if (rate_mode == "conv") t.cmd = make_rate_conv(t.cmd);
@@ -380,7 +387,7 @@ module tb_operand_stager;
     m = oh * ow;
     k = kh * kw * ch_pitch;
     kmax = fp4 ? 512 : 256;
-    m0 = 32 * $urandom_range((m - 1) / 32);
+    m0 = Rows * $urandom_range((m - 1) / Rows);
     k0 = kmax * $urandom_range((k - 1) / kmax);
     run_bytes = fp4 ? ch_pitch / 2 : ch_pitch;
     pixel16 = (groups * run_bytes + 15) / 16 + $urandom_range(1);
@@ -394,7 +401,7 @@ module tb_operand_stager;
     c.conv = 1'b1;
     c.b_kn = 1'b0;
     c.k_len = TileKW'((k - k0 < kmax) ? k - k0 : kmax);
-    c.blk.m_valid = 6'((m - m0 < 32) ? m - m0 : 32);
+    c.blk.m_valid = 6'((m - m0 < Rows) ? m - m0 : Rows);
     c.a_addr = SpadAddrW'(16 * in16 + g * run_bytes);
     c.a_scale_addr = SpadAddrW'(16 * scale16 + 16 * (g * ch_pitch / bs) * scale_pitch16);
     c.a_scale_pitch16 = Pitch16W'(scale_pitch16);
@@ -435,7 +442,7 @@ module tb_operand_stager;
   // A 3 x 3 layer with stride 1 and 128 channels on a 40-pixel-wide image
   function automatic scn_tile_cmd_t make_rate_conv(input scn_tile_cmd_t c);
     int unsigned m0, k0;
-    m0 = 32 * $urandom_range(6);
+    m0 = Rows * $urandom_range(6);
     k0 = 512 * $urandom_range(1);
     c.conv = 1'b1;
     c.a_addr = SpadAddrW'(16 * 256);
@@ -894,7 +901,8 @@ module tb_operand_stager;
         if (!loaded_valid) fail("restore boundary before a restore pass");
         for (int i = 0; i < Rows; i++) begin
           for (int wd = 0; wd < Cols / 4; wd++) begin
-            if (loaded_rows[i][128*wd+:128] !== spad_mem[(int'(save_base[c.ctx])+128*i+16*wd)>>4])
+            if (loaded_rows[i][128*wd+:128] !==
+                spad_mem[(int'(save_base[c.ctx])+Cols*4*i+16*wd)>>4])
               fail($sformatf("restore row %0d word %0d", i, wd));
           end
         end
@@ -1157,7 +1165,7 @@ module tb_operand_stager;
         "tiles %0d committed %0d cancelled %0d wavefronts %0d boundaries %0d flushes %0d restores %0d passes %0d",
         tiles_made, tiles_committed, tiles_cancelled, wavefronts_checked, boundaries_seen,
         flushes_seen, restores_checked, restore_passes);
-    $display("TEST operand_stager PASS");
+    $display("TEST %s PASS", TestName);
     $finish;
   end
 
