@@ -13,6 +13,12 @@ module scn_stg_restore
     localparam int unsigned RowWords  = RowBytes / SpadWordB,
     localparam int unsigned AreaWords = Rows * RowWords,
     localparam int unsigned LaneWords = AreaWords / Lanes,
+    localparam int unsigned Banks     = (RowWords > Lanes) ? RowWords : Lanes,
+    localparam int unsigned LaneBanks = Banks / Lanes,
+    localparam int unsigned WideRows  = Banks / RowWords,
+    localparam int unsigned SlotW     = $clog2(LaneBanks),
+    localparam int unsigned WideW     = $clog2(WideRows),
+    localparam int unsigned BankW     = $clog2(AreaWords / Banks),
     localparam int unsigned RowW      = $clog2(Rows),
     localparam int unsigned CountW    = $clog2(LaneWords + 1)
 ) (
@@ -214,35 +220,57 @@ module scn_stg_restore
   // Restore buffer
   // --------------------------------------------------------------------------
 
-  // Word w of a row sits in bank w, so one read returns the whole row. Lane l
-  // fills the banks l, l + 2, l + 4 and l + 6 in turn.
-  logic [RowWords-1:0][SpadWordBits-1:0] bank_rdata;
-  logic                                  read_issue;
-  logic [    RowW-1:0]                   read_row;
+  // Area word a sits in bank a mod Banks, so one read returns a whole row.
+  // Lane l fills the banks l, l + 2, l + 4 and so on in turn. A row narrower
+  // than the two lanes leaves WideRows rows side by side in one address, and
+  // the pass selects its row from them.
+  logic [     Banks-1:0][SpadWordBits-1:0] bank_rdata;
+  logic                                    read_issue;
+  logic [      RowW-1:0]                   read_row;
+  logic [     BankW-1:0]                   read_addr;
+  logic [Cols*Fp32W-1:0]                   bank_row;
 
-  for (genvar w = 0; w < RowWords; w++) begin : g_bank
+  assign read_addr = BankW'(read_row >> WideW);
+
+  for (genvar w = 0; w < Banks; w++) begin : g_bank
     localparam int unsigned Lane = w % Lanes;
     localparam int unsigned Slot = w / Lanes;
 
-    logic            write_here;
-    logic [RowW-1:0] write_row;
+    logic             write_here;
+    logic [BankW-1:0] write_addr;
 
     assign write_here = spad_rdata_valid[Lane] && (state_q == RestoreFetch)
-                        && (returned_q[Lane][1:0] == 2'(Slot));
-    assign write_row = RowW'(returned_q[Lane] >> 2);
+                        && ((returned_q[Lane] & CountW'(LaneBanks - 1)) == CountW'(Slot));
+    assign write_addr = BankW'(returned_q[Lane] >> SlotW);
 
     scn_sram_sp #(
-        .WORDS(Rows),
+        .WORDS(AreaWords / Banks),
         .WIDTH(SpadWordBits)
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
         .ce   (write_here || read_issue),
         .we   (write_here),
-        .addr (write_here ? write_row : read_row),
+        .addr (write_here ? write_addr : read_addr),
         .wdata(spad_rdata[Lane]),
         .rdata(bank_rdata[w])
     );
+  end
+
+  if (WideRows > 1) begin : g_wide
+    logic [WideW-1:0] read_row_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_row_q <= '0;
+      end else if (read_issue) begin
+        read_row_q <= read_row[WideW-1:0];
+      end
+    end
+
+    assign bank_row = bank_rdata[RowWords*int'(read_row_q)+:RowWords];
+  end else begin : g_full
+    assign bank_row = bank_rdata;
   end
 
   // --------------------------------------------------------------------------
@@ -304,7 +332,7 @@ module scn_stg_restore
 
   always_ff @(posedge clk) begin
     if (move) begin
-      out_row_q <= bank_rdata;
+      out_row_q <= bank_row;
     end
   end
 
