@@ -162,8 +162,11 @@ its features and no known data corruption or hang.
        inside ``scn_cmd_decode``, was stopped after 13 minutes of macro
        placement. Paths that cross a sub-module boundary are timed only in
        the whole unit. The reduced depths ``RESP_DEPTH 4`` of ``scn_dma_wr``
-       and ``KnDepth 4`` of ``scn_stg_wave`` exist only in their layout
-       builds and have not been simulated. ``make gls`` cannot check the
+       and ``KnDepth 4`` of ``scn_stg_wave`` run in the unit tests
+       ``dma_layout`` and ``operand_stager_layout`` at the sizes of their
+       layout builds (verification document, section 2.6), but the
+       synthesis and layout figures of the stager at that size were made
+       before the restore fix of that section. ``make gls`` cannot check the
        reset of a layout build that holds abstracts.
    * - Unit layouts not clean
      - One layout build is clean: ``scn_fault_ctr`` with the addressed read

@@ -202,11 +202,24 @@ met. ``--threads`` was not measured, because cases already run one per core.
 which adds ``rtl/mac_array/pe_chk.f`` to ``dv/tb/tb_top.f``, in
 ``build/pe_chk/``, and runs the cases named in ``PE_CHK_CASES`` (default
 ``gemm_single_tile_store``) with ``scripts/run_tests.sh``. It stays outside
-CI, because a second top build costs about 13 minutes of CPU beside a CI
-run whose test stage is already its longest path. On the merged tree it
-passed ``gemm_single_tile_store`` (3 us simulated, 10 s of CPU) with the
-three checkers bound to all 1,024 PEs and 128 span paths, on a machine
-shared with other builds.
+CI, because a second top build costs about 11 minutes of CPU beside a CI
+run whose test stage is already its longest path. The last run is listed in
+the following table. It was made with ``/usr/bin/time -v make pe-chk
+JOBS=2`` on this revision, on a machine shared with layout runs at a load
+average of 7 to 10. The build held ``scn_pe_chk`` and ``scn_block_acc_chk``
+on each of the 1,024 PEs and ``scn_block_acc_path_chk`` on each of the 128
+span paths, as counted in the symbol table of the generated model.
+
+========================== ========================================================
+Measure                    Figure
+========================== ========================================================
+Result                     ``gemm_single_tile_store`` passed, no assertion failed
+Wall time, build and case  6 min 59 s
+CPU time                   670 s user, 17 s system
+Peak memory                2.6 GB resident in the largest single process (the
+                           Verilator pass)
+Case alone                 3 us simulated, 3.3 s of wall time
+========================== ========================================================
 
 Earlier attempts are kept here because they explain the choice. Building
 ``scn_pe`` once as a Verilator library (``--hierarchical`` with a
@@ -218,6 +231,80 @@ also lands on the wrapper module, where its internal nets do not exist and
 become undriven implicit nets, which gave a false failure after reset. Making
 only the PE ports public, without turning off the data-flow graph pass, left
 the copies apart.
+
+2.6 Layout sizes
+----------------
+
+Units past 40,000 cells are laid out at the reduced parameters of
+``scripts/flow.sh`` (implementation document, section 1). Two of those sizes
+change more than the number of lanes or contexts, because they also halve
+a buffer depth, so the unit tests of the DMA engine and of the operand
+stager run once more at them. Each is a test of its own, listed in the
+following table. Its directory holds a file list that adds the unit test's
+own list to a top module of a few lines, which sets the parameters of the
+unit's testbench. The testbench passes them to the unit and derives its
+tile sizes, context numbers, tag caps and skew span from them, so its
+expected values come from the same models as at full size.
+
+========================= ================================== ======================================
+Test                      Parameters                         Runs
+========================= ================================== ======================================
+``dma_layout``            ``scn_dma`` with ``NUM_CTX`` 2,    ``basic``, ``window``, ``buserr``,
+                          ``RD_TAGS`` 4, ``WR_TAGS`` 2 and   ``stop``, ``tbkt``, ``lpcap`` and
+                          ``RESP_DEPTH`` 4 (the entries of   ``reset``, then ``basic``, ``stop`` and
+                          ``scn_dma``, ``scn_dma_rd`` and    ``reset`` from other initial states
+                          ``scn_dma_wr``)
+``operand_stager_layout`` ``scn_operand_stager`` with        the four runs of ``operand_stager``
+                          ``Rows`` 8, ``Cols`` 4 and         (two seeds, the GEMM and CONV rate
+                          ``KnDepth`` 4 (the entries of      runs)
+                          ``scn_operand_stager`` and
+                          ``scn_stg_wave``)
+========================= ================================== ======================================
+
+The ``dma`` scenarios ``fetch_fault`` and ``buserr_both`` need five
+contexts, so ``dma_layout`` leaves them out, and the testbench fails a
+scenario that needs more contexts than the engine has. With two contexts,
+the second faulting context of ``window`` and ``buserr`` and the second
+busy context of ``stop`` are context 0. In ``lpcap`` the low class is
+capped at two read tags and one write tag, because two read tags stay with
+the high class. ``RESP_DEPTH`` and ``KnDepth`` are parameters of the
+sub-modules only, so the top module of each test sets them with
+``defparam`` on the instance inside the unit, and it fails when the depth
+read back differs. The DMA engine and stager checkers, and the SVA twins of
+the DMA proofs, take the tag, context, row and column counts of their
+instance from their ``bind``.
+
+The runs of this revision are listed in the following table. Each was made
+with ``JOBS=2 scripts/run_tests.sh`` and the names shown, ``SEED`` 1.
+
+========================= ====== =============================================
+Test                      Result Note
+========================= ====== =============================================
+``dma_layout``            pass   10 runs, 636 jobs, the low class peaked at
+                                 two reads and one write in ``lpcap``
+``operand_stager_layout`` pass   4 runs, 45 restores checked in the two
+                                 random runs, no bubble in the rate runs
+``dma``                   pass   13 runs at the shipped size, after the
+                                 testbench change
+``operand_stager``        pass   4 runs at the shipped size, after the
+                                 testbench change and the fix below
+========================= ====== =============================================
+
+Before the fix, ``operand_stager_layout`` failed both random runs with
+``restore row 1 word 0``, and its rate runs, which restore nothing, passed.
+The restore buffer of ``scn_stg_restore`` had one bank per word of a saved
+row and let each of its two read lanes write every fourth word it received,
+which is right only for rows of eight words (32 columns). At four columns
+a row is a single word, so every row after the first came back wrong. The
+buffer now places area word a in bank a mod ``Banks``, where ``Banks`` is the
+number of words of a row but at least two. When a row is narrower than the
+two lanes, two rows share an address, and the pass selects its row with the
+low bit of the row number. At 32 columns these parameters give the banks,
+addresses and row of the old buffer. After the fix, the cases
+``preempt_long_mxfp4``, ``preempt_during_restore``,
+``preempt_alternate_short_dr2`` and ``preempt_cancel_after_restore`` also
+passed on one top build. The equivalence at 32 columns was not proved with
+eqy, and the other top-level cases were not run.
 
 3. Checkers
 ===========
@@ -783,9 +870,10 @@ Checker                        Bound to          Properties
                                                  no ID reused while outstanding, R and B steered to
                                                  a live tag of the issuing context, read tag freed
                                                  after its last beat
-``scn_dma_wr_formal_chk``      ``scn_dma_wr``    As ``scn_dma_wr_bresp`` on all 16 tags and eight
-                                                 contexts, read at the ports, and every B names a
-                                                 tag whose AW was accepted and has no B yet
+``scn_dma_wr_formal_chk``      ``scn_dma_wr``    As ``scn_dma_wr_bresp`` on every tag and context
+                                                 of the instance (16 and eight at full size), read
+                                                 at the ports, and every B names a tag whose AW was
+                                                 accepted and has no B yet
 ``scn_ctx_sched_formal_chk``   ``scn_ctx_sched`` Grant within ``WAIT_BOUND`` (default 7 x (2 x 15 x
                                                  256 + 2 x 256 + 64) cycles), checked only while no
                                                  high-priority context is enabled, ``QUANTUM`` is
