@@ -303,8 +303,11 @@ low bit of the row number. At 32 columns these parameters give the banks,
 addresses and row of the old buffer. After the fix, the cases
 ``preempt_long_mxfp4``, ``preempt_during_restore``,
 ``preempt_alternate_short_dr2`` and ``preempt_cancel_after_restore`` also
-passed on one top build. The equivalence at 32 columns was not proved with
-eqy, and the other top-level cases were not run.
+passed on one top build, and ``make lint`` and ``make elab`` passed. An eqy
+comparison of the module with the buffer before the change at 32 columns,
+run by hand with one merged partition and depth 2, passed its base case,
+and its induction was stopped undecided after 14 minutes, so the
+equivalence is not proved. The other top-level cases were not run.
 
 3. Checkers
 ===========
