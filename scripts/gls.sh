@@ -36,11 +36,16 @@ RAMS=(dv/models/fakeram7_*.v)
 # sources or parameters is refused. The reset check wants each unit at its
 # layout size (the reduced parameters of scripts/flow.sh), the top-level case
 # every unit at full size.
+#
+# A layout build that takes the abstracts of its sub-modules holds black
+# boxes, which cannot leave reset from X. The reset check therefore takes
+# the synthesis of the whole unit at its layout parameters (WHOLE=1 in
+# scripts/flow.sh), and its reference is made the same way.
 
 # reference <size> <top>: the present front-end output, made again when a
 # source or flow setting is newer than it
 reference() {
-  local size=$1 top=$2 dir=$OUT/canon/$1 file full=
+  local size=$1 top=$2 dir=$OUT/canon/$1 file full= whole=
   file=$dir/$top/results/asap7/$top/base/1_1_yosys_canonicalize.rtlil
   if [ -f "$file" ] && [ -z "$(find rtl syn scripts/flow.sh scripts/flist.sh -newer "$file" | head -n 1)" ]; then
     echo "$file"
@@ -48,8 +53,12 @@ reference() {
   fi
   rm -rf "${dir:?}/$top"
   mkdir -p "$dir"
-  [ "$size" = full ] && full=1
-  BUILD=$dir FULL_SIZE=$full scripts/flow.sh canon "$top" || return 1
+  if [ "$size" = full ]; then
+    full=1
+  else
+    whole=1
+  fi
+  BUILD=$dir FULL_SIZE=$full WHOLE=$whole scripts/flow.sh canon "$top" || return 1
   [ -f "$file" ] && echo "$file"
 }
 
@@ -136,6 +145,7 @@ reset_check() {
 # dv/gls/asap7_seq_cells.v.
 flatten_netlists() {
   local top copy source
+  rm -rf "$OUT/full/flat"
   mkdir -p "$OUT/full/flat"
   while read -r top copy source; do
     python3 scripts/gls_netlist.py --cells "$STDCELL"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_*.v \
@@ -208,6 +218,13 @@ case "${1:-}" in
         status=1
       fi
     done
+    # The top stamp of scripts/run_tests.sh covers rtl/ and dv/tb/ but not
+    # the netlists, so the top is built again when the netlists change.
+    stamp=$(cat "$OUT/tb_top_gls.f" "$OUT"/full/flat/*.v | sha1sum | cut -d' ' -f1)
+    if [ "$stamp" != "$(cat "$OUT/netlists.stamp" 2>/dev/null)" ]; then
+      rm -f "$OUT/top/stamp"
+      echo "$stamp" >"$OUT/netlists.stamp"
+    fi
     OUT=$OUT TOP_TB_F=$OUT/tb_top_gls.f scripts/run_tests.sh "${2:-$GLS_CASE}" || status=1
     exit $status
     ;;

@@ -7,22 +7,23 @@
 
 module tb_gls_scn_cmd_proc;
 
-  logic         clk;
-  logic         rst_n;
-  logic [103:0] cmd_host_tail;
-  logic [103:0] cmd_host_head;
-  logic [103:0] cmd_host_retire;
-  logic [  7:0] cmd_host_done_irq;
-  logic         cmd_dma_fetch_valid;
-  logic         cmd_dma_job_valid;
-  logic [  7:0] cmd_sched_tile_ready;
-  logic [  7:0] cmd_sched_wd_count;
-  logic [  7:0] cmd_sched_progress;
-  logic         cmd_sched_tile_valid;
-  logic         cmd_stg_tile_valid;
-  logic         cmd_vec_job_valid;
-  logic         cmd_fault_valid;
-  logic [  7:0] cmd_fault_busy;
+  logic        clk;
+  logic        rst_n;
+  logic [25:0] cmd_host_tail;
+  logic [25:0] cmd_host_head;
+  logic [25:0] cmd_host_retire;
+  logic [ 1:0] cmd_host_done_irq;
+  logic        cmd_dma_fetch_valid;
+  logic        cmd_dma_job_valid;
+  logic [ 1:0] cmd_sched_tile_ready;
+  logic [ 1:0] cmd_sched_wd_count;
+  logic [ 1:0] cmd_sched_progress;
+  logic [ 1:0] cmd_sched_work;
+  logic        cmd_sched_tile_valid;
+  logic        cmd_stg_tile_valid;
+  logic        cmd_vec_job_valid;
+  logic        cmd_fault_valid;
+  logic [ 1:0] cmd_fault_busy;
 
   `include "tb_gls_reset.svh"
 
@@ -38,6 +39,7 @@ module tb_gls_scn_cmd_proc;
       .cmd_sched_tile_ready(cmd_sched_tile_ready),
       .cmd_sched_wd_count  (cmd_sched_wd_count),
       .cmd_sched_progress  (cmd_sched_progress),
+      .cmd_sched_work      (cmd_sched_work),
       .cmd_sched_tile_valid(cmd_sched_tile_valid),
       .cmd_stg_tile_valid  (cmd_stg_tile_valid),
       .cmd_vec_job_valid   (cmd_vec_job_valid),
@@ -56,6 +58,7 @@ module tb_gls_scn_cmd_proc;
     `GLS_KNOWN(cmd_sched_tile_ready)
     `GLS_KNOWN(cmd_sched_wd_count)
     `GLS_KNOWN(cmd_sched_progress)
+    `GLS_KNOWN(cmd_sched_work)
     `GLS_KNOWN(cmd_sched_tile_valid)
     `GLS_KNOWN(cmd_stg_tile_valid)
     `GLS_KNOWN(cmd_vec_job_valid)

@@ -7,18 +7,20 @@
 
 module tb_gls_scn_host_if;
 
-  logic       clk;
-  logic       rst_n;
-  logic       s_axil_awready;
-  logic       s_axil_wready;
-  logic       s_axil_bvalid;
-  logic       s_axil_arready;
-  logic       s_axil_rvalid;
-  logic [7:0] irq;
-  logic       host_cmd_doorbell_valid;
-  logic [7:0] host_cmd_ring_reset;
-  logic [7:0] host_fault_reset_req;
-  logic       host_fault_rd_valid;
+  logic          clk;
+  logic          rst_n;
+  logic          s_axil_awready;
+  logic          s_axil_wready;
+  logic          s_axil_bvalid;
+  logic          s_axil_arready;
+  logic          s_axil_rvalid;
+  logic [   7:0] irq;
+  logic          host_cmd_doorbell_valid;
+  logic [   7:0] host_cmd_ring_reset;
+  logic [   7:0] host_fault_reset_req;
+  logic          host_fault_rd_valid;
+  logic [  58:0] host_all_glb_cfg;
+  logic [4207:0] host_all_ctx_cfg;
 
   `include "tb_gls_reset.svh"
 
@@ -34,7 +36,9 @@ module tb_gls_scn_host_if;
       .host_cmd_doorbell_valid(host_cmd_doorbell_valid),
       .host_cmd_ring_reset    (host_cmd_ring_reset),
       .host_fault_reset_req   (host_fault_reset_req),
-      .host_fault_rd_valid    (host_fault_rd_valid)
+      .host_fault_rd_valid    (host_fault_rd_valid),
+      .host_all_glb_cfg       (host_all_glb_cfg),
+      .host_all_ctx_cfg       (host_all_ctx_cfg)
   );
 
   function automatic int unsigned unknown_outputs();
@@ -49,6 +53,8 @@ module tb_gls_scn_host_if;
     `GLS_KNOWN(host_cmd_ring_reset)
     `GLS_KNOWN(host_fault_reset_req)
     `GLS_KNOWN(host_fault_rd_valid)
+    `GLS_KNOWN(host_all_glb_cfg)
+    `GLS_KNOWN(host_all_ctx_cfg)
     return unknown;
   endfunction
 

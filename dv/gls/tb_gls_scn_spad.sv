@@ -7,19 +7,19 @@
 
 module tb_gls_scn_spad;
 
-  logic        clk;
-  logic        rst_n;
-  logic [11:0] spad_stg_req_ready;
-  logic [11:0] spad_stg_rdata_valid;
-  logic [ 7:0] spad_wb_req_ready;
-  logic [ 7:0] spad_vec_req_ready;
-  logic [ 7:0] spad_vec_rdata_valid;
-  logic [ 3:0] spad_dma_rd_req_ready;
-  logic [ 3:0] spad_dma_rd_rdata_valid;
-  logic [ 3:0] spad_dma_wr_req_ready;
-  logic        spad_fault_valid;
-  logic [ 7:0] spad_fault_busy;
-  logic        spad_fault_scrub_done;
+  logic       clk;
+  logic       rst_n;
+  logic [5:0] spad_stg_req_ready;
+  logic [5:0] spad_stg_rdata_valid;
+  logic [3:0] spad_wb_req_ready;
+  logic [3:0] spad_vec_req_ready;
+  logic [3:0] spad_vec_rdata_valid;
+  logic [1:0] spad_dma_rd_req_ready;
+  logic [1:0] spad_dma_rd_rdata_valid;
+  logic [1:0] spad_dma_wr_req_ready;
+  logic       spad_fault_valid;
+  logic [7:0] spad_fault_busy;
+  logic       spad_fault_scrub_done;
 
   `include "tb_gls_reset.svh"
 
