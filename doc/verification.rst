@@ -1165,11 +1165,15 @@ and is refused too.
 
 The reset check wants each unit at its layout size (the reduced parameters
 of ``scripts/flow.sh``, ``FULL_SIZE`` unset), and the top-level case wants
-every unit at full size. ``scripts/gls.sh netlists`` prints the choice for
-both sizes. In the run recorded below, the 4-bank scratchpad netlist was
-refused for the top-level case with ``not made from the present RTL at full
-size`` and taken for the reset check, and the full-size one was taken for
-the top-level case.
+every unit at full size. The layout builds of the command processor, DMA
+engine, operand stager, matrix array and quantizer take the abstracts of
+their sub-modules, so their netlists hold black boxes and cannot leave reset
+from X. For these units the reset check takes a synthesis of the whole unit
+at the same parameters (``WHOLE=1 scripts/flow.sh unit <unit>``), and the
+reference front-end output is made the same way. ``scripts/gls.sh
+netlists`` prints the choice for both sizes. The fault unit, scheduler and
+host interface have no reduced parameters, so one synthesis serves both
+steps.
 
 11.2 Reset from X
 -----------------
@@ -1183,97 +1187,107 @@ cycles and released after a falling clock edge, and every input other than
 output is X or Z in the last cycle of reset or in any of the 16 cycles after
 it, when a port width differs from the netlist's, and when a unit has no
 netlist of the present RTL at its layout size. The control outputs are the
-valid, ready, request, busy, interrupt and state outputs of each unit. Data
-outputs are qualified by a valid and are not checked. The control outputs
-are listed in the following table.
+valid, ready, request, busy, interrupt and state outputs of each unit, and
+the configuration registers of the host interface. Data outputs are
+qualified by a valid and are not checked. Each testbench declares the port
+widths of its unit's layout size. The control outputs are listed in the
+following table.
 
-====================== =========== ==================================================
-Unit                   Layout size Control outputs
-====================== =========== ==================================================
-``scn_fault_ctr``      full        ``fault_spad_scrub_valid``, ``fault_all_stop``,
-                                   ``fault_all_epoch``, ``fault_all_clear``,
-                                   ``fault_host_state``, ``fault_host_busy``,
-                                   ``fault_host_irq``, ``fault_host_rd_valid``
-``scn_ctx_sched``      full        ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
-                                   ``sched_fault_valid``, ``sched_fault_busy_inc``,
-                                   ``sched_fault_stall_inc``
-``scn_host_if``        full        ``s_axil_awready``, ``s_axil_wready``,
-                                   ``s_axil_bvalid``, ``s_axil_arready``,
-                                   ``s_axil_rvalid``, ``irq``,
-                                   ``host_cmd_doorbell_valid``,
-                                   ``host_cmd_ring_reset``, ``host_fault_reset_req``,
-                                   ``host_fault_rd_valid``
-``scn_cmd_proc``       full        ``cmd_host_tail``, ``cmd_host_head``,
-                                   ``cmd_host_retire``, ``cmd_host_done_irq``,
-                                   ``cmd_dma_fetch_valid``, ``cmd_dma_job_valid``,
-                                   ``cmd_sched_tile_ready``, ``cmd_sched_wd_count``,
-                                   ``cmd_sched_progress``, ``cmd_sched_tile_valid``,
-                                   ``cmd_stg_tile_valid``, ``cmd_vec_job_valid``,
-                                   ``cmd_fault_valid``, ``cmd_fault_busy``
-``scn_dma``            full        ``m_axi_awvalid``, ``m_axi_wvalid``,
-                                   ``m_axi_bready``, ``m_axi_arvalid``,
-                                   ``m_axi_rready``, ``cmd_dma_fetch_ready``,
-                                   ``dma_cmd_fetch_valid``, ``cmd_dma_job_ready``,
-                                   ``dma_cmd_slot_free``, ``dma_cmd_done_valid``,
-                                   ``dma_fault_valid``, ``dma_fault_busy``,
-                                   ``dma_sched_wait``,
-                                   ``dma_fault_read_bytes_valid``,
-                                   ``dma_fault_write_bytes_valid``,
-                                   ``dma_spad_rd_req_valid``,
-                                   ``dma_spad_wr_req_valid``
-``scn_spad``           4 banks     ``spad_stg_req_ready``, ``spad_stg_rdata_valid``,
-                                   ``spad_wb_req_ready``, ``spad_vec_req_ready``,
-                                   ``spad_vec_rdata_valid``,
-                                   ``spad_dma_rd_req_ready``,
-                                   ``spad_dma_rd_rdata_valid``,
-                                   ``spad_dma_wr_req_ready``, ``spad_fault_valid``,
-                                   ``spad_fault_busy``, ``spad_fault_scrub_done``
-``scn_operand_stager`` 8 by 8      ``cmd_stg_tile_ready``, ``stg_all_commit_valid``,
-                                   ``stg_all_cancel_valid``, ``stg_sched_slot_free``,
-                                   ``stg_sched_pending_valid``,
-                                   ``stg_sched_owner_valid``, ``stg_spad_req_valid``,
-                                   ``stg_arr_blk_valid``, ``stg_arr_restore_valid``,
-                                   ``stg_fault_busy``
-``scn_mac_array``      4 rows      ``arr_stg_chain_ready``, ``arr_stg_restore_ready``,
-                                   ``arr_vec_row_valid``, ``arr_quant_save_valid``,
-                                   ``arr_fault_busy``
-``scn_vector``         full        ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
-                                   ``vec_quant_row_valid``, ``vec_spad_req_valid``,
-                                   ``vec_fault_busy``
-``scn_quantizer``      full        ``vec_quant_row_ready``, ``arr_quant_save_ready``,
-                                   ``wb_spad_req_valid``,
-                                   ``quant_cmd_blk_done_valid``,
-                                   ``quant_stg_save_ack_valid``, ``quant_fault_busy``
-====================== =========== ==================================================
+====================== ================= ============================================
+Unit                   Layout size       Control outputs
+====================== ================= ============================================
+``scn_fault_ctr``      full              ``fault_spad_scrub_valid``, ``fault_all_stop``,
+                                         ``fault_all_epoch``, ``fault_all_clear``,
+                                         ``fault_host_state``, ``fault_host_busy``,
+                                         ``fault_host_irq``, ``fault_host_rd_valid``
+``scn_ctx_sched``      full              ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
+                                         ``sched_fault_valid``, ``sched_fault_busy_inc``,
+                                         ``sched_fault_stall_inc``
+``scn_host_if``        full              ``s_axil_awready``, ``s_axil_wready``,
+                                         ``s_axil_bvalid``, ``s_axil_arready``,
+                                         ``s_axil_rvalid``, ``irq``,
+                                         ``host_cmd_doorbell_valid``,
+                                         ``host_cmd_ring_reset``, ``host_fault_reset_req``,
+                                         ``host_fault_rd_valid``, ``host_all_glb_cfg``,
+                                         ``host_all_ctx_cfg``
+``scn_cmd_proc``       2 contexts,       ``cmd_host_tail``, ``cmd_host_head``,
+                       whole             ``cmd_host_retire``, ``cmd_host_done_irq``,
+                                         ``cmd_dma_fetch_valid``, ``cmd_dma_job_valid``,
+                                         ``cmd_sched_tile_ready``, ``cmd_sched_wd_count``,
+                                         ``cmd_sched_progress``, ``cmd_sched_work``,
+                                         ``cmd_sched_tile_valid``, ``cmd_stg_tile_valid``,
+                                         ``cmd_vec_job_valid``, ``cmd_fault_valid``,
+                                         ``cmd_fault_busy``
+``scn_dma``            2 contexts,       ``m_axi_awvalid``, ``m_axi_wvalid``,
+                       4 read and 2      ``m_axi_bready``, ``m_axi_arvalid``,
+                       write tags,       ``m_axi_rready``, ``cmd_dma_fetch_ready``,
+                       whole             ``dma_cmd_fetch_valid``, ``cmd_dma_job_ready``,
+                                         ``dma_cmd_slot_free``, ``dma_cmd_done_valid``,
+                                         ``dma_fault_valid``, ``dma_fault_busy``,
+                                         ``dma_sched_wait``,
+                                         ``dma_fault_read_bytes_valid``,
+                                         ``dma_fault_write_bytes_valid``,
+                                         ``dma_spad_rd_req_valid``,
+                                         ``dma_spad_wr_req_valid``
+``scn_spad``           2 banks of 256    ``spad_stg_req_ready``, ``spad_stg_rdata_valid``,
+                       words, fewer      ``spad_wb_req_ready``, ``spad_vec_req_ready``,
+                       lanes             ``spad_vec_rdata_valid``,
+                                         ``spad_dma_rd_req_ready``,
+                                         ``spad_dma_rd_rdata_valid``,
+                                         ``spad_dma_wr_req_ready``, ``spad_fault_valid``,
+                                         ``spad_fault_busy``, ``spad_fault_scrub_done``
+``scn_operand_stager`` 8 rows by 4       ``cmd_stg_tile_ready``, ``stg_all_commit_valid``,
+                       columns, whole    ``stg_all_cancel_valid``, ``stg_sched_slot_free``,
+                                         ``stg_sched_pending_valid``,
+                                         ``stg_sched_owner_valid``, ``stg_spad_req_valid``,
+                                         ``stg_arr_blk_valid``, ``stg_arr_restore_valid``,
+                                         ``stg_fault_busy``
+``scn_mac_array``      4 by 4 in groups  ``arr_stg_chain_ready``, ``arr_stg_restore_ready``,
+                       of 2, whole       ``arr_vec_row_valid``, ``arr_quant_save_valid``,
+                                         ``arr_fault_busy``
+``scn_vector``         full              ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
+                                         ``vec_quant_row_valid``, ``vec_spad_req_valid``,
+                                         ``vec_fault_busy``
+``scn_quantizer``      full, whole       ``vec_quant_row_ready``, ``arr_quant_save_ready``,
+                                         ``wb_spad_req_valid``,
+                                         ``quant_cmd_blk_done_valid``,
+                                         ``quant_stg_save_ack_valid``, ``quant_fault_busy``
+====================== ================= ============================================
 
 The results of one run of ``scripts/gls.sh reset`` are listed in the
-following table. The run took 4 min 3 s with a peak of 3.0 GB (the Icarus
-build of ``scn_quantizer``). Every netlist was the synthesized one of the
-present RTL. The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``,
-``scn_host_if``, ``scn_cmd_proc`` and ``scn_operand_stager`` were made with
-``BUILD=build/syn scripts/flow.sh unit <unit>`` and the others with the same
-command in another clone of the same sources.
+following table. The run took 2 min 40 s with a peak of 3.0 GB (the Icarus
+build of ``scn_quantizer``), measured with ``/usr/bin/time -v
+scripts/gls.sh reset`` on a machine shared with a layout run. Every netlist
+was the synthesized one of the present RTL, made with ``WHOLE=1
+BUILD=build/syn scripts/flow.sh unit <unit>``. The cells are the flow's
+counts (``scn_cells``) of that command.
 
-====================== ======== ====== ================================
+====================== ======== ====== ==========================================
 Unit                   Cells    Result Note
-====================== ======== ====== ================================
-``scn_fault_ctr``      13,919   pass
-``scn_ctx_sched``      26,016   pass
-``scn_host_if``        33,759   pass
-``scn_cmd_proc``       248,252  pass
-``scn_dma``            251,283  pass
-``scn_spad``           83,812   pass
-``scn_operand_stager`` 211,797  pass
-``scn_mac_array``      --       fail   no netlist at 4 rows
-``scn_vector``         --       fail   no netlist, synthesis has not
-                                       completed (implementation
-                                       document, section 4)
-``scn_quantizer``      325,350  pass
-====================== ======== ====== ================================
+====================== ======== ====== ==========================================
+``scn_fault_ctr``      14,305   pass
+``scn_ctx_sched``      33,010   pass
+``scn_host_if``        29,332   pass
+``scn_cmd_proc``       129,253  pass
+``scn_dma``            122,118  pass
+``scn_spad``           28,057   pass
+``scn_operand_stager`` 182,274  pass
+``scn_mac_array``      259,786  pass
+``scn_vector``         --       fail   no netlist of the present RTL, see below
+``scn_quantizer``      324,151  pass
+====================== ======== ====== ==========================================
+
+The vector unit has no reduced parameters in this revision, so its layout
+size is the full size of 1,638,383 cells, whose last synthesis took 27 min
+47 s and 6.6 GB (implementation document, section 4.2). It was not
+synthesized again for this check, because that could not run beside the
+layout and the whole-design synthesis on the machine. The Icarus build of a netlist that
+size was not tried either. At the 9 kB per cell of the quantizer's build it
+would need about 15 GB, which is an estimate and was not measured.
 
 A copy of the testbench in which ``rst_n`` was never asserted was run by
-hand on ``scn_spad``, and it failed with control outputs unknown in 17 of 17
-cycles, so the check can fail. Icarus ignores the specify blocks of the cell
+hand on the ``scn_dma`` netlist of the table, and it failed with control
+outputs unknown in 17 of 17 cycles, so the check can fail. Icarus ignores the specify blocks of the cell
 models, so the simulation has zero delay and checks no timing.
 
 11.3 Top-level case
