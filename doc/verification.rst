@@ -1314,52 +1314,53 @@ a process (``DFFASRHQNx1`` with ``SETN`` ahead of ``RESETN``, as in the
 platform's UDP). Latches, clock gates and scan flops would stay instances of
 ``dv/gls/asap7_seq_cells.v``, and none of the netlists holds one.
 
-Verilator's front end is slow on a netlist of cell instances, and that is
-why the earlier run never completed. It read four netlists as cell instances
-and was ended during its Verilator pass. Alone, the ``scn_cmd_proc``
-netlist took 585 s and 3.8 GB in ``verilator --lint-only`` as cell
-instances (the platform's combinational models with the specify blocks cut
-off) and 165 s and 1.7 GB rewritten. The whole Verilator pass of the
-rewritten netlist alone, with the flags of the top build, took 132 s and
-1.5 GB and wrote 131 MB of C++.
+Verilator's front end is slow on a netlist of cell instances, which is why
+the netlists are rewritten. Alone, the ``scn_cmd_proc`` netlist took 585 s
+and 3.8 GB in ``verilator --lint-only`` as cell instances (the platform's
+combinational models with the specify blocks cut off) and 165 s and 1.7 GB
+rewritten. The stamp of ``scripts/run_tests.sh`` covers ``rtl/`` and
+``dv/tb/`` but not the netlists, so ``scripts/gls.sh top`` removes it and
+the top is built again whenever the file list or a rewritten netlist
+changes.
 
-The runs of the top-level case are listed in the following table. The
-netlists were selected as in section 11.1 and were the synthesized ones of
-the present RTL, the scratchpad's from a ``FULL_SIZE=1`` build. Every run had
-``JOBS=4``, ``TOP_OPT`` at ``-O0`` and ``GLS_BUILDS`` naming the build
-folders of both clones. None of the runs reached the simulation, so the
-top-level case has no result, and no netlist can be said to have passed it.
+A netlist keeps the port names of its unit, so the probes of
+``dv/tb/tb_probes.sv`` that bind to ``scn_ctx_sched`` and ``scn_fault_ctr``
+still bind to the netlists. Yosys names each kept sub-module after its
+instance path, so a bind to a sub-module of a netlisted unit finds no module
+and is dropped without a message. With the command processor netlisted, the
+probe of ``scn_cmd_tile_gen`` (descriptor RAM wait cycles) and the checkers
+bound inside the unit are therefore not run.
+
+The runs of the top-level case on this revision are listed in the
+following table. The netlists were selected as in section 11.1 and were the
+synthesized ones of the present RTL, made with ``BUILD=build/syn
+scripts/flow.sh unit <unit>`` for the fault unit, scheduler and host
+interface and with ``FULL_SIZE=1 BUILD=build/syn_full NUM_CORES=1
+scripts/flow.sh unit <unit>`` for the others. The wall time and peak memory
+are those of ``/usr/bin/time -v`` around the command.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 44 26
+   :widths: 30 40 30
 
    * - Netlists in place of RTL
      - Outcome
      - Command
-   * - ``scn_host_if``, ``scn_cmd_proc``, ``scn_ctx_sched``, ``scn_dma``,
-       ``scn_spad`` (full size), ``scn_fault_ctr``, read as cell instances
-     - ended by hand after 30 min in the Verilator pass, at 4.6 GB
-     - a copy of ``scripts/gls.sh top`` before the rewrite, with the same
-       netlists listed by hand
-   * - the same six, rewritten
-     - ended after 1 min in the Verilator pass, because the machine had
-       less than 1.2 GB free beside other runs
-     - ``scripts/gls.sh top``
-   * - the same without ``scn_spad``, rewritten
-     - started when 9 GB were free and ended after 5 min in the Verilator
-       pass, at about 4.7 GB, because the machine had less than 0.7 GB free
-       beside other runs
-     - ``GLS_TOP_UNITS="scn_host_if scn_cmd_proc scn_ctx_sched scn_dma
-       scn_fault_ctr" scripts/gls.sh top``
+   * - ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` (76,647 cells)
+     - pass (206 memory lines compared, no mismatch), 9 min 40 s and 2.5 GB
+       for build and run, on a machine shared with a layout run
+     - ``GLS_TOP_UNITS="scn_fault_ctr scn_ctx_sched scn_host_if" JOBS=2
+       scripts/gls.sh top``
 
-The six netlists hold 960,403 cells by the flow's counts of section 11.2
-and of the full-size scratchpad (387,174). The Verilator pass of
-``scn_cmd_proc`` alone grew by about 6 kB per cell, which puts the six
-netlists near 6 GB beside the 2.5 GB of the RTL that remains, before the
-C++ compile. The case therefore needs a machine that keeps well over 10 GB
-free for its whole build. The runs above were ended by a watch on free
-memory, so that the kernel would not end other runs on the machine.
+The six netlists of ``GLS_TOP_UNITS`` hold 944,703 cells, of which
+``scn_cmd_proc`` has 227,513, ``scn_dma`` 253,649 and ``scn_spad`` 386,894
+at full size.
+
+Earlier revisions had three runs with the six netlists, one as cell
+instances and two rewritten. None of them reached the simulation: the
+first was ended after 30 minutes in the Verilator pass at 4.6 GB, and the
+other two were ended by a watch on free memory after 1 and 5 minutes,
+because the machine had less than 1.2 GB free beside other runs.
 
 The rewrite was checked on its own in two ways, both by hand. The unit
 tests ``fault_ctr`` and ``ctx_sched`` were built with the rewritten netlist
