@@ -192,21 +192,23 @@ its features and no known data corruption or hang.
        into the scratchpad and the vector unit were not listed
        (implementation document, section 7.2).
    * - Gate-level simulation
-     - ``make gls`` fails. On this revision the reset check from X was run
-       for the netlists of ``scn_fault_ctr`` and ``scn_host_if`` only, and
-       both pass. Every other unit changed in this revision (parameters,
-       reset of the vector enable copies, the scheduler, the command
-       processor's decoder), so none of them has a netlist of the present
-       RTL at its layout size, and layout builds that take abstracts cannot
-       be simulated from X at all. The top-level case with the unit netlists
-       has no result: it was not run in this revision, and none of its
-       three earlier builds got through the Verilator pass on a machine
-       shared with layout runs (verification document, section 11.3).
-       Icarus ignores the specify blocks of the ASAP7 cell models and no
-       delays are annotated, so the simulations have zero delay. The
+     - ``make gls`` fails. The reset check from X passes for the netlists of
+       nine units at their layout parameters, with the units that take
+       sub-module abstracts synthesized whole at the same parameters
+       (verification document, section 11.2). ``scn_vector`` fails it,
+       because it has no netlist of the present RTL. It has no reduced
+       parameters in this revision, and neither its full-size synthesis
+       (1.6 million cells) nor an Icarus build of that size could run on the
+       shared machine. The top-level case ``gemm_single_tile_store`` passes
+       with the netlists of the fault unit, scheduler and host interface in
+       place of their RTL, and with all six netlists of ``GLS_TOP_UNITS``
+       (944,703 cells) it has not been run (verification document, section
+       11.3). Icarus ignores the specify blocks of the ASAP7 cell models and
+       no delays are annotated, so the simulations have zero delay. The
        top-level case runs in Verilator, which has no X, so it checks
        function only, and it reads the netlists rewritten as assignments by
-       a script of the project.
+       a script of the project. Probes and checkers bound inside a netlisted
+       unit are not run.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
