@@ -200,10 +200,11 @@ its features and no known data corruption or hang.
        parameters in this revision, and neither its full-size synthesis
        (1.6 million cells) nor an Icarus build of that size could run on the
        shared machine. The top-level case ``gemm_single_tile_store`` passes
-       with the netlists of the fault unit, scheduler and host interface in
-       place of their RTL, and with all six netlists of ``GLS_TOP_UNITS``
-       (944,703 cells) it has not been run (verification document, section
-       11.3). Icarus ignores the specify blocks of the ASAP7 cell models and
+       with the full-size netlists of the six units of ``GLS_TOP_UNITS``
+       (944,703 cells) in place of their RTL, on a machine with no other
+       heavy run beside it (verification document, section 11.3). The
+       operand stager, matrix array, vector unit and quantizer stay RTL in
+       that case, and it covers one GEMM without errors or resets. Icarus ignores the specify blocks of the ASAP7 cell models and
        no delays are annotated, so the simulations have zero delay. The
        top-level case runs in Verilator, which has no X, so it checks
        function only, and it reads the netlists rewritten as assignments by

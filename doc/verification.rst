@@ -1351,10 +1351,27 @@ are those of ``/usr/bin/time -v`` around the command.
        for build and run, on a machine shared with a layout run
      - ``GLS_TOP_UNITS="scn_fault_ctr scn_ctx_sched scn_host_if" JOBS=2
        scripts/gls.sh top``
+   * - all six of ``GLS_TOP_UNITS`` (944,703 cells)
+     - pass (206 memory lines compared, no mismatch, interrupt at cycle
+       1,012), 10 min 28 s for build and run, largest process 6.8 GB (the
+       Verilator pass), with no layout or synthesis beside it
+     - ``JOBS=6 TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+       scripts/gls.sh top``
 
-The six netlists of ``GLS_TOP_UNITS`` hold 944,703 cells, of which
-``scn_cmd_proc`` has 227,513, ``scn_dma`` 253,649 and ``scn_spad`` 386,894
-at full size.
+The six netlists hold 944,703 cells, of which ``scn_cmd_proc`` has 227,513,
+``scn_dma`` 253,649 and ``scn_spad`` 386,894 at full size. In the run with
+all six, the Verilator pass took about 6 minutes, the six C++ compiles at
+``-O0`` about 4 minutes, and the simulation 14.8 s for 3 us of simulated
+time. The summed resident memory of every Verilator and compiler process
+on the machine, sampled every 10 s, reached 13.8 GB during the compiles,
+and the machine kept at least 9.4 GB available, so the build fits the 23 GB
+machine when it runs alone. Verilator
+reports 102 ``UNOPTFLAT`` warnings on the netlists, because it orders
+whole vectors and a vector of a netlist can feed its own other bits. The
+Yosys ``check`` pass at the end of each synthesis found no combinational
+loop, so the warnings cost speed only. The case checks one GEMM from
+doorbell to interrupt and covers neither errors nor resets under traffic at
+gate level.
 
 Earlier revisions had three runs with the six netlists, one as cell
 instances and two rewritten. None of them reached the simulation: the
