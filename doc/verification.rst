@@ -1336,8 +1336,9 @@ following table. The netlists were selected as in section 11.1 and were the
 synthesized ones of the present RTL, made with ``BUILD=build/syn
 scripts/flow.sh unit <unit>`` for the fault unit, scheduler and host
 interface and with ``FULL_SIZE=1 BUILD=build/syn_full NUM_CORES=1
-scripts/flow.sh unit <unit>`` for the others. The wall time and peak memory
-are those of ``/usr/bin/time -v`` around the command.
+scripts/flow.sh unit <unit>`` for the others. The wall time and the memory
+of the largest process are those of ``/usr/bin/time -v`` around the
+command.
 
 .. list-table::
    :header-rows: 1
@@ -1354,7 +1355,9 @@ are those of ``/usr/bin/time -v`` around the command.
    * - all six of ``GLS_TOP_UNITS`` (944,703 cells)
      - pass (206 memory lines compared, no mismatch, interrupt at cycle
        1,012), 10 min 28 s for build and run, largest process 6.8 GB (the
-       Verilator pass), with no layout or synthesis beside it
+       Verilator pass), with other synthesis and layout runs held back (a
+       formal proof and one placement step were still running at its
+       start)
      - ``JOBS=6 TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
        scripts/gls.sh top``
 
@@ -1365,11 +1368,11 @@ all six, the Verilator pass took about 6 minutes, the six C++ compiles at
 time. The summed resident memory of every Verilator and compiler process
 on the machine, sampled every 10 s, reached 13.8 GB during the compiles,
 and the machine kept at least 9.4 GB available, so the build fits the 23 GB
-machine when it runs alone. Verilator
-reports 102 ``UNOPTFLAT`` warnings on the netlists, because it orders
-whole vectors and a vector of a netlist can feed its own other bits. The
-Yosys ``check`` pass at the end of each synthesis found no combinational
-loop, so the warnings cost speed only. The case checks one GEMM from
+machine when no other large run is beside it. Verilator reports 102
+``UNOPTFLAT`` warnings on the netlists, because it orders whole vectors and
+a vector of a netlist can feed its own other bits. The Yosys ``check`` pass
+at the end of each synthesis reported no combinational loop, so the
+warnings cost speed only. The case checks one GEMM from
 doorbell to interrupt and covers neither errors nor resets under traffic at
 gate level.
 
