@@ -195,21 +195,22 @@ its features and no known data corruption or hang.
      - ``make gls`` fails. The reset check from X passes for the netlists of
        nine units at their layout parameters, with the units that take
        sub-module abstracts synthesized whole at the same parameters
-       (verification document, section 11.2). ``scn_vector`` fails it,
-       because it has no netlist of the present RTL. It has no reduced
-       parameters in this revision, and neither its full-size synthesis
-       (1.6 million cells) nor an Icarus build of that size could run on the
-       shared machine. The top-level case ``gemm_single_tile_store`` passes
-       with the full-size netlists of the six units of ``GLS_TOP_UNITS``
-       (944,703 cells) in place of their RTL, on a machine with no other
-       heavy run beside it (verification document, section 11.3). The
+       (verification document, section 11.2). ``scn_vector`` fails it, because it has no
+       netlist of the present RTL. It has no reduced parameters in this
+       revision, and its full-size synthesis (1.6 million cells, 6.6 GB) and
+       an Icarus build of that size (about 15 GB by estimate) were not run
+       beside the other runs of the shared machine. The top-level case
+       ``gemm_single_tile_store`` passes with the full-size netlists of the
+       six units of ``GLS_TOP_UNITS`` (944,703 cells) in place of their RTL.
+       It was run with other synthesis and layout runs held back, because its
+       build needs about 14 GB (verification document, section 11.3). The
        operand stager, matrix array, vector unit and quantizer stay RTL in
-       that case, and it covers one GEMM without errors or resets. Icarus ignores the specify blocks of the ASAP7 cell models and
-       no delays are annotated, so the simulations have zero delay. The
-       top-level case runs in Verilator, which has no X, so it checks
-       function only, and it reads the netlists rewritten as assignments by
-       a script of the project. Probes and checkers bound inside a netlisted
-       unit are not run.
+       that case, and it covers one GEMM without errors or resets. Icarus
+       ignores the specify blocks of the ASAP7 cell models and no delays are
+       annotated, so the simulations have zero delay. The top-level case runs
+       in Verilator, which has no X, so it checks function only, and it reads
+       the netlists rewritten as assignments by a script of the project.
+       Probes and checkers bound inside a netlisted unit are not run.
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5, with its
        34 FP32 multipliers, whatever its output format.
