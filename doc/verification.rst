@@ -1152,8 +1152,8 @@ synthesis (``1_1_yosys_canonicalize.rtlil``, which the flow writes beside
 it) is identical to the front-end output of the present RTL at the wanted
 size. ``scripts/gls.sh`` makes that reference with ``scripts/flow.sh canon``
 under ``build/gls/canon``, one Yosys front-end run of a few seconds per
-unit and size, and makes it again whenever a file of ``rtl/`` or ``syn/``
-is newer. The flow writes source locations relative to the clone, so a
+unit and size, and makes it again whenever a file of ``rtl/`` or ``syn/``,
+``scripts/flow.sh``, ``scripts/flist.sh`` or ``scripts/gls.sh`` is newer. The flow writes source locations relative to the clone, so a
 netlist made in another clone of the same sources is taken, and one made
 from other sources, other parameters or other front-end settings (defines,
 the kept hierarchy of the vector unit) is refused with its path and the

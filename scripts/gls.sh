@@ -43,11 +43,11 @@ RAMS=(dv/models/fakeram7_*.v)
 # scripts/flow.sh), and its reference is made the same way.
 
 # reference <size> <top>: the present front-end output, made again when a
-# source or flow setting is newer than it
+# source, flow setting or this script is newer than it
 reference() {
   local size=$1 top=$2 dir=$OUT/canon/$1 file full= whole=
   file=$dir/$top/results/asap7/$top/base/1_1_yosys_canonicalize.rtlil
-  if [ -f "$file" ] && [ -z "$(find rtl syn scripts/flow.sh scripts/flist.sh -newer "$file" | head -n 1)" ]; then
+  if [ -f "$file" ] && [ -z "$(find rtl syn scripts/flow.sh scripts/flist.sh scripts/gls.sh -newer "$file" | head -n 1)" ]; then
     echo "$file"
     return 0
   fi
