@@ -1277,8 +1277,8 @@ synthesis (``1_1_yosys_canonicalize.rtlil``, which the flow writes beside
 it) is identical to the front-end output of the present RTL at the wanted
 size. ``scripts/gls.sh`` makes that reference with ``scripts/flow.sh canon``
 under ``build/gls/canon``, one Yosys front-end run of a few seconds per
-unit and size, and makes it again whenever a file of ``rtl/`` or ``syn/``
-is newer. The flow writes source locations relative to the clone, so a
+unit and size, and makes it again whenever a file of ``rtl/`` or ``syn/``,
+``scripts/flow.sh``, ``scripts/flist.sh`` or ``scripts/gls.sh`` is newer. The flow writes source locations relative to the clone, so a
 netlist made in another clone of the same sources is taken, and one made
 from other sources, other parameters or other front-end settings (defines,
 the kept hierarchy of the vector unit) is refused with its path and the
@@ -1290,11 +1290,15 @@ and is refused too.
 
 The reset check wants each unit at its layout size (the reduced parameters
 of ``scripts/flow.sh``, ``FULL_SIZE`` unset), and the top-level case wants
-every unit at full size. ``scripts/gls.sh netlists`` prints the choice for
-both sizes. In the run recorded below, the 4-bank scratchpad netlist was
-refused for the top-level case with ``not made from the present RTL at full
-size`` and taken for the reset check, and the full-size one was taken for
-the top-level case.
+every unit at full size. The layout builds of the command processor, DMA
+engine, operand stager, matrix array and quantizer take the abstracts of
+their sub-modules, so their netlists hold black boxes and cannot leave reset
+from X. For these units the reset check takes a synthesis of the whole unit
+at the same parameters (``WHOLE=1 scripts/flow.sh unit <unit>``), and the
+reference front-end output is made the same way. ``scripts/gls.sh
+netlists`` prints the choice for both sizes. The fault unit, scheduler and
+host interface have no reduced parameters, so one synthesis serves both
+steps.
 
 11.2 Reset from X
 -----------------
@@ -1308,97 +1312,107 @@ cycles and released after a falling clock edge, and every input other than
 output is X or Z in the last cycle of reset or in any of the 16 cycles after
 it, when a port width differs from the netlist's, and when a unit has no
 netlist of the present RTL at its layout size. The control outputs are the
-valid, ready, request, busy, interrupt and state outputs of each unit. Data
-outputs are qualified by a valid and are not checked. The control outputs
-are listed in the following table.
+valid, ready, request, busy, interrupt and state outputs of each unit, and
+the configuration registers of the host interface. Data outputs are
+qualified by a valid and are not checked. Each testbench declares the port
+widths of its unit's layout size. The control outputs are listed in the
+following table.
 
-====================== =========== ==================================================
-Unit                   Layout size Control outputs
-====================== =========== ==================================================
-``scn_fault_ctr``      full        ``fault_spad_scrub_valid``, ``fault_all_stop``,
-                                   ``fault_all_epoch``, ``fault_all_clear``,
-                                   ``fault_host_state``, ``fault_host_busy``,
-                                   ``fault_host_irq``, ``fault_host_rd_valid``
-``scn_ctx_sched``      full        ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
-                                   ``sched_fault_valid``, ``sched_fault_busy_inc``,
-                                   ``sched_fault_stall_inc``
-``scn_host_if``        full        ``s_axil_awready``, ``s_axil_wready``,
-                                   ``s_axil_bvalid``, ``s_axil_arready``,
-                                   ``s_axil_rvalid``, ``irq``,
-                                   ``host_cmd_doorbell_valid``,
-                                   ``host_cmd_ring_reset``, ``host_fault_reset_req``,
-                                   ``host_fault_rd_valid``
-``scn_cmd_proc``       full        ``cmd_host_tail``, ``cmd_host_head``,
-                                   ``cmd_host_retire``, ``cmd_host_done_irq``,
-                                   ``cmd_dma_fetch_valid``, ``cmd_dma_job_valid``,
-                                   ``cmd_sched_tile_ready``, ``cmd_sched_wd_count``,
-                                   ``cmd_sched_progress``, ``cmd_sched_tile_valid``,
-                                   ``cmd_stg_tile_valid``, ``cmd_vec_job_valid``,
-                                   ``cmd_fault_valid``, ``cmd_fault_busy``
-``scn_dma``            full        ``m_axi_awvalid``, ``m_axi_wvalid``,
-                                   ``m_axi_bready``, ``m_axi_arvalid``,
-                                   ``m_axi_rready``, ``cmd_dma_fetch_ready``,
-                                   ``dma_cmd_fetch_valid``, ``cmd_dma_job_ready``,
-                                   ``dma_cmd_slot_free``, ``dma_cmd_done_valid``,
-                                   ``dma_fault_valid``, ``dma_fault_busy``,
-                                   ``dma_sched_wait``,
-                                   ``dma_fault_read_bytes_valid``,
-                                   ``dma_fault_write_bytes_valid``,
-                                   ``dma_spad_rd_req_valid``,
-                                   ``dma_spad_wr_req_valid``
-``scn_spad``           4 banks     ``spad_stg_req_ready``, ``spad_stg_rdata_valid``,
-                                   ``spad_wb_req_ready``, ``spad_vec_req_ready``,
-                                   ``spad_vec_rdata_valid``,
-                                   ``spad_dma_rd_req_ready``,
-                                   ``spad_dma_rd_rdata_valid``,
-                                   ``spad_dma_wr_req_ready``, ``spad_fault_valid``,
-                                   ``spad_fault_busy``, ``spad_fault_scrub_done``
-``scn_operand_stager`` 8 by 8      ``cmd_stg_tile_ready``, ``stg_all_commit_valid``,
-                                   ``stg_all_cancel_valid``, ``stg_sched_slot_free``,
-                                   ``stg_sched_pending_valid``,
-                                   ``stg_sched_owner_valid``, ``stg_spad_req_valid``,
-                                   ``stg_arr_blk_valid``, ``stg_arr_restore_valid``,
-                                   ``stg_fault_busy``
-``scn_mac_array``      4 rows      ``arr_stg_chain_ready``, ``arr_stg_restore_ready``,
-                                   ``arr_vec_row_valid``, ``arr_quant_save_valid``,
-                                   ``arr_fault_busy``
-``scn_vector``         full        ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
-                                   ``vec_quant_row_valid``, ``vec_spad_req_valid``,
-                                   ``vec_fault_busy``
-``scn_quantizer``      full        ``vec_quant_row_ready``, ``arr_quant_save_ready``,
-                                   ``wb_spad_req_valid``,
-                                   ``quant_cmd_blk_done_valid``,
-                                   ``quant_stg_save_ack_valid``, ``quant_fault_busy``
-====================== =========== ==================================================
+====================== ================= ============================================
+Unit                   Layout size       Control outputs
+====================== ================= ============================================
+``scn_fault_ctr``      full              ``fault_spad_scrub_valid``, ``fault_all_stop``,
+                                         ``fault_all_epoch``, ``fault_all_clear``,
+                                         ``fault_host_state``, ``fault_host_busy``,
+                                         ``fault_host_irq``, ``fault_host_rd_valid``
+``scn_ctx_sched``      full              ``sched_cmd_grant_valid``, ``sched_stg_cancel``,
+                                         ``sched_fault_valid``, ``sched_fault_busy_inc``,
+                                         ``sched_fault_stall_inc``
+``scn_host_if``        full              ``s_axil_awready``, ``s_axil_wready``,
+                                         ``s_axil_bvalid``, ``s_axil_arready``,
+                                         ``s_axil_rvalid``, ``irq``,
+                                         ``host_cmd_doorbell_valid``,
+                                         ``host_cmd_ring_reset``, ``host_fault_reset_req``,
+                                         ``host_fault_rd_valid``, ``host_all_glb_cfg``,
+                                         ``host_all_ctx_cfg``
+``scn_cmd_proc``       2 contexts,       ``cmd_host_tail``, ``cmd_host_head``,
+                       whole             ``cmd_host_retire``, ``cmd_host_done_irq``,
+                                         ``cmd_dma_fetch_valid``, ``cmd_dma_job_valid``,
+                                         ``cmd_sched_tile_ready``, ``cmd_sched_wd_count``,
+                                         ``cmd_sched_progress``, ``cmd_sched_work``,
+                                         ``cmd_sched_tile_valid``, ``cmd_stg_tile_valid``,
+                                         ``cmd_vec_job_valid``, ``cmd_fault_valid``,
+                                         ``cmd_fault_busy``
+``scn_dma``            2 contexts,       ``m_axi_awvalid``, ``m_axi_wvalid``,
+                       4 read and 2      ``m_axi_bready``, ``m_axi_arvalid``,
+                       write tags,       ``m_axi_rready``, ``cmd_dma_fetch_ready``,
+                       whole             ``dma_cmd_fetch_valid``, ``cmd_dma_job_ready``,
+                                         ``dma_cmd_slot_free``, ``dma_cmd_done_valid``,
+                                         ``dma_fault_valid``, ``dma_fault_busy``,
+                                         ``dma_sched_wait``,
+                                         ``dma_fault_read_bytes_valid``,
+                                         ``dma_fault_write_bytes_valid``,
+                                         ``dma_spad_rd_req_valid``,
+                                         ``dma_spad_wr_req_valid``
+``scn_spad``           2 banks of 256    ``spad_stg_req_ready``, ``spad_stg_rdata_valid``,
+                       words, fewer      ``spad_wb_req_ready``, ``spad_vec_req_ready``,
+                       lanes             ``spad_vec_rdata_valid``,
+                                         ``spad_dma_rd_req_ready``,
+                                         ``spad_dma_rd_rdata_valid``,
+                                         ``spad_dma_wr_req_ready``, ``spad_fault_valid``,
+                                         ``spad_fault_busy``, ``spad_fault_scrub_done``
+``scn_operand_stager`` 8 rows by 4       ``cmd_stg_tile_ready``, ``stg_all_commit_valid``,
+                       columns, whole    ``stg_all_cancel_valid``, ``stg_sched_slot_free``,
+                                         ``stg_sched_pending_valid``,
+                                         ``stg_sched_owner_valid``, ``stg_spad_req_valid``,
+                                         ``stg_arr_blk_valid``, ``stg_arr_restore_valid``,
+                                         ``stg_fault_busy``
+``scn_mac_array``      4 by 4 in groups  ``arr_stg_chain_ready``, ``arr_stg_restore_ready``,
+                       of 2, whole       ``arr_vec_row_valid``, ``arr_quant_save_valid``,
+                                         ``arr_fault_busy``
+``scn_vector``         full              ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
+                                         ``vec_quant_row_valid``, ``vec_spad_req_valid``,
+                                         ``vec_fault_busy``
+``scn_quantizer``      full, whole       ``vec_quant_row_ready``, ``arr_quant_save_ready``,
+                                         ``wb_spad_req_valid``,
+                                         ``quant_cmd_blk_done_valid``,
+                                         ``quant_stg_save_ack_valid``, ``quant_fault_busy``
+====================== ================= ============================================
 
 The results of one run of ``scripts/gls.sh reset`` are listed in the
-following table. The run took 4 min 3 s with a peak of 3.0 GB (the Icarus
-build of ``scn_quantizer``). Every netlist was the synthesized one of the
-present RTL. The netlists of ``scn_fault_ctr``, ``scn_ctx_sched``,
-``scn_host_if``, ``scn_cmd_proc`` and ``scn_operand_stager`` were made with
-``BUILD=build/syn scripts/flow.sh unit <unit>`` and the others with the same
-command in another clone of the same sources.
+following table. The run took 2 min 40 s with a peak of 3.0 GB (the Icarus
+build of ``scn_quantizer``), measured with ``/usr/bin/time -v
+scripts/gls.sh reset`` on a machine shared with a layout run. Every netlist
+was the synthesized one of the present RTL, made with ``WHOLE=1
+BUILD=build/syn scripts/flow.sh unit <unit>``. The cells are the flow's
+counts (``scn_cells``) of that command.
 
-====================== ======== ====== ================================
+====================== ======== ====== ==========================================
 Unit                   Cells    Result Note
-====================== ======== ====== ================================
-``scn_fault_ctr``      13,919   pass
-``scn_ctx_sched``      26,016   pass
-``scn_host_if``        33,759   pass
-``scn_cmd_proc``       248,252  pass
-``scn_dma``            251,283  pass
-``scn_spad``           83,812   pass
-``scn_operand_stager`` 211,797  pass
-``scn_mac_array``      --       fail   no netlist at 4 rows
-``scn_vector``         --       fail   no netlist, synthesis has not
-                                       completed (implementation
-                                       document, section 4)
-``scn_quantizer``      325,350  pass
-====================== ======== ====== ================================
+====================== ======== ====== ==========================================
+``scn_fault_ctr``      14,305   pass
+``scn_ctx_sched``      33,010   pass
+``scn_host_if``        29,332   pass
+``scn_cmd_proc``       129,253  pass
+``scn_dma``            122,118  pass
+``scn_spad``           28,057   pass
+``scn_operand_stager`` 182,274  pass
+``scn_mac_array``      259,786  pass
+``scn_vector``         --       fail   no netlist of the present RTL, see below
+``scn_quantizer``      324,151  pass
+====================== ======== ====== ==========================================
+
+The vector unit has no reduced parameters in this revision, so its layout
+size is the full size of 1,638,383 cells, whose last synthesis took 27 min
+47 s and 6.6 GB (implementation document, section 4.2). It was not
+synthesized again for this check, because that could not run beside the
+layout and the whole-design synthesis on the machine. The Icarus build of a netlist that
+size was not tried either. At the 9 kB per cell of the quantizer's build it
+would need about 15 GB, which is an estimate and was not measured.
 
 A copy of the testbench in which ``rst_n`` was never asserted was run by
-hand on ``scn_spad``, and it failed with control outputs unknown in 17 of 17
-cycles, so the check can fail. Icarus ignores the specify blocks of the cell
+hand on the ``scn_dma`` netlist of the table, and it failed with control
+outputs unknown in 17 of 17 cycles, so the check can fail. Icarus ignores the specify blocks of the cell
 models, so the simulation has zero delay and checks no timing.
 
 11.3 Top-level case
@@ -1425,52 +1439,73 @@ a process (``DFFASRHQNx1`` with ``SETN`` ahead of ``RESETN``, as in the
 platform's UDP). Latches, clock gates and scan flops would stay instances of
 ``dv/gls/asap7_seq_cells.v``, and none of the netlists holds one.
 
-Verilator's front end is slow on a netlist of cell instances, and that is
-why the earlier run never completed. It read four netlists as cell instances
-and was ended during its Verilator pass. Alone, the ``scn_cmd_proc``
-netlist took 585 s and 3.8 GB in ``verilator --lint-only`` as cell
-instances (the platform's combinational models with the specify blocks cut
-off) and 165 s and 1.7 GB rewritten. The whole Verilator pass of the
-rewritten netlist alone, with the flags of the top build, took 132 s and
-1.5 GB and wrote 131 MB of C++.
+Verilator's front end is slow on a netlist of cell instances, which is why
+the netlists are rewritten. Alone, the ``scn_cmd_proc`` netlist took 585 s
+and 3.8 GB in ``verilator --lint-only`` as cell instances (the platform's
+combinational models with the specify blocks cut off) and 165 s and 1.7 GB
+rewritten. The stamp of ``scripts/run_tests.sh`` covers ``rtl/`` and
+``dv/tb/`` but not the netlists, so ``scripts/gls.sh top`` removes it and
+the top is built again whenever the file list or a rewritten netlist
+changes.
 
-The runs of the top-level case are listed in the following table. The
-netlists were selected as in section 11.1 and were the synthesized ones of
-the present RTL, the scratchpad's from a ``FULL_SIZE=1`` build. Every run had
-``JOBS=4``, ``TOP_OPT`` at ``-O0`` and ``GLS_BUILDS`` naming the build
-folders of both clones. None of the runs reached the simulation, so the
-top-level case has no result, and no netlist can be said to have passed it.
+A netlist keeps the port names of its unit, so the probes of
+``dv/tb/tb_probes.sv`` that bind to ``scn_ctx_sched`` and ``scn_fault_ctr``
+still bind to the netlists. Yosys names each kept sub-module after its
+instance path, so a bind to a sub-module of a netlisted unit finds no module
+and is dropped without a message. With the command processor netlisted, the
+probe of ``scn_cmd_tile_gen`` (descriptor RAM wait cycles) and the checkers
+bound inside the unit are therefore not run.
+
+The runs of the top-level case on this revision are listed in the
+following table. The netlists were selected as in section 11.1 and were the
+synthesized ones of the present RTL, made with ``BUILD=build/syn
+scripts/flow.sh unit <unit>`` for the fault unit, scheduler and host
+interface and with ``FULL_SIZE=1 BUILD=build/syn_full NUM_CORES=1
+scripts/flow.sh unit <unit>`` for the others. The wall time and the memory
+of the largest process are those of ``/usr/bin/time -v`` around the
+command.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 44 26
+   :widths: 30 40 30
 
    * - Netlists in place of RTL
      - Outcome
      - Command
-   * - ``scn_host_if``, ``scn_cmd_proc``, ``scn_ctx_sched``, ``scn_dma``,
-       ``scn_spad`` (full size), ``scn_fault_ctr``, read as cell instances
-     - ended by hand after 30 min in the Verilator pass, at 4.6 GB
-     - a copy of ``scripts/gls.sh top`` before the rewrite, with the same
-       netlists listed by hand
-   * - the same six, rewritten
-     - ended after 1 min in the Verilator pass, because the machine had
-       less than 1.2 GB free beside other runs
-     - ``scripts/gls.sh top``
-   * - the same without ``scn_spad``, rewritten
-     - started when 9 GB were free and ended after 5 min in the Verilator
-       pass, at about 4.7 GB, because the machine had less than 0.7 GB free
-       beside other runs
-     - ``GLS_TOP_UNITS="scn_host_if scn_cmd_proc scn_ctx_sched scn_dma
-       scn_fault_ctr" scripts/gls.sh top``
+   * - ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` (76,647 cells)
+     - pass (206 memory lines compared, no mismatch), 9 min 40 s and 2.5 GB
+       for build and run, on a machine shared with a layout run
+     - ``GLS_TOP_UNITS="scn_fault_ctr scn_ctx_sched scn_host_if" JOBS=2
+       scripts/gls.sh top``
+   * - all six of ``GLS_TOP_UNITS`` (944,703 cells)
+     - pass (206 memory lines compared, no mismatch, interrupt at cycle
+       1,012), 10 min 28 s for build and run, largest process 6.8 GB (the
+       Verilator pass), with other synthesis and layout runs held back (a
+       formal proof and one placement step were still running at its
+       start)
+     - ``JOBS=6 TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+       scripts/gls.sh top``
 
-The six netlists hold 960,403 cells by the flow's counts of section 11.2
-and of the full-size scratchpad (387,174). The Verilator pass of
-``scn_cmd_proc`` alone grew by about 6 kB per cell, which puts the six
-netlists near 6 GB beside the 2.5 GB of the RTL that remains, before the
-C++ compile. The case therefore needs a machine that keeps well over 10 GB
-free for its whole build. The runs above were ended by a watch on free
-memory, so that the kernel would not end other runs on the machine.
+The six netlists hold 944,703 cells, of which ``scn_cmd_proc`` has 227,513,
+``scn_dma`` 253,649 and ``scn_spad`` 386,894 at full size. In the run with
+all six, the Verilator pass took about 6 minutes, the six C++ compiles at
+``-O0`` about 4 minutes, and the simulation 14.8 s for 3 us of simulated
+time. The summed resident memory of every Verilator and compiler process
+on the machine, sampled every 10 s, reached 13.8 GB during the compiles,
+and the machine kept at least 9.4 GB available, so the build fits the 23 GB
+machine when no other large run is beside it. Verilator reports 102
+``UNOPTFLAT`` warnings on the netlists, because it orders whole vectors and
+a vector of a netlist can feed its own other bits. The Yosys ``check`` pass
+at the end of each synthesis reported no combinational loop, so the
+warnings cost speed only. The case checks one GEMM from
+doorbell to interrupt and covers neither errors nor resets under traffic at
+gate level.
+
+Earlier revisions had three runs with the six netlists, one as cell
+instances and two rewritten. None of them reached the simulation: the
+first was ended after 30 minutes in the Verilator pass at 4.6 GB, and the
+other two were ended by a watch on free memory after 1 and 5 minutes,
+because the machine had less than 1.2 GB free beside other runs.
 
 The rewrite was checked on its own in two ways, both by hand. The unit
 tests ``fault_ctr`` and ``ctx_sched`` were built with the rewritten netlist
