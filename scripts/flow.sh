@@ -43,6 +43,9 @@ declare -A PARAMS=(
   [scn_stg_scale_gather]="Rows 8"
   [scn_pe_group]="GROUP 2"
   [scn_mac_array]="ROWS 4 COLS 4 GROUP 2"
+  [scn_vector]="LANES 8"
+  [scn_vec_job]="LANES 8 RD_LANES 2"
+  [scn_vec_dwconv]="LANES 8 RD_LANES 2"
 )
 
 # A unit that no parameter brings under 50,000 cells is laid out as its
@@ -61,6 +64,15 @@ declare -A UNIT_ABSTRACTS=(
   [scn_mac_array]="scn_pe_group"
   [scn_quantizer]="scn_quant_prescale scn_quant_lane scn_quant_wb"
   [scn_quant_prescale]="scn_vec_fmul"
+  [scn_vector]="scn_vec_job scn_vec_func scn_vec_norm scn_vec_attn scn_vec_convert"
+  [scn_vec_job]="scn_vec_dwconv"
+  [scn_vec_dwconv]="scn_vec_fmul"
+  [scn_vec_func]="scn_vec_gelu"
+  [scn_vec_gelu]="scn_vec_exp scn_vec_recip"
+  [scn_vec_norm]="scn_vec_softmax scn_vec_layernorm"
+  [scn_vec_softmax]="scn_vec_exp scn_vec_recip"
+  [scn_vec_layernorm]="scn_vec_rsqrt"
+  [scn_vec_attn]="scn_vec_exp scn_vec_recip"
 )
 
 # Make variables of single units. The vector unit skips resource sharing

@@ -364,6 +364,8 @@ module scn_vec_job
     end
     job_vec_row.row      = out_row_q[4:0];
     job_vec_row.last_row = out_row_q == RowW'(Rows - 1);
+    // Columns past a reduced lane count enter as +0.0
+    job_vec_row.data     = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       lane_value = dwconv_q ? dw_row_data[lane] : converted[lane];
       // Lanes past COLS and rows past m_valid enter as +0.0

@@ -49,9 +49,14 @@ module scn_vector
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] FpMinusZero = 32'h8000_0000;
   localparam int unsigned RowW = $bits(scn_acc_row_t) + 1;
+  localparam int unsigned WordLanes = SpadWordBits / Fp32W;
+  localparam int unsigned JobRdLanes = LANES / WordLanes;
 
-  if (LANES != ArrayCols) begin : g_lane_check
-    $error("scn_vector: the lane count must match the row width");
+  // A layout build may take fewer lanes than the row has columns. The tile
+  // reader and the prefetch then use the low read lanes, and the row
+  // pipelines keep whole rows.
+  if (LANES > ArrayCols || LANES < 2 * WordLanes || LANES % WordLanes != 0) begin : g_lane_check
+    $error("scn_vector: the lanes must fill two or more read words of one row");
   end
 
   // The block description of a row waits in a RAM line. The stages keep
@@ -88,7 +93,7 @@ module scn_vector
 
   scn_vec_job #(
       .LANES   (LANES),
-      .RD_LANES(VecRdLanes)
+      .RD_LANES(JobRdLanes)
   ) u_job (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -101,15 +106,15 @@ module scn_vector
       .job_vec_op        (read_op),
       .job_vec_count     (read_count),
       .job_vec_eps       (read_eps),
-      .job_spad_req_valid(job_req_valid),
-      .job_spad_req      (job_req),
-      .spad_job_req_ready(job_req_ready),
-      .spad_job_rdata    (spad_vec_rdata),
+      .job_spad_req_valid(job_req_valid[JobRdLanes-1:0]),
+      .job_spad_req      (job_req[JobRdLanes-1:0]),
+      .spad_job_req_ready(job_req_ready[JobRdLanes-1:0]),
+      .spad_job_rdata    (spad_vec_rdata[JobRdLanes-1:0]),
       .job_vec_busy      (job_busy)
   );
 
   scn_vec_norm #(
-      .LANES(LANES)
+      .LANES(ArrayCols)
   ) u_norm (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -174,7 +179,7 @@ module scn_vector
   assign arr_row_ready  = arr_attn ? attn_in_ready : main_arr_ready;
 
   scn_vec_attn #(
-      .LANES   (LANES),
+      .LANES   (ArrayCols),
       .RD_LANES(VecRdLanes)
   ) u_attn (
       .clk                (clk),
@@ -462,7 +467,7 @@ module scn_vector
 
   scn_vec_fetch #(
       .LANES   (LANES),
-      .RD_LANES(VecRdLanes)
+      .RD_LANES(JobRdLanes)
   ) u_fetch (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -482,25 +487,38 @@ module scn_vector
       .fetch_vec_scale      (table_scale),
       .vec_fetch_bias_slot  (meta_q[BiasStage].slot),
       .fetch_vec_bias       (table_bias),
-      .vec_spad_req_valid   (fetch_req_valid),
-      .vec_spad_req         (fetch_req),
-      .spad_vec_req_ready   (fetch_req_ready),
-      .spad_vec_rdata_valid (spad_vec_rdata_valid),
-      .spad_vec_rdata       (spad_vec_rdata)
+      .vec_spad_req_valid   (fetch_req_valid[JobRdLanes-1:0]),
+      .vec_spad_req         (fetch_req[JobRdLanes-1:0]),
+      .spad_vec_req_ready   (fetch_req_ready[JobRdLanes-1:0]),
+      .spad_vec_rdata_valid (spad_vec_rdata_valid[JobRdLanes-1:0]),
+      .spad_vec_rdata       (spad_vec_rdata[JobRdLanes-1:0])
   );
+
+  // Read lanes past those of a reduced tile reader serve attention alone
+  if (JobRdLanes < VecRdLanes) begin : g_attn_lanes
+    assign job_req_valid[VecRdLanes-1:JobRdLanes]   = '0;
+    assign job_req[VecRdLanes-1:JobRdLanes]         = '0;
+    assign fetch_req_valid[VecRdLanes-1:JobRdLanes] = '0;
+    assign fetch_req[VecRdLanes-1:JobRdLanes]       = '0;
+  end
 
   // ----------------------------------------------------------------------------
   // Lanes
   // ----------------------------------------------------------------------------
 
-  logic [LANES-1:0][Fp32W-1:0] value_s1;
-  logic [LANES-1:0][Fp32W-1:0] converted_s13;
-  logic [LANES-1:0][Fp32W-1:0] result_s18;
+  logic [    LANES-1:0][Fp32W-1:0] value_s1;
+  logic [    LANES-1:0][Fp32W-1:0] converted_s13;
+  logic [ArrayCols-1:0][Fp32W-1:0] result_s18;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      value_s1 <= row_s0.data;
+      value_s1 <= row_s0.data[LANES-1:0];
     end
+  end
+
+  // Columns past a reduced lane count leave as +0.0
+  for (genvar lane = LANES; lane < ArrayCols; lane++) begin : g_idle_lane
+    assign result_s18[lane] = '0;
   end
 
   // Each lane module takes its stage enable from an instance of its own, so
@@ -566,7 +584,7 @@ module scn_vector
   assign func_row.data     = result_s18;
 
   scn_vec_func #(
-      .LANES(LANES)
+      .LANES(ArrayCols)
   ) u_func (
       .clk                (clk),
       .rst_n              (rst_n),
