@@ -23,10 +23,10 @@ export NUM_CORES=${NUM_CORES:-3}
 # ----------------------------------------------------------------------------
 # Units past 40,000 cells are built at reduced parameters, given as Tcl name
 # and value pairs, so that each layout stays under 50,000 cells. The figures
-# are in the implementation document, sections 4 and 6.1. FULL_SIZE=1 in the
-# environment builds every unit at its shipped size. The flow does not see a
-# changed entry, so the build folder of a unit must be removed after its
-# entry changes.
+# are in the implementation document, sections 4, 6.1 and 6.3. FULL_SIZE=1
+# in the environment builds every unit at its shipped size. The flow does not
+# see a changed entry, so the build folder of a unit must be removed after
+# its entry changes.
 declare -A PARAMS=(
   [scn_cmd_proc]="NUM_CTX 2"
   [scn_cmd_decode]="NUM_CTX 2"
@@ -46,6 +46,10 @@ declare -A PARAMS=(
   [scn_vector]="LANES 8"
   [scn_vec_job]="LANES 8 RD_LANES 2"
   [scn_vec_dwconv]="LANES 8 RD_LANES 2"
+  [scn_vec_dwconv_mac]="LANES 8 RD_LANES 2"
+  [scn_vec_dwconv_read]="RD_LANES 2"
+  [scn_vec_fadd]="AHEAD 1"
+  [scn_vec_out_buffer]="WIDTH 1282"
 )
 
 # A unit that no parameter brings under 50,000 cells is laid out as its
@@ -64,14 +68,15 @@ declare -A UNIT_ABSTRACTS=(
   [scn_mac_array]="scn_pe_group"
   [scn_quantizer]="scn_quant_prescale scn_quant_lane scn_quant_wb"
   [scn_quant_prescale]="scn_vec_fmul"
-  [scn_vector]="scn_vec_job scn_vec_func scn_vec_norm scn_vec_attn scn_vec_convert"
+  [scn_vector]="scn_vec_job scn_vec_func scn_vec_norm scn_vec_attn scn_vec_convert scn_vec_add"
   [scn_vec_job]="scn_vec_dwconv"
-  [scn_vec_dwconv]="scn_vec_fmul"
+  [scn_vec_dwconv]="scn_vec_dwconv_mac scn_vec_dwconv_read"
+  [scn_vec_dwconv_mac]="scn_vec_fmul"
   [scn_vec_func]="scn_vec_gelu"
   [scn_vec_gelu]="scn_vec_exp scn_vec_recip"
-  [scn_vec_norm]="scn_vec_softmax scn_vec_layernorm"
+  [scn_vec_norm]="scn_vec_softmax scn_vec_layernorm scn_vec_out_buffer scn_vec_fadd"
   [scn_vec_softmax]="scn_vec_exp scn_vec_recip"
-  [scn_vec_layernorm]="scn_vec_rsqrt"
+  [scn_vec_layernorm]="scn_vec_rsqrt scn_vec_reduce"
   [scn_vec_attn]="scn_vec_exp scn_vec_recip"
 )
 
@@ -94,7 +99,11 @@ PNR_UNITS=(
   scn_cmd_tile_gen scn_cmd_proc scn_dma_rd scn_dma_wr scn_dma scn_spad
   scn_stg_wave scn_stg_conv_rows scn_stg_scale_gather scn_stg_walkers
   scn_stg_slots scn_operand_stager scn_pe_group scn_mac_drain scn_mac_array
-  scn_vector scn_vec_fmul scn_quant_prescale scn_quant_lane scn_quant_wb
+  scn_vec_fmul scn_vec_dwconv_mac scn_vec_dwconv_read scn_vec_dwconv
+  scn_vec_job scn_vec_exp scn_vec_recip scn_vec_rsqrt scn_vec_gelu
+  scn_vec_func scn_vec_reduce scn_vec_softmax scn_vec_layernorm
+  scn_vec_out_buffer scn_vec_fadd scn_vec_norm scn_vec_attn scn_vec_convert
+  scn_vec_add scn_vector scn_quant_prescale scn_quant_lane scn_quant_wb
   scn_quantizer
 )
 

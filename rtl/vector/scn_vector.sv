@@ -48,7 +48,6 @@ module scn_vector
   localparam int unsigned BiasStage = 13;
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] FpMinusZero = 32'h8000_0000;
-  localparam int unsigned RowW = $bits(scn_acc_row_t) + 1;
   localparam int unsigned WordLanes = SpadWordBits / Fp32W;
   localparam int unsigned JobRdLanes = LANES / WordLanes;
 
@@ -206,8 +205,15 @@ module scn_vector
   // rows win, so a VECTOR tile delays the array's next exchange by at most
   // one tile.
   typedef struct packed {
-    logic         vector;
-    scn_acc_row_t row;
+    scn_blk_info_t               info;
+    logic [4:0]                  row;
+    logic                        last_row;
+    logic [LANES-1:0][Fp32W-1:0] data;
+  } lane_row_t;
+
+  typedef struct packed {
+    logic      vector;
+    lane_row_t row;
   } in_row_t;
 
   logic    select_job_q;
@@ -219,15 +225,21 @@ module scn_vector
   logic    row_valid_s0;
   logic    row_ready_s0;
   in_row_t in_row_s0;
-  scn_acc_row_t row_s0;
+  scn_acc_row_t in_source;
+  lane_row_t row_s0;
   logic    vector_s0;
 
   assign main_arr_ready = in_ready && !select_job_q;
   assign job_row_ready = in_ready && select_job_q && (source_in_block_q || !main_arr_valid);
   assign in_valid          = select_job_q ? job_row_valid && (source_in_block_q || !main_arr_valid)
                                          : main_arr_valid;
+  assign in_source = select_job_q ? job_row : arr_row;
   assign in_row.vector = select_job_q;
-  assign in_row.row = select_job_q ? job_row : arr_row;
+  assign in_row.row.info = in_source.info;
+  assign in_row.row.row = in_source.row;
+  assign in_row.row.last_row = in_source.last_row;
+  // A reduced build keeps the low columns of a row
+  assign in_row.row.data = in_source.data[LANES-1:0];
   assign in_fire = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,7 +261,7 @@ module scn_vector
   end
 
   scn_skid #(
-      .WIDTH(RowW)
+      .WIDTH($bits(in_row_t))
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -512,7 +524,7 @@ module scn_vector
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      value_s1 <= row_s0.data[LANES-1:0];
+      value_s1 <= row_s0.data;
     end
   end
 
