@@ -55,6 +55,9 @@ Unit                     Size parameters (default)
 ``scn_pe_group``         ``GROUP`` (8)
 ``scn_mac_drain``        ``ROWS`` and ``COLS`` (32)
 ``scn_quantizer``        ``LANES`` (32), which must equal ``ArrayCols``
+``scn_vector``           ``LANES`` (32) of the column scale, bias, tile reader
+                         and DWCONV lanes, passed to ``scn_vec_job`` with
+                         ``RD_LANES`` (8), one read lane per four lanes
 ======================== ======================================================
 
 The reduced values of each layout build are given as Tcl name and value
@@ -104,8 +107,9 @@ revision.
 them to the top build. ``SCN_ARRAY_ROWS`` and ``SCN_ARRAY_COLS`` set
 ``ArrayRows`` and ``ArrayCols`` of ``scn_pkg``, which stay at 32 when the
 defines are absent. A reduced array does not elaborate at present. The tile
-reader of the vector unit requires 32 array rows, and the vector unit and
-the quantizer require the lane count to equal ``ArrayCols``.
+reader of the vector unit requires 32 array rows, its row pipelines take
+rows of 32 columns, and the quantizer requires the lane count to equal
+``ArrayCols``.
 
 Synthesis timing is reported by ``syn/timing.tcl`` on the synthesized
 netlist with ideal clocks. Resets are not yet buffered at that point, so
@@ -1158,9 +1162,9 @@ parameter brings there is laid out as its largest sub-modules, each a build
 of its own, and the unit itself then takes them as abstracts (section 1).
 The builds of the units of this section are listed in the following table,
 in the order of ``make pnr``. Cells and flops are those of the build, with
-an abstract counted as one cell. The host interface, the scheduler, the
-fault unit and the vector unit are laid out at the parameters that their
-own entries give (section 4).
+an abstract counted as one cell. The host interface, the scheduler and the
+fault unit are laid out at the parameters that their own entries give
+(section 4). The builds of the vector unit are listed in section 6.3.
 
 ======================== ======================== ========================== ========= ======= =========
 Build                    Parameters               Abstracts                  Cells     Flops   Slack
@@ -1355,6 +1359,113 @@ path of the deficit round-robin from -94.9 ps to -4.0 ps and then stopped
 with two endpoints failing. That path runs from ``deficit_q`` through the
 credit subtract and the round skip back to ``deficit_q`` (51 cells, 182.3 ps
 of slack after synthesis with ideal clocks, section 5).
+
+6.3 Vector unit builds
+----------------------
+
+The vector unit is laid out at ``LANES 8``. The lane count sets the
+column-scale converters (``scn_vec_convert``), the bias and ReLU lanes
+(``scn_vec_add``), the input buffer, the bias prefetch and the tile reader
+with its MX converters and DWCONV lanes. These read a row on one read lane
+per four lanes, and eight lanes is the least count that leaves the two read
+lanes of an MX scale run. The other read lanes then serve the attention
+epilogue alone, and the columns past ``LANES`` pass on as +0.0. The GELU
+pipeline, the SOFTMAX and LAYERNORM pipeline and the attention epilogue
+take whole rows in eight chunks of four lanes at every lane count. Their
+size is set by their four function lanes, so they keep their shipped size
+and are laid out as their sub-modules. At ``LANES 32`` every module has
+its shipped width.
+
+The builds are listed in the following table in the order of ``make pnr``.
+An abstract is counted as one cell. Slack is the worst setup slack at the
+slow corner after synthesis with ideal clocks, in picoseconds.
+
+======================== ===================== ============================== ======= ====== ======= ===
+Build                    Parameters            Abstracts                      Cells   Flops  Slack   Run
+======================== ===================== ============================== ======= ====== ======= ===
+``scn_vec_fmul``         full                  --                             5,896   459    --      (b)
+``scn_vec_dwconv_mac``   LANES 8, RD_LANES 2   8 ``scn_vec_fmul``             47,534  8,226  --      (b)
+``scn_vec_dwconv_read``  RD_LANES 2            --                             16,405  3,366  1,091.3 (a)
+``scn_vec_dwconv``       LANES 8, RD_LANES 2   ``scn_vec_dwconv_mac``,        8,419   898    --      (c)
+                                               ``scn_vec_dwconv_read``
+``scn_vec_job``          LANES 8, RD_LANES 2   ``scn_vec_dwconv``             14,449  1,713  --      (c)
+``scn_vec_exp``          full                  --                             16,729  629    --      (b)
+``scn_vec_recip``        full                  --                             8,142   506    --      (b)
+``scn_vec_rsqrt``        full                  --                             12,251  683    --      (b)
+``scn_vec_gelu``         full                  ``scn_vec_exp``,               37,369  4,628  559.1   (a)
+                                               ``scn_vec_recip``
+``scn_vec_func``         full                  4 ``scn_vec_gelu``             31,592  6,168  --      (c)
+``scn_vec_reduce``       full                  --                             14,280  1,637  --      (b)
+``scn_vec_softmax``      full                  4 ``scn_vec_exp``,             27,244  4,898  907.9   (a)
+                                               ``scn_vec_recip``
+``scn_vec_layernorm``    full                  ``scn_vec_rsqrt``,             48,331  5,455  488.9   (a)
+                                               2 ``scn_vec_reduce``
+``scn_vec_out_buffer``   WIDTH 1282            --                             12,696  2,566  780.6   (a)
+``scn_vec_fadd``         AHEAD 1               --                             2,425   245    1,065.3 (a)
+``scn_vec_norm``         full                  ``scn_vec_softmax``,           41,836  4,850  --      (c)
+                                               ``scn_vec_layernorm``,
+                                               ``scn_vec_out_buffer``,
+                                               4 ``scn_vec_fadd``
+``scn_vec_attn``         full                  5 ``scn_vec_exp``,             171,935 26,047 642.3   (a)
+                                               ``scn_vec_recip``
+``scn_vec_convert``      full                  --                             8,548   754    305.8   (a)
+``scn_vec_add``          full                  --                             2,267   249    1,096.3 (a)
+``scn_vector``           LANES 8               ``scn_vec_job``,               43,084  8,131  --      (c)
+                                               ``scn_vec_func``,
+                                               ``scn_vec_norm``,
+                                               ``scn_vec_attn``,
+                                               8 ``scn_vec_convert``,
+                                               8 ``scn_vec_add``
+======================== ===================== ============================== ======= ====== ======= ===
+
+The figures come from three kinds of run, all on this revision with
+``NUM_CORES=1``.
+
+- (a) ``BUILD=build/syn scripts/flow.sh unit <build>``, with the cells,
+  flops and slack of ``syn/timing.tcl``. Its flops count the macros as
+  sequential cells.
+- (b) The Yosys statistics (``synth_stat.txt``) of the synthesis that a
+  run of (a) made of the build to cut its abstract. Its flops are
+  flip-flops only, and the cut has no timing step.
+- (c) ``WHOLE=1 SCN_SHARE=0 SCN_BLACKBOXES="<abstracts>" BUILD=build/synbb
+  scripts/flow.sh unit <build>``, in which Yosys takes each abstract of
+  the build as a black box and counts it as one cell. Its flops are
+  flip-flops only. The flow stops after Yosys, because the netlist reader
+  of the next step does not accept the black boxes, so these builds have
+  no slack. The flat script of ``SCN_SHARE = 0`` is needed here, because
+  the hierarchical one stops at black boxes that carry no size estimate.
+  The 31,592 cells of ``scn_vec_func`` equal its state D figure less its
+  four GELU lanes (section 4.2).
+
+``scn_vec_attn`` holds 171,935 cells with its six function units as
+abstracts, past 50,000, and has no smaller layout build. Its nine
+multipliers take their enable a cycle early (``AHEAD``). The abstract of
+``scn_vec_fmul`` is cut without it, for the DWCONV lanes and the quantizer
+prescale, so these multipliers stay in the build. Its twelve adds could
+take the abstract of ``scn_vec_fadd``, which is cut with ``AHEAD``, but
+that would leave about 144,000 cells (estimated from the 2,332 cells of one
+add in ``scn_vec_norm``). The epilogue must first be split into modules of
+its own. ``scn_vec_norm`` is the only build that takes the ``scn_vec_fadd``
+abstract, because its four adds all take ``AHEAD``. ``scn_vec_reduce`` is
+cut as the sum tree, which is the only tree of ``scn_vec_layernorm``.
+
+No abstract of a build that holds abstracts itself has been cut. The one
+attempt, the cut of ``scn_vec_dwconv_mac`` in ``BUILD=build/syn
+NUM_CORES=1 scripts/flow.sh unit scn_vec_dwconv``, stopped in the power
+grid step of the floorplan. The grid of each of its eight ``scn_vec_fmul``
+abstracts held no shapes (PDN-0232), and the grid failed (PDN-0233). The
+cuts of ``scn_vec_dwconv``, ``scn_vec_job``, ``scn_vec_gelu``,
+``scn_vec_func``, ``scn_vec_softmax``, ``scn_vec_layernorm`` and
+``scn_vec_norm`` take the same step and have not been tried, so
+``scn_vector`` has not been built with its abstracts. No layout of a vector
+build has been run.
+
+At ``LANES 32`` the ``vector``, ``vector_dwconv`` and ``vec_func`` unit
+tests pass (``JOBS=2 scripts/run_tests.sh vector vector_dwconv vec_func``),
+and ``make lint`` and ``make elab`` pass. ``scn_vector`` at ``LANES 8`` and
+16 elaborates with slang without a warning, and every build of the table
+was read by the flow's slang frontend at its entry. The builds at eight
+lanes have not been simulated.
 
 7. Whole design
 ===============

@@ -153,10 +153,22 @@ its features and no known data corruption or hang.
        which this machine cannot lay out flat.
    * - Units past 40,000 cells in ``make pnr``
      - Every layout build of ``scripts/flow.sh`` is under 50,000 cells after
-       synthesis except ``scn_vector`` (1,638,383 cells), which has no lane
-       parameter yet and has no reduced build. The command processor, DMA
-       engine, operand stager and quantizer are laid out as sub-modules that
-       the unit takes as abstracts. Their cells were read from one
+       synthesis except ``scn_vec_attn``, the attention epilogue of the
+       vector unit, with 171,935 cells and its six function units as
+       abstracts (implementation document, section 6.3). Its multipliers
+       take an early enable and cannot be the ``scn_vec_fmul`` abstract, so
+       the epilogue needs a split into modules before it can be laid out.
+       The vector unit is built at ``LANES 8`` (43,084 cells with its
+       abstracts as black boxes), and its row pipelines, tile reader and
+       DWCONV datapath are builds of their own. Several vector builds were
+       measured only by Yosys, with their abstracts as black boxes or in the
+       synthesis that cut their abstract, and have no timing. No abstract of
+       a build that holds abstracts has been cut: the cut of
+       ``scn_vec_dwconv_mac`` stopped in the power grid step (PDN-0233),
+       because the grids of its ``scn_vec_fmul`` abstracts held no shapes.
+       The vector builds at eight lanes have not been simulated. The command
+       processor, DMA engine, operand stager and quantizer are laid out as
+       sub-modules that the unit takes as abstracts. Their cells were read from one
        synthesis of the whole unit at the same parameters, and their
        abstracts have not been cut: the first cut, of the geometry decoder
        inside ``scn_cmd_decode``, was stopped after 13 minutes of macro

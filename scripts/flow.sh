@@ -68,6 +68,8 @@ declare -A UNIT_ABSTRACTS=(
   [scn_mac_array]="scn_pe_group"
   [scn_quantizer]="scn_quant_prescale scn_quant_lane scn_quant_wb"
   [scn_quant_prescale]="scn_vec_fmul"
+  # The multiplier abstract is cut without AHEAD and the add abstract with
+  # it, so a vector build names one only where every instance agrees
   [scn_vector]="scn_vec_job scn_vec_func scn_vec_norm scn_vec_attn scn_vec_convert scn_vec_add"
   [scn_vec_job]="scn_vec_dwconv"
   [scn_vec_dwconv]="scn_vec_dwconv_mac scn_vec_dwconv_read"

@@ -130,7 +130,10 @@ and a unit that no parameter brings there is laid out as its largest
 sub-modules, which the unit then takes as abstracts. The builds are listed
 in the following table with their cells after synthesis at 2.5 ns
 (`scripts/flow.sh unit <build>`; a figure marked * is the module's share of
-one synthesis of the whole unit at the same parameters, `WHOLE=1`).
+one synthesis of the whole unit at the same parameters, `WHOLE=1`, and one
+marked † comes from Yosys alone, with the build's abstracts as black boxes
+or in the synthesis that cut its abstract, implementation document, section
+6.3).
 
 | Build | Parameters, abstracts | Cells |
 |---|---|---|
@@ -155,7 +158,18 @@ one synthesis of the whole unit at the same parameters, `WHOLE=1`).
 | `scn_vec_fmul`, `scn_quant_lane` | shipped | 5,913 *, 1,409 * |
 | `scn_quant_prescale`, `scn_quant_wb` | shipped | 16,702 *, 20,292 * |
 | `scn_quantizer` | shipped, prescale, lane and write-back abstracts | 41,095 * |
-| `scn_vector` | shipped, no reduced build yet | 1,638,383 |
+| `scn_vec_dwconv_mac` | `LANES 8`, `RD_LANES 2`, multiplier abstracts | 47,534 † |
+| `scn_vec_dwconv_read` | `RD_LANES 2` | 16,405 |
+| `scn_vec_dwconv`, `scn_vec_job` | `LANES 8`, `RD_LANES 2`, DWCONV abstracts | 8,419 †, 14,449 † |
+| `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt` | shipped | 16,729 †, 8,142 †, 12,251 † |
+| `scn_vec_gelu`, `scn_vec_softmax` | shipped, exponential and reciprocal abstracts | 37,369, 27,244 |
+| `scn_vec_func` | shipped, GELU lane abstracts | 31,592 † |
+| `scn_vec_reduce`, `scn_vec_layernorm` | shipped, the layer normalization with rsqrt and sum tree abstracts | 14,280 †, 48,331 |
+| `scn_vec_out_buffer`, `scn_vec_fadd` | `WIDTH 1282`, `AHEAD 1` | 12,696, 2,425 |
+| `scn_vec_norm` | shipped, softmax, layer normalization, buffer and add abstracts | 41,836 † |
+| `scn_vec_attn` | shipped, exponential and reciprocal abstracts | 171,935 (past 50,000) |
+| `scn_vec_convert`, `scn_vec_add` | shipped | 8,548, 2,267 |
+| `scn_vector` | `LANES 8`, tile reader, pipeline, converter and add abstracts | 43,084 † |
 
 Which of these runs have completed, and with what result, is recorded in
 the implementation and verification documents and in the known issues.
@@ -164,7 +178,7 @@ the implementation and verification documents and in the known issues.
 
 This revision is not release 1.0. Of the release criteria, these are unmet
 (known issues): only the fault unit's layout is clean and most builds have
-not been laid out, the vector unit has no reduced layout build, the gate-level top-level
+not been laid out, the attention epilogue of the vector unit has no layout build under 50,000 cells, the gate-level top-level
 case has no result, the whole design has not been synthesized again since
 the vector unit's redesign, and the vector unit is past its cell and flop
 targets.
