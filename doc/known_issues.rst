@@ -168,8 +168,8 @@ its features and no known data corruption or hang.
        because the grids of its ``scn_vec_fmul`` abstracts held no shapes.
        The vector builds at eight lanes have not been simulated. The command
        processor, DMA engine, operand stager and quantizer are laid out as
-       sub-modules that the unit takes as abstracts. Their cells were read from one
-       synthesis of the whole unit at the same parameters, and their
+       sub-modules that the unit takes as abstracts. Their cells were read
+       from one synthesis of the whole unit at the same parameters, and their
        abstracts have not been cut: the first cut, of the geometry decoder
        inside ``scn_cmd_decode``, was stopped after 13 minutes of macro
        placement. Paths that cross a sub-module boundary are timed only in
