@@ -177,11 +177,11 @@ the implementation and verification documents and in the known issues.
 ## Release
 
 This revision is not release 1.0. Of the release criteria, these are unmet
-(known issues): only the fault unit's layout is clean and most builds have
-not been laid out, the attention epilogue of the vector unit has no layout
-build under 50,000 cells, the gate-level top-level case has no result, the whole design has not been synthesized again since
-the vector unit's redesign, and the vector unit is past its cell and flop
-targets.
+(known issues): only the fault unit's layout is clean and most builds have not
+been laid out, the attention epilogue of the vector unit has no layout build
+under 50,000 cells, the gate-level top-level case has no result, the whole
+design has not been synthesized again since the vector unit's redesign, and the
+vector unit is past its cell and flop targets.
 
 ## Measured results
 
