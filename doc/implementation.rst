@@ -1425,8 +1425,11 @@ The figures come from three kinds of run, all on this revision with
   flops and slack of ``syn/timing.tcl``. Its flops count the macros as
   sequential cells.
 - (b) The Yosys statistics (``synth_stat.txt``) of the synthesis that a
-  run of (a) made of the build to cut its abstract. Its flops are
-  flip-flops only, and the cut has no timing step.
+  run of ``scripts/flow.sh unit`` on a parent build made of the build to
+  cut its abstract (``scn_vec_gelu`` for the exponential and reciprocal,
+  ``scn_vec_layernorm`` for the reciprocal square root and the sum tree,
+  ``scn_vec_dwconv`` for the multiplier and ``scn_vec_dwconv_mac``). Its
+  flops are flip-flops only, and the cut has no timing step.
 - (c) ``WHOLE=1 SCN_SHARE=0 SCN_BLACKBOXES="<abstracts>" BUILD=build/synbb
   scripts/flow.sh unit <build>``, in which Yosys takes each abstract of
   the build as a black box and counts it as one cell. Its flops are
