@@ -1465,7 +1465,10 @@ build has been run.
 
 At ``LANES 32`` the ``vector``, ``vector_dwconv`` and ``vec_func`` unit
 tests pass (``JOBS=2 scripts/run_tests.sh vector vector_dwconv vec_func``),
-and ``make lint`` and ``make elab`` pass. ``scn_vector`` at ``LANES 8`` and
+and ``make lint`` and ``make elab`` pass. So do the top-level cases
+``vec_elementwise``, ``vec_dwconv_mx_gelu``, ``vec_layernorm`` and
+``attn_seq32_d64_mxfp8`` (``JOBS=2 scripts/run_tests.sh <cases>``).
+``scn_vector`` at ``LANES 8`` and
 16 elaborates with slang without a warning, and every build of the table
 was read by the flow's slang frontend at its entry. The builds at eight
 lanes have not been simulated.
