@@ -48,10 +48,14 @@ module scn_vector
   localparam int unsigned BiasStage = 13;
   localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
   localparam logic [Fp32W-1:0] FpMinusZero = 32'h8000_0000;
-  localparam int unsigned RowW = $bits(scn_acc_row_t) + 1;
+  localparam int unsigned WordLanes = SpadWordBits / Fp32W;
+  localparam int unsigned JobRdLanes = LANES / WordLanes;
 
-  if (LANES != ArrayCols) begin : g_lane_check
-    $error("scn_vector: the lane count must match the row width");
+  // A layout build may take fewer lanes than the row has columns. The tile
+  // reader and the prefetch then use the low read lanes, and the row
+  // pipelines keep whole rows.
+  if (LANES > ArrayCols || LANES < 2 * WordLanes || LANES % WordLanes != 0) begin : g_lane_check
+    $error("scn_vector: the lanes must fill two or more read words of one row");
   end
 
   // The block description of a row waits in a RAM line. The stages keep
@@ -88,7 +92,7 @@ module scn_vector
 
   scn_vec_job #(
       .LANES   (LANES),
-      .RD_LANES(VecRdLanes)
+      .RD_LANES(JobRdLanes)
   ) u_job (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -101,15 +105,15 @@ module scn_vector
       .job_vec_op        (read_op),
       .job_vec_count     (read_count),
       .job_vec_eps       (read_eps),
-      .job_spad_req_valid(job_req_valid),
-      .job_spad_req      (job_req),
-      .spad_job_req_ready(job_req_ready),
-      .spad_job_rdata    (spad_vec_rdata),
+      .job_spad_req_valid(job_req_valid[JobRdLanes-1:0]),
+      .job_spad_req      (job_req[JobRdLanes-1:0]),
+      .spad_job_req_ready(job_req_ready[JobRdLanes-1:0]),
+      .spad_job_rdata    (spad_vec_rdata[JobRdLanes-1:0]),
       .job_vec_busy      (job_busy)
   );
 
   scn_vec_norm #(
-      .LANES(LANES)
+      .LANES(ArrayCols)
   ) u_norm (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -174,7 +178,7 @@ module scn_vector
   assign arr_row_ready  = arr_attn ? attn_in_ready : main_arr_ready;
 
   scn_vec_attn #(
-      .LANES   (LANES),
+      .LANES   (ArrayCols),
       .RD_LANES(VecRdLanes)
   ) u_attn (
       .clk                (clk),
@@ -201,8 +205,15 @@ module scn_vector
   // rows win, so a VECTOR tile delays the array's next exchange by at most
   // one tile.
   typedef struct packed {
-    logic         vector;
-    scn_acc_row_t row;
+    scn_blk_info_t               info;
+    logic [4:0]                  row;
+    logic                        last_row;
+    logic [LANES-1:0][Fp32W-1:0] data;
+  } lane_row_t;
+
+  typedef struct packed {
+    logic      vector;
+    lane_row_t row;
   } in_row_t;
 
   logic    select_job_q;
@@ -214,15 +225,21 @@ module scn_vector
   logic    row_valid_s0;
   logic    row_ready_s0;
   in_row_t in_row_s0;
-  scn_acc_row_t row_s0;
+  scn_acc_row_t in_source;
+  lane_row_t row_s0;
   logic    vector_s0;
 
   assign main_arr_ready = in_ready && !select_job_q;
   assign job_row_ready = in_ready && select_job_q && (source_in_block_q || !main_arr_valid);
   assign in_valid          = select_job_q ? job_row_valid && (source_in_block_q || !main_arr_valid)
                                          : main_arr_valid;
+  assign in_source = select_job_q ? job_row : arr_row;
   assign in_row.vector = select_job_q;
-  assign in_row.row = select_job_q ? job_row : arr_row;
+  assign in_row.row.info = in_source.info;
+  assign in_row.row.row = in_source.row;
+  assign in_row.row.last_row = in_source.last_row;
+  // A reduced build keeps the low columns of a row
+  assign in_row.row.data = in_source.data[LANES-1:0];
   assign in_fire = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,7 +261,7 @@ module scn_vector
   end
 
   scn_skid #(
-      .WIDTH(RowW)
+      .WIDTH($bits(in_row_t))
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -462,7 +479,7 @@ module scn_vector
 
   scn_vec_fetch #(
       .LANES   (LANES),
-      .RD_LANES(VecRdLanes)
+      .RD_LANES(JobRdLanes)
   ) u_fetch (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -482,25 +499,38 @@ module scn_vector
       .fetch_vec_scale      (table_scale),
       .vec_fetch_bias_slot  (meta_q[BiasStage].slot),
       .fetch_vec_bias       (table_bias),
-      .vec_spad_req_valid   (fetch_req_valid),
-      .vec_spad_req         (fetch_req),
-      .spad_vec_req_ready   (fetch_req_ready),
-      .spad_vec_rdata_valid (spad_vec_rdata_valid),
-      .spad_vec_rdata       (spad_vec_rdata)
+      .vec_spad_req_valid   (fetch_req_valid[JobRdLanes-1:0]),
+      .vec_spad_req         (fetch_req[JobRdLanes-1:0]),
+      .spad_vec_req_ready   (fetch_req_ready[JobRdLanes-1:0]),
+      .spad_vec_rdata_valid (spad_vec_rdata_valid[JobRdLanes-1:0]),
+      .spad_vec_rdata       (spad_vec_rdata[JobRdLanes-1:0])
   );
+
+  // Read lanes past those of a reduced tile reader serve attention alone
+  if (JobRdLanes < VecRdLanes) begin : g_attn_lanes
+    assign job_req_valid[VecRdLanes-1:JobRdLanes]   = '0;
+    assign job_req[VecRdLanes-1:JobRdLanes]         = '0;
+    assign fetch_req_valid[VecRdLanes-1:JobRdLanes] = '0;
+    assign fetch_req[VecRdLanes-1:JobRdLanes]       = '0;
+  end
 
   // ----------------------------------------------------------------------------
   // Lanes
   // ----------------------------------------------------------------------------
 
-  logic [LANES-1:0][Fp32W-1:0] value_s1;
-  logic [LANES-1:0][Fp32W-1:0] converted_s13;
-  logic [LANES-1:0][Fp32W-1:0] result_s18;
+  logic [    LANES-1:0][Fp32W-1:0] value_s1;
+  logic [    LANES-1:0][Fp32W-1:0] converted_s13;
+  logic [ArrayCols-1:0][Fp32W-1:0] result_s18;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       value_s1 <= row_s0.data;
     end
+  end
+
+  // Columns past a reduced lane count leave as +0.0
+  for (genvar lane = LANES; lane < ArrayCols; lane++) begin : g_idle_lane
+    assign result_s18[lane] = '0;
   end
 
   // Each lane module takes its stage enable from an instance of its own, so
@@ -566,7 +596,7 @@ module scn_vector
   assign func_row.data     = result_s18;
 
   scn_vec_func #(
-      .LANES(LANES)
+      .LANES(ArrayCols)
   ) u_func (
       .clk                (clk),
       .rst_n              (rst_n),
