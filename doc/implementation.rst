@@ -1506,8 +1506,8 @@ revision, one instance
 PEs of that revision (1,024)   22,987,776   2,077,696   the row above times 1,024
 ``scn_mac_array`` at 4 rows    28,557       6,043       ``synth`` with ``SCN_ABSTRACTS=scn_pe``
 with 128 PE macros                                      and ``SCN_PARAMS="ROWS 4"`` (section 4)
-``scn_npu_top``, each PE       4,676,649    605,461     ``scripts/flow.sh synth`` (section 7.2),
-group one cell                                          previous revision
+``scn_npu_top``, each PE       3,673,237    457,932     ``scripts/flow.sh synth`` (section 7.2)
+group one cell
 ============================== ============ =========== ==========================================
 
 At 22,449 cells per PE the array alone was about 23 million cells, and at
@@ -1523,90 +1523,74 @@ the group has not been cut.
 7.2 Synthesis run
 -----------------
 
-``scripts/flow.sh synth`` ran to a written netlist of ``scn_npu_top`` at full
-size, with the PE group taken as its abstract (``scripts/flow.sh macro
-scn_pe_group``, cut from the group after pin placement). The run read the
-tree before the vector unit's changes of section 4.2, the single bus error
-register and the fetch wait fix of the command processor, and after every
-other change of this revision. Its steps are listed in the following table,
-as wall time on a machine at a load of 10 to 20.
+``make synth`` (``scripts/flow.sh synth``) ran to a written netlist of
+``scn_npu_top`` at full size, with the PE group taken as its abstract, cut
+from the group after pin placement because the group has no clean layout
+yet. The run read this revision before the restore buffer fix of the stager,
+the lane parameter of the vector unit and the depth parameter of the stager
+(all three keep the shipped logic, and the first was not proved equivalent
+at 32 columns, verification document, section 2.6), and after the vector
+unit's fixed-point redesign, the work-conserving scheduler, the addressed
+read port of the fault unit and the shared geometry multiplier of the
+command processor. Its steps are listed in the following table, as wall time
+on a machine shared with one unit layout and simulation builds.
 
 ============================== ============ ============
 Step                           Wall time    Peak memory
 ============================== ============ ============
 Abstract of the PE group       about 6 min  1.0 GB
-Yosys frontend                 21 s         0.4 GB
-Yosys synthesis                61 min 16 s  3.8 GB
-Database                       4 min 10 s   11.2 GB
-Timing (``syn/timing.tcl``)    about 25 min about 15 GB
+Yosys frontend                 14 s         0.4 GB
+Yosys synthesis                50 min 45 s  4.0 GB
+Database                       2 min 14 s   9.3 GB
+Timing (``syn/timing.tcl``)    8 min 10 s   18.2 GB
 ============================== ============ ============
 
-The netlist holds 4,676,649 cells, counting each of the 128 PE groups and
-183 RAM macros (128 ``fakeram7_2048x39``, 48 ``fakeram7_64x256`` and 7
-``fakeram7_256x256``) as one, and 605,461 registers as the timer counts
-them, and covers 2,499,245 um²
-of cells and macros, of which 1,350,000 um² are the PE groups. The cells of
-each unit, read from the Yosys statistics of the run, are those of its unit
-build within 1% (section 4), and the vector unit, whose statistics the
-report lists per derived module, holds the rest, about 2.63 million cells
-and 325,000 registers.
+The first timing run was ended by hand after 24 s, to keep it from meeting a
+detailed router of 10 GB on the 23 GB machine, and the step was run again
+alone with the flow's ``run`` target and ``RUN_SCRIPT=syn/timing.tcl``, as
+``scripts/flow.sh`` calls it. The netlist holds 3,673,237 cells, counting
+each of the 128 PE groups and 179 RAM macros as one, and 457,932 registers
+as the timer counts them, and covers 2,342,621 um² of cells and macros, of
+which 1,350,000 um² are the PE groups. The worst setup slack at the slow
+corner is 230.5 ps, so the design meets 2.5 ns. The worst hold slack before
+clock tree synthesis is -51.9 ps, on the path into the macro of the vector
+unit's description line that the unit build also shows (section 4.2), and
+hold is repaired after clock tree synthesis. The 20 worst endpoints all lie
+in the output buffer of ``scn_vec_norm`` and start at ``u_job/dwconv_q``,
+the path of the vector unit's own build, across the 192-pin scale byte net of
+the 32 MX converters. The worst path into each unit is listed in the
+following table.
 
-The first timing report of the netlist was dominated by the reset. The
-reset synchronizer drives 113,995 pins through one unbuffered inverter,
-whose 294 ns arrival and 653 ns slew reached every path that the reset
-gates. Buffer trees are built only after placement, so ``syn/timing.tcl``
-now disables the timing of the synchronizer and leaves the asynchronous
-set and reset pins out of its endpoints. With that, the worst setup slack
-at the slow corner is -723.8 ps and the worst hold slack before clock tree
-synthesis -51.9 ps. The worst paths all lie inside the vector unit: the
-advance of the GELU stages of the old vector unit drives 922 pins from one
-buffer (1,631 ps on that net), which is the stall fanout that the changes
-of section 4.2 remove (the changed unit meets 2.5 ns alone, with 43.2 ps).
-The 20 worst endpoints all lie on that net, so the report shows no other
-path. The worst path into each unit was then taken by the last section of
-``syn/timing.tcl`` in a second timing run of the same netlist, and is listed
-in the following table. The run stopped on a unit without a timed path
-(the reset synchronizer) before it reached ``u_spad`` and ``u_vector``, and
-the script now skips such a unit.
-
-==================== ========== ==============================================
+==================== ========== ======================================================
 Endpoints in         Slack (ps) Start of the worst path
-==================== ========== ==============================================
-``u_cmd_proc``       607.7      ``u_cmd_proc/u_decode/u_geom/carry``
-``u_ctx_sched``      60.2       ``u_ctx_sched/deficit_q``
-``u_dma``            121.1      input ``m_axi_arready``
-``u_fault_ctr``      1,704.3    ``u_ctx_sched/sched_fault_busy_inc``
-``u_host_if``        1,147.2    ``u_host_if/u_axi.axi_reg_wr_addr``
-``u_mac_array``      907.3      ``u_quantizer/u_wb/skid_valid_q``
-``u_operand_stager`` 352.9      ``u_operand_stager/u_slots/pend_ptr_q``
-``u_quantizer``      592.9      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
-==================== ========== ==============================================
+==================== ========== ======================================================
+``u_cmd_proc``       602.1      ``u_cmd_proc/u_decode/u_geom/carry``
+``u_ctx_sched``      357.0      ``u_ctx_sched/credit_q``
+``u_dma``            235.7      input ``m_axi_arready``
+``u_fault_ctr``      1,663.2    ``u_fault_ctr/g_count[0].u_stall_cycles.low_q``
+``u_host_if``        1,224.0    ``u_host_if/u_axi.axi_reg_wr_addr``
+``u_mac_array``      1,020.4    ``u_quantizer/u_wb/skid_valid_q``
+``u_operand_stager`` 282.1      ``u_operand_stager/u_slots/pend_ptr_q``
+``u_quantizer``      479.4      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
+``u_spad``           282.1      ``u_vector/u_attn/u_load/used_q``
+``u_vector``         230.5      ``u_vector/u_job/dwconv_q``
+==================== ========== ======================================================
 
-Three of the worst paths cross a unit boundary (scheduler to fault unit,
-quantizer to array, vector unit to quantizer), and each meets 2.5 ns. The
-scheduler's ``deficit_q`` path, which lies inside the unit, has 60.2 ps here
-against 182.3 ps in its unit build. The two runs map the unit separately,
-and the difference was not analysed. The top has not been synthesized
-again with the changed vector unit, and the paths into the scratchpad and
-the vector unit of this netlist were not listed.
+Four of the worst paths cross a unit boundary (quantizer to array, vector
+unit to quantizer, vector unit to scratchpad through the bank arbitration,
+and the memory port into the DMA engine), and each meets 2.5 ns. The path
+into the scratchpad starts at the attention loader of the vector unit and
+runs through the combinational grant of the bank arbitration, which a unit
+build times only against its port budget (known issues, "Paths between
+units").
 
-An earlier run, on the previous revision, stopped after 83 minutes in its
-first coarse pass because Yosys time stamps garbled the module names that
-the flow reads back, and the first run of this revision stopped at the
-flow's memory check on the 32,768-bit flop array of the drain buffer,
-which now sits in RAM (section 8.1).
-
-A top with a reduced array was not built. The vector unit and quantizer
-refuse a lane count other than 32 and the tile reader of the vector unit
-refuses fewer than 32 array rows (section 1). A reduced array is not
-expected to shorten the run either, because the PE is already one black
-box and the time is spent in the other units.
-
-``scn_mac_array`` at four rows with the PE abstract went through synthesis,
-the database step and timing, which shows that the abstract links and is
-timed (section 4). No netlist of the array at four rows exists for the
-present RTL, so its reset check from X fails (verification document,
-section 11.2).
+The previous run, on the previous revision with the vector unit before its
+redesign, wrote 4,676,649 cells and missed 2.5 ns by 723.8 ps on the GELU
+stage advance of the old vector unit, which drove 922 pins from one buffer.
+The reset synchronizer drives its whole reset tree through one unbuffered
+net before placement, so ``syn/timing.tcl`` disables the timing of the
+synchronizer and leaves the asynchronous set and reset pins out of its
+endpoints.
 
 8. Arrays over 4,096 bits
 =========================

@@ -143,19 +143,17 @@ its features and no known data corruption or hang.
        without that reference every registered input of ``scn_mac_drain``
        missed hold by up to 566 ps after clock tree synthesis.
    * - Whole design timing
-     - ``make synth`` last wrote the netlist of the full design on the
-       previous revision, with the PE group as an abstract (4,676,649
-       cells), and its worst setup slack was -723.8 ps on the GELU stage
-       advance of the vector unit before its redesign (implementation
-       document, section 7.2). The top has not been synthesized again since
-       the vector unit's fixed-point redesign, the work-conserving
-       scheduler, the addressed read port of the fault unit or the shared
-       geometry multiplier of the command processor, so no whole-design
-       figure of this revision exists and the paths into the scratchpad and
-       the vector unit are still not listed. The cut abstract of the PE group
-       is still made from pin placement, because the group has no layout.
-       The array alone is about 11 million cells (128 groups of 85,577),
-       which this machine cannot lay out flat.
+     - ``make synth`` meets 2.5 ns at the slow corner with 230.5 ps of
+       setup slack on the full design, with the PE group as an abstract
+       (3,673,237 cells, implementation document, section 7.2), and lists
+       the worst path into every unit. Its netlist was made before the
+       restore buffer fix of the stager and the lane and depth parameters of
+       the vector unit and the stager, and has not been made again. The
+       abstract of the PE group is still cut from pin placement, because the
+       group has no layout. The timing step needs 18.2 GB, so it can run on
+       this machine only with no layout beside it. The array alone is about
+       11 million cells (128 groups of 85,577), which this machine cannot
+       lay out flat.
    * - Units past 40,000 cells in ``make pnr``
      - Every layout build of ``scripts/flow.sh`` is under 50,000 cells after
        synthesis except ``scn_vec_attn``, the attention epilogue of the
@@ -212,10 +210,10 @@ its features and no known data corruption or hang.
        4.1). The scratchpad grant is combinational in the request cycle, so
        the path from a requester's flop through the bank arbitration to the
        requester's ready logic is timed whole only in a build of the top.
-       The synthesized top lists the worst path into eight of its units,
-       three of which cross a unit boundary and meet 2.5 ns, but the paths
-       into the scratchpad and the vector unit were not listed
-       (implementation document, section 7.2).
+       The synthesized top meets 2.5 ns on every such path before placement
+       (the worst into the scratchpad has 282.1 ps, implementation document,
+       section 7.2), but the top has not been placed, so no figure with wire
+       delays exists for them.
    * - Gate-level simulation
      - ``make gls`` fails. The reset check from X passes for the netlists of
        nine units at their layout parameters, with the units that take
