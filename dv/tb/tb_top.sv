@@ -2012,9 +2012,15 @@ module tb_top;
     int unsigned seed;
     string name;
     // The flops start from random values, so reset is given a real falling
-    // edge after time zero for the asynchronous resets to act on
+    // edge after time zero for the asynchronous resets to act on. The reset
+    // synchronizer is set high first, because a synchronized reset that
+    // starts low gives the flops below it no falling edge, and they would
+    // take their reset only at the first clock edge instead of at once.
     rst_n = 1'b1;
-    #0.1;
+    force u_dut.u_rst_sync.sync_q = '1;
+    #0.05;
+    release u_dut.u_rst_sync.sync_q;
+    #0.05;
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));

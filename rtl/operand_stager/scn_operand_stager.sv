@@ -7,8 +7,9 @@ module scn_operand_stager
   import scn_pkg::*;
   import scn_stg_pkg::*;
 #(
-    parameter int unsigned Rows = ArrayRows,
-    parameter int unsigned Cols = ArrayCols
+    parameter int unsigned Rows    = ArrayRows,
+    parameter int unsigned Cols    = ArrayCols,
+    parameter int unsigned KnDepth = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -343,8 +344,9 @@ module scn_operand_stager
   scn_b_lane_t [Cols-1:0] wave_b;
 
   scn_stg_wave #(
-      .Rows(Rows),
-      .Cols(Cols)
+      .Rows   (Rows),
+      .Cols   (Cols),
+      .KnDepth(KnDepth)
   ) u_wave (
       .clk             (clk),
       .rst_n           (rst_n),

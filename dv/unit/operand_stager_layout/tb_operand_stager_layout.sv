@@ -4,9 +4,9 @@
 // ============================================================================
 
 // The sizes of the scn_operand_stager and scn_stg_wave entries of
-// scripts/flow.sh. The K by N depth is set with defparam, because
-// scn_operand_stager does not pass it on, and the shipped RTL stays as it
-// is synthesized.
+// scripts/flow.sh. The K by N depth is set with defparam on the stager,
+// which passes it on to its wave sequencer, because the shared testbench has
+// no such parameter.
 module tb_operand_stager_layout;
 
   localparam int unsigned KnDepth = 4;
@@ -17,7 +17,7 @@ module tb_operand_stager_layout;
       .TestName("operand_stager_layout")
   ) u_tb ();
 
-  defparam u_tb.u_dut.u_wave.KnDepth = 4;
+  defparam u_tb.u_dut.KnDepth = 4;
 
   initial begin
     if (u_tb.u_dut.u_wave.KnDepth != KnDepth) begin
