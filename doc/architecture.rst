@@ -753,10 +753,12 @@ of the running sum, and a PV row multiplies by one, which is exact. The
 reciprocal runs on a row-rate ``scn_vec_recip``, which takes the running sum
 of the row from a delay line, so that its result arrives one stage before
 the final multiply and is held there for the eight chunks of its row. The PV
-path is shorter, so a PV row enters only while no S row is in flight. An S
-row can follow a PV or LAST row at once, because its path is the longer one
-and the two paths share no row-rate unit. The following table gives the
-stages from chunk 0 to the last result chunk.
+result is held three stages, until the exponential output of the S path,
+and then takes the same 128-bit delay line as the exponentials of an S
+row. Every row therefore leaves at stage 73 in the order it entered, and any
+row can follow any other at once, because the two paths share no row-rate
+unit. The following table gives the stages from chunk 0 to the last result
+chunk.
 
 ===================== ====== ==============================================
 Path                  Stages Steps
@@ -764,8 +766,8 @@ Path                  Stages Steps
 S                     73     scale, tile maximum (12), running maximum,
                              subtract, exp, tile sum (32), rescale and sum
                              update
-PV and LAST           33     rescale, add, multiply by recip of the sum
-                             or by one
+PV and LAST           73     rescale, add, multiply by recip of the sum
+                             or by one (33), delay line (40)
 ===================== ====== ==============================================
 
 Finished attention rows rejoin the output at a block boundary, so attention

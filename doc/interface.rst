@@ -1236,9 +1236,10 @@ ATTN, S tile                        85
 ATTN, PV tile and last PV tile      46
 =================================== ========
 
-An S row may enter the attention epilogue right after the rows of a last PV
-tile, because its path is the longer one, so rows leave in the order they
-were taken. A PV row waits until the S rows ahead of it have left.
+A PV or LAST row passes as many pipeline stages as an S row, so an attention
+row of any tile and context may enter right after any other, and rows leave
+in the order they were taken. No attention row waits for the rows ahead of it
+to leave.
 
 .. include:: numerics.rst
 

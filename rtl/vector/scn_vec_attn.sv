@@ -41,7 +41,6 @@ module scn_vec_attn
   localparam int unsigned InfoDepth = 4;
   localparam int unsigned SideDepth = 16;
   localparam int unsigned SeqW = $clog2(SideDepth);
-  localparam int unsigned FlightW = 6;
 
   // Stages of the S path, counted from the chunk entering at stage 0
   localparam int unsigned ScaledStage = FmulStages;
@@ -65,6 +64,11 @@ module scn_vec_attn
 
   if (RecipInStage < 1 || CarryStage < RescaleStage) begin : g_stage_check
     $error("scn_vec_attn: the row-rate units do not fit the S and PV paths");
+  end
+
+  // A PV result joins the line of the S path at the exponential output
+  if (PvOutStage >= ExpOutStage) begin : g_line_check
+    $error("scn_vec_attn: the PV path must end before the exponential output");
   end
 
   // The side buffer holds every S row between the serializer and the output
@@ -144,27 +148,25 @@ module scn_vec_attn
   // Serializer
   // ----------------------------------------------------------------------------
 
-  // A row is sent in eight chunks straight from its entry. A PV row enters
-  // only while no S row is in flight, because its shorter path would let it
-  // overtake one. An S row can follow any row, because its path is the
-  // longer one. A block start needs a free description entry.
-  logic                        serial_valid_q;
-  logic                        serial_entry_q;
-  logic          [ ChunkW-1:0] serial_chunk_q;
-  logic                        serial_last;
-  logic                        start_entry;
-  logic                        start_score;
-  logic                        start_ok;
-  logic                        start;
-  logic          [FlightW-1:0] score_flight_q;
-  logic                        score_done;
-  logic                        in_block_q;
-  logic                        info_room;
-  logic                        info_push;
-  logic                        info_pop;
-  scn_blk_info_t               info_head;
-  logic          [ NumCtx-1:0] info_busy;
-  logic          [   SeqW-1:0] seq_q;
+  // A row is sent in eight chunks straight from its entry. Every row leaves
+  // at the output stage of the S path, so a row can follow any row at once
+  // and rows leave in the order they start. A block start needs a free
+  // description entry.
+  logic                       serial_valid_q;
+  logic                       serial_entry_q;
+  logic          [ChunkW-1:0] serial_chunk_q;
+  logic                       serial_last;
+  logic                       start_entry;
+  logic                       start_score;
+  logic                       start_ok;
+  logic                       start;
+  logic                       in_block_q;
+  logic                       info_room;
+  logic                       info_push;
+  logic                       info_pop;
+  scn_blk_info_t              info_head;
+  logic          [NumCtx-1:0] info_busy;
+  logic          [  SeqW-1:0] seq_q;
 
   assign serial_last = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
   assign load_pop = advance && serial_last;
@@ -172,8 +174,7 @@ module scn_vec_attn
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
   assign start_score = load_row[start_entry].info.attn.op == EPI_ATTN_S;
-  assign start_ok    = load_complete[start_entry] && (in_block_q || info_room)
-                    && (start_score || score_flight_q == '0);
+  assign start_ok    = load_complete[start_entry] && (in_block_q || info_room);
   assign start = advance && (!serial_valid_q || serial_last) && start_ok;
   assign info_push = start && !in_block_q;
 
@@ -183,7 +184,6 @@ module scn_vec_attn
       serial_entry_q <= 1'b0;
       serial_chunk_q <= '0;
       in_block_q     <= 1'b0;
-      score_flight_q <= '0;
       seq_q          <= '0;
     end else begin
       if (start) begin
@@ -199,7 +199,6 @@ module scn_vec_attn
       if (start && start_score) begin
         seq_q <= seq_q + SeqW'(1);
       end
-      score_flight_q <= score_flight_q + FlightW'(start && start_score) - FlightW'(score_done);
     end
   end
 
@@ -232,7 +231,6 @@ module scn_vec_attn
   // Chunk tags
   // ----------------------------------------------------------------------------
 
-  // A PV chunk leaves at PvOutStage and is not shifted further
   logic [SOutStage:1] valid_q;
   tag_t [SOutStage:1] tag_q;
 
@@ -241,7 +239,6 @@ module scn_vec_attn
       valid_q <= '0;
     end else if (advance) begin
       valid_q <= {valid_q[SOutStage-1:1], serial_valid_q};
-      valid_q[PvOutStage+1] <= valid_q[PvOutStage] && tag_q[PvOutStage].score;
     end
   end
 
@@ -422,7 +419,6 @@ module scn_vec_attn
   logic [ChunkLanes-1:0][Fp32W-1:0] shifted_s26;
   logic [ChunkLanes-1:0][Fp32W-1:0] exp_value;
   logic [ChunkLanes-1:0][Fp32W-1:0] e_value;
-  logic [ChunkLanes-1:0][Fp32W-1:0] e_out;
 
   for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shift
     scn_vec_fadd #(
@@ -448,18 +444,6 @@ module scn_vec_attn
         tag_q[ExpOutStage].chunk, tag_q[ExpOutStage].count, 2'(lane)
     ) ? exp_value[lane] : '0;
   end
-
-  scn_vec_delay_ram #(
-      .AHEAD(1'b1),
-      .WIDTH(ChunkLanes * Fp32W),
-      .DEPTH(SOutStage - ExpOutStage)
-  ) u_e_delay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .delay_enable(group_advance[GroupLine]),
-      .delay_in    (e_value),
-      .delay_out   (e_out)
-  );
 
   // ----------------------------------------------------------------------------
   // Running sum: s = s * c + sum of e
@@ -564,6 +548,43 @@ module scn_vec_attn
   end
 
   // ----------------------------------------------------------------------------
+  // Result line to the output stage
+  // ----------------------------------------------------------------------------
+
+  // A PV result waits for the stage of the exponential and then shares the
+  // line of the S values, so a PV row right behind an S row cannot overtake
+  // it
+  logic [ChunkLanes-1:0][Fp32W-1:0] pv_result_late;
+  logic [ChunkLanes-1:0][Fp32W-1:0] line_in;
+  logic [ChunkLanes-1:0][Fp32W-1:0] line_out;
+
+  scn_vec_delay #(
+      .AHEAD(1'b1),
+      .WIDTH(ChunkLanes * Fp32W),
+      .DEPTH(ExpOutStage - PvOutStage)
+  ) u_pv_result_delay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .delay_enable(group_advance[GroupLine]),
+      .delay_in    (pv_result),
+      .delay_out   (pv_result_late)
+  );
+
+  assign line_in = tag_q[ExpOutStage].score ? e_value : pv_result_late;
+
+  scn_vec_delay_ram #(
+      .AHEAD(1'b1),
+      .WIDTH(ChunkLanes * Fp32W),
+      .DEPTH(SOutStage - ExpOutStage)
+  ) u_line_delay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .delay_enable(group_advance[GroupLine]),
+      .delay_in    (line_in),
+      .delay_out   (line_out)
+  );
+
+  // ----------------------------------------------------------------------------
   // Block descriptions of rows in flight
   // ----------------------------------------------------------------------------
 
@@ -585,7 +606,6 @@ module scn_vec_attn
   // ----------------------------------------------------------------------------
 
   logic                               score_out;
-  logic                               pv_out;
   logic                               chunk_out;
   // The collector needs only the position of the chunk
   /* verilator lint_off UNUSEDSIGNAL */
@@ -605,15 +625,12 @@ module scn_vec_attn
   out_row_t       out_head;
   out_row_t [1:0] out_entry;
 
-  // Only one path has a chunk at its output in any cycle
-  assign score_out    = valid_q[SOutStage] && tag_q[SOutStage].score;
-  assign pv_out       = valid_q[PvOutStage] && !tag_q[PvOutStage].score;
-  assign chunk_out    = score_out || pv_out;
-  assign out_tag      = score_out ? tag_q[SOutStage] : tag_q[PvOutStage];
-  assign out_chunk    = score_out ? e_out : pv_result;
+  assign chunk_out    = valid_q[SOutStage];
+  assign score_out    = chunk_out && tag_q[SOutStage].score;
+  assign out_tag      = tag_q[SOutStage];
+  assign out_chunk    = line_out;
   assign row_done     = chunk_out && out_tag.chunk == ChunkW'(Chunks - 1);
   assign info_pop     = advance && row_done && out_tag.last_row;
-  assign score_done   = advance && row_done && score_out;
 
   // The stages advance on a registered enable. A row that leaves goes into
   // a two-row buffer, and the enable of the next cycle is set while the

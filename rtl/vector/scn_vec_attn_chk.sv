@@ -24,10 +24,11 @@ module scn_vec_attn_chk
     input logic                             load_pop,
     input logic                             load_head,
     input logic          [             1:0] load_complete,
-    input logic          [             5:0] score_flight_q,
+    input logic          [             4:0] start_row,
+    input logic                             row_done,
+    input logic          [             4:0] done_row,
+    input logic                             done_score,
     input logic          [             5:0] score_flight_limit,
-    input logic                             score_out,
-    input logic                             pv_out,
     input logic                             tile_max_valid,
     input logic                             tile_max_expected,
     input logic                             sum_valid,
@@ -88,15 +89,54 @@ module scn_vec_attn_chk
   assert property (@(posedge clk) disable iff (!rst_n) load_pop |-> load_complete[load_head])
   else $error("%m: entry left before its reads returned");
 
-  // A PV row behind an S row would overtake it on the shorter path
-  a_pv_after_score :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start && !start_score |-> score_flight_q == '0)
-  else $error("%m: PV row started with S rows in flight");
+  // Rows in flight, in the order they started
+  localparam int unsigned OrderDepth = 16;
+  localparam int unsigned OrderW = $clog2(OrderDepth);
 
-  a_one_path_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !(score_out && pv_out))
-  else $error("%m: both paths delivered a chunk");
+  typedef struct packed {
+    logic [4:0] row;
+    logic       score;
+  } order_t;
+
+  order_t [OrderDepth-1:0] order_q;
+  logic   [    OrderW-1:0] order_head_q;
+  logic   [    OrderW-1:0] order_tail_q;
+  logic   [      OrderW:0] order_count_q;
+  logic   [           5:0] score_flight_q;
+  logic                    row_leave;
+
+  assign row_leave = advance && row_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q   <= '0;
+      order_tail_q   <= '0;
+      order_count_q  <= '0;
+      score_flight_q <= '0;
+    end else begin
+      if (start) begin
+        order_q[order_tail_q] <= '{row: start_row, score: start_score};
+        order_tail_q          <= order_tail_q + OrderW'(1);
+      end
+      if (row_leave) begin
+        order_head_q <= order_head_q + OrderW'(1);
+      end
+      order_count_q  <= order_count_q + (OrderW + 1)'(start) - (OrderW + 1)'(row_leave);
+      score_flight_q <= score_flight_q + 6'(start && start_score) - 6'(row_leave && done_score);
+    end
+  end
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_q < (OrderW + 1)'(OrderDepth))
+  else $error("%m: %0d rows in flight", order_count_q);
+
+  // Every row leaves at the output stage of the S path, so none overtakes
+  // the row ahead of it
+  a_leave_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_leave |-> order_count_q != '0 && order_q[order_head_q].row == done_row
+      && order_q[order_head_q].score == done_score)
+  else $error("%m: row %0d left out of the order it started in", done_row);
 
   // Rows start at least eight cycles apart, which bounds the S rows that
   // hold a side entry
@@ -138,10 +178,11 @@ bind scn_vec_attn scn_vec_attn_chk u_scn_vec_attn_chk (
     .load_pop(load_pop),
     .load_head(load_head),
     .load_complete(load_complete),
-    .score_flight_q(score_flight_q),
+    .start_row(load_row[start_entry].row),
+    .row_done(row_done),
+    .done_row(out_tag.row),
+    .done_score(score_out),
     .score_flight_limit(6'((SOutStage + 2 * Chunks) / Chunks)),
-    .score_out(score_out),
-    .pv_out(pv_out),
     .tile_max_valid(tile_max_valid),
     .tile_max_expected  (valid_q[TileMaxStage] && tag_q[TileMaxStage].score
                          && tag_q[TileMaxStage].chunk == '0),

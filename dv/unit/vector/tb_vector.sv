@@ -224,7 +224,7 @@ module tb_vector;
   localparam int unsigned LatencyGelu = 1;
   localparam int unsigned LatencyScore = 2;
   localparam int unsigned LatencyOutput = 3;
-  localparam int unsigned SpecLatency[LatencyKinds] = '{22, 95, 85, 46};
+  localparam int unsigned SpecLatency[LatencyKinds] = '{22, 95, 85, 86};
   localparam string LatencyName[LatencyKinds] = '{"plain", "GELU", "S", "PV"};
 
   int unsigned row_in_cycle_q[$];
