@@ -115,11 +115,7 @@ its features and no known data corruption or hang.
        right behind PV and LAST rows) was reviewed in section 3 of the
        design review record, with eleven top-level cases run at ``SEED`` 1
        (test plan, section 2.9). Every output matched the model and every
-       attention block left in order, but ``attn_order_pv_behind_s_rate``
-       fails (DR-18). A PV or LAST block of one context that follows an S
-       block of another waits for the S rows to leave, takes 322 cycles at
-       the epilogue input against the 256 of the interface specification
-       (section 6.13) and holds the shadow chain for 328 cycles against 288.
+       attention block left in order. The one fault found (DR-18) is fixed.
        Not reviewed: a block reset with rows in the vector unit, and an
        ATTN job followed at once by another compute job of its context,
        which the case generator cannot build.
