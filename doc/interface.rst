@@ -1233,7 +1233,7 @@ Row                                 Cycles
 GEMM or CONV, scale, bias and ReLU  22
 GEMM or CONV with GELU              95
 ATTN, S tile                        85
-ATTN, PV tile and last PV tile      46
+ATTN, PV tile and last PV tile      86
 =================================== ========
 
 A PV or LAST row passes as many pipeline stages as an S row, so an attention
