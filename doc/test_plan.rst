@@ -1058,13 +1058,13 @@ Case                                   Shows                                    
 ====================================== ====================================================== ===========================
 
 In runs of ``scripts/run_tests.sh`` with ``SEED`` 1 and ``JOBS`` 2 every
-case of the table passed except ``attn_order_pv_behind_s_rate``, and
-``model_cases`` passed with them. There a
-PV or LAST block that follows an S block of the other context took 322
-cycles at the epilogue input (10.06 per row) and the shadow chain was held
-for 328 cycles, so the case fails at ``CHAIN_WAIT`` 288 (DR-18). The same
-interleaving in ``attn_order_two_contexts`` matched the model and left 20
-blocks in order. The quantizer held context 0's rows for 15 cycles in
+case of the table passed, and ``model_cases`` passed with them.
+``attn_order_pv_behind_s_rate`` failed before the fix of DR-18, when a PV or
+LAST block that followed an S block of the other context took 322 cycles at
+the epilogue input (10.06 per row) and held the shadow chain for 328 cycles.
+With the fix each S, PV and LAST block took at most 248 cycles (7.75 per
+row), the chain was held for at most 254 cycles, and 20 blocks left in the
+order of the model. The quantizer held context 0's rows for 15 cycles in
 ``attn_order_s_behind_last_wb_stall``, and context 0's and context 4's rows
 for 27 and 50 cycles in ``vec_order_norm_mix_wb_stall``. The longest hold of
 the shadow chain was 274 cycles in both ``vec_order_norm_switch`` cases.

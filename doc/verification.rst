@@ -508,7 +508,7 @@ cycles, M010 to M012 were run again (``scripts/mutants_run.sh M010 M011
 M012``, found at their moved lines) and are killed.
 
 M038 moves the sequence number of an attention S row from ``seq_q - 1`` to
-``seq_q + 1``. The number only indexes the 32-entry side table of S rows,
+``seq_q + 1``. The number only indexes the 16-entry side table of S rows,
 and every write and read of a row goes through the same tag, so the mutant
 moves each row to another entry and changes no output. It is waived in
 ``dv/mutants/waivers.tsv`` as equivalent by this reasoning, which was not
@@ -517,7 +517,10 @@ proved with eqy.
 M037 and M038 were run alone again after the DWCONV buffers moved into RAM
 wrappers and the vector paths took one block description table
 (``scripts/mutants_run.sh M037 M038``). M038's line moved from 207 to 204
-with its text unchanged, and both results are those in the table.
+with its text unchanged, and both results are those in the table. After the
+PV results of the attention epilogue joined the delay line of the S path,
+M038 (now at line 223, text unchanged) was run alone again and survives as
+before.
 
 ===== ============== ======================== ========== ================ ==================================================
 Id    Unit           Operator                 Result     Test             First failing check
