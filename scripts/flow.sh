@@ -85,10 +85,13 @@ declare -A UNIT_ABSTRACTS=(
 # Make variables of single units. The vector unit skips resource sharing
 # (syn/config.mk, SCN_SHARE). The fault unit keeps the 20% utilization of its
 # earlier layouts, when 6,837 pins sized its die, because its clean layout
-# with the 823 pins of the read port was made at 20%.
+# with the 823 pins of the read port was made at 20%. The host interface
+# repairs hold to 10 ps, because at 25 ps the repair after clock tree
+# synthesis reached its buffer limit with every path already positive.
 declare -A UNIT_VARS=(
   [scn_vector]="SCN_SHARE=0"
   [scn_fault_ctr]="CORE_UTILIZATION=20"
+  [scn_host_if]="HOLD_SLACK_MARGIN=10"
 )
 
 # The unit tops, with the sub-modules laid out on their own ahead of the
