@@ -1527,9 +1527,11 @@ the group has not been cut.
 ``scn_npu_top`` at full size, with the PE group taken as its abstract, cut
 from the group after pin placement because the group has no clean layout
 yet. The run read this revision before the restore buffer fix of the stager,
-the lane parameter of the vector unit and the depth parameter of the stager
-(all three keep the shipped logic, and the first was not proved equivalent
-at 32 columns, verification document, section 2.6), and after the vector
+the lane parameter of the vector unit, the depth parameter of the stager
+(these three keep the shipped logic, and the first was not proved
+equivalent at 32 columns, verification document, section 2.6) and the fix
+of DR-18, which sends the PV results of the attention epilogue down the
+delay line of the S path (384 more flops in the vector unit), and after the vector
 unit's fixed-point redesign, the work-conserving scheduler, the addressed
 read port of the fault unit and the shared geometry multiplier of the
 command processor. Its steps are listed in the following table, as wall time

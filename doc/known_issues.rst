@@ -143,8 +143,9 @@ its features and no known data corruption or hang.
        setup slack on the full design, with the PE group as an abstract
        (3,673,237 cells, implementation document, section 7.2), and lists
        the worst path into every unit. Its netlist was made before the
-       restore buffer fix of the stager and the lane and depth parameters of
-       the vector unit and the stager, and has not been made again. The
+       restore buffer fix of the stager, the lane and depth parameters of
+       the vector unit and the stager and the fix of DR-18 in the attention
+       epilogue, and has not been made again. The
        abstract of the PE group is still cut from pin placement, because the
        group has no layout. The timing step needs 18.2 GB, so it can run on
        this machine only with no layout beside it. The array alone is about
