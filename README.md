@@ -177,11 +177,13 @@ the implementation and verification documents and in the known issues.
 ## Release
 
 This revision is not release 1.0. Of the release criteria, these are unmet
-(known issues): only the fault unit's layout is clean and most builds have not
-been laid out, the attention epilogue of the vector unit has no layout build
-under 50,000 cells, the gate-level top-level case has no result, the whole
-design has not been synthesized again since the vector unit's redesign, and the
-vector unit is past its cell and flop targets.
+(known issues): `make pnr` does not pass, because most layout builds have
+not been laid out, `scn_ctx_sched` kept two router DRC violations and
+`scn_mac_drain` a hold violation after two attempts each, and the attention
+epilogue of the vector unit has no layout build under 50,000 cells;
+`make gls` fails, because the vector unit has no netlist for its reset
+check; and the vector unit is past its cell and flop targets. `make synth`
+and `make pe-chk` pass, and so does the gate-level top-level case.
 
 ## Measured results
 
@@ -196,6 +198,9 @@ The following results were measured with the make target named in each row.
 | Epilogue rate of attention blocks with 32 valid keys per tile | at most 8 cycles per row | 7.75 cycles per row | `make test`, case `attn_epilogue_rate_dr15` |
 | Exponential, reciprocal and reciprocal square root against float64 | 1.05 ulp | 0.523, 0.512 and 0.518 ulp | `python3 dv/model/tests/test_numerics.py --full` |
 | Vector unit size at 32 lanes | at most 1,000,000 cells and 120,000 flops, 2.5 ns | 1,638,383 cells and 177,439 flops (missed), 43.2 ps of slack | `scripts/flow.sh unit scn_vector` |
+| Whole-design setup slack at the slow corner, 2.5 ns, PE group as an abstract | no negative slack | 230.5 ps (3,673,237 cells; worst path into every unit in the implementation document, section 7.2) | `make synth` |
+| Gate-level top-level case, `gemm_single_tile_store` with six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB in the largest process | `make gls` (`scripts/gls.sh top`) |
+| PE checkers bound in a top-level build, `gemm_single_tile_store` | pass | pass, 6 min 59 s | `make pe-chk` |
 | Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
 | Token bucket, bytes per cycle at a configured 16.0 | within the bounds of the interface specification | 16.255 over 17,159 cycles | `make test`, case `tbkt_rate_window` |
 | Low-priority read and write bursts open at once | at most 14 and 4 | 14 and 4 | `make test`, case `tbkt_lp_tag_caps` |
