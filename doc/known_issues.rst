@@ -216,10 +216,11 @@ its features and no known data corruption or hang.
        nine units at their layout parameters, with the units that take
        sub-module abstracts synthesized whole at the same parameters
        (verification document, section 11.2). ``scn_vector`` fails it, because it has no
-       netlist of the present RTL. It has no reduced parameters in this
-       revision, and its full-size synthesis (1.6 million cells, 6.6 GB) and
-       an Icarus build of that size (about 15 GB by estimate) were not run
-       beside the other runs of the shared machine. The top-level case
+       netlist of the present RTL. Its layout build takes its row pipelines
+       as abstracts, and a whole synthesis at ``LANES 8`` keeps about
+       800,000 cells of four-lane pipelines. That synthesis and an Icarus
+       build of its size were not run beside the layout and check runs of
+       the shared machine. The top-level case
        ``gemm_single_tile_store`` passes with the full-size netlists of the
        six units of ``GLS_TOP_UNITS`` (944,703 cells) in place of their RTL.
        It was run with other synthesis and layout runs held back, because its

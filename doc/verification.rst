@@ -1399,17 +1399,23 @@ Unit                   Cells    Result Note
 ``scn_cmd_proc``       129,253  pass
 ``scn_dma``            122,118  pass
 ``scn_spad``           28,057   pass
-``scn_operand_stager`` 182,274  pass
+``scn_operand_stager`` 164,779  pass   after the restore buffer fix and with
+                                       ``KnDepth 4`` passed to the wave build
 ``scn_mac_array``      259,786  pass
 ``scn_vector``         --       fail   no netlist of the present RTL, see below
 ``scn_quantizer``      324,151  pass
 ====================== ======== ====== ==========================================
 
-The vector unit has no reduced parameters in this revision, so its layout
-size is the full size of 1,638,383 cells, whose last synthesis took 27 min
-47 s and 6.6 GB (implementation document, section 4.2). It was not
-synthesized again for this check, because that could not run beside the
-layout and the whole-design synthesis on the machine. The Icarus build of a netlist that
+The run was made again with the stager's netlist of the restore buffer fix
+(section 2.6) and the ``KnDepth`` parameter that the
+stager now passes to its wave sequencer, with the other netlists unchanged
+(``GLS_BUILDS`` naming both build folders, 2 min 38 s and 3.0 GB), and gave
+the results of the table. The vector unit's layout build (``LANES 8``) takes
+its row pipelines as abstracts, and synthesized whole it keeps the three
+four-lane pipelines of about 800,000 cells at the shipped size
+(implementation document, section 4.2). It was not synthesized for this
+check, because that could not run beside the layout runs and the check runs
+on the machine. The Icarus build of a netlist that
 size was not tried either. At the 9 kB per cell of the quantizer's build it
 would need about 15 GB, which is an estimate and was not measured.
 
