@@ -120,12 +120,25 @@ orfs() {
 }
 
 # An abstract is cut from the netlist after pin placement. Its Liberty
-# models carry the setup, hold and clock-to-output arcs of each corner.
+# models carry the setup, hold and clock-to-output arcs of each corner. The
+# flow's do- steps always run, so an abstract newer than its netlist and
+# than the abstracts that it takes is kept as it is.
 abstract() {
-  local top=$1 base=${WORK_BASE:-$BUILD}/$1/results/asap7/$1/base
-  orfs "$top" synth
-  orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop
-  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_2_place_iop
+  local top=$1 home=${WORK_BASE:-$BUILD} base sub file fresh=1
+  base=$home/$1/results/asap7/$1/base
+  orfs "$top" synth || return 1
+  for file in "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"; do
+    [ "$file" -nt "$base/1_synth.odb" ] || fresh=0
+    for sub in $(unit_subs "$top"); do
+      [ "$file" -nt "$home/$sub/results/asap7/$sub/base/$sub.lef" ] || fresh=0
+    done
+  done
+  if [ $fresh = 1 ]; then
+    echo "$top: abstract is newer than its netlist, kept"
+    return
+  fi
+  orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop || return 1
+  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_2_place_iop || return 1
   ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
 }
 

@@ -81,6 +81,18 @@ export ADDITIONAL_LIBS     = $(SCN_RAM_LIBS) $(foreach d,$(SCN_ABSTRACT_DIRS),$(
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# A build that takes abstracts has its macros placed in fixed rows by
+# syn/macro_place.tcl, so the flow's macro placer finds none left to place.
+# Its clustering splits the flat netlist around the macros by repeated
+# partitioning, and on scn_cmd_decode with one scn_cmd_geom macro it was
+# still partitioning after 13 minutes. The abstract cut needs only the die
+# and the pins, and a handful of large macros need no search.
+# The same builds take their power grid from syn/pdn.tcl.
+ifneq ($(strip $(SCN_ABSTRACTS)),)
+export MACRO_PLACEMENT_TCL = $(SCN_ROOT)/syn/macro_place.tcl
+export PDN_TCL             = $(SCN_ROOT)/syn/pdn.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------

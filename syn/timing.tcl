@@ -7,10 +7,13 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # Resets are still unbuffered here, so the asynchronous set and reset pins
-# are left out and only data pins and outputs are timed.
+# are left out and only data pins and outputs are timed. The reset input of
+# an abstract (rst_n) is left out as well. Its Liberty model gives it a
+# setup arc through the abstract's own unbuffered reset tree, 3,955 ps for
+# scn_cmd_decode at two contexts.
 set register_ends {}
 foreach pin [all_registers -data_pins] {
-  if {![regexp {/(SETN|RESETN)$} [get_full_name $pin]]} {
+  if {![regexp {/(SETN|RESETN|rst_n)$} [get_full_name $pin]]} {
     lappend register_ends $pin
   }
 }
