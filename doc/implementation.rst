@@ -84,9 +84,9 @@ count other than ``ArrayCols``, and it is laid out as its sub-modules
 The whole design holds 128 groups of eight PEs (``scn_pe_group``), each
 group about 88,000 cells. The top build therefore takes the group as a hard
 macro. ``scripts/flow.sh macro scn_pe_group`` synthesizes the group, runs
-the floorplan and pin placement steps and cuts the result into a LEF view
-and one Liberty timing model per corner (the flow's ``generate_abstract``
-step). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
+the floorplan, pin placement, global placement and design repair steps
+and cuts the result into a LEF view and one Liberty timing model per
+corner (the flow's ``generate_abstract`` step, section 6.1). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
 it as a black box and the timer loads 128 macro instances instead of about
 11 million cells. ``scripts/flow.sh synth`` builds the top and the group at
 their shipped parameters and cuts the abstract under ``build/syn/full/``,
@@ -1218,12 +1218,8 @@ exponent register of a lane. A sub-module build times each side of such a
 path against the port budgets of the constraint file, and these sides have
 not been timed on their own. ``scn_stg_wave`` was synthesized on its own
 (``BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit scn_stg_wave``).
-The abstracts of the command processor, DMA engine, stager and quantizer
-builds have not been cut in this revision. The first attempt, on
-``scn_cmd_decode``, was still in the flow's macro placement of its one
-``scn_cmd_geom`` macro after 13 minutes and was stopped, so the builds
-that take abstracts are known only from the whole units. The array and its
-PE group abstract went through (section 4).
+The cells of each build from its own synthesis, and the cells and slack of
+the units with their abstracts, are given in section 6.3.
 
 The quantizer is laid out as its prescale stage, its lanes and its
 write-back, each a build, because its 32 lanes cannot be reduced (section
@@ -1355,6 +1351,111 @@ path of the deficit round-robin from -94.9 ps to -4.0 ps and then stopped
 with two endpoints failing. That path runs from ``deficit_q`` through the
 credit subtract and the round skip back to ``deficit_q`` (51 cells, 182.3 ps
 of slack after synthesis with ideal clocks, section 5).
+
+6.3 Abstract cuts
+-----------------
+
+An abstract is cut by ``scripts/flow.sh macro <build>``. The command
+synthesizes the build and runs the floorplan, pin placement, global
+placement and design repair steps, and the flow's ``generate_abstract``
+step then writes the LEF view and the WC and BC Liberty models from the
+repaired placement. The cut places the build without the timing- and
+routability-driven passes, and it removes the placement afterwards, so
+that a layout of the build places it again with the flow's own settings.
+An abstract that is newer than its netlist and than the abstracts that it
+takes is kept by the next command.
+
+A build that takes abstracts has its macros placed by
+``syn/macro_place.tcl``, in rows centred in the core, and the flow's macro
+placer then finds none left to place. The macro placer clusters the
+netlist by repeated partitioning around the macros, and on
+``scn_cmd_decode`` it was still partitioning around its one
+``scn_cmd_geom`` macro after 13 minutes. The script places that macro in
+7 s. The same builds take their power grid from ``syn/pdn.tcl``, which is
+the platform grid with its macro grids limited to the RAM macros. An
+abstract carries its supply pins on M6, which the platform's macro grid
+(M4 to M5) cannot reach, and the step failed with PDN-0233. The core grid
+is therefore cut around each abstract, and its supply pins are joined to
+the supply nets only logically, so a layout of a build that takes
+abstracts would leave them unpowered. ``scn_stg_slots`` has 8,472 pins,
+and at 30% utilization its die edge held 6,412 pin positions (PPL-0024),
+so it is built at 15%.
+
+The first cuts of this revision were made from pin placement, without
+global placement and repair. Their models time every high-fanout net of
+the build unbuffered, with placement wire loads. In the quantizer the
+pipeline advance from ``scn_quant_wb`` reached ``scn_quant_prescale`` with
+4,070 ps of slew, and the prescale model gave it 10,785.7 ps of setup
+time. The cut was then moved to the repaired placement. The cuts are
+listed in the following table, with the wall time of the flow steps of
+each build (synthesis included) from its step logs, on a machine shared
+with other builds. Cells are those of the build's own synthesis, with an
+abstract counted as one cell.
+
+======================== ========================== ========= ===== =========
+Build                    Abstracts                  Cells     Cut   Time (s)
+======================== ========================== ========= ===== =========
+``scn_cmd_geom``         --                         28,591    (p)   104
+``scn_cmd_decode``       ``scn_cmd_geom``           45,374    (p)   303
+``scn_cmd_tile_gen``     --                         25,725    (p)   153
+``scn_dma_rd``           --                         47,820    (p)   150
+``scn_dma_wr``           --                         41,646    (p)   271
+``scn_stg_wave``         --                         40,528    (t)   508
+``scn_stg_conv_rows``    --                         27,648    (t)   315
+``scn_stg_scale_gather`` --                         10,697    (t)   153
+``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    --    --
+                         ``scn_stg_scale_gather``
+``scn_stg_slots``        --                         13,422    --    --
+``scn_vec_fmul``         --                         5,896     (t)   106
+``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    (p)   342
+``scn_quant_lane``       --                         1,296     (p)   56
+``scn_quant_wb``         --                         18,948    (p)   174
+``scn_pe_group``         --                         --        --    --
+======================== ========================== ========= ===== =========
+
+The commands were ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro
+<build>`` and the ``unit`` runs below, which cut the abstracts of a unit
+first. (p) Cut from pin placement. (t) Cut from the repaired placement,
+with the timing- and routability-driven passes still on, which took 192 s
+of the 508 s of ``scn_stg_wave``. ``scn_stg_walkers`` was synthesized and
+was in global placement when its run was stopped so that the machine could
+serve other work. The first cut of ``scn_stg_slots`` failed in pin
+placement at 30% utilization, and the cut at 15% has not been run. The
+cut of ``scn_quant_prescale`` from the repaired placement was stopped
+after 9 minutes of timing- and routability-driven global placement around
+its 34 macros, which is why the cut now places without those passes. No
+cut has been made with the present ``scripts/flow.sh``. ``scn_pe_group``
+was not cut in this revision.
+
+The units with their abstracts are listed in the following table. The
+slack is the worst slack at the slow (setup) and fast (hold) corner after
+synthesis with ideal clocks, from ``syn/timing.tcl``, which leaves the
+reset input of an abstract out as it leaves out the reset pins of flops.
+Hold is not repaired at this point.
+
+======================== ========= ======= ============ ============ =========
+Unit                     Cells     Flops   Setup (ps)   Hold (ps)    Abstracts
+======================== ========= ======= ============ ============ =========
+``scn_cmd_proc``         29,961    4,485   773.9        -37.4        (p)
+``scn_dma``              21,553    2,964   330.2        -12.0        (p)
+``scn_quantizer``        41,057    9,547   -10,593.2    -48.6        (p)
+``scn_operand_stager``   --        --      --           --           --
+``scn_mac_array``        --        --      --           --           --
+======================== ========= ======= ============ ============ =========
+
+Each figure comes from ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
+<unit>`` with the abstracts of the table above. The worst setup path of the
+command processor runs from the port ``host_all_ctx_cfg`` to a tail
+pointer of the fetch stage, and the worst setup path of the DMA engine
+from ``m_axi_arready`` through the issue stage into ``scn_dma_wr``. The
+worst hold paths end at a RAM write-data pin and at an arbiter mask flop.
+The quantizer fails by the unbuffered pipeline advance described above:
+its worst path runs from ``scn_quant_wb`` into ``scn_quant_prescale``, and
+its worst flop endpoints (-2,733.3 ps) are exponent registers of the unit
+fed through the prescale model. Synthesized whole (``WHOLE=1``), the same
+paths met 2.5 ns with 855.5 ps, so this figure belongs to the cut from pin
+placement and not to the RTL. The stager and the array were not run in
+this revision.
 
 7. Whole design
 ===============

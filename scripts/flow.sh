@@ -66,10 +66,13 @@ declare -A UNIT_ABSTRACTS=(
 # Make variables of single units. The vector unit skips resource sharing
 # (syn/config.mk, SCN_SHARE). The fault unit keeps the 20% utilization of its
 # earlier layouts, when 6,837 pins sized its die, because its clean layout
-# with the 823 pins of the read port was made at 20%.
+# with the 823 pins of the read port was made at 20%. The slot build of the
+# stager has 8,472 pins, and at 30% its die edge held 6,412 positions
+# (PPL-0024), so it is laid out at 15%.
 declare -A UNIT_VARS=(
   [scn_vector]="SCN_SHARE=0"
   [scn_fault_ctr]="CORE_UTILIZATION=20"
+  [scn_stg_slots]="CORE_UTILIZATION=15"
 )
 
 # The unit tops, with the sub-modules laid out on their own ahead of the
@@ -119,10 +122,17 @@ orfs() {
     "$@"
 }
 
-# An abstract is cut from the netlist after pin placement. Its Liberty
-# models carry the setup, hold and clock-to-output arcs of each corner. The
-# flow's do- steps always run, so an abstract newer than its netlist and
-# than the abstracts that it takes is kept as it is.
+# An abstract is cut after global placement and the design repair that
+# follows it. Its Liberty models carry the setup, hold and clock-to-output
+# arcs of each corner. A model cut right after pin placement timed every
+# high-fanout net unbuffered with placement wire loads: the pipeline
+# advance into scn_quant_prescale took 10,785.7 ps of setup there. The cut
+# places without the timing- and routability-driven passes, which on
+# scn_quant_prescale and its 34 macros had not converged after 9 minutes,
+# and it removes both placements afterwards, so that a layout run places
+# the build again with the flow's own settings. The flow's do- steps always
+# run, so an abstract newer than its netlist and than the abstracts that it
+# takes is kept as it is.
 abstract() {
   local top=$1 home=${WORK_BASE:-$BUILD} base sub file fresh=1
   base=$home/$1/results/asap7/$1/base
@@ -138,7 +148,10 @@ abstract() {
     return
   fi
   orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop || return 1
-  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_2_place_iop || return 1
+  orfs "$top" do-3_3_place_gp do-3_4_place_resized \
+    GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 || return 1
+  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_4_place_resized || return 1
+  rm -f "$base/3_3_place_gp.odb" "$base/3_4_place_resized.odb"
   ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
 }
 

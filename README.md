@@ -137,24 +137,24 @@ one synthesis of the whole unit at the same parameters, `WHOLE=1`).
 | `scn_fault_ctr` | shipped | 14,305 |
 | `scn_ctx_sched` | shipped | 32,562 |
 | `scn_host_if` | shipped | 29,332 |
-| `scn_cmd_geom` | shipped | 28,254 * |
-| `scn_cmd_decode` | `NUM_CTX 2`, `scn_cmd_geom` abstract | 45,178 * |
-| `scn_cmd_tile_gen` | `NUM_CTX 2` | 25,674 * |
-| `scn_cmd_proc` | `NUM_CTX 2`, decode and tile generator abstracts | 30,051 * |
+| `scn_cmd_geom` | shipped | 28,591 |
+| `scn_cmd_decode` | `NUM_CTX 2`, `scn_cmd_geom` abstract | 45,374 |
+| `scn_cmd_tile_gen` | `NUM_CTX 2` | 25,725 |
+| `scn_cmd_proc` | `NUM_CTX 2`, decode and tile generator abstracts | 29,961 |
 | `scn_dma_rd` | `NUM_CTX 2`, `RD_TAGS 4` | 46,638 |
 | `scn_dma_wr` | `NUM_CTX 2`, `WR_TAGS 2`, `RESP_DEPTH 4` | 41,646 |
-| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, read and write path abstracts | 21,676 * |
+| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, read and write path abstracts | 21,553 |
 | `scn_spad` | 2 banks of 256 words, lanes 6/4/4/2/2 | 28,057 |
 | `scn_stg_wave` | `Rows 8`, `Cols 4`, `KnDepth 4` | 40,528 |
-| `scn_stg_conv_rows`, `scn_stg_scale_gather` | `Rows 8` | 27,671 *, 10,805 * |
-| `scn_stg_walkers`, `scn_stg_slots` | `Rows 8`, `Cols 4` | 38,218 *, 13,424 * |
+| `scn_stg_conv_rows`, `scn_stg_scale_gather` | `Rows 8` | 27,648, 10,697 |
+| `scn_stg_walkers`, `scn_stg_slots` | `Rows 8`, `Cols 4` | 37,497, 13,422 |
 | `scn_operand_stager` | `Rows 8`, `Cols 4`, wave, walker and slot abstracts | 32,956 * |
 | `scn_pe_group` | `GROUP 2` | 30,851 |
 | `scn_mac_drain` | shipped | 45,003 |
 | `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2`, group abstracts | 13,226 |
-| `scn_vec_fmul`, `scn_quant_lane` | shipped | 5,913 *, 1,409 * |
-| `scn_quant_prescale`, `scn_quant_wb` | shipped | 16,702 *, 20,292 * |
-| `scn_quantizer` | shipped, prescale, lane and write-back abstracts | 41,095 * |
+| `scn_vec_fmul`, `scn_quant_lane` | shipped | 5,896, 1,296 |
+| `scn_quant_prescale`, `scn_quant_wb` | shipped | 16,963, 18,948 |
+| `scn_quantizer` | shipped, prescale, lane and write-back abstracts | 41,057 |
 | `scn_vector` | shipped, no reduced build yet | 1,638,383 |
 
 Which of these runs have completed, and with what result, is recorded in
