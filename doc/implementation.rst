@@ -1370,8 +1370,8 @@ A build that takes abstracts has its macros placed by
 placer then finds none left to place. The macro placer clusters the
 netlist by repeated partitioning around the macros, and on
 ``scn_cmd_decode`` it was still partitioning around its one
-``scn_cmd_geom`` macro after 13 minutes. The script places that macro in
-7 s. The same builds take their power grid from ``syn/pdn.tcl``, which is
+``scn_cmd_geom`` macro after 13 minutes. With the script the whole macro
+placement step took 7 s. The same builds take their power grid from ``syn/pdn.tcl``, which is
 the platform grid with its macro grids limited to the RAM macros. An
 abstract carries its supply pins on M6, which the platform's macro grid
 (M4 to M5) cannot reach, and the step failed with PDN-0233. The core grid
@@ -1407,7 +1407,7 @@ Build                    Abstracts                  Cells     Cut   Time (s)
                          ``scn_stg_scale_gather``
 ``scn_stg_slots``        --                         13,422    --    --
 ``scn_vec_fmul``         --                         5,896     (t)   106
-``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    (p)   342
+``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    (p)   349
 ``scn_quant_lane``       --                         1,296     (p)   56
 ``scn_quant_wb``         --                         18,948    (p)   174
 ``scn_pe_group``         --                         --        --    --
