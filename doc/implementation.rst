@@ -1389,43 +1389,48 @@ pipeline advance from ``scn_quant_wb`` reached ``scn_quant_prescale`` with
 time. The cut was then moved to the repaired placement. The cuts are
 listed in the following table, with the wall time of the flow steps of
 each build (synthesis included) from its step logs, on a machine shared
-with other builds. Cells are those of the build's own synthesis, with an
-abstract counted as one cell.
+with other builds at a load of 3 to 11. Cells are those of the build's
+own synthesis, with an abstract counted as one cell, and the slack is the
+worst setup slack of its ``unit`` run.
 
-======================== ========================== ========= ===== =========
-Build                    Abstracts                  Cells     Cut   Time (s)
-======================== ========================== ========= ===== =========
-``scn_cmd_geom``         --                         28,591    (p)   104
-``scn_cmd_decode``       ``scn_cmd_geom``           45,374    (p)   303
-``scn_cmd_tile_gen``     --                         25,725    (p)   153
-``scn_dma_rd``           --                         47,820    (p)   150
-``scn_dma_wr``           --                         41,646    (p)   271
-``scn_stg_wave``         --                         40,528    (t)   508
-``scn_stg_conv_rows``    --                         27,648    (t)   315
-``scn_stg_scale_gather`` --                         10,697    (t)   153
-``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    --    --
+======================== ========================== ========= ======= ===== =========
+Build                    Abstracts                  Cells     Slack   Cut   Time (s)
+                                                              (ps)
+======================== ========================== ========= ======= ===== =========
+``scn_cmd_geom``         --                         28,591    597.7   (r)   231
+``scn_cmd_decode``       ``scn_cmd_geom``           45,374    692.7   (r)   622
+``scn_cmd_tile_gen``     --                         25,725    636.6   (r)   314
+``scn_dma_rd``           --                         47,820    --      (p)   150
+``scn_dma_wr``           --                         41,646    --      (p)   271
+``scn_stg_wave``         --                         40,528    --      (t)   508
+``scn_stg_conv_rows``    --                         27,648    --      (t)   315
+``scn_stg_scale_gather`` --                         10,697    --      (t)   153
+``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    --      --    --
                          ``scn_stg_scale_gather``
-``scn_stg_slots``        --                         13,422    --    --
-``scn_vec_fmul``         --                         5,896     (t)   106
-``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    (p)   349
-``scn_quant_lane``       --                         1,296     (p)   56
-``scn_quant_wb``         --                         18,948    (p)   174
-``scn_pe_group``         --                         --        --    --
-======================== ========================== ========= ===== =========
+``scn_stg_slots``        --                         13,422    --      --    --
+``scn_vec_fmul``         --                         5,896     522.1   (t)   106
+``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    919.1   (r)   749
+``scn_quant_lane``       --                         1,296     769.0   (r)   59
+``scn_quant_wb``         --                         18,948    1,150.7 (r)   275
+``scn_pe_group``         --                         --        --      --    --
+======================== ========================== ========= ======= ===== =========
 
 The commands were ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro
 <build>`` and the ``unit`` runs below, which cut the abstracts of a unit
-first. (p) Cut from pin placement. (t) Cut from the repaired placement,
-with the timing- and routability-driven passes still on, which took 192 s
-of the 508 s of ``scn_stg_wave``. ``scn_stg_walkers`` was synthesized and
-was in global placement when its run was stopped so that the machine could
-serve other work. The first cut of ``scn_stg_slots`` failed in pin
-placement at 30% utilization, and the cut at 15% has not been run. The
-cut of ``scn_quant_prescale`` from the repaired placement was stopped
-after 9 minutes of timing- and routability-driven global placement around
-its 34 macros, which is why the cut now places without those passes. No
-cut has been made with the present ``scripts/flow.sh``. ``scn_pe_group``
-was not cut in this revision.
+first, and ``scripts/flow.sh unit <build>`` for the slack. (r) Cut from
+the repaired placement by the present ``scripts/flow.sh``. (p) Cut from
+pin placement. (t) Cut from the repaired placement with the timing- and
+routability-driven passes still on, which took 192 s of the 508 s of
+``scn_stg_wave``. The slowest steps of the present cut are the two global
+placements of a build with macros (296 s and 276 s of the 749 s of
+``scn_quant_prescale``, with its 34 macros). ``scn_stg_walkers`` was
+synthesized and was in global placement when its run was stopped so that
+the machine could serve other work. The first cut of ``scn_stg_slots``
+failed in pin placement at 30% utilization, and the cut at 15% has not
+been run. A cut of ``scn_quant_prescale`` with the timing- and
+routability-driven passes on was stopped after 9 minutes of global
+placement around its 34 macros, which is why the cut now places without
+them. ``scn_pe_group`` was not cut in this revision.
 
 The units with their abstracts are listed in the following table. The
 slack is the worst slack at the slow (setup) and fast (hold) corner after
@@ -1436,26 +1441,32 @@ Hold is not repaired at this point.
 ======================== ========= ======= ============ ============ =========
 Unit                     Cells     Flops   Setup (ps)   Hold (ps)    Abstracts
 ======================== ========= ======= ============ ============ =========
-``scn_cmd_proc``         29,961    4,485   773.9        -37.4        (p)
+``scn_cmd_proc``         29,961    4,485   773.9        -37.4        (r)
 ``scn_dma``              21,553    2,964   330.2        -12.0        (p)
+``scn_quantizer``        41,057    9,547   -250.7       -48.6        (r)
 ``scn_quantizer``        41,057    9,547   -10,593.2    -48.6        (p)
 ``scn_operand_stager``   --        --      --           --           --
 ``scn_mac_array``        --        --      --           --           --
 ======================== ========= ======= ============ ============ =========
 
 Each figure comes from ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
-<unit>`` with the abstracts of the table above. The worst setup path of the
-command processor runs from the port ``host_all_ctx_cfg`` to a tail
-pointer of the fetch stage, and the worst setup path of the DMA engine
-from ``m_axi_arready`` through the issue stage into ``scn_dma_wr``. The
-worst hold paths end at a RAM write-data pin and at an arbiter mask flop.
-The quantizer fails by the unbuffered pipeline advance described above:
-its worst path runs from ``scn_quant_wb`` into ``scn_quant_prescale``, and
-its worst flop endpoints (-2,733.3 ps) are exponent registers of the unit
-fed through the prescale model. Synthesized whole (``WHOLE=1``), the same
-paths met 2.5 ns with 855.5 ps, so this figure belongs to the cut from pin
-placement and not to the RTL. The stager and the array were not run in
-this revision.
+<unit>`` with the abstracts marked as in the table above. The worst setup
+path of the command processor runs from the port ``host_all_ctx_cfg`` to a
+tail pointer of the fetch stage, and that of the DMA engine from
+``m_axi_arready`` through the issue stage into ``scn_dma_wr``. The worst
+hold paths end at a RAM write-data pin and at an arbiter mask flop.
+
+The quantizer fails 2.5 ns on its pipeline advance. The ready flop of
+``scn_quant_wb`` reaches its output ``wb_quant_ready_s27`` after 493.9 ps,
+and the prescale model needs the advance 2,206.7 ps ahead of the clock at
+``prescale_enable``, where it gates the stage registers and the 34
+multipliers of the prescale build across its die. Synthesized whole
+(``WHOLE=1``) the same path met 2.5 ns with 855.5 ps, because synthesis
+alone sees no wires and no buffer tree. The advance is decoded from two
+write-back flops (``run_q`` and ``skid_valid_q``) and enables every stage
+of the unit, so the path has to be shortened in the RTL before the unit
+can meet the clock when it is laid out in parts.
+The stager and the array were not run in this revision.
 
 7. Whole design
 ===============

@@ -158,19 +158,19 @@ its features and no known data corruption or hang.
        engine, operand stager and quantizer are laid out as sub-modules that
        the unit takes as abstracts. Their macros are now placed in fixed
        rows instead of by the flow's macro placer, which stalled the first
-       cut. The abstracts of the command processor, DMA engine and
-       quantizer were cut from pin placement, and with them the quantizer
-       misses 2.5 ns by 10,593.2 ps through its unbuffered pipeline advance
-       into the prescale abstract. The cuts from the repaired placement that
-       the flow now makes have not been run for these units, the walker and
-       slot builds of the stager and the PE group were not cut, and the
-       stager and the array were not synthesized with their abstracts
-       (implementation document, section 6.3). An abstract is left out of
-       the power grid of the unit that takes it, so a layout of that unit
-       would leave it unpowered. The reduced depths ``RESP_DEPTH 4`` of
-       ``scn_dma_wr`` and ``KnDepth 4`` of ``scn_stg_wave`` exist only in
-       their layout builds and have not been simulated. ``make gls`` cannot check the
-       reset of a layout build that holds abstracts.
+       cut, and the abstracts are cut from the repaired placement. With
+       such abstracts the quantizer misses 2.5 ns by 250.7 ps on its
+       pipeline advance from the write-back into the prescale build, which
+       the whole unit met after synthesis. The DMA engine was measured only
+       with abstracts cut from pin placement, the walker and slot builds of
+       the stager and the PE group were not cut, and the stager and the
+       array were not synthesized with their abstracts (implementation
+       document, section 6.3). An abstract is left out of the power grid of
+       the unit that takes it, so a layout of that unit would leave it
+       unpowered. The reduced depths ``RESP_DEPTH 4`` of ``scn_dma_wr`` and
+       ``KnDepth 4`` of ``scn_stg_wave`` exist only in their layout builds
+       and have not been simulated. ``make gls`` cannot check the reset of a
+       layout build that holds abstracts.
    * - Unit layouts not clean
      - One layout build is clean: ``scn_fault_ctr`` with the addressed read
        port (823 pins) was routed with every net routed, no DRC violation
