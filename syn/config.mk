@@ -85,9 +85,8 @@ export GDS_ALLOW_EMPTY     = fake.*
 # syn/macro_place.tcl, so the flow's macro placer finds none left to place.
 # Its clustering splits the flat netlist around the macros by repeated
 # partitioning, and on scn_cmd_decode with one scn_cmd_geom macro it was
-# still partitioning after 13 minutes. The abstract cut needs only the die
-# and the pins, and a handful of large macros need no search.
-# The same builds take their power grid from syn/pdn.tcl.
+# still partitioning after 13 minutes. A handful of large macros needs no
+# such search. The same builds take their power grid from syn/pdn.tcl.
 ifneq ($(strip $(SCN_ABSTRACTS)),)
 export MACRO_PLACEMENT_TCL = $(SCN_ROOT)/syn/macro_place.tcl
 export PDN_TCL             = $(SCN_ROOT)/syn/pdn.tcl
