@@ -1400,12 +1400,12 @@ Build                    Abstracts                  Cells     Slack   Cut   Time
 ``scn_cmd_geom``         --                         28,591    597.7   (r)   231
 ``scn_cmd_decode``       ``scn_cmd_geom``           45,374    692.7   (r)   622
 ``scn_cmd_tile_gen``     --                         25,725    636.6   (r)   314
-``scn_dma_rd``           --                         47,820    --      (p)   150
-``scn_dma_wr``           --                         41,646    --      (p)   271
+``scn_dma_rd``           --                         47,820    620.4   (r)   303
+``scn_dma_wr``           --                         41,646    686.3   (r)   398
 ``scn_stg_wave``         --                         40,528    --      (t)   508
 ``scn_stg_conv_rows``    --                         27,648    --      (t)   315
 ``scn_stg_scale_gather`` --                         10,697    --      (t)   153
-``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    --      --    --
+``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    --      (r)   636
                          ``scn_stg_scale_gather``
 ``scn_stg_slots``        --                         13,422    --      --    --
 ``scn_vec_fmul``         --                         5,896     522.1   (t)   106
@@ -1423,11 +1423,9 @@ pin placement. (t) Cut from the repaired placement with the timing- and
 routability-driven passes still on, which took 192 s of the 508 s of
 ``scn_stg_wave``. The slowest steps of the present cut are the two global
 placements of a build with macros (296 s and 276 s of the 749 s of
-``scn_quant_prescale``, with its 34 macros). ``scn_stg_walkers`` was
-synthesized and was in global placement when its run was stopped so that
-the machine could serve other work. The first cut of ``scn_stg_slots``
-failed in pin placement at 30% utilization, and the cut at 15% has not
-been run. A cut of ``scn_quant_prescale`` with the timing- and
+``scn_quant_prescale``, with its 34 macros). The first cut of
+``scn_stg_slots`` failed in pin placement at 30% utilization, and the cut
+at 15% had not finished when these figures were recorded. A cut of ``scn_quant_prescale`` with the timing- and
 routability-driven passes on was stopped after 9 minutes of global
 placement around its 34 macros, which is why the cut now places without
 them. ``scn_pe_group`` was not cut in this revision.
@@ -1442,6 +1440,7 @@ Hold is not repaired at this point.
 Unit                     Cells     Flops   Setup (ps)   Hold (ps)    Abstracts
 ======================== ========= ======= ============ ============ =========
 ``scn_cmd_proc``         29,961    4,485   773.9        -37.4        (r)
+``scn_dma``              21,553    2,964   388.4        -12.0        (r)
 ``scn_dma``              21,553    2,964   330.2        -12.0        (p)
 ``scn_quantizer``        41,057    9,547   -250.7       -48.6        (r)
 ``scn_quantizer``        41,057    9,547   -10,593.2    -48.6        (p)
