@@ -1402,12 +1402,12 @@ Build                    Abstracts                  Cells     Slack   Cut   Time
 ``scn_cmd_tile_gen``     --                         25,725    636.6   (r)   314
 ``scn_dma_rd``           --                         47,820    620.4   (r)   303
 ``scn_dma_wr``           --                         41,646    686.3   (r)   398
-``scn_stg_wave``         --                         40,528    --      (t)   508
-``scn_stg_conv_rows``    --                         27,648    --      (t)   315
-``scn_stg_scale_gather`` --                         10,697    --      (t)   153
-``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    --      (r)   636
+``scn_stg_wave``         --                         40,528    347.0   (t)   508
+``scn_stg_conv_rows``    --                         27,648    603.1   (t)   315
+``scn_stg_scale_gather`` --                         10,697    562.3   (t)   153
+``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    403.1   (r)   636
                          ``scn_stg_scale_gather``
-``scn_stg_slots``        --                         13,422    --      --    --
+``scn_stg_slots``        --                         13,422    --      (r)   330
 ``scn_vec_fmul``         --                         5,896     522.1   (t)   106
 ``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    919.1   (r)   749
 ``scn_quant_lane``       --                         1,296     769.0   (r)   59
@@ -1425,7 +1425,8 @@ routability-driven passes still on, which took 192 s of the 508 s of
 placements of a build with macros (296 s and 276 s of the 749 s of
 ``scn_quant_prescale``, with its 34 macros). The first cut of
 ``scn_stg_slots`` failed in pin placement at 30% utilization, and the cut
-at 15% had not finished when these figures were recorded. A cut of ``scn_quant_prescale`` with the timing- and
+at 15% went through. Its own timing run had not finished when these
+figures were recorded. A cut of ``scn_quant_prescale`` with the timing- and
 routability-driven passes on was stopped after 9 minutes of global
 placement around its 34 macros, which is why the cut now places without
 them. ``scn_pe_group`` was not cut in this revision.
@@ -1444,7 +1445,7 @@ Unit                     Cells     Flops   Setup (ps)   Hold (ps)    Abstracts
 ``scn_dma``              21,553    2,964   330.2        -12.0        (p)
 ``scn_quantizer``        41,057    9,547   -250.7       -48.6        (r)
 ``scn_quantizer``        41,057    9,547   -10,593.2    -48.6        (p)
-``scn_operand_stager``   --        --      --           --           --
+``scn_operand_stager``   32,917    5,895   -1,322.8     -19.2        (r)
 ``scn_mac_array``        --        --      --           --           --
 ======================== ========= ======= ============ ============ =========
 
@@ -1465,7 +1466,12 @@ alone sees no wires and no buffer tree. The advance is decoded from two
 write-back flops (``run_q`` and ``skid_valid_q``) and enables every stage
 of the unit, so the path has to be shortened in the RTL before the unit
 can meet the clock when it is laid out in parts.
-The stager and the array were not run in this revision.
+The stager fails on a path through three abstracts, from the command
+register of ``scn_stg_slots`` (859.7 ps to its output) through
+``cur_data_ready`` of ``scn_stg_wave`` (911.0 ps) and ``cancel`` of
+``scn_stg_slots`` (417.6 ps) into ``scn_stg_walkers``, whose model needs
+``cancel`` 1,584.6 ps ahead of the clock. Synthesized whole, the stager met
+2.5 ns with 185.5 ps. The array was not run in this revision.
 
 7. Whole design
 ===============

@@ -161,10 +161,11 @@ its features and no known data corruption or hang.
        cut, and the abstracts are cut from the repaired placement. With
        such abstracts the quantizer misses 2.5 ns by 250.7 ps on its
        pipeline advance from the write-back into the prescale build, which
-       the whole unit met after synthesis. The slot build of the stager and
-       the PE group were not cut, and the stager and the array were not
-       synthesized with their abstracts (implementation document, section
-       6.3). An abstract is left out of the power grid of
+       the whole unit met after synthesis, and the operand stager misses it
+       by 1,322.8 ps on a path from ``scn_stg_slots`` through
+       ``scn_stg_wave`` and back into ``scn_stg_walkers``. The PE group was
+       not cut, and the array was not synthesized with its abstracts
+       (implementation document, section 6.3). An abstract is left out of the power grid of
        the unit that takes it, so a layout of that unit would leave it
        unpowered. The reduced depths ``RESP_DEPTH 4`` of ``scn_dma_wr`` and
        ``KnDepth 4`` of ``scn_stg_wave`` exist only in their layout builds

@@ -148,7 +148,7 @@ one synthesis of the whole unit at the same parameters, `WHOLE=1`).
 | `scn_stg_wave` | `Rows 8`, `Cols 4`, `KnDepth 4` | 40,528 |
 | `scn_stg_conv_rows`, `scn_stg_scale_gather` | `Rows 8` | 27,648, 10,697 |
 | `scn_stg_walkers`, `scn_stg_slots` | `Rows 8`, `Cols 4` | 37,497, 13,422 |
-| `scn_operand_stager` | `Rows 8`, `Cols 4`, wave, walker and slot abstracts | 32,956 * |
+| `scn_operand_stager` | `Rows 8`, `Cols 4`, wave, walker and slot abstracts | 32,917 |
 | `scn_pe_group` | `GROUP 2` | 30,851 |
 | `scn_mac_drain` | shipped | 45,003 |
 | `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2`, group abstracts | 13,226 |
