@@ -1407,7 +1407,7 @@ Build                    Abstracts                  Cells     Slack   Cut   Time
 ``scn_stg_scale_gather`` --                         10,697    562.3   (t)   153
 ``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    403.1   (r)   636
                          ``scn_stg_scale_gather``
-``scn_stg_slots``        --                         13,422    --      (r)   330
+``scn_stg_slots``        --                         13,422    418.1   (r)   330
 ``scn_vec_fmul``         --                         5,896     522.1   (t)   106
 ``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    919.1   (r)   749
 ``scn_quant_lane``       --                         1,296     769.0   (r)   59
@@ -1425,8 +1425,7 @@ routability-driven passes still on, which took 192 s of the 508 s of
 placements of a build with macros (296 s and 276 s of the 749 s of
 ``scn_quant_prescale``, with its 34 macros). The first cut of
 ``scn_stg_slots`` failed in pin placement at 30% utilization, and the cut
-at 15% went through. Its own timing run had not finished when these
-figures were recorded. A cut of ``scn_quant_prescale`` with the timing- and
+at 15% went through. A cut of ``scn_quant_prescale`` with the timing- and
 routability-driven passes on was stopped after 9 minutes of global
 placement around its 34 macros, which is why the cut now places without
 them. ``scn_pe_group`` was not cut in this revision.
