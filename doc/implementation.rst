@@ -87,9 +87,9 @@ count other than ``ArrayCols``, and it is laid out as its sub-modules
 The whole design holds 128 groups of eight PEs (``scn_pe_group``), each
 group about 88,000 cells. The top build therefore takes the group as a hard
 macro. ``scripts/flow.sh macro scn_pe_group`` synthesizes the group, runs
-the floorplan and pin placement steps and cuts the result into a LEF view
-and one Liberty timing model per corner (the flow's ``generate_abstract``
-step). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
+the floorplan, pin placement, global placement and design repair steps
+and cuts the result into a LEF view and one Liberty timing model per
+corner (the flow's ``generate_abstract`` step, section 6.1). The top build names the group in ``SCN_ABSTRACTS``, so Yosys reads
 it as a black box and the timer loads 128 macro instances instead of about
 11 million cells. ``scripts/flow.sh synth`` builds the top and the group at
 their shipped parameters and cuts the abstract under ``build/syn/full/``,
@@ -1222,12 +1222,8 @@ exponent register of a lane. A sub-module build times each side of such a
 path against the port budgets of the constraint file, and these sides have
 not been timed on their own. ``scn_stg_wave`` was synthesized on its own
 (``BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit scn_stg_wave``).
-The abstracts of the command processor, DMA engine, stager and quantizer
-builds have not been cut in this revision. The first attempt, on
-``scn_cmd_decode``, was still in the flow's macro placement of its one
-``scn_cmd_geom`` macro after 13 minutes and was stopped, so the builds
-that take abstracts are known only from the whole units. The array and its
-PE group abstract went through (section 4).
+The cells of each build from its own synthesis, and the cells and slack of
+the units with their abstracts, are given in section 6.4.
 
 The quantizer is laid out as its prescale stage, its lanes and its
 write-back, each a build, because its 32 lanes cannot be reduced (section
@@ -1485,6 +1481,126 @@ and ``make lint`` and ``make elab`` pass. So do the top-level cases
 16 elaborates with slang without a warning, and every build of the table
 was read by the flow's slang frontend at its entry. The builds at eight
 lanes have not been simulated.
+
+6.4 Abstract cuts
+-----------------
+
+An abstract is cut by ``scripts/flow.sh macro <build>``. The command
+synthesizes the build and runs the floorplan, pin placement, global
+placement and design repair steps, and the flow's ``generate_abstract``
+step then writes the LEF view and the WC and BC Liberty models from the
+repaired placement. The cut places the build without the timing- and
+routability-driven passes, and it removes the placement afterwards, so
+that a layout of the build places it again with the flow's own settings.
+An abstract that is newer than its netlist and than the abstracts that it
+takes is kept by the next command.
+
+A build that takes abstracts has its macros placed by
+``syn/macro_place.tcl``, in rows centred in the core, and the flow's macro
+placer then finds none left to place. The macro placer clusters the
+netlist by repeated partitioning around the macros, and on
+``scn_cmd_decode`` it was still partitioning around its one
+``scn_cmd_geom`` macro after 13 minutes. With the script the whole macro
+placement step took 7 s. The same builds take their power grid from ``syn/pdn.tcl``, which is
+the platform grid with its macro grids limited to the RAM macros. An
+abstract carries its supply pins on M6, which the platform's macro grid
+(M4 to M5) cannot reach, and the step failed with PDN-0233. The core grid
+is therefore cut around each abstract, and its supply pins are joined to
+the supply nets only logically, so a layout of a build that takes
+abstracts would leave them unpowered. ``scn_stg_slots`` has 8,472 pins,
+and at 30% utilization its die edge held 6,412 pin positions (PPL-0024),
+so it is built at 15%.
+
+The first cuts of this revision were made from pin placement, without
+global placement and repair. Their models time every high-fanout net of
+the build unbuffered, with placement wire loads. In the quantizer the
+pipeline advance from ``scn_quant_wb`` reached ``scn_quant_prescale`` with
+4,070 ps of slew, and the prescale model gave it 10,785.7 ps of setup
+time. The cut was then moved to the repaired placement. The cuts are
+listed in the following table, with the wall time of the flow steps of
+each build (synthesis included) from its step logs, on a machine shared
+with other builds at a load of 3 to 11. Cells are those of the build's
+own synthesis, with an abstract counted as one cell, and the slack is the
+worst setup slack of its ``unit`` run.
+
+======================== ========================== ========= ======= ===== =========
+Build                    Abstracts                  Cells     Slack   Cut   Time (s)
+                                                              (ps)
+======================== ========================== ========= ======= ===== =========
+``scn_cmd_geom``         --                         28,591    597.7   (r)   231
+``scn_cmd_decode``       ``scn_cmd_geom``           45,374    692.7   (r)   622
+``scn_cmd_tile_gen``     --                         25,725    636.6   (r)   314
+``scn_dma_rd``           --                         47,820    620.4   (r)   303
+``scn_dma_wr``           --                         41,646    686.3   (r)   398
+``scn_stg_wave``         --                         40,528    347.0   (t)   508
+``scn_stg_conv_rows``    --                         27,648    603.1   (t)   315
+``scn_stg_scale_gather`` --                         10,697    562.3   (t)   153
+``scn_stg_walkers``      ``scn_stg_conv_rows``,     37,497    403.1   (r)   636
+                         ``scn_stg_scale_gather``
+``scn_stg_slots``        --                         13,422    418.1   (r)   330
+``scn_vec_fmul``         --                         5,896     522.1   (t)   106
+``scn_quant_prescale``   34 ``scn_vec_fmul``        16,963    919.1   (r)   749
+``scn_quant_lane``       --                         1,296     769.0   (r)   59
+``scn_quant_wb``         --                         18,948    1,150.7 (r)   275
+``scn_pe_group``         --                         --        --      --    --
+======================== ========================== ========= ======= ===== =========
+
+The commands were ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro
+<build>`` and the ``unit`` runs below, which cut the abstracts of a unit
+first, and ``scripts/flow.sh unit <build>`` for the slack. (r) Cut from
+the repaired placement by the present ``scripts/flow.sh``. (p) Cut from
+pin placement. (t) Cut from the repaired placement with the timing- and
+routability-driven passes still on, which took 192 s of the 508 s of
+``scn_stg_wave``. The slowest steps of the present cut are the two global
+placements of a build with macros (296 s and 276 s of the 749 s of
+``scn_quant_prescale``, with its 34 macros). The first cut of
+``scn_stg_slots`` failed in pin placement at 30% utilization, and the cut
+at 15% went through. A cut of ``scn_quant_prescale`` with the timing- and
+routability-driven passes on was stopped after 9 minutes of global
+placement around its 34 macros, which is why the cut now places without
+them. ``scn_pe_group`` was not cut in this revision.
+
+The units with their abstracts are listed in the following table. The
+slack is the worst slack at the slow (setup) and fast (hold) corner after
+synthesis with ideal clocks, from ``syn/timing.tcl``, which leaves the
+reset input of an abstract out as it leaves out the reset pins of flops.
+Hold is not repaired at this point.
+
+======================== ========= ======= ============ ============ =========
+Unit                     Cells     Flops   Setup (ps)   Hold (ps)    Abstracts
+======================== ========= ======= ============ ============ =========
+``scn_cmd_proc``         29,961    4,485   773.9        -37.4        (r)
+``scn_dma``              21,553    2,964   388.4        -12.0        (r)
+``scn_dma``              21,553    2,964   330.2        -12.0        (p)
+``scn_quantizer``        41,057    9,547   -250.7       -48.6        (r)
+``scn_quantizer``        41,057    9,547   -10,593.2    -48.6        (p)
+``scn_operand_stager``   32,917    5,895   -1,322.8     -19.2        (r)
+``scn_mac_array``        --        --      --           --           --
+======================== ========= ======= ============ ============ =========
+
+Each figure comes from ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
+<unit>`` with the abstracts marked as in the table above. The worst setup
+path of the command processor runs from the port ``host_all_ctx_cfg`` to a
+tail pointer of the fetch stage, and that of the DMA engine from
+``m_axi_arready`` through the issue stage into ``scn_dma_wr``. The worst
+hold paths end at a RAM write-data pin and at an arbiter mask flop.
+
+The quantizer fails 2.5 ns on its pipeline advance. The ready flop of
+``scn_quant_wb`` reaches its output ``wb_quant_ready_s27`` after 493.9 ps,
+and the prescale model needs the advance 2,206.7 ps ahead of the clock at
+``prescale_enable``, where it gates the stage registers and the 34
+multipliers of the prescale build across its die. Synthesized whole
+(``WHOLE=1``) the same path met 2.5 ns with 855.5 ps, because synthesis
+alone sees no wires and no buffer tree. The advance is decoded from two
+write-back flops (``run_q`` and ``skid_valid_q``) and enables every stage
+of the unit, so the path has to be shortened in the RTL before the unit
+can meet the clock when it is laid out in parts.
+The stager fails on a path through three abstracts, from the command
+register of ``scn_stg_slots`` (859.7 ps to its output) through
+``cur_data_ready`` of ``scn_stg_wave`` (911.0 ps) and ``cancel`` of
+``scn_stg_slots`` (417.6 ps) into ``scn_stg_walkers``, whose model needs
+``cancel`` 1,584.6 ps ahead of the clock. Synthesized whole, the stager met
+2.5 ns with 185.5 ps. The array was not run in this revision.
 
 7. Whole design
 ===============

@@ -146,8 +146,9 @@ its features and no known data corruption or hang.
        restore buffer fix of the stager, the lane and depth parameters of
        the vector unit and the stager and the fix of DR-18 in the attention
        epilogue, and has not been made again. The
-       abstract of the PE group is still cut from pin placement, because the
-       group has no layout. The timing step needs 18.2 GB, so it can run on
+       abstract of the PE group in that run was cut from pin placement,
+       because the group has no layout, and ``make synth`` now cuts it after
+       global placement (implementation document, section 6.4). The timing step needs 18.2 GB, so it can run on
        this machine only with no layout beside it. The array alone is about
        11 million cells (128 groups of 85,577), which this machine cannot
        lay out flat.
@@ -162,24 +163,31 @@ its features and no known data corruption or hang.
        abstracts as black boxes), and its row pipelines, tile reader and
        DWCONV datapath are builds of their own. Several vector builds were
        measured only by Yosys, with their abstracts as black boxes or in the
-       synthesis that cut their abstract, and have no timing. No abstract of
-       a build that holds abstracts has been cut: the cut of
-       ``scn_vec_dwconv_mac`` stopped in the power grid step (PDN-0233),
-       because the grids of its ``scn_vec_fmul`` abstracts held no shapes.
-       The vector builds at eight lanes have not been simulated. The command
-       processor, DMA engine, operand stager and quantizer are laid out as
-       sub-modules that the unit takes as abstracts. Their cells were read
-       from one synthesis of the whole unit at the same parameters, and their
-       abstracts have not been cut: the first cut, of the geometry decoder
-       inside ``scn_cmd_decode``, was stopped after 13 minutes of macro
-       placement. Paths that cross a sub-module boundary are timed only in
-       the whole unit. The reduced depths ``RESP_DEPTH 4`` of ``scn_dma_wr``
-       and ``KnDepth 4`` of ``scn_stg_wave`` run in the unit tests
+       synthesis that cut their abstract, and have no timing. The vector
+       builds at eight lanes have not been simulated. The command processor,
+       DMA engine, operand stager and quantizer are laid out as sub-modules
+       that the unit takes as abstracts. Their macros are placed in fixed
+       rows instead of by the flow's macro placer, which stalled the first
+       cut, and the abstracts are cut from the repaired placement
+       (implementation document, section 6.4). With such abstracts the
+       quantizer misses 2.5 ns by 250.7 ps on its pipeline advance from the
+       write-back into the prescale build, which the whole unit met after
+       synthesis, and the operand stager misses it by 1,322.8 ps on a path
+       from ``scn_stg_slots`` through ``scn_stg_wave`` and back into
+       ``scn_stg_walkers``. The PE group was not cut this way, the array was
+       not synthesized with its abstracts, and no abstract of a vector build
+       that itself holds abstracts has been cut with the present power grid
+       script (the earlier cut of ``scn_vec_dwconv_mac`` stopped in the
+       power grid step, PDN-0233). An abstract is left out of the power grid
+       of the unit that takes it, so a layout of that unit would leave it
+       unpowered. The reduced depths ``RESP_DEPTH 4`` of ``scn_dma_wr`` and
+       ``KnDepth 4`` of ``scn_stg_wave`` run in the unit tests
        ``dma_layout`` and ``operand_stager_layout`` at the sizes of their
-       layout builds (verification document, section 2.6), but the
-       synthesis and layout figures of the stager at that size were made
-       before the restore fix of that section. ``make gls`` cannot check the
-       reset of a layout build that holds abstracts.
+       layout builds (verification document, section 2.6). ``scn_dma`` does
+       not pass ``RESP_DEPTH`` to its write path, so a whole synthesis of
+       the engine at its layout parameters builds the write path at depth
+       8. ``make gls`` checks the reset of a unit that takes abstracts on a
+       whole synthesis at the same parameters.
    * - Unit layouts not clean
      - One layout build is clean: ``scn_fault_ctr`` with the addressed read
        port (823 pins) was routed with every net routed, no DRC violation
