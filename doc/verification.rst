@@ -108,6 +108,16 @@ line gives its own. Both seeds are printed on the first line of the run's
 log, so a failing run can be repeated alone. ``SEED`` must be a positive
 integer, because Verilator draws a fresh seed from the system for zero.
 
+The top-level testbench drives ``rst_n`` high at time zero and low 0.1 ns
+later, so that the asynchronous resets see a falling edge. The reset
+synchronizer of the top is forced high for the first 0.05 ns, because a
+synchronized reset that starts low at random has no falling edge, and the
+flops below it would then take their reset only at the first clock edge.
+With ``SEED`` 2 that made the reset checks of the host port fail in the
+first cycle of ``sched_work_conserving``, ``gemm_single_tile_store`` and
+``attn_wb_stall``, which pass with ``SEED`` 2 and 3 since
+(``SEED=2 scripts/run_tests.sh`` with these cases).
+
 Each test is classified as in the following table.
 
 ============ ===================================================================
