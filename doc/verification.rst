@@ -115,7 +115,7 @@ synchronized reset that starts low at random has no falling edge, and the
 flops below it would then take their reset only at the first clock edge.
 With ``SEED`` 2 that made the reset checks of the host port fail in the
 first cycle of ``sched_work_conserving``, ``gemm_single_tile_store`` and
-``attn_wb_stall``, which pass with ``SEED`` 2 and 3 since
+``attn_wb_stall``, which pass with ``SEED`` 2 since
 (``SEED=2 scripts/run_tests.sh`` with these cases).
 
 Each test is classified as in the following table.
