@@ -644,14 +644,19 @@ beside lint (12.6), elaboration (10.8), formal (12.5, four proofs) and
 mutants (12.3).
 
 The last run of ``.ci/run`` was made on a clean clone of this revision
-with an empty ``HOME``, beside one layout run on two cores. It took 1,161
-seconds (19.4 minutes, lint 13.3, elaboration 12.9, formal 12.1, test 14.1
-and mutants 5.6 minutes, partly side by side) and ended with 178 passed and
-0 failed: lint 3 of 3, elaboration 2 of 2, formal 6 of 6, 135 tests (21
-unit tests, 4 model tests and 110 top-level cases), line and branch
-coverage, the cover points with the drain buffer point listed as known
-failing, and the 30 mutant rows (28 killed, M013 equivalent, M038 waived).
-The run before it, on the merged tree before two directed cases were moved
+with an empty ``HOME``, beside two unit layout runs on two and three cores.
+It took 848 seconds (14.1 minutes, lint 10.6, elaboration 10.1, formal 9.5,
+test 11.0 and mutants 3.3 minutes, partly side by side) and ended with 192
+passed and 0 failed: lint 3 of 3, elaboration 2 of 2, formal 6 of 6, 149
+tests (23 unit tests, 4 model tests and 122 top-level cases), line coverage
+99.3% and branch coverage 96.6%, the cover points (125 of 136 hit, 10
+waived) with the drain buffer point listed as known failing, and the 30
+mutant rows (28 killed, M013 equivalent, M038 waived). The first run of
+this revision in CI failed on the mutant row of the scheduler's ready line,
+whose old text had changed, and the row now holds the new line.
+
+The run of the previous revision took 1,161 seconds beside one layout run
+and ended with 178 passed and 0 failed. The run before it, on the merged tree before two directed cases were moved
 back onto their timing, took 1,298 seconds beside two layout runs and
 ended with 177 passed and 2 failed. The failures were
 ``preempt_reset_before_restore``, whose high-priority tile now committed
