@@ -651,9 +651,12 @@ passed and 0 failed: lint 3 of 3, elaboration 2 of 2, formal 6 of 6, 149
 tests (23 unit tests, 4 model tests and 122 top-level cases), line coverage
 99.3% and branch coverage 96.6%, the cover points (125 of 136 hit, 10
 waived) with the drain buffer point listed as known failing, and the 30
-mutant rows (28 killed, M013 equivalent, M038 waived). The first run of
-this revision in CI failed on the mutant row of the scheduler's ready line,
-whose old text had changed, and the row now holds the new line.
+mutant rows (28 killed, M013 equivalent, M038 waived). An earlier CI run
+of this revision ended with 177 passed and 1 failed. The part of its log
+that was kept shows only the cover points, and the failure is taken to be
+mutant M010, whose old text was the scheduler's ready line before that line
+changed, because the mutant script counts such a row as failed. The row now
+holds the new line, and ``scripts/mutants_run.sh M010`` kills it.
 
 The run of the previous revision took 1,161 seconds beside one layout run
 and ended with 178 passed and 0 failed. The run before it, on the merged tree before two directed cases were moved
