@@ -1358,6 +1358,47 @@ load average of 10 to 35.
        previous attempt ended with two violations as well
      - ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_ctx_sched`` on
        a clone of this revision before the vector row-order cases
+   * - ``scn_quant_lane``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 5.3 min (peak 1.37 GB). 1,520 cells, 180.8 um²,
+       34.7% utilized, every net routed, no router DRC violation, no
+       antenna violation. Setup slack 746.3 ps (slow) and 1,259.4 ps (fast),
+       hold slack 101.7 ps (slow) and 20.2 ps (fast)
+     - ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_quant_lane``
+       on a clone of this revision before the abstract cuts of section 6.4,
+       which change only builds that take abstracts
+   * - ``scn_vec_fmul``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 11.3 min (peak 2.79 GB). 6,564 cells, 831.5 um²,
+       33.2% utilized, every net routed, no router DRC violation, no
+       antenna violation. Setup slack 306.8 ps (slow) and 1,053.6 ps (fast),
+       hold slack 100.2 ps (slow) and 23.7 ps (fast)
+     - the same command for ``scn_vec_fmul``, on the same clone
+   * - ``scn_stg_scale_gather``
+     - ``Rows 8``, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 29.4 min (peak 4.52 GB) beside a check run. 14,164
+       cells, 1,674.5 um², 36.3% utilized, every net routed, no router DRC
+       violation, no antenna violation. Setup slack 433.2 ps (slow) and
+       713.5 ps (fast), hold slack 50.9 ps (slow) and 20.4 ps (fast)
+     - the same command for ``scn_stg_scale_gather``, on the same clone
+   * - ``scn_host_if``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - ended by the flow after 1 min in clock tree synthesis: the hold
+       repair at a 25 ps margin inserted 7,875 buffers and reached its
+       buffer limit (RSZ-0060) with every hold path at 4.5 ps or more
+     - ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_host_if`` on
+       a clone of this revision
+   * - ``scn_host_if``
+     - full, 30%, reset timed, port delays at a flop's clock pin, hold
+       repaired to 10 ps
+     - clock tree synthesis closed hold with 4,467 buffers, and global
+       routing ended with 444.2 ps of setup slack. The out-of-memory killer
+       ended detailed routing after 8 min (router at 8.8 GB, no violation at
+       20% of the first iteration) while a check run shared the machine. A
+       second run of the routing step from the same global routing is
+       described in the known issues
+     - the same command, with ``HOLD_SLACK_MARGIN=10`` from the unit's
+       entry in ``scripts/flow.sh``
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over
