@@ -116,7 +116,9 @@ flops below it would then take their reset only at the first clock edge.
 With ``SEED`` 2 that made the reset checks of the host port fail in the
 first cycle of ``sched_work_conserving``, ``gemm_single_tile_store`` and
 ``attn_wb_stall``, which pass with ``SEED`` 2 since
-(``SEED=2 scripts/run_tests.sh`` with these cases).
+(``SEED=2 scripts/run_tests.sh`` with these cases). With ``SEED`` 3 these
+three and ``reset_ctx_vec_rows``, ``fault_isolation`` and
+``preempt_long_mxfp4`` pass as well.
 
 Each test is classified as in the following table.
 
