@@ -1394,11 +1394,35 @@ load average of 10 to 35.
      - clock tree synthesis closed hold with 4,467 buffers, and global
        routing ended with 444.2 ps of setup slack. The out-of-memory killer
        ended detailed routing after 8 min (router at 8.8 GB, no violation at
-       20% of the first iteration) while a check run shared the machine. A
-       second run of the routing step from the same global routing is
-       described in the known issues
+       20% of the first iteration) while a check run shared the machine
      - the same command, with ``HOLD_SLACK_MARGIN=10`` from the unit's
        entry in ``scripts/flow.sh``
+   * - ``scn_host_if``
+     - full, 30%, reset timed, port delays at a flop's clock pin, hold
+       repaired to 10 ps
+     - clean, detailed routing and the final steps run again from the
+       global routing of the run above, in 29 min with six threads (peak
+       13.47 GB, flow total 40.2 min). 42,152 cells, 4,782.8 um², 37.1%
+       utilized, every net routed, no router DRC violation, no antenna
+       violation. Setup slack 492.9 ps (slow) and 1,155.7 ps (fast), hold
+       slack 73.3 ps (slow) and 6.8 ps (fast)
+     - ``BUILD=build/syn NUM_CORES=6 scripts/flow.sh pnr scn_host_if``, in
+       the same build folder
+   * - ``scn_vec_add``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 8.2 min (peak 3.18 GB). 2,709 cells, 341.8 um²,
+       34.7% utilized, every net routed, no router DRC violation, no
+       antenna violation. Setup slack 879.9 ps (slow) and 1,319.5 ps (fast),
+       hold slack 100.0 ps (slow) and 22.0 ps (fast)
+     - ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_vec_add`` on a
+       clone of this revision
+   * - ``scn_vec_fadd``
+     - ``AHEAD 1``, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 10.2 min (peak 1.86 GB). 2,766 cells, 343.9 um²,
+       34.2% utilized, every net routed, no router DRC violation, no
+       antenna violation. Setup slack 852.9 ps (slow) and 1,316.9 ps (fast),
+       hold slack 37.9 ps (slow) and 22.8 ps (fast)
+     - the same command for ``scn_vec_fadd``, on the same clone
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over

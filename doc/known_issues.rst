@@ -189,11 +189,12 @@ its features and no known data corruption or hang.
        8. ``make gls`` checks the reset of a unit that takes abstracts on a
        whole synthesis at the same parameters.
    * - Unit layouts not clean
-     - Four layout builds are clean, with every net routed, no router DRC
+     - Seven layout builds are clean, with every net routed, no router DRC
        violation and positive setup and hold slack at both corners
        (implementation document, section 6.2): ``scn_fault_ctr`` with the
-       addressed read port (823 pins), ``scn_quant_lane``, ``scn_vec_fmul``
-       and ``scn_stg_scale_gather``. ``scn_mac_drain`` failed twice. Before the
+       addressed read port (823 pins), ``scn_host_if`` with its hold
+       repaired to 10 ps, ``scn_quant_lane``, ``scn_vec_fmul``,
+       ``scn_stg_scale_gather``, ``scn_vec_add`` and ``scn_vec_fadd``. ``scn_mac_drain`` failed twice. Before the
        port delays took a reference pin, the hold repair of clock tree
        synthesis reached its buffer limit at -466.0 ps. After it, clock
        tree synthesis closed hold, but after global routing one macro
@@ -208,12 +209,10 @@ its features and no known data corruption or hang.
        fast corner), and its two violations are metal spacing on M5 at the
        die edge between the ``clk`` pin and two neighbouring input pins,
        which points at pin placement rather than at the unit's logic.
-       ``scn_host_if`` has not been routed to the end: at a 25 ps hold
-       margin clock tree synthesis reached its buffer limit, and at 10 ps it
-       closed hold and global routing gave 444.2 ps of setup slack, but
-       detailed routing was ended by the out-of-memory killer beside a check
-       run. No other build of ``make pnr`` was laid out, so 40 of its 44
-       builds have no clean layout.
+       The clean layout of ``scn_host_if`` has 6.8 ps of hold at the fast
+       corner, with a repair margin of 10 ps, because at 25 ps clock tree
+       synthesis reached its buffer limit. No other build of ``make pnr``
+       was laid out, so 37 of its 44 builds have no clean layout.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section
