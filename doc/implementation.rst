@@ -1423,6 +1423,13 @@ load average of 10 to 35.
        antenna violation. Setup slack 852.9 ps (slow) and 1,316.9 ps (fast),
        hold slack 37.9 ps (slow) and 22.8 ps (fast)
      - the same command for ``scn_vec_fadd``, on the same clone
+   * - ``scn_vec_convert``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 17.8 min (peak 3.52 GB). 9,626 cells, 1,233.8 um²,
+       33.4% utilized, every net routed, no router DRC violation, no
+       antenna violation. Setup slack 127.0 ps (slow) and 975.7 ps (fast),
+       hold slack 98.6 ps (slow) and 20.0 ps (fast)
+     - the same command for ``scn_vec_convert``, on the same clone
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over
