@@ -174,14 +174,14 @@ the implementation and verification documents and in the known issues.
 
 ## Release
 
-This revision is not release 1.0. Of the release criteria, these are unmet
-(known issues): `make pnr` does not pass, because most layout builds have
-not been laid out, `scn_ctx_sched` kept two router DRC violations and
-`scn_mac_drain` a hold violation after two attempts each, and the attention
-epilogue of the vector unit has no layout build under 50,000 cells;
-`make gls` fails, because the vector unit has no netlist for its reset
-check; and the vector unit is past its cell and flop targets. `make synth`
-and `make pe-chk` pass, and so does the gate-level top-level case.
+This revision is not release 1.0, and the known issues give the reasons.
+`make pnr` does not pass, because most layout builds have not been laid
+out, `scn_ctx_sched` kept two router DRC violations and `scn_mac_drain` a
+hold violation after two attempts each, and the attention epilogue of the
+vector unit has no layout build under 50,000 cells. `make gls` fails,
+because the vector unit has no netlist for its reset check. The vector unit
+is also past its cell and flop targets. `make synth` and `make pe-chk` pass,
+and so does the gate-level top-level case.
 
 ## Measured results
 
