@@ -1430,6 +1430,14 @@ load average of 10 to 35.
        antenna violation. Setup slack 127.0 ps (slow) and 975.7 ps (fast),
        hold slack 98.6 ps (slow) and 20.0 ps (fast)
      - the same command for ``scn_vec_convert``, on the same clone
+   * - ``scn_vec_exp``
+     - full, 30%, reset timed, port delays at a flop's clock pin
+     - clean, routed in 22.9 min (peak 6.2 GB). 16,793 cells, 2,060.1 um²,
+       30.9% utilized, every net routed, no router DRC violation, no
+       antenna violation. Setup slack 529.5 ps (slow) and 1,498.1 ps (fast),
+       hold slack 50.2 ps (slow) and 21.2 ps (fast)
+     - ``BUILD=build/syn2 NUM_CORES=4 scripts/flow.sh pnr scn_vec_exp`` on
+       the same clone
 
 The figures after global routing come from the flow's metrics of that
 step, which time with estimated parasitics and report the worst slack over

@@ -189,13 +189,13 @@ its features and no known data corruption or hang.
        8. ``make gls`` checks the reset of a unit that takes abstracts on a
        whole synthesis at the same parameters.
    * - Unit layouts not clean
-     - Eight layout builds are clean, with every net routed, no router DRC
+     - Nine layout builds are clean, with every net routed, no router DRC
        violation and positive setup and hold slack at both corners
        (implementation document, section 6.2): ``scn_fault_ctr`` with the
        addressed read port (823 pins), ``scn_host_if`` with its hold
        repaired to 10 ps, ``scn_quant_lane``, ``scn_vec_fmul``,
-       ``scn_stg_scale_gather``, ``scn_vec_add``, ``scn_vec_fadd`` and
-       ``scn_vec_convert``. ``scn_mac_drain`` failed twice. Before the
+       ``scn_stg_scale_gather``, ``scn_vec_add``, ``scn_vec_fadd``,
+       ``scn_vec_convert`` and ``scn_vec_exp``. ``scn_mac_drain`` failed twice. Before the
        port delays took a reference pin, the hold repair of clock tree
        synthesis reached its buffer limit at -466.0 ps. After it, clock
        tree synthesis closed hold, but after global routing one macro
@@ -213,7 +213,9 @@ its features and no known data corruption or hang.
        The clean layout of ``scn_host_if`` has 6.8 ps of hold at the fast
        corner, with a repair margin of 10 ps, because at 25 ps clock tree
        synthesis reached its buffer limit. No other build of ``make pnr``
-       was laid out, so 36 of its 44 builds have no clean layout.
+       was laid out to the end (``scn_vec_recip`` was in detailed routing
+       when this revision was recorded), so 35 of its 44 builds have no
+       clean layout.
    * - Paths between units
      - Each unit build times only its own side of a path between two units
        against the port budgets of the microarchitecture document (section

@@ -197,7 +197,7 @@ The following results were measured with the make target named in each row.
 | Exponential, reciprocal and reciprocal square root against float64 | 1.05 ulp | 0.523, 0.512 and 0.518 ulp | `python3 dv/model/tests/test_numerics.py --full` |
 | Vector unit size at 32 lanes | at most 1,000,000 cells and 120,000 flops, 2.5 ns | 1,638,383 cells and 177,439 flops (missed), 43.2 ps of slack | `scripts/flow.sh unit scn_vector` |
 | Whole-design setup slack at the slow corner, 2.5 ns, PE group as an abstract | no negative slack | 230.5 ps (3,673,237 cells; worst path into every unit in the implementation document, section 7.2) | `make synth` |
-| Clean unit layouts at 2.5 ns (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners) | every build of `make pnr` | 8 of 44 builds: `scn_fault_ctr`, `scn_host_if`, `scn_quant_lane`, `scn_vec_fmul`, `scn_stg_scale_gather`, `scn_vec_add`, `scn_vec_fadd`, `scn_vec_convert` (missed, implementation document, section 6.2) | `scripts/flow.sh pnr <build>` (behind `make pnr`) |
+| Clean unit layouts at 2.5 ns (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners) | every build of `make pnr` | 9 of 44 builds: `scn_fault_ctr`, `scn_host_if`, `scn_quant_lane`, `scn_vec_fmul`, `scn_stg_scale_gather`, `scn_vec_add`, `scn_vec_fadd`, `scn_vec_convert`, `scn_vec_exp` (missed, implementation document, section 6.2) | `scripts/flow.sh pnr <build>` (behind `make pnr`) |
 | Gate-level top-level case, `gemm_single_tile_store` with six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB in the largest process | `make gls` (`scripts/gls.sh top`) |
 | PE checkers bound in a top-level build, `gemm_single_tile_store` | pass | pass, 6 min 59 s | `make pe-chk` |
 | Fault containment, other contexts' outputs under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | unchanged | unchanged | `make test`, cases `fault_window_burst`, `fault_watchdog_expiry`, `fault_malformed_desc`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
