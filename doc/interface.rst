@@ -12,12 +12,26 @@ interrupt line. A hypervisor configures the contexts through the manager page
 and maps one context page into each virtual machine. Software in the virtual
 machine writes descriptors into its ring and rings the doorbell. The block
 fetches and checks the descriptors, moves tensors between memory and the
-1 MiB scratchpad, and runs GEMM jobs on a 32×32 output-stationary array.
+1 MiB scratchpad, and runs GEMM, convolution, attention and vector jobs on a
+32×32 output-stationary array and a 32-lane FP32 vector unit. Each job selects
+its own element and scale formats.
 
-This document specifies everything that is seen at the ports and in the
-registers. The numerics are specified in section 7, and the outcome of
-requests that meet on one register, address or resource in section 8. Unit
-internals are described in the microarchitecture document.
+The block runs on one clock, ``clk``, with the host and memory ports
+included. Its main figures are given in the following table.
+
+================================ ==============================================
+Parameter                        Value
+================================ ==============================================
+Contexts                         8, each with its own page and interrupt line
+Matrix array                     32×32 PEs, per cycle 4,096 E2M1 or 1,024 INT8
+                                 or FP8 multiply-accumulates into FP32
+Scratchpad                       1 MiB in 32 banks of 32 KiB, 128-bit words
+Vector unit                      32 FP32 lanes
+Host port                        AXI4-Lite slave, 32-bit data, 64 KiB window
+Memory port                      AXI4 master, 512-bit data, 48-bit address,
+                                 32 read and 16 write tags
+Clock target                     400 MHz (ASAP7)
+================================ ==============================================
 
 2. Ports
 ========
@@ -32,7 +46,7 @@ port.
 ======================= ===== ====== ================================================
 Port                    Dir   Width  Meaning
 ======================= ===== ====== ================================================
-``clk``                 in    1      clock, 400 MHz target
+``clk``                 in    1      clock
 ``rst_n``               in    1      asynchronous reset, active low
 ``s_axil_awvalid``      in    1      write address valid
 ``s_axil_awready``      out   1      write address ready
@@ -162,16 +176,17 @@ context clears its granules (section 5.4).
 
 A context reset is requested by writing 1 to ``CTX_CTRL.RESET`` in the
 manager page or to ``CONTROL.RESET`` in the context page. The context enters
-RESETTING at once. Its epoch advances, so its work in flight completes
-without effect. The command processor stops fetching and dispatching for it,
-the scheduler removes it, and the DMA engine issues no new burst for it and
-drains its outstanding bursts (read data is discarded, write bursts whose
-address was issued complete). The reset completes when nothing of the
+RESETTING at once, and from then on it issues no new descriptor fetch, burst
+or tile. Work already in flight (fetches, bursts, tiles and write-backs)
+writes nothing to the scratchpad, and its read data is discarded.
+Write bursts whose address was issued complete, so memory may receive their
+data before the reset completes. The reset completes when nothing of the
 context is in flight anywhere in the block. Then its queues, events, ring
 pointers (``TAIL``, ``HEAD``, ``RETIRE``), job state, save flags, watchdog,
 fault syndrome and interrupt status are cleared, and the context returns to
 ACTIVE if it is enabled and DISABLED otherwise. Configuration registers, the
-counters and the scratchpad contents are kept.
+counters and the scratchpad contents are kept. Other contexts are not delayed
+beyond the normal sharing of the array and the memory port.
 
 While a context is RESETTING, writes to its context page other than
 ``IRQ_STATUS`` get SLVERR and change nothing, and reads return the current
@@ -202,9 +217,17 @@ writes.
 5.1 Access types
 ----------------
 
-The access types are RO (read only, writes ignored), RW (read and write),
-WO (write only, reads 0), W1C (write 1 to clear) and W1S (write 1 to
-trigger, reads 0).
+The register tables use the access types of the following table.
+
+====== ===============================================
+Access Meaning
+====== ===============================================
+RO     read only, writes ignored
+RW     read and write
+WO     write only, reads 0
+W1C    write 1 to clear
+W1S    write 1 to trigger, reads 0
+====== ===============================================
 
 5.2 Manager page
 ----------------
@@ -257,7 +280,7 @@ gets SLVERR and changes nothing. A write that changes ``ENABLE`` from 1 to 0
 is accepted only while the context is not busy (``CTX_STATUS`` bit ``c`` low),
 and otherwise gets SLVERR and changes nothing. WEIGHT, ``WDOG_LIMIT``,
 ``TB_RATE``, ``TB_DEPTH`` and ``HP_BUDGET`` may be written at any time and take
-effect within a few cycles.
+effect as section 8.1 gives.
 
 The granule masks of enabled contexts are always disjoint. A
 ``GRANULE_MASK`` write that overlaps the mask of an enabled context gets
@@ -346,30 +369,43 @@ When ``ENABLE`` changes from 0 to 1, the context enters SCRUBBING and every
 word of every granule in its mask is written with zeros. A tenant therefore
 never reads data that an earlier owner of a granule left behind. The scrub
 takes 64 cycles per granule when the scratchpad is otherwise idle. Then the
-context becomes ACTIVE. Doorbells written while the context is SCRUBBING are
-accepted and acted on when it becomes ACTIVE. A doorbell written while the
-context is DISABLED is ignored with an OKAY response.
+context becomes ACTIVE. Section 5.5 gives the outcome of a doorbell in each
+state.
 
 5.5 Doorbell and ring
 ---------------------
 
 The ring holds ``2^RING_SIZE`` descriptors of 64 bytes at ``RING_BASE``.
 Pointers are 13 bits wide and count modulo ``2 × 2^RING_SIZE``, so the index
-is the pointer modulo ``2^RING_SIZE`` and the bit above it is the wrap bit. A
-doorbell write sets ``TAIL``. The ring is empty when ``TAIL`` equals
-``RETIRE`` and full when they differ by exactly ``2^RING_SIZE``. A doorbell
-whose new tail is more than ``2^RING_SIZE`` entries ahead of ``RETIRE`` (in
-pointer arithmetic modulo ``2 × 2^RING_SIZE``) overruns the ring. It is a
-malformed-descriptor fault with detail code OVERRUN and ``TAIL`` unchanged.
+is the pointer modulo ``2^RING_SIZE`` and the bit above it is the wrap bit.
 Bits of the doorbell value above the pointer width of the ring are ignored.
+A doorbell write sets ``TAIL``. The ring is empty when ``TAIL`` equals
+``RETIRE`` and full when they differ by exactly ``2^RING_SIZE``.
 
 Descriptors are fetched in ring order from ``HEAD`` up to ``TAIL``, in bursts
-of at most 16 descriptors that are split at the end of the ring. A doorbell
-may be written at any time, also while a fetch is outstanding or the ring
-wraps. A new tail only extends the range to fetch, so a fetch in flight is
-never repeated or cut short. ``RETIRE`` advances over completed descriptors
-in ring order. Software may overwrite a ring entry once ``RETIRE`` has passed
-it.
+of at most 16 descriptors. A range that crosses the end of the ring is
+fetched as two bursts, the second starting at index 0. ``RETIRE`` advances
+over completed descriptors in ring order. Software may overwrite a ring entry
+once ``RETIRE`` has passed it.
+
+The outcome of a doorbell write is given in the following table. Distances
+are taken in pointer arithmetic modulo ``2 × 2^RING_SIZE``. An overrun is a
+malformed-descriptor fault with detail code OVERRUN (section 6.9).
+
+=========================================== ====================================================
+Doorbell                                    Outcome
+=========================================== ====================================================
+Context ACTIVE, new tail from ``HEAD`` to   ``TAIL`` set, the new range is fetched
+``2^RING_SIZE`` entries ahead of ``RETIRE``
+New tail equal to ``TAIL``                  no effect
+New tail more than ``2^RING_SIZE`` entries  overrun, ``TAIL`` unchanged
+ahead of ``RETIRE``
+New tail behind ``HEAD``, that is nearer    overrun, ``TAIL`` unchanged, because fetched
+to ``RETIRE``                               descriptors cannot be taken back
+Context DISABLED                            ignored, OKAY response
+Context SCRUBBING                           kept and acted on when the context becomes ACTIVE
+Context RESETTING                           SLVERR, no change (section 3.2)
+=========================================== ====================================================
 
 6. Descriptors
 ==============
@@ -415,7 +451,15 @@ its context has completed. A compute job whose input ranges overlap the
 output range of any earlier compute job of its context that has not
 completed waits until all such jobs have completed. Otherwise it may start
 its tiles as soon as the last tile of the previous compute job has entered
-the array, and tiles of one context issue back to back. DMA descriptors are
+the array, and tiles of one context issue back to back.
+
+The ranges of this rule are those of the partition check (sections 6.5 to
+6.7 and 6.9), each from its first to its last byte and rounded to whole
+16-byte words. The outputs of a GEMM, CONV or VECTOR job are its output rows
+and output scales, and its inputs are every other range that the partition
+check takes. An ATTN job has the output rows, the output scales and the
+scratch area as outputs, and Q, K, V, their scales and the scratch area as
+inputs, because the scratch area is both written and read by the job. DMA descriptors are
 ordered only by their queue, events and fences. Software must use an event
 or a fence to order a DMA descriptor after a compute job or another DMA
 descriptor of the other queue.
@@ -482,7 +526,7 @@ Word   Bits     Field                   Meaning
 1      [2:0]    ``A_FMT``               element format of A (section 7.1)
 1      [5:3]    ``B_FMT``               element format of B
 1      [7:6]    ``SCALE_MODE``          0 none (INT8), 1 E8M0 per 32, 2 E4M3 per 16
-1      [11:8]   ``OUT_FMT``             output format (section 7.6)
+1      [11:8]   ``OUT_FMT``             output format (section 7.2)
 1      [12]     ``B_KN``                B is stored K×N
 1      [13]     ``BIAS_EN``             add the FP32 bias of each column
 1      [14]     ``COL_SCALE_EN``        multiply by the FP32 scale of each column (INT8 only)
@@ -939,7 +983,7 @@ Detail       Code    Check
 OPCODE       1       opcode is 0 to 6, and the SUBOP of a VECTOR descriptor is 1 to 4
 RESERVED     2       every reserved bit is zero
 DIMENSION    3       ROW_BYTES, ROWS, PLANES, M, N, K are non-zero
-FORMAT       4       the format pair, scale mode and output format are supported (7.1)
+FORMAT       4       the format pair, scale mode and output format are supported (7.2)
 ALIGN        5       scratchpad addresses and strides are multiples of 16
 EVENT        6       (not reachable, event indices are 4 bits)
 PARTITION    7       every scratchpad byte that the descriptor may touch is in the partition
@@ -967,47 +1011,50 @@ rounded up to 32 when A has scales or the output has scales, and
 6.10 Faults
 -----------
 
-A fault stops only its context. The following table gives the causes
-reported in ``FAULT_CAUSE[3:0]``.
+A fault stops only its context. On its first fault a context enters
+FAULTED, records the syndrome in ``FAULT_CAUSE``, ``FAULT_ADDR_LO`` and
+``FAULT_ADDR_HI`` and sets ``IRQ_STATUS.FAULT``. The syndrome registers hold
+the fault one cycle after the fault unit records it, and ``IRQ_STATUS.FAULT``
+and ``irq[c]`` follow one cycle later. The latency of a watchdog fault from
+its expiry is given in section 6.11. Later faults of the context only set
+OVERFLOW. Only a context reset leaves FAULTED.
 
-===== ============ ============================================================
-Code  Cause        Source
-===== ============ ============================================================
-1     WINDOW       a burst outside the context's windows
-2     PARTITION    a scratchpad access outside the context's granules
-3     MALFORMED    a descriptor check failed or a doorbell overran the ring
-4     WATCHDOG     the context's watchdog expired
-5     SLVERR       a memory response SLVERR
-6     DECERR       a memory response DECERR
-===== ============ ============================================================
+The syndrome of each cause is given in the following table, with the cause
+code in ``FAULT_CAUSE[3:0]``, the code of the reporting unit in
+``FAULT_CAUSE[7:4]`` and the value of ``FAULT_ADDR``.
 
-The unit code in ``FAULT_CAUSE[7:4]`` is 2 for the command processor, 3 for
-the scheduler, 4 for the DMA engine and 5 for the scratchpad. The descriptor
-index is the ring index of the descriptor that faulted, or of the oldest
-descriptor not yet retired when the fault is not tied to one descriptor.
-The address is the burst address for WINDOW, SLVERR and DECERR, the byte
-address for PARTITION, the detail code for MALFORMED and zero for WATCHDOG.
-A watchdog fault is reported by the scheduler (unit 3), and its descriptor
-index is that of the oldest descriptor not yet retired.
+===== ============ ==================================================== ==== ==========================
+Code  Cause        Source                                               Unit ``FAULT_ADDR``
+===== ============ ==================================================== ==== ==========================
+1     WINDOW       a burst outside the context's windows (section 6.3)  4    first byte of the burst
+2     PARTITION    a scratchpad access outside the context's granules   5    byte address
+3     MALFORMED    a descriptor check failed or a doorbell overran the  2    detail code (section 6.9)
+                   ring
+4     WATCHDOG     the context's watchdog expired (section 6.11)        3    zero
+5     SLVERR       a memory response SLVERR                             4    burst address
+6     DECERR       a memory response DECERR                             4    burst address
+===== ============ ==================================================== ==== ==========================
 
-On its first fault a context enters FAULTED, records the syndrome and sets
-``IRQ_STATUS.FAULT``. The syndrome registers hold the fault one cycle after
-the fault unit records it, and ``IRQ_STATUS.FAULT`` and ``irq[c]`` follow one
-cycle later. The latency of a watchdog fault from its expiry is given in
-section 6.11. Later faults of the context only set OVERFLOW. The
-context's tile in flight completes without writing its output. The DMA engine
-drains the context's bursts. Other contexts continue untouched, also those
-with bursts in flight at the time of the fault. Only a context reset leaves
-FAULTED.
+The unit codes are 2 for the command processor, 3 for the scheduler, 4 for
+the DMA engine and 5 for the scratchpad. Bursts of descriptor fetches are
+reported like those of DMA descriptors. The descriptor index in
+``FAULT_CAUSE[27:16]`` is the ring index of the descriptor that faulted, or
+of the oldest descriptor not yet retired when the fault is not tied to one
+descriptor, as for a watchdog fault.
+
+The context's tile in flight completes without writing its output. The DMA
+engine drains the context's bursts. Read data still arriving for the context
+is discarded, and its write bursts whose address was issued complete, so
+memory may receive their data after the fault.
 
 6.11 Scheduling
 ---------------
 
 The array is granted one tile at a time. A ready high-priority context wins
 over low-priority ones. Within a priority level, contexts share array cycles
-by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles, and the
-scheduler is work-conserving: the turn never waits for a context that has no
-tile to offer while another context of its level has one. Each tile is
+by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. The
+scheduler is work-conserving, and the turn never waits for a context that has
+no tile to offer while another context of its level has one. Each tile is
 charged its array cycles (section 6.8) exactly once, when it enters the
 stager, and a tile that is dropped before it starts is credited back. The
 credit of a context is the quanta it has received less the cycles charged.
@@ -1183,16 +1230,24 @@ write that puts the limit at or below the count, ``irq[c]`` rises at most
 12 cycles after the write response, 8 for the settings rule (section 8.1)
 and 4 from the expiry.
 
-The counters of section 5.3 count as follows. ``BUSY`` counts the cycles in
-which the array is assigned to the context, restore waits and bubbles
-included, so it is at least the array cycles (section 6.8) of the tiles that
-the context has started, and the busy counts of all contexts together grow by
-at most one per cycle. ``STALL`` counts the cycles in which the context has a
-tile ready to issue and the array is not assigned to it, whether another
-context holds the array or the array is idle. ``RD_BYTES`` counts, for every
-read beat that the context accepts, the bytes of the beat that its descriptor
-fetch or DMA_LOAD uses, and ``WR_BYTES`` counts the bytes with their strobe
-set in every write beat that the context sends.
+The counters of section 5.3 count as given in the following table. The busy
+counts of all contexts together grow by at most one per cycle, and ``BUSY``
+is at least the array cycles (section 6.8) of the tiles that the context has
+started.
+
+============== ==============================================================
+Counter        Counts
+============== ==============================================================
+``BUSY``       cycles in which the array is assigned to the context, restore
+               waits and bubbles included
+``STALL``      cycles in which the context has a tile ready to issue and the
+               array is not assigned to it, whether another context holds the
+               array or the array is idle
+``RD_BYTES``   for every read beat that the context accepts, the bytes of the
+               beat that its descriptor fetch or DMA_LOAD uses
+``WR_BYTES``   for every write beat that the context sends, the bytes with
+               their strobe set
+============== ==============================================================
 
 6.12 Memory bandwidth
 ---------------------
@@ -1282,36 +1337,14 @@ activity of its context is given in the following table.
 8.2 Doorbells
 -------------
 
-A doorbell may arrive while a fetch of the same context is outstanding or
-while the ring wraps. The new tail only extends the range still to be
-fetched, so a burst in flight is neither repeated nor cut short, and the next
-burst starts at ``HEAD``. A range that crosses the end of the ring is fetched
-as two bursts, the second starting at index 0. The outcome of other doorbell
-values and states is given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Doorbell
-     - Outcome
-   * - New tail equal to ``TAIL``
-     - No effect
-   * - New tail more than ``2^RING_SIZE`` entries ahead of ``RETIRE``
-     - OVERRUN fault, ``TAIL`` unchanged (section 5.5)
-   * - New tail behind ``HEAD``, that is nearer to ``RETIRE``
-     - OVERRUN fault, ``TAIL`` unchanged, because fetched descriptors cannot be taken back
-   * - Context DISABLED
-     - Ignored with an OKAY response (section 5.4)
-   * - Context SCRUBBING
-     - Kept and acted on when the context becomes ACTIVE (section 5.4)
-   * - Context RESETTING
-     - SLVERR, no change (section 3.2)
-   * - First cycle after a context reset completes
-     - Accepted normally (section 3.2)
-
-Two doorbells of one context are handled in the order of their write
-responses, and the later value is the tail.
+A doorbell may be written at any time, also while a fetch of the same
+context is outstanding or while the ring wraps. An accepted tail is never
+behind ``HEAD`` (section 5.5), so a burst in flight is neither repeated nor
+cut short, and the next burst starts at ``HEAD``. Two doorbells of one context are
+handled in the order of their write responses, and the later value is the
+tail. A doorbell in the first cycle after a context reset completes is
+accepted normally (section 3.2). Section 5.5 gives the outcome of each
+doorbell value and context state.
 
 8.3 Events
 ----------
@@ -1330,28 +1363,17 @@ returns to the context that owns its tag, and no output bit of another
 context changes. Faults of different contexts in the same cycle are recorded
 each in its own context. Several first faults of one context in the same
 cycle record the one with the lowest unit code and set OVERFLOW. A fault
-that arrives while the context is FAULTED sets OVERFLOW, and a fault while it
-is RESETTING, DISABLED or SCRUBBING is not recorded.
-
-A fault of a context with a tile on the array lets the tile finish without
-writing its output. The faulting context's read data still arriving is
-discarded, and its write bursts whose address was issued complete, so memory
-may receive their data after the fault.
+while the context is RESETTING, DISABLED or SCRUBBING is not recorded.
+Section 6.10 gives what happens to the faulting context's own work in
+flight.
 
 8.5 Context reset with work in flight
 -------------------------------------
 
-A context reset may be requested while the context has fetches, bursts,
-tiles or write-backs in flight. From the request on, the context issues no
-new fetch, burst or tile, none of its work in flight writes the scratchpad,
-and its read data is discarded. Write bursts whose address was issued
-complete, so memory may receive their data before the reset completes. The
-reset completes when nothing of the context is left in the block
-(section 3.2). A reset request in the same cycle as a fault of the context
-wins, and the fault is not recorded. A further reset request while the
-context is RESETTING restarts the wait for the drain and has no other
-effect. Other contexts are not delayed beyond the normal sharing of the
-array and the memory port.
+A context reset drains the work that the context has in flight as section
+3.2 gives. A reset request in the same cycle as a fault of the context wins,
+and the fault is not recorded. A further reset request while the context is
+RESETTING restarts the wait for the drain and has no other effect.
 
 8.6 Preemption
 --------------
@@ -1412,9 +1434,9 @@ the same cycle, the bank grants in the following order:
 2. requests of high-priority contexts,
 3. all other requests.
 
-Within a class the lanes are taken in a fixed order: operand stager,
-write-back, vector unit, DMA reads, DMA writes, and the scrub of a newly
-enabled context last. A request waits at most 8 + K − 1 cycles when K lanes
+Within a class the lanes are taken in a fixed order, which is operand stager,
+write-back, vector unit, DMA reads, DMA writes and, last, the scrub of a newly
+enabled context. A request waits at most 8 + K − 1 cycles when K lanes
 contend for one bank, because it ages after 8 cycles and then waits behind
 at most K − 1 other aged requests. Arbitration changes timing only. A result
 never depends on the grant order, except where the order is free under
