@@ -929,9 +929,8 @@ parameter vectors are checked only where the subop reads them.
 ---------------------------
 
 An element row occupies ``K × size`` bytes, where the size is one byte for
-INT8, E4M3 and E5M2 and half a byte for E2M1. E2M1 elements are packed two
-per byte, element ``k`` in bits [3:0] of byte ``k/2`` when ``k`` is even and
-in bits [7:4] when ``k`` is odd. Row ``m`` of A starts at ``A_ADDR + m ×
+INT8, E4M3 and E5M2 and half a byte for E2M1, packed as section 7.3 gives.
+Row ``m`` of A starts at ``A_ADDR + m ×
 A_PITCH × 16``. Row ``n`` of B (N×K) starts at ``B_ADDR + n × B_PITCH × 16``,
 and row ``k`` of B (K×N) starts at ``B_ADDR + k × B_PITCH × 16``.
 

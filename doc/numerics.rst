@@ -1,5 +1,5 @@
-7 Numerics
-==========
+7. Numerics
+===========
 
 The matrix array forms every product exactly, and the block accumulator sums
 each span of 32 K-elements exactly in fixed point. The span sum is multiplied
@@ -167,14 +167,14 @@ with ``acc = RNE_f32(acc + V)``, one rounding of the exact sum per span. When
 the exact sum is zero the result is +0.0, whatever the signs of the operands.
 A K tile of up to 512 elements ends on a span boundary and continues the same
 accumulator, so there is no rounding per tile. An accumulator that is saved at
-preemption and later restored keeps its raw FP32 bits (or INT32 bits on the
-INT8 path). The output is the accumulator after the last span.
+preemption and later restored keeps its raw bits (section 6.11). The output is
+the accumulator after the last span.
 
 7.5.4 Special values
 ~~~~~~~~~~~~~~~~~~~~
 
 Special values follow IEEE 754 applied to the exact span sum. The cases are
-listed in the following table, and a NaN result is written as 0x7FC00000.
+listed in the following table. A NaN result is canonical (section 7.4).
 
 ================================================== ===========================
 Condition                                          Effect
@@ -380,9 +380,9 @@ Powers of two give exact results, because ``Y`` is then 2^32 - 2.
 7.6.5 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reciprocal square root uses a seed as in section 7.6.4, from one of two
-64-entry tables chosen by the parity of the exponent, and one Newton step
-``y = y0 + y0 * (1 - m * y0^2) / 2``.
+The reciprocal square root uses a seed as in section 7.6.4, from the half of
+each 128-entry table that the parity of the exponent selects, and one Newton
+step ``y = y0 + y0 * (1 - m * y0^2) / 2``.
 
 1. NaN gives NaN, +0 gives +Inf, -0 gives -Inf, +Inf gives +0.0, and any
    other negative input (-Inf included) gives NaN.
