@@ -89,7 +89,7 @@ other units as structs. The following table lists its unit-side ports.
 =============================== ===== ============================ ==================================================
 Signal                          Dir   Type                         Meaning
 =============================== ===== ============================ ==================================================
-``host_all_ctx_cfg[c]``         out   ``scn_ctx_cfg_t``            context configuration (section 6 of the interface)
+``host_all_ctx_cfg[c]``         out   ``scn_ctx_cfg_t``            context configuration (interface specification, section 5)
 ``host_all_glb_cfg``            out   ``scn_glb_cfg_t``            global configuration
 ``host_cmd_doorbell_valid``     out   1                            doorbell write accepted
 ``host_cmd_doorbell_ctx``       out   ``CtxW``                     context of the doorbell
@@ -121,9 +121,9 @@ cycle and answers from a register ``FaultReadLatency`` (2) cycles after the
 request. It takes a request in every cycle, and the host interface keeps at
 most one open. Because no word is latched, the two halves of a counter are
 read at different times, and software follows the HI, LO, HI rule of the
-interface specification (section 5.3). The request and the answer carry 42
-pins in place of the 2,112 that the syndromes, overflow bits and counters of
-eight contexts took as parallel buses.
+interface specification (section 5.3). The request and the answer take 42
+pins, where parallel buses of the syndromes, overflow bits and counters of
+eight contexts would take 2,112.
 
 The per-context state, busy flag and fault interrupt pulse stay parallel.
 The host interface reads them every cycle, for ``STATUS``, ``CTX_STATUS``,
@@ -232,13 +232,10 @@ VECTOR                          ``in_addr`` at row ``m0`` and lane ``n0``. DWCON
                                 are zero for the other subops
 =============================== ===================================================================
 
-The overlap rule of the dispatch takes the following ranges, each from the
-first to the last byte of the partition check, rounded to whole words. The
-outputs of a GEMM, CONV or VECTOR job are its output rows and output scales,
-and its inputs are every other range that the partition check takes. An ATTN
-job has the output rows, the output scales and the scratch area as outputs,
-and Q, K, V, their scales and the scratch area as inputs, because the scratch
-area is both written and read by the job.
+The dispatch compares the input ranges of a compute job with the output
+ranges of the earlier compute jobs of its context that have not completed,
+with the ranges of the interface specification (section 6.2). It takes them
+from the records of the partition check.
 
 2.4 Context scheduler
 ---------------------
@@ -297,7 +294,7 @@ Signal                          Dir   Type                         Meaning
 
 A request is held until its ready, and the ready answers the request of the
 same cycle. A requester must therefore never form its valid or request from
-the ready. Read data returns exactly ``SpadRdLatency`` cycles after the
+the ready. Read data returns exactly ``SpadRdLatency`` (4) cycles after the
 grant, in grant order per lane, so requesters need no tags. The lane groups are ``stg``
 (``StgRdLanes`` read lanes), ``wb`` (``WbWrLanes`` write lanes), ``vec``
 (``VecRdLanes`` read lanes), ``dma_rd`` and ``dma_wr``. The scratchpad
@@ -361,8 +358,11 @@ are visible to the next read. A read of its own registers is sampled in one
 cycle and answered in the next. A read of a syndrome or counter word sends a
 request to the fault unit in the cycle after sampling and takes the answer
 two cycles later, so it holds the read response three cycles longer, and a
-write waits until the read data is in. The command processor fetches descriptors in
-bursts of at most eight beats per context, one burst outstanding per
+write waits until the read data is in. The interface specification (section
+2.2) gives the resulting read timing at the port.
+
+The command processor fetches descriptors in bursts of at most eight beats
+per context, one burst outstanding per
 context, into a descriptor RAM of 64 entries of 512 bits. Checks run in a
 pipeline of thirteen stages with the range multiplies split into 16×16
 steps. The output size of a window is found there by long division over the
@@ -412,36 +412,46 @@ kept credit without a compare in the turn start.
 ---------------
 
 The DMA engine has one 3-D walker and burst queue per context. Bursts are
-cut at 1 KiB memory boundaries. Read beats are steered by their ID to the
-tag table, rotated to 16-byte words and written on four scratchpad lanes.
-Words that span two bursts wait in a carry and seam table of 32 entries.
-Store data is read into one of four 16-beat write buffers before the AW is
-sent. A read beat or write response with SLVERR or DECERR for a context that
-is not stopped offers its fault record to one bus error register in
-``scn_dma``, which passes it to the fault port in the next cycle. A read beat
-is never held for it. A write response with an error waits in its skid
-buffer while a read beat with an error waits in the read path, so the read
-path reports first when both meet. A descriptor fetch burst reads one
-descriptor per beat and never crosses the ring end. Its read tag holds the
-ring index of the first descriptor, which is bits 17:6 of the fetch address
-minus those of the ring base, modulo 4096. A bus error on a fetch beat
-reports that index plus the beat's offset in the burst, and a window fault
-of a fetch reports the first index. The scratchpad grants each lane request in the cycle it is presented
-and returns read data exactly ``SpadRdLatency`` (4) cycles after the grant.
-The ready is one pairwise order over all lanes instead of an arbiter per
-bank. A lane is ready when no other lane that goes ahead of it requests the
-same bank and the bank's scrub has not aged ahead of it. Request ages and
-rotation positions are registered, so only the bank bits, the valid and the
-high-priority flag of the cycle pass through logic to the ready. An aged
-request has been held for eight cycles, so its rotation position is looked
-up one cycle ahead from the bank of its request. The granule check is off
-this path, because a failing request is arbitrated like any other and only
-its bank access is suppressed. The bank grants follow from the readies and
-load each bank's request register, so the RAM is read or written in the
+cut at 1 KiB memory boundaries. Read beats are steered by
+their ID to the tag table, rotated to 16-byte words and written on four
+scratchpad lanes. Words that span two bursts wait in a carry and seam table
+of 32 entries. Store data is read into one of four 16-beat write buffers
+before the AW is sent.
+
+A descriptor fetch burst reads one descriptor per beat and never crosses the
+ring end. Its read tag holds the ring index of the first descriptor, which is
+bits 17:6 of the fetch address minus those of the ring base, modulo 4096. A
+bus error on a fetch beat reports that index plus the beat's offset in the
+burst, and a window fault of a fetch reports the first index.
+
+A read beat or write response with SLVERR or DECERR for a context that is not
+stopped offers its fault record to one bus error register in ``scn_dma``,
+which passes it to the fault port in the next cycle. A read beat is never
+held for it. A write response with an error waits in its skid buffer while a
+read beat with an error waits in the read path, so the read path reports
+first when both meet.
+
+The scratchpad grants each lane request in the cycle it is presented
+(section 2.6). The ready is one pairwise order over all lanes, not an
+arbiter per bank. A lane is ready when no other lane that goes ahead of it
+requests the same bank and the bank's scrub has not aged ahead of it. Request
+ages and rotation positions are registered, so only the bank bits, the valid
+and the high-priority flag of the cycle pass through logic to the ready. An
+aged request has been held for eight cycles, so its rotation position is
+looked up one cycle ahead from the bank of its request. The granule check is
+off this path, because a failing request is arbitrated like any other and
+only its bank access is suppressed. The bank grants follow from the readies
+and load each bank's request register, so the RAM is read or written in the
 cycle after the grant.
 
 3.3 Compute path
 ----------------
+
+The compute path runs from the operand stager through the array and its block
+accumulators to the vector unit, the quantizer and the write-back.
+
+3.3.1 Operand stager
+~~~~~~~~~~~~~~~~~~~~
 
 The stager reads A rows on lanes 0 to 3, B columns (or K rows of a K×N
 operand) on lanes 4 to 7, A and B scales on lanes 8 and 9, and restore data
@@ -453,8 +463,7 @@ in a two-entry skid buffer and starts the walk of the next tile in the cycle
 of its last load, so back-to-back tiles reach the array without a bubble
 when every read is granted. The rate runs of the stager unit test (``make
 test TESTS=operand_stager``) measure this for MXFP4 GEMM and CONV tiles and
-found no bubble in 160 tiles each, where the walker that waited for its
-lane to go idle left 159.
+found no bubble in 160 tiles each.
 
 A CONV tile is accepted like a GEMM tile. In the following 35 cycles a
 window table records, for each of the 32 tile rows, the word address of
@@ -479,6 +488,9 @@ to the A scale buffers like the words of a GEMM scale run. A block needs at
 least four cycles, so the gather keeps up with MXFP4 blocks of eight cycles
 whenever the 32 rows need at most eight runs, as they do for stride 1 and 2
 over an output row of 32 or more pixels.
+
+3.3.2 Matrix array and block accumulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each PE registers its operands and forms per beat four E2M1 products, one
 INT8 product or one FP8 product. INT8 products are summed in a 32-bit
@@ -534,18 +546,17 @@ span, and at most one a boundary, in any cycle, that an accumulator is never
 read while its update is in flight, and that each update and exchange
 returns to the PE that sent it.
 
-The split follows the cells of the unshared PE (``scn_pe`` in section 4.1 of
-Scioto-NPU Implementation). Of its 22,449 cells, the term sum with the
-normalization took 6,268 and the add 8,889, and both were used at most once
-per span. The half-span scaling is a digit-serial multiply that fits the
-four beats of a half. Sharing it would need all four digit products in one
-cycle and would allow only four PEs per group, because halves close four
-beats apart, so the normalization and add would be shared four ways instead
-of eight. The group is therefore eight PEs, and each PE keeps the products,
-span sums, half-span scaling and the exact term sum, which takes one FP8 term
-per beat. Iterating the add inside each PE over the eight beats of a span
-was not chosen. It would keep a 104-bit frame register and its control in
-every PE, and the shared path removes the frame from seven PEs of eight.
+The span path holds the normalization and the add. They take most of the
+cells of a PE that keeps them for itself (implementation document, section
+4.1), and each is used at most once per span. The half-span scaling is a
+digit-serial multiply that fits the four beats of a half, and it stays in the
+PE. Sharing it would need all four digit products in one cycle and would
+allow only four PEs per group, because halves close four beats apart. The
+group is therefore eight PEs, and each PE keeps the products, span sums,
+half-span scaling and the exact term sum, which takes one FP8 term per beat.
+An add iterated inside each PE over the eight beats of a span would keep a
+104-bit frame register and its control in every PE, where the shared path
+has one frame for eight PEs.
 
 The registers of the block accumulator are listed in the following table,
 counted in cycles after the operand reaches the PE input.
@@ -575,6 +586,9 @@ An operand at a PE input exchanges the accumulators 19 cycles later. After a
 boundary has reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
 from the last row up, and the buffer feeds the epilogue or the save path.
 Restore rows enter the top of the chain in the same order.
+
+3.3.3 Vector unit
+~~~~~~~~~~~~~~~~~
 
 The vector unit is an 18-stage pipeline that converts INT32 accumulators with
 their column scale, adds the bias and applies ReLU at one row per cycle. Bias
@@ -679,8 +693,8 @@ Instance           Words     Width  Count   Content
 ``u_sums``         8         1,024  2       row sums, even and odd rows
 ================== ========= ====== ======= ====================================
 
-The held words, the held sum and the two output slots remain flops, 4,096
-bits in all, in place of the 24,576 bits of the queue words and sum banks.
+The held words, the held sum and the two output slots are flops, 4,096 bits
+in all, and the queue words and sum banks hold 24,576 bits.
 Each ``u_sums`` instance holds 8,192 bits and maps to four
 ``fakeram7_64x256`` macros on ASAP7. Each ``u_words`` instance holds 512
 bits, below the 4,096-bit threshold of the wrapper, so on ASAP7 the item
@@ -693,7 +707,7 @@ and sends one chunk per cycle into a fixed-latency pipeline, so a row is taken
 every eight cycles, and a row starts in the cycle after the last chunk of the
 row before it. Row sums and maxima use ``scn_vec_reduce``, which forms
 the first two tree levels inside a chunk and the last three across chunks, in
-the tree order of the numerics chapter. Each lane-rate function has four
+the tree order of the interface specification (section 7.6.7). Each lane-rate function has four
 instances, one per lane of a chunk (the exponentials of SOFTMAX). A result
 that every lane of a row needs (the maximum, the reciprocal of the sum, the
 mean and the reciprocal standard deviation) is held in one register from
@@ -710,10 +724,10 @@ The values formed once per row run on row-rate units of their own beside
 the four lanes, each a plain pipelined instance that takes its input in the
 stage where chunk 0 of the row arrives. Rows are at least eight stages
 apart, so a row-rate unit takes at most one input every eight cycles, and
-it advances with the stages around it. SOFTMAX has one ``scn_vec_recip``. LAYERNORM has the mean and
-variance multiplies, the eps add and one ``scn_vec_rsqrt``. The reciprocal
-of the lane count comes from ``RECIP_COUNT_TABLE``, which holds
-``recip(count)`` of the numerics chapter for every count. The eps of a row
+it advances with the stages around it. SOFTMAX has one ``scn_vec_recip``.
+LAYERNORM has the mean and variance multiplies, the eps add and one
+``scn_vec_rsqrt``. The reciprocal of the lane count comes from
+``RECIP_COUNT_TABLE`` (interface specification, section 7.6.2). The eps of a row
 waits in a queue of one entry per row, written by chunk 0 at the input and
 read by chunk 0 at the eps add. The following table gives the stages from
 chunk 0 to the last result chunk (``scn_vec_stage_pkg``).
@@ -780,8 +794,8 @@ values land before the block completes.
 The arithmetic blocks of the vector unit are built from two pipelines, an
 FP32 multiply split into 16×16 partial products and an FP32 add, and from
 three fixed-point function units. The following table gives their depths
-and that of the GELU lane, which follows the steps of the numerics chapter
-with one rounding per FP32 operation.
+and that of the GELU lane, which follows the steps of the interface
+specification (section 7.6.6) with one rounding per FP32 operation.
 
 ================== ====== ==================================================
 Block              Stages Built from
@@ -802,6 +816,9 @@ partial products or the alignment. The depths of the function units are
 set in ``scn_vec_func_pkg`` and those of the pipelines built from them in
 ``scn_vec_stage_pkg``, so every stage number of the pipelines follows from
 the units.
+
+3.3.4 Quantizer and write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The quantizer first takes every row through a 20-stage prescale group that
 output format 5 needs. The row and its description wait out these stages in
@@ -892,7 +909,7 @@ that measured it.
      - 33,150 busy of 37,749 (``make test``, case ``utilization_mxfp4_256``)
    * - Tile issue within a context
      - back to back
-     - five cycles from grant to tile command by design; no gap between
+     - five cycles from grant to tile command by design, and no gap between
        tiles of 16 array cycles or more when each grant follows the commit
        of the tile before it (``make test``, unit test ``cmd_proc``)
    * - Scratchpad wait per request
