@@ -7,13 +7,13 @@ Scioto-NPU Design Review Record
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
-reported faults that they could show with a failing case. A second review of
-the plan added the cases R2-1 to R2-6, and the review of the span path that
-eight PEs of an array row share added DR-12 to DR-14. The review of the row
-order of the vector unit (section 3) added DR-18. Each finding below gives the failing
-case, its severity, the fix now in the design, and the test or run that covers
-it. Whether each named test passes today is given by ``make test`` and the
-known-issues list, not by this record.
+reported only faults that they could show with a failing case. The findings
+R2-1 to R2-6 come from a second review of the plan, DR-12 to DR-14 from the
+review of the span path that eight PEs of an array row share, and DR-18 from
+the review of the row order of the vector unit (section 3). Each finding gives
+the failing case, its severity, the fix in the design and the test or run
+that covers it. Whether a named test passes is given by ``make test`` and
+the known-issues list, not by this record.
 
 2. Findings
 ===========
@@ -52,7 +52,7 @@ The following table lists every finding.
    * - DR-5
      - A high-priority job's store waits behind 12 low-priority write bursts, giving 131% of its standalone latency.
      - high
-     - Low-priority contexts hold at most 14 read and 4 write tags while a high-priority context is enabled. An AW issues only when at most one earlier burst has W beats unsent.
+     - While a high-priority context is enabled, the low-priority contexts together hold at most ``LP_READ_TAGS`` read and ``LP_WRITE_TAGS`` write tags, 14 and 4 after reset (interface specification, section 6.12). A write address issues only while at most one earlier write burst has data beats unsent (interface specification, section 2.3).
      - Unit test ``dma`` scenario ``lpcap`` (low-priority tag caps). Top-level cases ``iso_hp_mxfp8_64`` (isolation target) and ``tbkt_lp_tag_caps`` (tag caps counted at the memory port).
    * - DR-6
      - A context reset with a tile in flight completes at once, and the old tile's write-back lands in a new tenant's data.
@@ -138,7 +138,7 @@ The following table lists every finding.
      - A busy counter at 0x0000_FFFF_FFF8 read through the narrow read port as LO, then HI a few cycles later after the low half wrapped, assembles a value 2^32 too high. A holding register per counter does not help, because the manager page and the context page read the same counter.
      - medium
      - The two halves are read at different times, and software reads HI, LO and HI again and retries when the two HI values differ (interface specification, section 5.3).
-     - Top-level case ``counters_read_while_counting`` (every counter of two contexts read from both pages with the retry while they count, each value against the last one read and its bound, then the final values against the model and the definitions of section 6.11). The low half does not wrap within a simulation, so the retry itself is not taken.
+     - Top-level case ``counters_read_while_counting`` (every counter of two contexts read from both pages with the retry while they count, each value against the last one read and its bound, then the final values against the model and the definitions of the interface specification, section 6.11). The low half does not wrap within a simulation, so the retry itself is not taken.
    * - DR-17
      - Three compute jobs of one context: A writes X behind a GELU epilogue, B is one short unrelated tile, C reads X. Checked against B's outputs only, C could start about 8 cycles after A's last tile entered and read X about 400 cycles before A's last rows land.
      - high
@@ -147,23 +147,22 @@ The following table lists every finding.
    * - DR-18
      - Two contexts run ATTN at ``QUANTUM`` 8, so their tiles alternate on the array. A PV or LAST block of one context reaches the attention epilogue right behind an S block of the other. A PV row may enter only when no S row is in flight, so the block waits up to the 73 stages of the S path before its first row enters. It takes 322 cycles at the epilogue input (10.06 per row) and holds the shadow chain for 328 cycles, past the 256 cycles per block of the interface specification (section 6.13) and the 288 of one tile and the chain shift.
      - medium
-     - A PV result is held three stages and then shares the delay line of the S exponentials, so every attention row leaves at stage 73 and a PV row enters right behind an S row of any context. Rows cannot overtake one another, and a PV row takes its rescale factor and running sum from the scratch area, where the write-back of its S rows put them before its PV tile could run, so it shares no epilogue state with the rows ahead of it and never waits. The wait and the 46-cycle PV latency left the interface specification (section 6.13), which now gives 86 cycles. The cost is 384 flops and a 128-bit multiplexer, and the S row counter of the serializer is gone.
+     - A PV result is held three stages and then shares the delay line of the S exponentials, so every attention row leaves at stage 73 and a PV row enters right behind an S row of any context. Rows cannot overtake one another, and a PV row takes its rescale factor and running sum from the scratch area, where the write-back of its S rows put them before its PV tile could run, so it shares no epilogue state with the rows ahead of it and never waits. The interface specification (section 6.13) gives the resulting PV latency of 86 cycles. The fix holds a 128-bit PV result for three stages (384 flops) and adds a 128-bit multiplexer.
      - Top-level case ``attn_order_pv_behind_s_rate`` (``CHAIN_WAIT`` 288 and ``EPI_RATE`` of PV and LAST at 8). ``attn_order_two_contexts`` runs the same interleaving and compares every output with the model. The checker asserts that attention rows leave in the order they started.
 
 3. Vector row order
 ===================
 
-The cases for the change to the row order of the vector unit were written
-from the interface specification (sections 6.6, 6.7, 6.13 and 8), the
-architecture plan and the microarchitecture document (section 3.3) before
-any RTL body was read. The reasons given below were then checked in the RTL
-of the vector unit. Every registered copy of a stage enable is reset, SOFTMAX,
-LAYERNORM and attention rows no longer wait for a phase of eight cycles, and
-an S row enters the attention epilogue right after the rows of a PV or LAST
-tile. Each case was written as a top-level case and run with
-``scripts/run_tests.sh`` at ``SEED`` 1. The only fault shown is DR-18. The
-cases that found no fault are listed in the following table with the reason
-the design holds.
+In the row order of the vector unit every registered copy of a stage enable
+is reset, SOFTMAX, LAYERNORM and attention rows enter without waiting for a
+phase of eight cycles, and an S row enters the attention epilogue right after
+the rows of a PV or LAST tile. The review cases were written from the
+interface specification (sections 6.6, 6.7, 6.13 and 8), the architecture
+plan and the microarchitecture document (section 3.3) before the RTL was
+read, and the reasons given below were then checked in the RTL of the vector
+unit. Each case is a top-level case, run with ``scripts/run_tests.sh`` at
+``SEED`` 1. The only fault shown is DR-18. The cases that found no fault are
+listed in the following table with the reason the design holds.
 
 .. list-table::
    :header-rows: 1

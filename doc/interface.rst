@@ -148,7 +148,9 @@ The memory port is an AXI4 master with 512-bit data. Every burst is INCR with
 AXI ID is the tag of the burst (32 read tags and 16 write tags), so responses
 of different bursts may return in any order and read beats of different
 bursts may interleave. AxUSER carries the stream ID of the context that owns
-the burst. Write data of a burst follows its address without gaps.
+the burst. Write data of a burst follows its address without gaps. A write
+address is issued only while at most one earlier write burst has data beats
+not yet sent.
 
 2.4 Interrupts
 --------------
