@@ -16,8 +16,7 @@ fetches and checks the descriptors, moves tensors between memory and the
 32×32 output-stationary array and a 32-lane FP32 vector unit. Each job selects
 its own element and scale formats.
 
-The block runs on one clock, ``clk``, with the host and memory ports
-included. Its main figures are given in the following table.
+The main figures of the block are given in the following table.
 
 ================================ ==============================================
 Parameter                        Value
@@ -453,18 +452,18 @@ its context has completed. A compute job whose input ranges overlap the
 output range of any earlier compute job of its context that has not
 completed waits until all such jobs have completed. Otherwise it may start
 its tiles as soon as the last tile of the previous compute job has entered
-the array, and tiles of one context issue back to back.
-
-The ranges of this rule are those of the partition check (sections 6.5 to
-6.7 and 6.9), each from its first to its last byte and rounded to whole
-16-byte words. The outputs of a GEMM, CONV or VECTOR job are its output rows
-and output scales, and its inputs are every other range that the partition
-check takes. An ATTN job has the output rows, the output scales and the
-scratch area as outputs, and Q, K, V, their scales and the scratch area as
-inputs, because the scratch area is both written and read by the job. DMA descriptors are
+the array, and tiles of one context issue back to back. DMA descriptors are
 ordered only by their queue, events and fences. Software must use an event
 or a fence to order a DMA descriptor after a compute job or another DMA
 descriptor of the other queue.
+
+The ranges of the overlap rule are those of the partition check (sections
+6.5 to 6.7 and 6.9), each from its first to its last byte and rounded to
+whole 16-byte words. The outputs of a GEMM, CONV or VECTOR job are its output
+rows and output scales, and its inputs are every other range that the
+partition check takes. An ATTN job has the output rows, the output scales and
+the scratch area as outputs, and Q, K, V, their scales and the scratch area
+as inputs, because the scratch area is both written and read by the job.
 
 A DMA descriptor completes when its last write has been acknowledged by
 memory (store) or its last scratchpad word has been written (load). A
@@ -519,7 +518,7 @@ A GEMM computes ``C[m][n] = Σ_k A[m][k] × B[n][k]`` for M rows, N columns and
 K products, with the block scales of section 7 and an optional epilogue. A is
 stored row-major (M rows of K elements). B is stored N×K row-major, or K×N
 when B_KN is set. C is stored row-major in whole rows of 32 elements per
-output tile (section 6.8). The following tables give the fields of words 1 to
+output tile (section 6.8). The following table gives the fields of words 1 to
 15.
 
 ====== ======== ======================= ========================================
@@ -932,9 +931,9 @@ parameter vectors are checked only where the subop reads them.
 
 An element row occupies ``K × size`` bytes, where the size is one byte for
 INT8, E4M3 and E5M2 and half a byte for E2M1, packed as section 7.3 gives.
-Row ``m`` of A starts at ``A_ADDR + m ×
-A_PITCH × 16``. Row ``n`` of B (N×K) starts at ``B_ADDR + n × B_PITCH × 16``,
-and row ``k`` of B (K×N) starts at ``B_ADDR + k × B_PITCH × 16``.
+Row ``m`` of A starts at ``A_ADDR + m × A_PITCH × 16``. Row ``n`` of B (N×K)
+starts at ``B_ADDR + n × B_PITCH × 16``, and row ``k`` of B (K×N) starts at
+``B_ADDR + k × B_PITCH × 16``.
 
 Scale tensors are block-major. With blocks of ``BS`` elements along K (32 for
 E8M0, 16 for E4M3), the scale of row ``m`` of A in block ``b`` is the byte at
@@ -975,8 +974,9 @@ MXFP4 takes four K ranges of 128 cycles, and one with K = 200 takes one of
 
 Every descriptor is checked before dispatch. A descriptor that fails a check
 is a malformed-descriptor fault. Its detail code is reported in
-``FAULT_ADDR_LO[7:0]`` and the descriptor index in ``FAULT_CAUSE``. The
-following table lists the checks.
+``FAULT_ADDR_LO[7:0]`` and the descriptor index in ``FAULT_CAUSE``. When
+several checks fail, the lowest detail code is reported. The following table
+lists the checks.
 
 ============ ======= ==================================================================
 Detail       Code    Check
@@ -984,7 +984,7 @@ Detail       Code    Check
 OPCODE       1       opcode is 0 to 6, and the SUBOP of a VECTOR descriptor is 1 to 4
 RESERVED     2       every reserved bit is zero
 DIMENSION    3       ROW_BYTES, ROWS, PLANES, M, N, K are non-zero
-FORMAT       4       the format pair, scale mode and output format are supported (7.2)
+FORMAT       4       the format pair, scale mode and output format are supported (section 7.2)
 ALIGN        5       scratchpad addresses and strides are multiples of 16
 EVENT        6       (not reachable, event indices are 4 bits)
 PARTITION    7       every scratchpad byte that the descriptor may touch is in the partition
@@ -996,8 +996,7 @@ EVENT_OVF    10      a signal took an event count past 15
 The partition check takes, for each scratchpad tensor of the descriptor, the
 range from its first byte to its last byte and requires every granule that
 the range touches to be in the context's mask and the range to end below
-1 MiB. When several checks fail, the lowest detail code is reported. For a
-DMA descriptor the range starts at SPAD_ADDR and ends at
+1 MiB. For a DMA descriptor the range starts at SPAD_ADDR and ends at
 ``SPAD_ADDR + (PLANES−1) × SPAD_PLANE_STRIDE + (ROWS−1) × SPAD_ROW_STRIDE +
 ceil16(ROW_BYTES) − 1``. For a GEMM the ranges are the rows of A, B and C with
 their pitches (C including the padding of its last tile row and column), the
@@ -1093,8 +1092,8 @@ the cycle in which it sees one of the three fail, the turn passes to the next
 active context of the level in round-robin order after the holder, which
 holds the turn from the next cycle and can be granted in it. A holder whose
 activity ends in cycle ``t`` thus hands on the turn at the end of ``t + 1``,
-and the new holder's grant can be issued in ``t + 2`` (``sched_cmd_grant_valid``
-high in ``t + 3``).
+and the new holder's grant can be issued in ``t + 2``
+(``sched_cmd_grant_valid`` high in ``t + 3``).
 
 A context adds its quantum to its credit when it receives the turn, limited to
 two quanta, so a turn starts with ``min(credit + quantum, 2 × quantum)``. A
@@ -1139,22 +1138,24 @@ while a context stays ready, at most
 ================================================== ==========
 
 A context that stays ready therefore waits at most one turn of every other
-context of its level while its level wins, and a turn lasts at most two quanta and one tile of
-charged cycles. The formal proof states the wait in cycles for its sizes
-(verification document, section 8.2).
+context of its level while its level wins, and a turn lasts at most two
+quanta and one tile of charged cycles. The formal proof states the wait in
+cycles for its sizes (verification document, section 8.2).
 
 The array is assigned to a context while its tile streams or, with no tile
 streaming, while its tile waits in the stager to start. A high-priority
 context that has been assigned the array for ``HP_BUDGET`` cycles in the
 current window of ``HP_WINDOW`` cycles competes at the low level, with its
-credit, until the next window starts, so a backlogged low-priority context always receives array
-cycles. A context's partial accumulators are saved to its 4 KiB save area at
+credit, until the next window starts, so a backlogged low-priority context
+always receives array cycles.
+
+A context's partial accumulators are saved to its 4 KiB save area at
 ``SAVE_BASE`` when another context takes the array in the middle of an output
-block, and restored when it resumes. The save area must not overlap any tensor
-of the context's jobs.
-It holds the 32 rows of the block, row ``r`` at ``128 × r``, as the raw FP32
-accumulator bits (INT32 on the INT8 path) of all 32 lanes. The layout is the
-same for every job kind and output format, the S block of an ATTN included.
+block, and restored when it resumes (section 8.6). The save area must not
+overlap any tensor of the context's jobs. It holds the 32 rows of the block,
+row ``r`` at ``128 × r``, as the raw FP32 accumulator bits (INT32 on the INT8
+path) of all 32 lanes. The layout is the same for every job kind and output
+format, the S block of an ATTN included.
 
 A switch to a context whose block is restored costs array cycles when the
 outgoing tile is short. The incoming tile is granted at the earliest one
@@ -1193,8 +1194,8 @@ The grant is late when the incoming context receives the turn only after
 the slot frees, for example when the holder stays active for the four cycles
 after its commit and then has no tile ready. With the incoming context ready
 when the slot frees, ``D`` is at most the idle bound of the table above.
-``B`` and ``F`` are counted over the cycles from
-the outgoing tile's first wavefront to the incoming tile's first wavefront.
+``B`` and ``F`` are counted over the cycles from the outgoing tile's first
+wavefront to the incoming tile's first wavefront.
 A cycle in which both restore lanes wait counts once. Fetch beats have no
 ready, so a landing beat always takes the descriptor RAM from the tile path.
 Each counted cycle delays the first wavefront by at most one cycle. The
@@ -1341,11 +1342,11 @@ activity of its context is given in the following table.
 A doorbell may be written at any time, also while a fetch of the same
 context is outstanding or while the ring wraps. An accepted tail is never
 behind ``HEAD`` (section 5.5), so a burst in flight is neither repeated nor
-cut short, and the next burst starts at ``HEAD``. Two doorbells of one context are
-handled in the order of their write responses, and the later value is the
-tail. A doorbell in the first cycle after a context reset completes is
-accepted normally (section 3.2). Section 5.5 gives the outcome of each
-doorbell value and context state.
+cut short, and the next burst starts at ``HEAD``. Two doorbells of one
+context are handled in the order of their write responses, and the later
+value is the tail. A doorbell in the first cycle after a context reset
+completes is accepted normally (section 3.2). Section 5.5 gives the outcome
+of each doorbell value and context state.
 
 8.3 Events
 ----------
@@ -1398,9 +1399,8 @@ a restore, so a restore never reads a save area ahead of its save.
 8.7 Scratchpad and memory data
 ------------------------------
 
-Where requests of one context meet on the same bytes without a fence or an
-event between them, the order is free in the cases given in the following
-table.
+Where requests meet on the same bytes without a fence or an event between
+them, the outcome is given in the following table.
 
 .. list-table::
    :header-rows: 1
