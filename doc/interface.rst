@@ -771,7 +771,7 @@ Bits of words 1 to 13 that the table does not name are reserved, and so are
 words 14 and 15. The Q and K pair must be MXFP8 or MXFP4 (section 7.2).
 
 Q, K, V and the output are row-major with the pitch of their field. The
-scales of Q and K are block-major along D as in GEMM: the scale of row ``r``
+scales of Q and K are block-major along D as in GEMM, so the scale of row ``r``
 in block ``b`` is at ``Q_SCALE_ADDR×16 + b × Q_SCALE_PITCH×16 + r``, and
 likewise for K. The V scales run along the keys, which are the K dimension of
 PV, so the scale of column ``d`` in key block ``t`` is at ``V_SCALE_ADDR×16 +
@@ -892,13 +892,19 @@ NaN element, gives NaN, and an E5M2 infinity gives an infinity. The input and
 output rows have the layout of section 6.8, with row ``r`` at ``IN_ADDR×16 +
 r × IN_PITCH×16``. Input scales and output scales are block-major as GEMM
 output scales, so the scale of row ``r`` in column block ``j`` is at
-``IN_SCALE_ADDR×16 + j × IN_SCALE_PITCH×16 + r``. For DWCONV the input pixel
-``(iy, ix)`` is at ``IN_ADDR×16 + iy × IN_PITCH×16 + ix × IN_PIXEL_PITCH×16``
-with channel ``c`` at ``c × size`` from there, its scale in channel block ``q`` is at ``IN_SCALE_ADDR×16 + q ×
-IN_SCALE_PITCH×16 + iy × IW + ix``, the output pixel ``m = oy × OW + ox`` is
-output row ``m``, and the weight of channel ``c`` at kernel position ``(ky,
-kx)`` is the FP32 value at ``W_ADDR×16 + ((ky × KW + kx) × CP + c) × 4``,
-where CP is CHANNELS rounded up to 32.
+``IN_SCALE_ADDR×16 + j × IN_SCALE_PITCH×16 + r``.
+
+The DWCONV tensors are laid out as given in the following table, where CP
+is CHANNELS rounded up to 32. The output pixel ``m = oy × OW + ox`` is
+output row ``m``.
+
+=================== ==========================================================================
+Tensor              Byte address
+=================== ==========================================================================
+input element       ``IN_ADDR×16 + iy × IN_PITCH×16 + ix × IN_PIXEL_PITCH×16 + c × size``
+input scale         ``IN_SCALE_ADDR×16 + q × IN_SCALE_PITCH×16 + iy × IW + ix`` for channel block ``q``
+weight              ``W_ADDR×16 + ((ky × KW + kx) × CP + c) × 4``, FP32
+=================== ==========================================================================
 
 A VECTOR descriptor is malformed, with the detail code of section 6.9, when
 any of the following holds:
