@@ -59,17 +59,23 @@ Per-context vectors are indexed by context number. Every output of a unit is
 driven from a flop unless the table says otherwise, so no combinational path
 crosses two units.
 
-Context state is controlled by the fault unit through three per-context
-signals that every unit with per-context state receives:
+Context state is controlled by the fault unit through the three per-context
+signals of the following table, which every unit with per-context state
+receives.
 
-* ``fault_all_stop[c]`` is asserted while context ``c`` is disabled,
-  scrubbing, faulted or resetting. A unit issues no new work for a stopped
-  context and drains what it has in flight.
-* ``fault_all_epoch[c]`` is the context's current epoch. Work is tagged with
-  the epoch at issue. The write-back, the scheduler and the DMA engine drop
-  work whose epoch differs from the current one.
-* ``fault_all_clear[c]`` is a one-cycle pulse at the end of a context reset.
-  A unit returns its per-context state to the reset value.
+======================== ==========================================================
+Signal                   Meaning
+======================== ==========================================================
+``fault_all_stop[c]``    asserted while context ``c`` is disabled, scrubbing,
+                         faulted or resetting. A unit issues no new work for a
+                         stopped context and drains what it has in flight.
+``fault_all_epoch[c]``   the context's current epoch. Work is tagged with the
+                         epoch at issue, and the write-back, the scheduler and
+                         the DMA engine drop work whose epoch differs from the
+                         current one.
+``fault_all_clear[c]``   one-cycle pulse at the end of a context reset. A unit
+                         returns its per-context state to the reset value.
+======================== ==========================================================
 
 Each unit reports ``<unit>_fault_busy[c]`` while it holds anything of
 context ``c``. A context reset completes only when every busy bit of the
@@ -188,9 +194,10 @@ beat of a stopped context, the last beat included, so the command processor
 stops waiting for an outstanding fetch when ``fault_all_stop`` of its context
 rises. Until the burst has drained, the engine's own busy bit holds the
 context reset, and a request still waiting for ``cmd_dma_fetch_ready`` keeps
-the command processor busy. A tile command does not
-change job state. The job state of a context advances when the stager reports
-the commit of its tile. A cancelled tile is issued again at the next grant of
+the command processor busy.
+
+A tile command does not change job state. The job state of a context
+advances when the stager reports the commit of its tile. A cancelled tile is issued again at the next grant of
 its context. The scheduler grants a tile only while the stager's pending slot
 is empty, so each context has at most one uncommitted tile.
 
@@ -295,17 +302,19 @@ Signal                          Dir   Type                         Meaning
 A request is held until its ready, and the ready answers the request of the
 same cycle. A requester must therefore never form its valid or request from
 the ready. Read data returns exactly ``SpadRdLatency`` (4) cycles after the
-grant, in grant order per lane, so requesters need no tags. The lane groups are ``stg``
-(``StgRdLanes`` read lanes), ``wb`` (``WbWrLanes`` write lanes), ``vec``
-(``VecRdLanes`` read lanes), ``dma_rd`` and ``dma_wr``. The scratchpad
-reports a failed granule check on ``spad_fault_valid`` and ``spad_fault``.
-A lane request carries no descriptor index, so the report holds the ring
-index of the oldest unretired descriptor of its context, taken from the
-input ``cmd_spad_retire_idx[c]`` (``RingIdxW``, driven by
-``cmd_sched_retire_idx``) in the cycle the report is registered.
-It also takes a scrub request from the fault unit (``fault_spad_scrub_valid``,
-``fault_spad_scrub_ctx``, ``fault_spad_scrub_mask``) and answers with the
-pulse ``spad_fault_scrub_done``.
+grant, in grant order per lane, so requesters need no tags. The lane groups
+are ``stg`` (``StgRdLanes`` read lanes), ``wb`` (``WbWrLanes`` write lanes),
+``vec`` (``VecRdLanes`` read lanes), ``dma_rd`` and ``dma_wr``.
+
+The scratchpad reports a failed granule check on ``spad_fault_valid`` and
+``spad_fault``. A lane request carries no descriptor index, so the report
+holds the ring index of the oldest unretired descriptor of its context,
+taken from the input ``cmd_spad_retire_idx[c]`` (``RingIdxW``, driven by
+``cmd_sched_retire_idx``) in the cycle the report is registered. The
+scratchpad also takes a scrub request from the fault unit
+(``fault_spad_scrub_valid``, ``fault_spad_scrub_ctx``,
+``fault_spad_scrub_mask``) and answers with the pulse
+``spad_fault_scrub_done``.
 
 2.7 Compute path
 ----------------
@@ -412,11 +421,11 @@ kept credit without a compare in the turn start.
 ---------------
 
 The DMA engine has one 3-D walker and burst queue per context. Bursts are
-cut at 1 KiB memory boundaries. Read beats are steered by
-their ID to the tag table, rotated to 16-byte words and written on four
-scratchpad lanes. Words that span two bursts wait in a carry and seam table
-of 32 entries. Store data is read into one of four 16-beat write buffers
-before the AW is sent.
+cut at 1 KiB memory boundaries. Read beats are steered by their ID to the
+tag table, rotated to 16-byte words and written on four scratchpad lanes.
+Words that span two bursts wait in a carry and seam table of 32 entries.
+Store data is read into one of four 16-beat write buffers before the AW is
+sent.
 
 A descriptor fetch burst reads one descriptor per beat and never crosses the
 ring end. Its read tag holds the ring index of the first descriptor, which is
@@ -540,8 +549,8 @@ which the ending boundary reaches the span stage. Boundaries come at least
 block has no span update of its own to meet. Every scaled format reaches
 the path six cycles after its span closes, and every boundary reaches the
 exchange 16 cycles after the span stage, so a change of format or context
-at a tile boundary never puts two PEs of a group in one slot of the path. The assertions of
-``scn_block_acc_path_chk`` check that at most one PE of the group presents a
+at a tile boundary never puts two PEs of a group in one slot of the path. The
+assertions of ``scn_block_acc_path_chk`` check that at most one PE of the group presents a
 span, and at most one a boundary, in any cycle, that an accumulator is never
 read while its update is in flight, and that each update and exchange
 returns to the PE that sent it.
@@ -583,9 +592,10 @@ Cycle  Registered result
 ====== ==============================================================
 
 An operand at a PE input exchanges the accumulators 19 cycles later. After a
-boundary has reached every PE, the shadow chain shifts 32 rows into a 32-row flop buffer,
-from the last row up, and the buffer feeds the epilogue or the save path.
-Restore rows enter the top of the chain in the same order.
+boundary has reached every PE, the shadow chain shifts its 32 rows into the
+drain buffer (``scn_mac_drain``, section 3.4), from the last row up, and the
+buffer feeds the epilogue or the save path. Restore rows enter the top of the
+chain in the same order.
 
 3.3.3 Vector unit
 ~~~~~~~~~~~~~~~~~
@@ -608,9 +618,10 @@ downstream stops the stages one cycle later and the row that leaves in
 that cycle waits in the buffer. Every module of these pipelines registers
 its own copy of the next-cycle enable, the multiply, add, maximum and
 delay modules when built with ``AHEAD`` set, and hands the early enable on
-to the modules inside it. Every copy is reset by ``rst_n``. The 18 stages of the tile
-path keep an enable of the same cycle, which each of the 64 lane modules
-takes from an ``scn_vec_advance`` instance of its own.
+to the modules inside it. Every copy is reset by ``rst_n``. The 18 stages of
+the tile path keep an enable of the same cycle, which each of the 64 lane
+modules takes from an ``scn_vec_advance`` instance of its own.
+
 Rows of a block with GELU then pass four GELU lanes in eight chunks of four
 lanes, so each such row takes eight cycles. Other rows pass this stage in one
 cycle, but only while no GELU row is in flight, so rows leave in order. The
