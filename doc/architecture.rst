@@ -906,8 +906,8 @@ Attention ``e`` values    37 × 128       36        ``fakeram7_64x256``
 ==========
 
 The following table gives the budgets that the design relies on, with the
-figure measured so far where one exists. Each figure names the make target
-that measured it.
+measured figure where one exists. Each figure names the command that
+measured it.
 
 .. list-table::
    :header-rows: 1
