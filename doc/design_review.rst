@@ -147,7 +147,7 @@ The following table lists every finding.
    * - DR-18
      - Two contexts run ATTN at ``QUANTUM`` 8, so their tiles alternate on the array. A PV or LAST block of one context reaches the attention epilogue right behind an S block of the other. A PV row may enter only when no S row is in flight, so the block waits up to the 73 stages of the S path before its first row enters. It takes 322 cycles at the epilogue input (10.06 per row) and holds the shadow chain for 328 cycles, past the 256 cycles per block of the interface specification (section 6.13) and the 288 of one tile and the chain shift.
      - medium
-     - A PV result is held three stages and then shares the delay line of the S exponentials, so every attention row leaves at stage 73 and a PV row enters right behind an S row of any context. Rows cannot overtake one another, and a PV row takes its rescale factor and running sum from the scratch area, where the write-back of its S rows put them before its PV tile could run, so it shares no epilogue state with the rows ahead of it and never waits. The interface specification (section 6.13) gives the resulting PV latency of 86 cycles. The fix holds a 128-bit PV result for three stages (384 flops) and adds a 128-bit multiplexer.
+     - A PV result waits three stages and then shares the delay line of the S exponentials, so every attention row leaves at stage 73 and a PV row enters right behind an S row of any context (microarchitecture document, section 3.3.3). Rows cannot overtake one another. A PV row takes its rescale factor and running sum from the scratch area, where the write-back of its S rows put them before its PV tile could run, so it shares no epilogue state with the rows ahead of it and never waits. The interface specification (section 6.13) gives the PV latency. The fix holds a 128-bit PV result for three stages (384 flops) and adds a 128-bit multiplexer.
      - Top-level case ``attn_order_pv_behind_s_rate`` (``CHAIN_WAIT`` 288 and ``EPI_RATE`` of PV and LAST at 8). ``attn_order_two_contexts`` runs the same interleaving and compares every output with the model. The checker asserts that attention rows leave in the order they started.
 
 3. Vector row order
