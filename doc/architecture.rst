@@ -891,7 +891,7 @@ instances, one ``scn_sram_sp`` each. Every enabled cycle writes the new
 value at a rotating address and reads the word it replaces, so a line of
 depth D holds D − 1 words and the read register is its last stage. The
 lines are listed in the following table. The DWCONV row sums are given in
-section 3.3.
+section 3.3.3.
 
 ========================= ============== ========= =================================
 Line                      Depth × width  Words     ASAP7 macro
