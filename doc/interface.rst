@@ -22,8 +22,9 @@ The main figures of the block are given in the following table.
 Parameter                        Value
 ================================ ==============================================
 Contexts                         8, each with its own page and interrupt line
-Matrix array                     32×32 PEs, per cycle 4,096 E2M1 or 1,024 INT8
-                                 or FP8 multiply-accumulates into FP32
+Matrix array                     32×32 PEs, per cycle 4,096 E2M1 or 1,024 FP8
+                                 multiply-accumulates into FP32, or 1,024 INT8
+                                 into INT32
 Scratchpad                       1 MiB in 32 banks of 32 KiB, 128-bit words
 Vector unit                      32 FP32 lanes
 Host port                        AXI4-Lite slave, 32-bit data, 64 KiB window
@@ -179,7 +180,8 @@ A context reset is requested by writing 1 to ``CTX_CTRL.RESET`` in the
 manager page or to ``CONTROL.RESET`` in the context page. The context enters
 RESETTING at once, and from then on it issues no new descriptor fetch, burst
 or tile. Work already in flight (fetches, bursts, tiles and write-backs)
-writes nothing to the scratchpad, and its read data is discarded.
+completes without effect on the context and writes nothing to the
+scratchpad, and its read data is discarded.
 Write bursts whose address was issued complete, so memory may receive their
 data before the reset completes. The reset completes when nothing of the
 context is in flight anywhere in the block. Then its queues, events, ring
