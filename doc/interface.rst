@@ -407,6 +407,8 @@ New tail behind ``HEAD``, that is nearer    overrun, ``TAIL`` unchanged, because
 to ``RETIRE``                               descriptors cannot be taken back
 Context DISABLED                            ignored, OKAY response
 Context SCRUBBING                           kept and acted on when the context becomes ACTIVE
+Context FAULTED                             ``TAIL`` set under the checks above and nothing is
+                                            fetched, an overrun only sets OVERFLOW (section 6.10)
 Context RESETTING                           SLVERR, no change (section 3.2)
 =========================================== ====================================================
 
