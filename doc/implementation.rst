@@ -578,21 +578,20 @@ following table. Their slacks are those of sections 4 and 6.1.
    * - ``scn_cmd_proc``
      - between two ``carry`` registers of ``scn_cmd_geom``, at both sizes
      - the same
-   * - ``scn_cmd_proc`` with
-       abstracts
+   * - ``scn_cmd_proc`` with abstracts
      - input ``host_all_ctx_cfg`` to a tail pointer of the fetch stage
      - --
    * - ``scn_dma``
-     - input ``m_axi_arready``, and with abstracts from there through the
-       issue stage into ``scn_dma_wr``
+     - input ``m_axi_arready``, and with abstracts from there through the issue
+       stage into ``scn_dma_wr``
      - --
    * - ``scn_spad``
      - a request input through the pairwise lane order to a ready output
        (``dma_spad_wr_req`` to ``spad_dma_wr_req_ready`` at 32 banks)
      - --
    * - ``scn_operand_stager``
-     - the pending pointer of ``scn_stg_slots`` through the wave sequencer to
-       a pixel row register of ``scn_stg_scale_gather``, at both sizes
+     - the pending pointer of ``scn_stg_slots`` through the wave sequencer to a
+       pixel row register of ``scn_stg_scale_gather``, at both sizes
      - the same
    * - ``scn_pe_group``
      - the PE index of the normalized span (``norm_add_id``) through the
@@ -624,12 +623,11 @@ The paths that fail are listed in the following table with their cause.
      - Cause
    * - ``scn_block_acc``
      - input ``pe_bacc_acc`` to output ``bacc_pe_acc``
-     - A combinational path of 1,213.7 ps of logic against the 950 ps that
-       the port budgets leave such a path. Inside ``scn_pe_group`` both ends
-       are PE registers, so the block accumulator is laid out inside the group
-       and the path does not fail there.
-   * - ``scn_quantizer`` with
-       abstracts
+     - A combinational path of 1,213.7 ps of logic against the 950 ps that the
+       port budgets leave such a path. Inside ``scn_pe_group`` both ends are PE
+       registers, so the block accumulator is laid out inside the group and the
+       path does not fail there.
+   * - ``scn_quantizer`` with abstracts
      - the ready flop of ``scn_quant_wb`` to ``prescale_enable`` of
        ``scn_quant_prescale``
      - The flop reaches the output ``wb_quant_ready_s27`` after 493.9 ps, and
@@ -640,11 +638,10 @@ The paths that fail are listed in the following table with their cause.
        two write-back flops (``run_q`` and ``skid_valid_q``) and enables every
        stage of the unit, so it must be shortened in the RTL before the unit
        can meet the clock laid out in parts.
-   * - ``scn_operand_stager``
-       with abstracts
-     - the command register of ``scn_stg_slots`` through
-       ``cur_data_ready`` of ``scn_stg_wave`` and ``cancel`` of
-       ``scn_stg_slots`` into ``scn_stg_walkers``
+   * - ``scn_operand_stager`` with abstracts
+     - the command register of ``scn_stg_slots`` through ``cur_data_ready`` of
+       ``scn_stg_wave`` and ``cancel`` of ``scn_stg_slots`` into
+       ``scn_stg_walkers``
      - The three abstracts take 859.7, 911.0 and 417.6 ps, and the walker model
        needs ``cancel`` 1,584.6 ps ahead of the clock. Synthesized whole, the
        stager meets 2.5 ns.
@@ -963,8 +960,7 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 57.3, 977.2
      - 78.6, 14.9
      - 83.6 min, 10.53 GB
-     - failed, 2 router DRC
-       violations (6)
+     - failed, 2 router DRC violations (6)
 
 (1) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_fault_ctr`` on a
 clone with the fault unit, packages and constraints of this revision and the
@@ -1144,7 +1140,8 @@ at the slow corner after synthesis with ideal clocks, in picoseconds.
      - (a)
    * - ``scn_vec_norm``
      - shipped
-     - ``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_out_buffer``, 4 ``scn_vec_fadd``
+     - ``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_out_buffer``, 4
+       ``scn_vec_fadd``
      - 41,836
      - 4,850
      - --
@@ -1172,7 +1169,8 @@ at the slow corner after synthesis with ideal clocks, in picoseconds.
      - (a)
    * - ``scn_vector``
      - ``LANES 8``
-     - ``scn_vec_job``, ``scn_vec_func``, ``scn_vec_norm``, ``scn_vec_attn``, 8 ``scn_vec_convert``, 8 ``scn_vec_add``
+     - ``scn_vec_job``, ``scn_vec_func``, ``scn_vec_norm``, ``scn_vec_attn``, 8
+       ``scn_vec_convert``, 8 ``scn_vec_add``
      - 43,084
      - 8,131
      - --
@@ -1438,18 +1436,17 @@ the following table with the reason.
        geometry check stages
      - 7,287
      - A pipeline, not an array. A descriptor can enter in every cycle, and
-       each stage reads the fields of its own record and writes the next
-       one in the same cycle, so no record is ever addressed. The largest
-       part is the descriptor carried along, 7 × 512 bits, and a delay
-       line for it would hold 3,584 bits, which the wrapper keeps in flops
-       by its own threshold.
-   * - ``u_operand_stager.u_walkers.u_conv_rows.entry_q``, the window
-       origins of the two im2col slots, 2 × 32 × 72
+       each stage reads the fields of its own record and writes the next one in
+       the same cycle, so no record is ever addressed. The largest part is the
+       descriptor carried along, 7 × 512 bits, and a delay line for it would
+       hold 3,584 bits, which the wrapper keeps in flops by its own threshold.
+   * - ``u_operand_stager.u_walkers.u_conv_rows.entry_q``, the window origins
+       of the two im2col slots, 2 × 32 × 72
      - 4,608
-     - Read in every cycle by the four walker lanes at rows of their own and
-       by the scale gatherer at eight rows at once. A single-port RAM serves
-       one row per cycle, so the table would need a copy per reader. The
-       table of one slot holds 2,304 bits.
+     - Read in every cycle by the four walker lanes at rows of their own and by
+       the scale gatherer at eight rows at once. A single-port RAM serves one
+       row per cycle, so the table would need a copy per reader. The table of
+       one slot holds 2,304 bits.
 
 The quantizer's two delay lines use 10 and 6 of the 64 words of their 20
 ``fakeram7_64x256`` macros. These cover about 31,100 um² (33.25 by 46.8 um
