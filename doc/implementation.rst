@@ -523,8 +523,9 @@ only at the top (section 7.2).
 The layout build of the scratchpad takes two banks of 256 words (one
 ``fakeram7_256x256`` each) and half the lanes of each requester: six
 stager, four write-back, four vector, two DMA read and two DMA write lanes.
-Two banks with the 36 lanes of the block held 53,714 cells, 31,513 of them
-in the lane decode and read return of ``scn_spad`` itself.
+With the 36 lanes of the block, ``BUILD=build/syn NUM_CORES=2
+scripts/flow.sh unit scn_spad`` at two banks gave 53,714 cells, 31,513 of
+them in the lane decode and read return of ``scn_spad`` itself.
 
 4.6 Operand stager, array and quantizer
 ---------------------------------------
@@ -1199,7 +1200,8 @@ The slack of the FP32 multiplier is that of its own run of
 ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit scn_vec_fmul``.
 
 ``scn_vec_attn`` holds 171,935 cells with its six function units as
-abstracts and has no build under 50,000 cells. Its nine multipliers take
+abstracts and has no build under 50,000 cells. This is its best figure,
+measured before the fix of DR-18 added 384 flops to it. Its nine multipliers take
 their enable a cycle early (``AHEAD``), but the abstract of ``scn_vec_fmul``
 is cut without it, for the DWCONV lanes and the quantizer prescale, so these
 multipliers stay in the build. Its twelve adds could take the abstract of
