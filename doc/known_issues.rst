@@ -26,9 +26,10 @@ keep this revision from sign-off are listed in the following table.
    * - Attention epilogue has no layout build
      - ``scn_vec_attn`` holds 171,935 cells with its function units as
        abstracts, past the 50,000 of a layout build, because its multipliers
-       take an early enable and cannot be the ``scn_vec_fmul`` abstract. It
-       must be split into modules before it can be laid out (implementation
-       document, section 6.3).
+       take an early enable and cannot be the ``scn_vec_fmul`` abstract. The
+       figure predates the fix of DR-18. The epilogue must be split into
+       modules before it can be laid out (implementation document, section
+       6.3).
    * - Units with abstracts miss timing
      - With their sub-module abstracts the quantizer misses 2.5 ns by 250.7 ps
        on its pipeline advance and the operand stager by 1,322.8 ps on a path
