@@ -16,10 +16,10 @@ configuration (``syn/config.mk``) and one constraint file
 The module to build is chosen with ``SCN_TOP``, its sources come from
 ``rtl/scn_npu.f`` through ``scripts/flist.sh``, and ``SCN_PARAMS`` overrides
 its top-level parameters. Yosys reads the sources with the slang frontend and
-``SCN_ASAP7`` defined, so every ``scn_sram_sp`` instance of more than 4,096
+``SCN_ASAP7`` defined, and every ``scn_sram_sp`` instance of more than 4,096
 bits becomes ``fakeram7_2048x39``, ``fakeram7_256x256`` or
 ``fakeram7_64x256`` macros (section 8). Hierarchy is kept, and the frontend
-caches instances (``SYNTH_SLANG_ARGS``), so each parameter set of a module
+caches instances (``SYNTH_SLANG_ARGS``). Each parameter set of a module
 becomes one Yosys module, which ABC maps once however many instances it has.
 
 ``scripts/flow.sh`` drives the flow. Its commands are listed in the
@@ -99,8 +99,8 @@ exactly one OCP block of 32 elements or two of 16. It cannot find a block
 maximum over several cycles, so it refuses a lane count other than
 ``ArrayCols`` and is laid out as its sub-modules instead.
 
-The top build names ``scn_pe_group`` as an abstract, so Yosys reads it as a
-black box and the timer loads 128 macro instances instead of about 11
+The top build names ``scn_pe_group`` as an abstract. Yosys reads it as a
+black box, and the timer loads 128 macro instances instead of about 11
 million cells (section 7.1). ``scripts/flow.sh synth`` cuts the abstract of
 the full-size group under ``build/syn/full/``, apart from the reduced group
 of the layout builds. Paths inside the group are timed by the group's own
@@ -147,7 +147,7 @@ Hold repair margin    25 ps    after clock tree synthesis (10 ps for
 The false path is the only timing exception. The top's ``rst_n`` asserts
 asynchronously, and its release passes the ``scn_rst_sync`` wrapper, whose
 output is timed like any other net. In a unit build ``rst_n`` stands for
-that synchronizer's output, so its recovery and removal checks are timed
+that synchronizer's output, and its recovery and removal checks are timed
 against the port delays.
 
 Before placement the synchronizer drives the whole reset tree through one
@@ -159,7 +159,7 @@ register data pins and outputs only.
 In a unit build the port delays refer to the clock pin of one flop of the
 unit (``-reference_pin``), because at the top the flops on the other side
 of a port hang on the same clock tree. Under the ideal clock of synthesis
-and placement that pin has no latency, so the budgets apply unchanged.
+and placement that pin has no latency, and the budgets apply unchanged.
 After clock tree synthesis the outside flops take the unit's insertion
 delay instead of an ideal edge at the clock port, which would otherwise
 turn every registered input into a hold violation. The top keeps the plain
@@ -167,7 +167,8 @@ delays at its own ports.
 
 A combinational path from an input to an output of a unit is left 950 ps by
 these budgets. At the top the same path continues into the logic of both
-neighbouring units, so it is treated as failing when it misses that budget.
+neighbouring units, and it is therefore treated as failing when it misses
+that budget.
 
 Hold slack after synthesis, given in the tables of section 4, lies on
 flop-to-flop and flop-to-macro paths without logic under an ideal clock with
@@ -433,8 +434,7 @@ specification would state first.
 
 The three units are laid out whole at their shipped eight contexts. The
 fault unit answers the host interface through an addressed read port
-(microarchitecture document, section 2.2), so the syndromes and counters
-take no wide buses. The pins of both units, counted on the ports of the
+(microarchitecture document, section 2.2) instead of wide buses. The pins of both units, counted on the ports of the
 synthesized netlists of section 4, are listed in the following table.
 
 ================= ====== ======= =====
@@ -452,18 +452,18 @@ needs a reduced size and neither was synthesized at one.
 
 The levels of the scheduler take their inputs from registers, and its
 credit is a register of its own. Both refunds of a dropped tile are formed
-from registers, so the owner input only selects one.
+from registers, and the owner input only selects one.
 
 4.4 Command processor
 ---------------------
 
 The descriptor decoder checks at most one descriptor per nine cycles.
-Descriptors arrive far less often than once per cycle, so one multiplier
+Because descriptors arrive far less often than once per cycle, one multiplier
 pair of 16 by 16 bits serves the nine ranges of a descriptor in turn, range
 r in step r of the multiply stage, where two products per range in one
 stage would take 18 multipliers. The stage registers before it hold until
-the last step, and every later stage is unchanged, so the check results,
-the detail codes and the job ranges do not depend on the sharing. A check
+the last step, and every later stage is unchanged. The check results, the
+detail codes and the job ranges therefore do not depend on the sharing. A check
 takes eight cycles longer than with one stage. An assertion in
 ``scn_cmd_decode_chk`` checks that no descriptor reaches the multiply stage
 before the one ahead of it has finished its steps.
@@ -514,8 +514,8 @@ path at the shipped depth of eight, while the layout build of
 The lane ready of the scratchpad is one pairwise order over the lanes. A
 lane's ready is its valid less any same-bank request that goes ahead of it,
 and the ages, rotation positions and scrub state come from registers. A
-request that fails its granule check is arbitrated like any other, so the
-check stays off the ready path. The grant is still combinational in the
+request that fails its granule check is arbitrated like any other, which
+keeps the check off the ready path. The grant is still combinational in the
 request cycle, so the path from a requester's flop through the bank
 arbitration to that requester's ready logic crosses units and is timed whole
 only at the top (section 7.2).
@@ -1002,7 +1002,7 @@ was ended unrouted after 2 h 3 min.
 
 The other 33 of the 44 builds of ``make pnr`` have not been laid out to the
 end (``scn_vec_recip`` was in detailed routing when this revision was
-recorded), so 35 builds have no clean layout.
+recorded). In all, 35 builds have no clean layout.
 
 6.3 Vector unit builds
 ----------------------
@@ -1015,7 +1015,7 @@ per four lanes, and eight lanes is the least count that leaves the two read
 lanes of an MX scale run. The other read lanes then serve the attention
 epilogue alone, and the columns past ``LANES`` pass on as +0.0. The GELU
 pipeline, the SOFTMAX and LAYERNORM pipeline and the attention epilogue take
-whole rows in eight chunks of four lanes at every lane count, so they keep
+whole rows in eight chunks of four lanes at every lane count. They keep
 their shipped size and are laid out as their sub-modules. At ``LANES 32``
 every module has its shipped width.
 
@@ -1219,8 +1219,8 @@ floorplan, because the grid of each of its eight ``scn_vec_fmul`` abstracts
 held no shapes (PDN-0232) and the grid failed (PDN-0233). The cuts of
 ``scn_vec_dwconv``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
 ``scn_vec_softmax``, ``scn_vec_layernorm`` and ``scn_vec_norm`` take the
-same step and have not been tried, so ``scn_vector`` has not been built with
-its abstracts, and no layout of a vector build that takes abstracts has been
+same step and have not been tried. ``scn_vector`` has therefore not been
+built with its abstracts, and no layout of a vector build that takes abstracts has been
 run. ``scn_vector`` elaborates with slang at ``LANES 8`` and 16 without a
 warning, and every build of the table was read by the flow's slang frontend
 at its entry, but the builds at eight lanes have not been simulated.
@@ -1241,8 +1241,8 @@ newer than its netlist and than the abstracts that it takes is kept by the
 next command.
 
 A build that takes abstracts has its macros placed in rows centred in the
-core by ``syn/macro_place.tcl``, so the flow's macro placer finds none left
-to place. The macro placer partitions the netlist around the macros, and on
+core by ``syn/macro_place.tcl``, and the flow's macro placer finds none
+left to place. The macro placer partitions the netlist around the macros, and on
 ``scn_cmd_decode`` it was still partitioning around its one ``scn_cmd_geom``
 macro after 13 minutes. The same builds take their power grid from
 ``syn/pdn.tcl``, the platform grid with its macro grids limited to the RAM
@@ -1283,7 +1283,7 @@ steps of the present cut are the two global placements of a build with
 macros (296 s and 276 s of the 749 s of ``scn_quant_prescale``).
 
 The abstract of ``scn_pe_group`` has not been cut from the repaired
-placement, so the array has not been synthesized with the cuts of this
+placement, and the array has not been synthesized with the cuts of this
 table. Its figures in section 4 come from an earlier cut of the group.
 
 7. Whole design
@@ -1383,7 +1383,7 @@ engine), and each meets 2.5 ns. The path into the scratchpad starts at the
 attention loader of the vector unit and runs through the combinational
 grant of the bank arbitration, which a unit build times only against its
 port budget (known issues, "Paths between units"). The top has not been
-placed, so no figure with wire delays exists for these paths.
+placed, and no figure with wire delays exists for these paths.
 
 8. Arrays over 4,096 bits
 =========================
@@ -1401,7 +1401,7 @@ The arrays are listed by ``scripts/arrays.sh``. It reads the design with
 ``proc``, ``opt_clean`` and ``memory -nomap`` followed by ``stat -width``,
 and dumps every memory and flop cell. Memories are listed by cell. Flops are
 summed by the register that they drive, with the element index of an
-unpacked array dropped, so an array of registers counts as one. On this
+unpacked array dropped, and an array of registers counts as one. On this
 revision the script took 1 min 7 s and 3.0 GB. Every memory over 4,096 bits
 that it found is the array of an ``scn_sram_sp`` instance. They are listed
 in the following table, one line for a set of equal instances, 179 macros
@@ -1467,7 +1467,7 @@ and save outputs take rows as their ready allows. It sits in one
 odd row after it, so a chain pass writes the RAM in every other cycle and a
 read fits in between.
 
-A row is read from one of three places, so no output waits on the RAM
+A row is read from one of three places, and no output waits on the RAM
 latency. The two pairs at the read position sit in two slots of 2,048 bits,
 one for each pair parity. A pair enters its slot from the chain as it
 completes when the slot is free, and otherwise waits in the RAM until the

@@ -56,9 +56,9 @@ keep this revision from sign-off are listed in the following table.
    * - Vector unit timing margin
      - ``scn_vector`` meets 2.5 ns after synthesis with 43.2 ps of setup slack
        on paths that cross one net of 192 pins, the scale byte of an MX tile
-       row broadcast to the 32 MX converters of the tile reader. The unit has
-       not been placed, so its timing with wires is not known (implementation
-       document, section 5).
+       row broadcast to the 32 MX converters of the tile reader. Its timing
+       with wires is not known, because the unit has not been placed
+       (implementation document, section 5).
    * - Vector builds without timing
      - Several vector builds were measured by Yosys alone, with their abstracts
        as black boxes, and have no slack (implementation document, section
@@ -78,9 +78,9 @@ keep this revision from sign-off are listed in the following table.
      - ``make synth`` meets 2.5 ns on a netlist made before the restore buffer
        fix of the stager, the lane and depth parameters and the fix of DR-18,
        with a PE group abstract cut from pin placement, and it has not been
-       made again. Its timing step needs 18.2 GB, so it runs only with no
-       layout beside it, and the array of about 11 million cells cannot be laid
-       out flat on this machine (implementation document, section 7).
+       made again. Its timing step needs 18.2 GB and runs only with no layout
+       beside it, and the array of about 11 million cells cannot be laid out
+       flat on this machine (implementation document, section 7).
    * - Paths between units
      - The scratchpad grant is combinational in the request cycle, so the path
        from a requester's flop through the bank arbitration to its ready logic
@@ -137,9 +137,9 @@ following table.
      - The vector builds at ``LANES 8`` have not been simulated, only
        elaborated (implementation document, section 6.3).
    * - Counter retry at the top level
-     - ``counters_read_while_counting`` wraps no low half, so the retry of the
-       HI, LO and HI read rule is taken only in the fault unit's own test (test
-       plan, section 2.3).
+     - The retry of the HI, LO and HI read rule is taken only in the fault
+       unit's own test, because ``counters_read_while_counting`` wraps no low
+       half (test plan, section 2.3).
    * - Work-conserving case margin
      - The idle bound of ``sched_work_conserving`` is also met by the scheduler
        before the work-conserving change, so ``sched_kept_credit_slow_loads``
@@ -148,7 +148,7 @@ following table.
        8.4).
    * - Formal proofs
      - The DMA engine is proved in its walker, read and write modules, not as a
-       whole, so its tag allocation and window wiring are checked only in
+       whole. Its tag allocation and window wiring are checked only in
        simulation. The write-response proof uses 4 of the 16 tags and two
        contexts, and the scheduler bound holds for two low-priority contexts
        with one-cycle tiles (verification document, section 8.1).
@@ -179,11 +179,12 @@ are listed in the following table.
        descriptor fetch, and the design reports unit 4, the DMA engine
        (interface specification, section 6.10).
    * - Descriptor index of a partition fault
-     - No scratchpad request carries its descriptor, so a partition fault
-       reports the oldest unretired descriptor of its context, which can be
-       older than the one that issued the request, and a descriptor that
-       retires between the check and the report moves the index on. Only a save
-       is known to reach this path (microarchitecture document, section 2.6).
+     - A partition fault reports the oldest unretired descriptor of its
+       context, because no scratchpad request carries its descriptor. That
+       descriptor can be older than the one that issued the request, and a
+       descriptor that retires between the check and the report moves the index
+       on. Only a save is known to reach this path (microarchitecture document,
+       section 2.6).
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep a
@@ -200,8 +201,8 @@ are listed in the following table.
        position (microarchitecture document, section 3.3).
    * - Quantizer depth
      - Every row passes the 20 prescale stages of output format 5 with its 34
-       FP32 multipliers, whatever its output format, so every format takes
-       their latency (implementation document, section 4.6).
+       FP32 multipliers, whatever its output format, and every format therefore
+       takes their latency (implementation document, section 4.6).
    * - Quantizer delay line macros
      - The two RAM delay lines of the prescale stages use 10 and 6 of the 64
        words of their 20 ``fakeram7_64x256`` macros, about 31,100 um² for
