@@ -434,8 +434,9 @@ specification would state first.
 
 The three units are laid out whole at their shipped eight contexts. The
 fault unit answers the host interface through an addressed read port
-(microarchitecture document, section 2.2) instead of wide buses. The pins of both units, counted on the ports of the
-synthesized netlists of section 4, are listed in the following table.
+(microarchitecture document, section 2.2) instead of wide buses. The pins of
+both units, counted on the ports of the synthesized netlists of section 4,
+are listed in the following table.
 
 ================= ====== ======= =====
 Unit              Inputs Outputs Pins
@@ -1186,8 +1187,8 @@ The figures come from three kinds of run, all with ``NUM_CORES=1``:
   of ``scripts/flow.sh unit`` on a parent build made of the build to cut its
   abstract (``scn_vec_gelu`` for the exponential and reciprocal,
   ``scn_vec_layernorm`` for the reciprocal square root and the sum tree,
-  ``scn_vec_dwconv`` for the multiplier and ``scn_vec_dwconv_mac``). Its flops are flip-flops
-  only, and the cut has no timing step.
+  ``scn_vec_dwconv`` for the multiplier and ``scn_vec_dwconv_mac``). Its
+  flops are flip-flops only, and the cut has no timing step.
 - (c) ``WHOLE=1 SCN_SHARE=0 SCN_BLACKBOXES="<abstracts>" BUILD=build/synbb
   scripts/flow.sh unit <build>``, in which Yosys takes each abstract of the
   build as a black box. Its flops are flip-flops only. The flow stops after
@@ -1201,16 +1202,16 @@ The slack of the FP32 multiplier is that of its own run of
 
 ``scn_vec_attn`` holds 171,935 cells with its six function units as
 abstracts and has no build under 50,000 cells. This is its best figure,
-measured before the fix of DR-18 added 384 flops to it. Its nine multipliers take
-their enable a cycle early (``AHEAD``), but the abstract of ``scn_vec_fmul``
-is cut without it, for the DWCONV lanes and the quantizer prescale, so these
-multipliers stay in the build. Its twelve adds could take the abstract of
-``scn_vec_fadd``, which is cut with ``AHEAD``, but that would still leave
-about 144,000 cells (estimated from the 2,332 cells of one add in
-``scn_vec_norm``). The epilogue must first be split into modules of its own.
-``scn_vec_norm`` is the only build that takes the ``scn_vec_fadd`` abstract,
-because its four adds all take ``AHEAD``. ``scn_vec_reduce`` is cut as the
-sum tree, which is the only tree of ``scn_vec_layernorm``.
+measured before the fix of DR-18 added 384 flops to it. Its nine multipliers
+take their enable a cycle early (``AHEAD``), but the abstract of
+``scn_vec_fmul`` is cut without it, for the DWCONV lanes and the quantizer
+prescale, so these multipliers stay in the build. Its twelve adds could take
+the abstract of ``scn_vec_fadd``, which is cut with ``AHEAD``, but that
+would still leave about 144,000 cells (estimated from the 2,332 cells of one
+add in ``scn_vec_norm``). The epilogue must first be split into modules of
+its own. ``scn_vec_norm`` is the only build that takes the ``scn_vec_fadd``
+abstract, because its four adds all take ``AHEAD``. ``scn_vec_reduce`` is
+cut as the sum tree, which is the only tree of ``scn_vec_layernorm``.
 
 No abstract of a vector build that holds abstracts itself has been cut. The
 cut of ``scn_vec_dwconv_mac`` in ``BUILD=build/syn NUM_CORES=1
@@ -1220,10 +1221,11 @@ held no shapes (PDN-0232) and the grid failed (PDN-0233). The cuts of
 ``scn_vec_dwconv``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
 ``scn_vec_softmax``, ``scn_vec_layernorm`` and ``scn_vec_norm`` take the
 same step and have not been tried. ``scn_vector`` has therefore not been
-built with its abstracts, and no layout of a vector build that takes abstracts has been
-run. ``scn_vector`` elaborates with slang at ``LANES 8`` and 16 without a
-warning, and every build of the table was read by the flow's slang frontend
-at its entry, but the builds at eight lanes have not been simulated.
+built with its abstracts, and no layout of a vector build that takes
+abstracts has been run. ``scn_vector`` elaborates with slang at ``LANES 8``
+and 16 without a warning, and every build of the table was read by the
+flow's slang frontend at its entry, but the builds at eight lanes have not
+been simulated.
 
 6.4 Abstract cuts
 -----------------
@@ -1241,8 +1243,8 @@ newer than its netlist and than the abstracts that it takes is kept by the
 next command.
 
 A build that takes abstracts has its macros placed in rows centred in the
-core by ``syn/macro_place.tcl``, and the flow's macro placer finds none
-left to place. The macro placer partitions the netlist around the macros, and on
+core by ``syn/macro_place.tcl``, and the flow's macro placer finds none left
+to place. The macro placer partitions the netlist around the macros, and on
 ``scn_cmd_decode`` it was still partitioning around its one ``scn_cmd_geom``
 macro after 13 minutes. The same builds take their power grid from
 ``syn/pdn.tcl``, the platform grid with its macro grids limited to the RAM
