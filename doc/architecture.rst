@@ -932,7 +932,7 @@ measured it.
      - the scratchpad's lane ready meets 2.5 ns as one pairwise order
        with 154.8 ps at 32 banks (``FULL_SIZE=1 scripts/flow.sh unit
        scn_spad``), and the units that miss are listed in the implementation
-       document, section 4
+       document, sections 4 and 5
 
 4.1 Port timing
 ---------------
