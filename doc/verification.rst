@@ -2,60 +2,241 @@
 Scioto-NPU Verification Flow
 =====================================
 
-1. Overview
-===========
+1. Testbenches and reference model
+==================================
 
-Every check of the design is started from the Makefile in the repository
-root. The test command is ``make check``, which runs six stages side by
-side and continues past a failing stage so that one run reports all of
-them. The CI entry ``.ci/run`` sets up Python for the reference model and
-then runs the same command.
+The design is verified at two levels. The units that are hardest to reach
+from the ports have self-checking testbenches of their own under
+``dv/unit/`` (section 2), and the whole block runs in one top-level
+testbench, ``tb_top``, which connects ``scn_npu_top`` to behavioral models
+of the host, the memory and the interrupt lines. Expected values come from
+the Python reference model in ``dv/model/``, from a scoreboard or from an
+independent implementation in the testbench, never from the design. Every
+case and unit test is listed in the test plan.
 
-The stages are listed in the following table.
+1.1 Top-level testbench
+-----------------------
 
-============ ============================ =============================================
-Target       Script                       Checks
-============ ============================ =============================================
-``lint``     ``scripts/lint.sh``          Verible format, Verilator ``-Wall`` and slang
-                                          on every shipped build
-``test``     ``scripts/run_tests.sh``     Self-checking unit and top-level tests
-``elab``     ``scripts/elab.sh``          Yosys elaboration of every shipped build
-``formal``   ``scripts/formal.sh``        SymbiYosys proofs
-``mutants``  ``scripts/mutants_run.sh``   One-line RTL faults from the mutant table
-``coverage`` ``scripts/coverage.sh``      Line and branch coverage of ``rtl/``, cover
-                                          points of the top-level cases
-``check``    ``scripts/check.sh``         All six stages above
-============ ============================ =============================================
+``tb_top`` runs one case per simulation, selected with ``+case=<name>``. Its
+components are listed in the following table. The probes are bound to unit
+ports inside the design and only observe.
 
-Each stage prints one closing line ``N passed, N failed`` and exits non-zero
-when anything failed. ``make check`` prints the log of every stage with its
-wall time and ends with the same line summed over the stages. A stage that
-cannot run, or that exits with an error without printing its counts, adds
-one failure. Build products go to ``build/``, which is never committed.
+====================== ===============================================================
+Component              Behavior
+====================== ===============================================================
+``tb_host``            AXI4-Lite master. Address and data phases start after
+                       independent random delays, so either may come first, and
+                       every ready it drives is delayed at random.
+``tb_mem``             Sparse AXI4 memory. Responses of different IDs return in any
+                       order and read beats of different bursts interleave, while
+                       each ID keeps its own order. Error ranges return SLVERR or
+                       DECERR on every beat that touches them, and a write beat in
+                       an error range is not stored.
+``tb_irq_mon``         Records every rising and falling edge of each interrupt line
+                       with its cycle.
+``tb_watchdog``        Fails the case when its cycle limit passes and names the
+                       host script line that was running.
+``tb_axi_chk``         Memory port rules (section 1.2).
+``tb_axil_chk``        Host port handshakes, and valid and ready outputs quiet in
+                       reset and for two edges after it (interface specification,
+                       section 3.1).
+``tb_axi_stream_mon``  Bytes issued, read and written and bursts open per stream ID
+                       (AxUSER), open low-priority reads and writes, and the
+                       streams with bursts open at the first rise of each
+                       interrupt line.
+``tb_tile_probe``      Bound to the stager's ``stg_all_commit_*`` and
+                       ``stg_all_cancel_*`` ports. Each commit takes the next tile
+                       of its context from the model's tile list (section 1.3),
+                       which gives the array timeline. A commit of another context
+                       after a tile that did not carry its block's final K range
+                       counts as a save, and a commit past the end of the list
+                       fails the case.
+``tb_restore_probe``   Bound to the stager's two restore lanes. Counts the cycles in
+                       which a restore read waits for its bank (``B`` of the
+                       restore cost, interface specification, section 6.11).
+``tb_grant_probe``     Bound to ``sched_cmd_grant_*``. Records each context's last
+                       grant, from which the late grant ``D`` of a restore is taken.
+``tb_fetch_probe``     Bound to the tile generator's ``tile_ram_read_req`` and
+                       ``ram_tile_read_gnt``. Counts the cycles in which its
+                       descriptor read waits for a landing fetch beat (``F``).
+``tb_reset_probe``     Bound to the fault unit's ``fault_all_clear``. Records the
+                       cycle in which a context reset ends.
+``tb_sched_probe``     Bound to the scheduler's boundary (``cmd_sched_tile_ready``,
+                       ``stg_sched_slot_free``, ``stg_sched_pending_valid``,
+                       ``sched_cmd_grant_valid``, ``cmd_sched_tile_valid``,
+                       ``stg_sched_owner_*``, ``sched_fault_busy_inc`` and
+                       ``sched_fault_stall_inc``) for the counter and scheduler
+                       checks.
+``tb_bytes_probe``     Bound to ``dma_fault_read_bytes_*`` and
+                       ``dma_fault_write_bytes_*``. Sums the bytes that the DMA
+                       engine reports to the counters.
+``tb_epi_probe``       Bound to ``arr_vec_row_*``, ``vec_quant_row_*``,
+                       ``cmd_stg_tile_*``, ``wb_spad_req_*`` and
+                       ``arr_stg_chain_ready``. Measures the epilogue rate per
+                       array block, the quantizer holds and the longest hold of
+                       the shadow chain, and checks the attention order rules in
+                       every case that runs ATTN (test plan, section 2.8).
+``tb_cover``           The counted cover points (section 10.2).
+====================== ===============================================================
 
-2. Unit tests
-=============
+A case ends when its host script reaches ``END``. The testbench then waits
+until every burst on the memory port has completed, compares the memory
+image and the interrupt edges with the model's, and prints
+``TEST <case> PASS`` or ``TEST <case> FAIL: <reason>``. The host script
+commands are listed in the test plan (section 2.2).
 
-2.1 Layout
-----------
+The testbench never reads a counter or status of the design to form an
+expected value. Shares of array cycles come from the tile timeline, in which
+a tile occupies the array from its commit for the array cycles that the
+model gives it (interface specification, section 6.8), cut at the next
+commit. Bytes per window come from the address handshakes on the memory
+port, and the counters of the design are compared with these counts.
+
+``rst_n`` is driven high at time zero and low 0.1 ns later, so that every
+asynchronous reset sees a falling edge. The output of the top's reset
+synchronizer is forced high for the first 0.05 ns. A synchronized reset that
+starts low from a random initial state has no falling edge, and the flops
+below it would then take their reset only at the first clock edge.
+
+1.2 Memory model and port checks
+--------------------------------
+
+The memory model has the latency profiles in the following table. A case
+selects one with ``LATENCY``. Latencies are in cycles from the address
+handshake to the first read beat, or from the last write beat to the
+response.
+
+================ ========= ============== ============== =========== ============
+Profile          Ready     Read latency   Write latency  Beat gaps   Interleave
+================ ========= ============== ============== =========== ============
+``fast``         always    2 to 6         2 to 6         none        yes
+``random``       75 %      5 to 60        5 to 60        20 %        yes
+``backpressure`` 30 %      20 to 150      20 to 150      50 %        yes
+``fixed200``     always    200            200            none        no
+================ ========= ============== ============== =========== ============
+
+With ``fixed200`` a burst keeps the read channel until its last beat, so 32
+outstanding 16-beat reads return one beat per cycle.
+
+``tb_axi_chk`` checks the memory port rules in the following table. Each
+fails the case with a ``TEST <case> FAIL`` line.
+
+=================== ==================================================================
+Check               Rule
+=================== ==================================================================
+Quiet in reset      Valid and ready outputs low while ``rst_n`` is low and for two
+                    edges after its release
+Known               Every valid and ready of the port known
+Handshake stability AW, W, AR, R and B held with stable payload until accepted
+Burst shape         len at most 15, size 6, INCR, lock 0, cache 0011, prot 010,
+                    write ID below 16
+4 KiB               No burst crosses a 4 KiB boundary
+WLAST               Set on exactly the last beat of each burst
+W without gaps      A started burst offers its next beat at once
+W after AW          No W beat before its burst's address
+Tags                No AR or AW reuses an ID that is outstanding
+Responses           Every R and B matches an outstanding ID, and RLAST closes
+                    exactly the burst's beats
+=================== ==================================================================
+
+The behavioral models are checked by the ``top_models`` unit test (test
+plan, section 4).
+
+1.3 Reference model
+-------------------
+
+The transaction-level reference model is the package
+``dv/model/scn_model/``, written from the interface specification. Its
+modules are listed in the following table.
+
+======================== ==========================================================
+Module                   Contents
+======================== ==========================================================
+``registers.py``         Register map of the host port
+``descriptors.py``       Descriptor fields and the descriptor checks with their
+                         detail codes
+``memory.py``            Sparse byte memory
+``block.py``             Contexts, rings, windows, DMA copies, faults and the order
+                         in which a context runs its descriptors
+``jobs.py``              GEMM, CONV, ATTN and VECTOR jobs and their array tiles
+``numerics.py``          Element and scale encodings, the block sums in the order
+                         of the array, rounding, the function units and the
+                         quantizer
+``numerics_tables.py``   Constant tables of the function units
+``scenario.py``          Expansion of a case's ``script`` into host commands
+======================== ==========================================================
+
+``dv/model/gen_cases.py`` runs the model on each case spec of
+``dv/tests/cases/`` and writes the files of the following table to
+``build/top/cases/<case>/``. The testbench reads them at run time, so one
+simulation binary runs every case.
+
+==================== ===============================================================
+File                 Contents
+==================== ===============================================================
+``mem_init.hex``     Memory image before the run, one line per 64-byte line:
+                     address and data, both in hex
+``host.cmd``         Host script, one command per line
+``expected.hex``     Memory image after the run: address, data and a 64-bit byte
+                     mask. Every line the block writes must be listed.
+``expected_irq.txt`` Per interrupt line the least and most rising edges and the
+                     final level
+``tiles.txt``        The array tiles of every context in order, each with its
+                     array cycles, opcode, element pairing, output format and
+                     classes
+==================== ===============================================================
+
+The model runs the descriptors of each context in ring order and reproduces
+the accumulation order of the array, so every output must match bit for bit.
+Output bytes of a context that faults are left out of the comparison,
+because its work in flight may have been cut at any point. All other bytes,
+inputs included, are compared. Window and bus-error addresses assume that a
+row is cut into bursts at 1 KiB boundaries, so the cases place every such
+fault at the first burst of a 1 KiB-aligned row, where the syndrome does not
+depend on the cut.
+
+The tile list holds the tiles of every GEMM, CONV and ATTN descriptor that
+passes its checks, in the order of interface specification sections 6.5, 6.6
+and 6.8. A CONV is one GEMM per group, groups in increasing order. An ATTN
+runs, for each query block and each key tile, the S tile in K ranges over D
+and then one PV tile per 32 columns of D, which streams the E4M3 P of the key
+tile padded to 32 keys in 32 array cycles. VECTOR jobs do not use the array
+and list no tile. The order within a context is fixed by the specification,
+so every commit is matched. Two host commands change the matching: a
+context that has faulted (``TILE_FREE``) is not matched, because how many of
+its tiles commit before the fault stops it is free, and a context reset moves
+the context to the first tile of its next job (``TILE_SKIP``).
+
+The model's own checks against ml-dtypes, NumPy float64 and onnxruntime are
+the model tests of the test plan (section 3).
+
+2. Tests
+========
+
+2.1 Unit test layout
+--------------------
 
 A unit test is a directory ``dv/unit/<test>/``. It contains a file list
 ``tb.f`` and a top module ``tb_<test>`` in ``tb_<test>.sv``. The file list is
-read by Verilator and slang from the repository root, so its paths are
-relative to the root. It normally starts with the two common lists:
+read from the repository root, so its paths are relative to the root. It
+normally starts with the two common lists:
 
 .. code-block:: text
 
    -f rtl/common/common.f
    -f rtl/common/common_chk.f
    -f rtl/<unit>/<unit>.f
+   -f rtl/<unit>/<unit>_chk.f
    dv/unit/<test>/tb_<test>.sv
 
 ``common.f`` holds ``scn_pkg`` and the common RTL. ``common_chk.f`` holds the
 common checkers and ``scn_common_binds.sv``, which binds them to every
 instance of the common blocks in the design under test. A unit keeps its own
 checkers in a separate list, so that synthesis file lists never contain
-assertions.
+assertions. A directory may also hold ``gen_vectors.py``, which writes the
+test's expected values from the reference model before the run, and
+``runs.txt``, which lists one set of plusargs per line. Each line is a run of
+its own, and the test passes only when every run passes.
 
 2.2 Rules
 ---------
@@ -86,39 +267,30 @@ counts as a failed test because no PASS line is printed.
 2.3 Running
 -----------
 
-``make test`` builds and runs every ``dv/unit/*/`` directory in parallel, one
-job per core. ``make test TESTS="<test> ..."`` runs a subset. Each test is
-built in ``build/unit/<test>/`` with Verilator ``--binary --timing --assert``
-and runs with a fixed seed (``SEED``, default 1). Warnings do not stop a
-testbench build, but the shipped RTL is held to ``-Wall`` by ``make lint``.
-When ccache is installed, the unit builds compile through it, with the
-cache in ``build/ccache``. ``COVERAGE=unit`` builds the unit tests with
-``--coverage-line`` and leaves the top build as it is.
-
-Each unit result carries a stamp in ``build/unit/<test>/stamp``, a hash of
-every file under ``rtl/``, ``dv/`` and ``scripts/``, the seed, the time-out
-and the unit build options. The mutant and coverage stages take a result
-over only when its stamp equals that of their own tree and options
-(``scripts/run_tests.sh --stamp``).
+``make test`` runs ``scripts/run_tests.sh``, which builds and runs every
+``dv/unit/*/`` test, every model test ``dv/model/tests/test_<name>.py`` (as
+``model_<name>``) and every case of ``TOP_TESTS`` (all of
+``dv/tests/cases/``), ``JOBS`` at a time (default one per core).
+``make test TESTS="<name> ..."`` runs a subset. Each unit test is built in
+``build/unit/<test>/`` with Verilator ``--binary --timing --assert``, with its
+C++ compiled at ``-O0``, and through ccache (cache in ``build/ccache``) when
+it is installed. Warnings do not stop a testbench build, but the shipped RTL
+is held to ``-Wall`` by ``make lint``. ``COVERAGE=unit`` adds
+``--coverage-line`` to the unit builds, and ``COVERAGE=1`` to every build.
 
 Every run starts from its own random initial state. The stimulus seed
-``+seed=<n>`` is ``SEED`` unless the ``runs.txt`` line gives its own, and the
-initial-state seed ``+verilator+seed+<n>`` equals the stimulus seed unless the
-line gives its own. Both seeds are printed on the first line of the run's
-log, so a failing run can be repeated alone. ``SEED`` must be a positive
-integer, because Verilator draws a fresh seed from the system for zero.
+``+seed=<n>`` is ``SEED`` (default 1) unless the ``runs.txt`` line gives its
+own, and the initial-state seed ``+verilator+seed+<n>`` equals the stimulus
+seed unless the line gives its own. Both seeds are printed on the first line
+of the run's log, so a failing run can be repeated alone. ``SEED`` must be a
+positive integer, because Verilator draws a fresh seed from the system for
+zero.
 
-The top-level testbench drives ``rst_n`` high at time zero and low 0.1 ns
-later, so that the asynchronous resets see a falling edge. The reset
-synchronizer of the top is forced high for the first 0.05 ns, because a
-synchronized reset that starts low at random has no falling edge, and the
-flops below it would then take their reset only at the first clock edge.
-With ``SEED`` 2 that made the reset checks of the host port fail in the
-first cycle of ``sched_work_conserving``, ``gemm_single_tile_store`` and
-``attn_wb_stall``, which pass with ``SEED`` 2 since
-(``SEED=2 scripts/run_tests.sh`` with these cases). With ``SEED`` 3 these
-three and ``reset_ctx_vec_rows``, ``fault_isolation`` and
-``preempt_long_mxfp4`` pass as well.
+Each unit result carries a stamp in ``build/unit/<test>/stamp``, a hash of
+every file under ``rtl/``, ``dv/`` and ``scripts/``, the seed, the time-out,
+the unit build options and the Verilator version
+(``scripts/run_tests.sh --stamp``). The mutant and coverage stages take a
+result over only when its stamp equals that of their own tree and options.
 
 Each test is classified as in the following table.
 
@@ -134,44 +306,44 @@ KNOWN-FAIL   A failing test listed in ``dv/known_failing.txt``
 
 ``dv/known_failing.txt`` holds one test per line, the name followed by the
 reason. A listed test is still run and reported, but does not fail the
-target. A listed test that passes is reported so that its line can be
+target. A listed test that passes is reported, so that its line can be
 removed.
 
-2.4 Top-level tests
+2.4 Top-level build
 -------------------
 
 Top-level cases share one simulation binary built from ``dv/tb/tb_top.f``
-with the top module ``tb_top`` (``TOP_TB_F`` and ``TOP_MODULE``). The cases to
-run are named in ``TOP_TESTS``, and each runs as ``+case=<name>`` and prints
-``TEST <name> PASS`` or ``TEST <name> FAIL: <reason>``. Their results are
-reported together with the unit tests. Every case runs with
-``+verilator+seed+<SEED>``.
+with the top module ``tb_top`` (``TOP_TB_F`` and ``TOP_MODULE``), and each
+runs as ``+case=<name>`` with ``+verilator+seed+<SEED>``. The generator writes
+the case files beside the build. The top is always built with
+``--coverage-user``, so every case writes the counts of the cover points to
+``build/top/<case>/coverage.dat``, and each case records a stamp of the top
+build, its spec, the model and the seed (``scripts/run_tests.sh
+--case-stamp <case>``).
 
-The top is built once per run, beside the unit tests, because its Verilator
-pass runs on one thread for several minutes. Its C++ is compiled with
-``TOP_OPT`` (default ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1``) and with
-``--threads TOP_THREADS`` when that is above 1 (default 1). Cases then run
-``JOBS / TOP_THREADS`` at a time, so threads and cases together never exceed
-``JOBS``. Long cases start first. The length of a case is its wall time in
-the previous run (``build/top/seconds/<case>``), or else its time in
+The top's Verilator pass runs on one thread for several minutes, so the top
+is built beside the unit tests. Its C++ is compiled with ``TOP_OPT``
+(default ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1``) and with ``--threads
+TOP_THREADS`` when that is above 1 (default 1). Cases then run
+``JOBS / TOP_THREADS`` at a time and start as soon as the top is built, even
+while unit tests still run. The top build and the cases after it are the
+longest path of a run, so the unit builds beside them run at ``nice`` 19,
+while simulations keep normal priority because their time-out is wall-clock.
+
+Long cases start first. The length of a case is its wall time in the
+previous run (``build/top/seconds/<case>``), or else its time in
 ``dv/tests/case_seconds.txt``, which holds the times of one whole run so
-that a fresh clone also starts ``share_weighted_1124`` first. A case known
-to neither goes ahead of all others, largest generated input first. The top
-build and the cases after it are the longest path of a run, so the unit
-builds beside them run at ``nice`` 19 (``BUILD_NICE``). Simulations keep
-normal priority, because their time-out is wall-clock, and the cases start
-as soon as the top is built, even while unit tests still run.
+that a fresh clone also starts ``share_weighted_1124`` first. A case known to
+neither goes ahead of all others, largest generated input first.
 
 2.5 Simulation speed
 --------------------
 
-The full-size top holds 1,024 instances of ``scn_pe``. Verilator 5.052
-emits the code of every instance on its own, because module ports are
-replaced by the nets they connect to, and the data-flow graph pass and the
-inlined functions give each instance temporaries of its own. Built that way
-the array is about 10 MB of machine code, all of it run in every cycle, and
-a ``perf`` profile of ``mxfp4_square_64`` put 73% of the time in the
-per-instance PE code. The simulation was bound by instruction fetch from
+The full-size top holds 1,024 instances of ``scn_pe``. Verilator 5.052 emits
+the code of every instance on its own, because module ports are replaced by
+the nets they connect to, and the data-flow graph pass and the inlined
+functions give each instance temporaries of its own. All of that code runs
+in every cycle, and the simulation is then bound by instruction fetch from
 memory.
 
 The top build therefore makes the copies identical and lets the linker fold
@@ -185,78 +357,27 @@ them into one:
   ``--icf=all``,
 * the PE and span path checkers (``scn_pe_chk``, ``scn_block_acc_chk`` and
   ``scn_block_acc_path_chk``, listed in ``rtl/mac_array/pe_chk.f``) are left
-  out of the top build, because each
-  assertion message holds its instance's name. They run in the unit tests
-  ``block_acc`` and ``mac_array``, and in a top build of their own outside
-  CI (below). Every other checker stays in.
+  out, because each assertion message holds its instance's name. They run in
+  the unit tests ``block_acc`` and ``mac_array`` and in the build of
+  section 12. Every other checker stays in.
 
-The 1,024 copies of the PE's main function then share one address, and the
-text of the binary falls from 29 MB to 6.5 MB. The C++ of the array is still
-compiled once per instance, so the build time does not change.
-
-The measurements are listed in the following table. Each is one run of
-``mxfp4_square_64`` (2,400 cycles) alone on a binary built with the options
-of ``make test`` and the change shown.
-
-============================== ======================= ========== =================
-Build                          Host                    Run time   Cycles per second
-============================== ======================= ========== =================
-``-O0``                        quiet, earlier RTL      about 24 s about 100
-``-O1``, copies apart          load average about 1    20.5 s     117
-``-O1``, copies folded         load average about 10   1.6 s      1,460
-============================== ======================= ========== =================
-
-The folded build is 12.5 times faster than the ``-O1`` build before it and
-about 14 times faster than the ``-O0`` build, so the required ten times is
-met. ``--threads`` was not measured, because cases already run one per core.
-
-``make pe-chk`` builds the top once more from ``dv/tb/tb_top_pe_chk.f``,
-which adds ``rtl/mac_array/pe_chk.f`` to ``dv/tb/tb_top.f``, in
-``build/pe_chk/``, and runs the cases named in ``PE_CHK_CASES`` (default
-``gemm_single_tile_store``) with ``scripts/run_tests.sh``. It stays outside
-CI, because a second top build costs about 11 minutes of CPU beside a CI
-run whose test stage is already its longest path. The last run is listed in
-the following table. It was made with ``/usr/bin/time -v make pe-chk
-JOBS=2`` on this revision, on a machine shared with layout runs at a load
-average of 7 to 10. The build held ``scn_pe_chk`` and ``scn_block_acc_chk``
-on each of the 1,024 PEs and ``scn_block_acc_path_chk`` on each of the 128
-span paths, as counted in the symbol table of the generated model.
-
-========================== ========================================================
-Measure                    Figure
-========================== ========================================================
-Result                     ``gemm_single_tile_store`` passed, no assertion failed
-Wall time, build and case  6 min 59 s
-CPU time                   670 s user, 17 s system
-Peak memory                2.6 GB resident in the largest single process (the
-                           Verilator pass)
-Case alone                 3 us simulated, 3.3 s of wall time
-========================== ========================================================
-
-Earlier attempts are kept here because they explain the choice. Building
-``scn_pe`` once as a Verilator library (``--hierarchical`` with a
-``hier_block``) shares its code as well, but each instance then calls the
-library through a DPI wrapper three times a cycle, and the wrapper treats the
-registered PE outputs as combinational, so the speed did not improve (120
-cycles per second). With ``--hierarchical`` the ``bind`` of ``scn_pe_chk``
-also lands on the wrapper module, where its internal nets do not exist and
-become undriven implicit nets, which gave a false failure after reset. Making
-only the PE ports public, without turning off the data-flow graph pass, left
-the copies apart.
+The C++ of the array is still compiled once per instance, so the fold saves
+simulation time and not build time. The speed of this revision's build is
+given in section 9.
 
 2.6 Layout sizes
 ----------------
 
 Units past 40,000 cells are laid out at the reduced parameters of
 ``scripts/flow.sh`` (implementation document, section 1). Two of those sizes
-change more than the number of lanes or contexts, because they also halve
-a buffer depth, so the unit tests of the DMA engine and of the operand
-stager run once more at them. Each is a test of its own, listed in the
-following table. Its directory holds a file list that adds the unit test's
-own list to a top module of a few lines, which sets the parameters of the
-unit's testbench. The testbench passes them to the unit and derives its
-tile sizes, context numbers, tag caps and skew span from them, so its
-expected values come from the same models as at full size.
+change more than the number of lanes or contexts, because they also halve a
+buffer depth, so the unit tests of the DMA engine and of the operand stager
+run once more at them. Each is a test of its own, listed in the following
+table. Its directory holds a file list that adds the unit test's own list to
+a top module of a few lines, which sets the parameters of the unit's
+testbench. The testbench passes them to the unit and derives its tile sizes,
+context numbers, tag caps and skew span from them, so its expected values
+come from the same models as at full size.
 
 ========================= ================================== ======================================
 Test                      Parameters                         Runs
@@ -273,53 +394,27 @@ Test                      Parameters                         Runs
                           ``scn_stg_wave``)
 ========================= ================================== ======================================
 
-The ``dma`` scenarios ``fetch_fault`` and ``buserr_both`` need five
-contexts, so ``dma_layout`` leaves them out, and the testbench fails a
-scenario that needs more contexts than the engine has. With two contexts,
-the second faulting context of ``window`` and ``buserr`` and the second
-busy context of ``stop`` are context 0. In ``lpcap`` the low class is
-capped at two read tags and one write tag, because two read tags stay with
-the high class. ``RESP_DEPTH`` and ``KnDepth`` are parameters of the
-sub-modules only, so the top module of each test sets them with
-``defparam`` on the instance inside the unit, and it fails when the depth
-read back differs. The DMA engine and stager checkers, and the SVA twins of
-the DMA proofs, take the tag, context, row and column counts of their
-instance from their ``bind``.
+The ``dma`` scenarios ``fetch_fault`` and ``buserr_both`` need five contexts,
+so ``dma_layout`` leaves them out, and the testbench fails a scenario that
+needs more contexts than the engine has. With two contexts, the second
+faulting context of ``window`` and ``buserr`` and the second busy context of
+``stop`` are context 0. In ``lpcap`` the low class is capped at two read tags
+and one write tag, because two read tags stay with the high class.
+The shared testbenches have no depth parameter, so the top module of each
+test sets the depth with ``defparam``: ``RESP_DEPTH`` on the write path
+inside ``scn_dma``, which does not pass it on, and ``KnDepth`` on the stager,
+which passes it to its wave sequencer. Each test fails when the depth read
+back from the sub-module differs. The DMA engine and
+stager checkers, and the SVA twins of the DMA proofs, take the tag, context,
+row and column counts of their instance from their ``bind``.
 
-The runs of this revision are listed in the following table. Each was made
-with ``JOBS=2 scripts/run_tests.sh`` and the names shown, ``SEED`` 1.
-
-========================= ====== =============================================
-Test                      Result Note
-========================= ====== =============================================
-``dma_layout``            pass   10 runs, 636 jobs, the low class peaked at
-                                 two reads and one write in ``lpcap``
-``operand_stager_layout`` pass   4 runs, 45 restores checked in the two
-                                 random runs, no bubble in the rate runs
-``dma``                   pass   13 runs at the shipped size, after the
-                                 testbench change
-``operand_stager``        pass   4 runs at the shipped size, after the
-                                 testbench change and the fix below
-========================= ====== =============================================
-
-Before the fix, ``operand_stager_layout`` failed both random runs with
-``restore row 1 word 0``, and its rate runs, which restore nothing, passed.
-The restore buffer of ``scn_stg_restore`` had one bank per word of a saved
-row and let each of its two read lanes write every fourth word it received,
-which is right only for rows of eight words (32 columns). At four columns
-a row is a single word, so every row after the first came back wrong. The
-buffer now places area word a in bank a mod ``Banks``, where ``Banks`` is the
-number of words of a row but at least two. When a row is narrower than the
-two lanes, two rows share an address, and the pass selects its row with the
-low bit of the row number. At 32 columns these parameters give the banks,
-addresses and row of the old buffer. After the fix, the cases
-``preempt_long_mxfp4``, ``preempt_during_restore``,
-``preempt_alternate_short_dr2`` and ``preempt_cancel_after_restore`` also
-passed on one top build, and ``make lint`` and ``make elab`` passed. An eqy
-comparison of the module with the buffer before the change at 32 columns,
-run by hand with one merged partition and depth 2, passed its base case,
-and its induction was stopped undecided after 14 minutes, so the
-equivalence is not proved. The other top-level cases were not run.
+The stager's restore buffer (``scn_stg_restore``) places area word a in
+bank a mod ``Banks``, where ``Banks`` is the number of words of a row but at
+least two. At four columns a row is a single word and two rows share an
+address, so ``operand_stager_layout`` is the test that restores rows
+narrower than the buffer's two read lanes. At 32 columns the buffer is
+checked by ``operand_stager`` and the preemption cases, and its equivalence
+with the buffer before the change to any column count was not proved.
 
 3. Checkers
 ===========
@@ -356,6 +451,11 @@ Checker                  Bound to            Main properties
 ``scn_rst_sync_chk``     ``scn_rst_sync``    Output asserted with the input, release delayed
 ======================== =================== =================================================
 
+Each unit keeps its checkers in ``rtl/<unit>/<unit>_chk.f``, and every one of
+these lists is part of the top-level build (``dv/tb/tb_top.f``) except the PE
+checkers of ``rtl/mac_array/pe_chk.f`` (section 2.5). The SVA twins of the
+formal proofs are listed in section 8.3.
+
 4. Common blocks
 ================
 
@@ -386,21 +486,24 @@ Block               Behavior
 =================== ==============================================================
 
 With ``SCN_ASAP7`` defined, a ``scn_sram_sp`` of more than 4,096 bits is built
-from ``fakeram7_2048x39`` macros placed side by side. Only 2,048 words of up to
-156 bits (four macros) are supported, and any other shape is an elaboration
-error. The simulation model of the macro is ``dv/models/fakeram7_2048x39.v``,
-and the ``common_sram_asap7`` test runs the same checks as ``common_sram`` on
-this mapping.
+from at most eight of the platform's RAM macros placed side by side:
+``fakeram7_2048x39`` for exactly 2,048 words, ``fakeram7_64x256`` for up to
+64 words and ``fakeram7_256x256`` for up to 256 words. Any other shape is an
+elaboration error. The simulation models of the macros are in
+``dv/models/``, and the ``common_sram_asap7`` test runs the checks of
+``common_sram`` on this mapping.
 
 5. Lint and elaboration
 =======================
 
 A shipped build is one line of ``rtl/builds.txt`` giving the top module and
-its file list. ``make lint`` runs ``verible-verilog-format --verify`` with the
-default settings on every SystemVerilog file under ``rtl/``, then Verilator
-``--lint-only -Wall`` and slang on each build. A slang warning counts as a
-failure. Verilator waivers are kept in ``rtl/lint_waivers.vlt``, each under a
-comment that gives its reason.
+its file list. The only shipped build is ``scn_npu_top`` with
+``rtl/scn_npu.f``. ``make lint`` runs ``verible-verilog-format --verify``
+with the default settings on every SystemVerilog file under ``rtl/``, then
+Verilator ``--lint-only -Wall`` and slang on each build. A slang warning
+counts as a failure. Verilator waivers are kept in ``rtl/lint_waivers.vlt``,
+each under a comment that gives its reason. The target counts three results:
+the format check, Verilator and slang.
 
 ``make elab`` reads each build into Yosys with ``read_slang``, runs
 ``hierarchy -check`` and ``proc``, and then checks the items in the following
@@ -415,11 +518,11 @@ No undriven net      ``check -assert``
 No multiple drivers  ``check -assert``
 ==================== ================================================================
 
-``read_slang`` flattens the whole design, and 1,024 copies of the PE need
-more than 17 GB in Yosys. The full build therefore reads ``scn_pe`` as a
-black box, and the PE is elaborated and checked as a build of its own.
-Every PE output comes from a flop, so no loop passes through a PE
-instance. The two builds take about two minutes together.
+``read_slang`` flattens the whole design, and 1,024 PE copies need more
+memory than the machine has. The full build therefore reads the PE group
+``scn_pe_group`` as a black box, and the group is elaborated and checked as
+a build of its own, so the target counts two results. Every group output
+comes from a flop, so no loop passes through a group instance.
 
 Note that ``read_slang`` turns an incomplete ``always_comb`` into a mux that
 feeds itself, so such a latch is reported as a logic loop. The script also
@@ -436,40 +539,51 @@ copy of the tree under ``build/mutants/<id>/`` and never to the shipped
 sources. The mutant table ``dv/mutants/mutants.tsv`` has one row per fault
 with the columns id, unit, file, line, old text, new text and test. Rows are
 drawn by ``scripts/mutants_draw.sh <unit> <rows> <test>``, which takes lines
-from ``rtl/<unit>/`` (packages, checkers and bind files excluded) with
-``shuf`` on a fixed random stream, half of them from control logic. Each
-line gets one fault from a fixed operator list: a flipped comparison
-(``==``, ``!=``, ``<``, ``>``, ``>=``), a swapped logic or arithmetic
-operator, a flipped constant bit, an inverted ``if`` condition or swapped
-arms of ``?:``. The table is committed before any run. Lines that are
-already in the table are not drawn again, later draws only add rows, and a
-row leaves the table only when it does not build or its line is gone.
+of ``always`` blocks and ``assign`` statements from ``rtl/<unit>/`` (packages,
+checkers, bind files, comments and reset lines excluded) with ``shuf`` on a
+fixed random stream, half of them from control logic. Each line gets one
+fault from the fixed operator list of the following table, chosen on a
+stream of its own among the operators that change the line.
 
-A surviving mutant must be killed by a stronger test or proved equivalent
-with eqy, and at most two survivors may be waived, each with a reason in
-``dv/mutants/waivers.tsv``.
+=============================== =========================================
+Operator                        Change
+=============================== =========================================
+Flipped comparison              ``==`` and ``!=`` swapped, ``<`` to ``<=``,
+                                ``>=`` to ``>``, ``>`` to ``>=``
+Swapped logic operator          ``&&`` and ``||`` swapped, ``&`` and ``|``
+                                swapped
+Swapped arithmetic operator     ``+`` and ``-`` swapped
+Flipped constant bit            ``1'b0`` and ``1'b1`` swapped
+Inverted condition              ``if (c)`` to ``if (!(c))``
+Swapped arms                    the two arms of ``?:`` swapped
+=============================== =========================================
+
+The table is committed before any run. Lines that are already in the table
+are not drawn again, later draws only add rows, and a row leaves the table
+only when it does not build or its line is gone. A surviving mutant must be
+killed by a stronger test or proved equivalent with eqy, and at most two
+survivors may be waived, each with a reason in ``dv/mutants/waivers.tsv``.
 
 6.2 Running
 -----------
 
-``make mutants`` runs ``scripts/mutants_run.sh``. The baseline of every
+``make mutants`` runs ``scripts/mutants_run.sh``, which runs every row, or
+the rows named on its command line, ``JOBS`` at a time. The baseline of every
 test named in the table is its result in ``build/unit/<test>/`` when that
 result carries the stamp of the same tree, seed and build options (section
 2.3), as it does after the test stage of ``make check``. Otherwise the test
 runs on its own unchanged copy of the tree, in the same job pool as the
-mutants. The report says where each baseline came from, and a row whose
-baseline test fails is counted as failed. The copies compile through the
-compiler cache of the tree, so a mutant compiles again only the files that
-its fault changes. The
-RTL keeps changing under the table, so a row is applied to the line that
-holds its old text. That is the line named in the row when it still holds
-the text, and otherwise the one line of the file that matches the text as a
-whole. The report then gives the line found and the line it moved from. A
-row whose old text is on no line is reported as removed, and one whose text
-is on several other lines is reported as ambiguous. A
-survivor with a proof script ``dv/mutants/eqy/<id>.eqy`` is then compared
-with an unchanged copy of its module by eqy. The outcomes are listed in the
-following table.
+mutants. A baseline passes only when its test's own result is ``PASS``, so a
+test listed as known failing cannot give kills. The copies compile through
+the compiler cache of the tree, so a mutant compiles again only the files
+that its fault changes.
+
+A row is applied to the line that holds its old text. That is the line named
+in the row when it still holds the text, and otherwise the one line of the
+file that matches the text as a whole, and the report then gives the line
+found and the line it moved from. A survivor with a proof script
+``dv/mutants/eqy/<id>.eqy`` is compared with an unchanged copy of its module
+by eqy. The outcomes are listed in the following table.
 
 ============ ========================================================= ==========
 Status       Condition                                                 Counted as
@@ -485,134 +599,134 @@ ambiguous    Several lines hold the old text, none of them the row's   failed
 baseline     The named test fails on the unchanged tree                failed
 ============ ========================================================= ==========
 
+A survivor listed in ``dv/mutants/waivers.tsv`` is reported with its reason
+and counted as passed. A third waived survivor counts as failed.
+
 6.3 Results
 -----------
 
-The following table gives the outcome of every row as measured by
-``make mutants`` with ``SEED`` 1. The rows M001 to M003, M015, M025 and M027
-left the table when the host interface was split and the tile generator and
-the block accumulator's adder were rewritten, because their lines are gone.
-M031 to M036 were drawn over the same units in their place and committed
-before their run.
-M016 and M018 left when ``scn_vec_add`` took the shared FP32 adder, and
-M037 and M038 were drawn over the vector unit in their place. M035 left
-when the span sum moved from the normalization into the PE and the
-normalization into the span path that a PE group shares, and M039 was drawn
-over the array unit in its place, committed before its run and run alone
-(``scripts/mutants_run.sh M039``). Every row
-was run again in the run of ``.ci/run`` described in section 7, with the
-results below.
+The table holds 30 rows, three on each of the ten units of ``rtl/`` that
+have RTL of their own (the block accumulator belongs to ``mac_array``). Ids
+M001 to M003, M009, M015, M016, M018, M025, M027 and M035 left the table
+because their lines were removed from the RTL, and M031 to M040 were drawn
+over the same units in their place. The outcome of every row in the ``make
+check`` run of this revision (section 7) is given in the following table.
 
-M009 left when the scratchpad's bank arbiters became one pairwise order
-over the lanes. M040 was drawn over the scratchpad in its place
-(``scripts/mutants_draw.sh spad 1 spad``), committed before its run, and
-run alone (``scripts/mutants_run.sh M040``). When the stager was split into
-modules, the line of M023 moved unchanged into ``scn_stg_slots``, and its
-row now names that file and line. It was run again there
-(``scripts/mutants_run.sh M023``) and is killed.
+===== ================== ============================ ========================= ============== ==========
+Id    Unit               File                         Operator                  Test           Result
+===== ================== ============================ ========================= ============== ==========
+M004  ``fault_ctr``      ``scn_fault_ctr.sv``         inverted ``if``           fault_ctr      killed
+M005  ``fault_ctr``      ``scn_fault_ctr.sv``         inverted ``if``           fault_ctr      killed
+M006  ``fault_ctr``      ``scn_fault_ctr.sv``         ``&&`` to ``||``          fault_ctr      killed
+M007  ``spad``           ``scn_spad_bank.sv``         inverted ``if``           spad           killed
+M008  ``spad``           ``scn_spad_bank.sv``         inverted ``if``           spad           killed
+M040  ``spad``           ``scn_spad.sv``              inverted ``if``           spad           killed
+M010  ``ctx_sched``      ``scn_ctx_sched.sv``         ``&`` to ``|``            ctx_sched      killed
+M011  ``ctx_sched``      ``scn_ctx_sched_level.sv``   inverted ``if``           ctx_sched      killed
+M012  ``ctx_sched``      ``scn_ctx_sched_budget.sv``  ``&`` to ``|``            ctx_sched      killed
+M013  ``cmd_proc``       ``scn_cmd_fetch.sv``         ``<`` to ``<=``           cmd_proc       equivalent
+M014  ``cmd_proc``       ``scn_cmd_ctx.sv``           inverted ``if``           cmd_proc       killed
+M034  ``cmd_proc``       ``scn_cmd_decode.sv``        inverted ``if``           cmd_proc       killed
+M017  ``vector``         ``scn_vec_convert.sv``       inverted ``if``           vector         killed
+M037  ``vector``         ``scn_vec_job.sv``           ``&&`` to ``||``          vector         killed
+M038  ``vector``         ``scn_vec_attn.sv``          ``-`` to ``+``            vector         waived
+M019  ``quantizer``      ``scn_quant_lane.sv``        inverted ``if``           quantizer      killed
+M020  ``quantizer``      ``scn_quant_wb.sv``          inverted ``if``           quantizer      killed
+M021  ``quantizer``      ``scn_quant_lane.sv``        swapped ``?:`` arms       quantizer      killed
+M022  ``operand_stager`` ``scn_stg_wave.sv``          inverted ``if``           operand_stager killed
+M023  ``operand_stager`` ``scn_stg_slots.sv``         inverted ``if``           operand_stager killed
+M024  ``operand_stager`` ``scn_stg_wordbuf.sv``       ``==`` to ``!=``          operand_stager killed
+M026  ``mac_array``      ``scn_mac_drain.sv``         inverted ``if``           mac_array      killed
+M036  ``mac_array``      ``scn_mac_drain.sv``         ``1'b0`` to ``1'b1``      mac_array      killed
+M039  ``mac_array``      ``scn_block_acc_norm.sv``    inverted ``if``           block_acc      killed
+M028  ``dma``            ``scn_dma_walk.sv``          inverted ``if``           dma            killed
+M029  ``dma``            ``scn_dma_wr.sv``            inverted ``if``           dma            killed
+M030  ``dma``            ``scn_dma_wr.sv``            ``&`` to ``|``            dma            killed
+M031  ``host_if``        ``scn_host_if.sv``           inverted ``if``           host_if        killed
+M032  ``host_if``        ``scn_host_if.sv``           inverted ``if``           host_if        killed
+M033  ``host_if``        ``scn_host_if_axi.sv``       ``&`` to ``|``            host_if        killed
+===== ================== ============================ ========================= ============== ==========
 
-A baseline now passes only when its test's own result is ``PASS``. Before,
-the exit code of ``run_tests.sh`` was taken, which is 0 for a test listed as
-known failing, so the rows of ``ctx_sched`` counted as killed while that test
-failed on the unchanged tree. Its short-quantum check runs as the test
-``ctx_sched_short``. After the scheduler began to charge each tile its own
-cycles, M010 to M012 were run again (``scripts/mutants_run.sh M010 M011
-M012``, found at their moved lines) and are killed.
+The counts are given in the following table.
+
+===================== ======
+Outcome               Rows
+===================== ======
+killed                28
+equivalent (eqy)      1
+waived                1
+survived or failed    0
+===================== ======
+
+M013 clamps the burst length of a descriptor fetch to the ring end with
+``<=`` instead of ``<``. Both assign the same value when the two are equal,
+and ``dv/mutants/eqy/M013.eqy`` proves ``scn_cmd_fetch`` unchanged with one
+merged partition. A variant that changes the clamp value fails the same
+proof.
 
 M038 moves the sequence number of an attention S row from ``seq_q - 1`` to
-``seq_q + 1``. The number only indexes the 16-entry side table of S rows,
-and every write and read of a row goes through the same tag, so the mutant
-moves each row to another entry and changes no output. It is waived in
-``dv/mutants/waivers.tsv`` as equivalent by this reasoning, which was not
-proved with eqy.
+``seq_q + 1``. The number only indexes the 16-entry side table of S rows, and
+every write and read of a row goes through the same tag, so the mutant moves
+each row to another entry consistently and changes no output. It is waived
+in ``dv/mutants/waivers.tsv`` as equivalent by this reasoning, which has not
+been proved with eqy.
 
-M037 and M038 were run alone again after the DWCONV buffers moved into RAM
-wrappers and the vector paths took one block description table
-(``scripts/mutants_run.sh M037 M038``). M038's line moved from 207 to 204
-with its text unchanged, and both results are those in the table. After the
-PV results of the attention epilogue joined the delay line of the S path,
-M038 (now at line 223, text unchanged) was run alone again and survives as
-before.
-
-===== ============== ======================== ========== ================ ==================================================
-Id    Unit           Operator                 Result     Test             First failing check
-===== ============== ======================== ========== ================ ==================================================
-M004  fault_ctr      inverted ``if``          killed     fault_ctr        context state after enable
-M005  fault_ctr      inverted ``if``          killed     fault_ctr        scrub request context and mask
-M006  fault_ctr      ``&&`` to ``||``         killed     fault_ctr        context state after a fault
-M007  spad           inverted ``if``          killed     spad             read data against the reference memory
-M008  spad           inverted ``if``          killed     spad             scrub against a saturated bank, time bound
-M010  ctx_sched      ``&`` to ``|``           killed     ctx_sched        stall pulses
-M011  ctx_sched      inverted ``if``          killed     ctx_sched        checker, grant bound
-M012  ctx_sched      ``&`` to ``|``           killed     ctx_sched        priority level order
-M013  cmd_proc       ``<`` to ``<=``          equivalent cmd_proc         eqy proof ``M013.eqy``
-M014  cmd_proc       inverted ``if``          killed     cmd_proc         context did not drain
-M017  vector         inverted ``if``          killed     vector           row data against the model
-M019  quantizer      inverted ``if``          killed     quantizer        packed word against the model
-M020  quantizer      inverted ``if``          killed     quantizer        write-back stuck, watchdog
-M021  quantizer      swapped ``?:`` arms      killed     quantizer        packed word against the model
-M022  operand_stager inverted ``if``          killed     operand_stager   B column data
-M023  operand_stager inverted ``if``          killed     operand_stager   checker, streaming tile lost its slot
-M024  operand_stager ``==`` to ``!=``         killed     operand_stager   A row data
-M026  mac_array      inverted ``if``          killed     mac_array        block description of a drained row
-M028  dma            inverted ``if``          killed     dma              stored bytes against memory image
-M029  dma            inverted ``if``          killed     dma              no progress, watchdog
-M030  dma            ``&`` to ``|``           killed     dma              stored byte against the memory image
-M031  host_if        inverted ``if``          killed     host_if          manager register read back as zero
-M032  host_if        inverted ``if``          killed     host_if          DECERR on a manager-page write
-M033  host_if        ``&`` to ``|``           killed     host_if          no read response
-M034  cmd_proc       inverted ``if``          killed     cmd_proc         unexpected PARTITION fault
-M036  mac_array      ``1'b0`` to ``1'b1``     killed     mac_array        rows never drained
-M037  vector         ``&&`` to ``||``         killed     vector           checker, tile read dropped before its grant
-M038  vector         ``-`` to ``+``           waived     vector           survived, equivalent by reasoning
-M039  mac_array      inverted ``if``          killed     block_acc        checker, accumulator read while its update is
-                                                                             in flight
-M040  spad           inverted ``if``          killed     spad             checker, failing read returned data
-===== ============== ======================== ========== ================ ==================================================
-
-M008 survived the first run. It keeps the scrub of a bank from ageing while
-lanes hold the bank, so the scrub can starve. The ``spad`` test now scrubs
-one granule while nine lanes saturate one bank and fails when the scrub
-takes longer than 64 rows of 17 cycles, the wait bound of any request plus
-its grant. On the unchanged design it takes about 650 cycles.
-
-M013 clamps the burst length to the ring end with ``<=`` instead of ``<``.
-Both assign the same value when the two are equal, and ``M013.eqy`` proves
-``scn_cmd_fetch`` unchanged with one merged partition. A variant that
-changes the clamp value fails the same proof.
-
-M030 is not equivalent. It makes the store fill stage start on a slot that
-is not allocated, which after reset holds stale or random fields. It
-survived while every run started from the same initial state. Each run now
-starts from the initial state of its own seed, and the ``dma`` test kills
-it.
-
-Run alone, before the compiler cache and the baselines of the test stage
-were used, the 30 mutants and 11 baselines took 20 minutes of wall-clock
-time on 8 cores shared with other builds (51 minutes of CPU time). Nearly
-all of it was the Verilator C++ build of each copy, up to 5 minutes for
-``host_if``, and simulation took under two minutes in total. With the
-cache a ``quantizer`` mutant builds in 16 s instead of 59 s. In the run of
-section 7 the stage took 11 minutes beside the top-level cases, four rows
-at a time.
+M030 makes the store fill stage of the DMA write path start on a slot that
+is not allocated, which after reset holds stale or random fields, so its
+kill depends on the random initial state of each run (section 2.3).
 
 7. Continuous integration
 =========================
 
-``.ci/run`` must pass with an empty ``HOME`` and no standard input. It
-creates a virtual environment in ``build/venv`` from the system Python and
-installs numpy, ml-dtypes, onnxruntime and onnx with pip, because the pyenv
-shim on the path depends on the caller's ``HOME``. The environment is placed
-first on the path. When ``ld.gold`` is missing, ``binutils-gold`` is
-installed with apt-get, because the top build links with it (section 2.5),
-and ccache is installed the same way for the unit and mutant builds.
-``make check`` then runs. The closing line of the run is the summed
-``N passed, N failed`` line of ``make check``.
+Every check of the design is started from the Makefile in the repository
+root. The CI entry ``.ci/run`` must pass with an empty ``HOME`` and no
+standard input. It creates a virtual environment in ``build/venv`` from the
+system Python and installs numpy, ml-dtypes, onnxruntime and onnx with pip,
+because the pyenv shim on the path depends on the caller's ``HOME``, and
+places the environment first on the path. When ``ld.gold`` or ccache is
+missing, it installs ``binutils-gold`` or ``ccache`` with apt-get, because
+the top build links with gold (section 2.5) and the unit and mutant builds
+compile through the cache. It then runs ``make check``.
 
-``make check`` starts every stage at once, and the stages wait for each
-other only as in the following table. The top build and the top-level
-cases after it are the longest path, so they keep normal priority, while
-lint, elaboration, formal and every unit build run at ``nice`` 19.
+The make targets are listed in the following table. ``make check`` runs
+the first six as its stages, and the last four run outside CI.
+
+============ ============================ =============================================
+Target       Script                       Checks
+============ ============================ =============================================
+``lint``     ``scripts/lint.sh``          Verible format, Verilator ``-Wall`` and slang
+                                          on every shipped build (section 5)
+``test``     ``scripts/run_tests.sh``     Unit tests, model tests and top-level cases,
+                                          and the targets they measure (sections 2
+                                          and 9)
+``elab``     ``scripts/elab.sh``          Yosys latch, loop and driver checks of every
+                                          shipped build (section 5)
+``formal``   ``scripts/formal.sh``        SymbiYosys proofs (section 8)
+``mutants``  ``scripts/mutants_run.sh``   Every row of the mutant table (section 6)
+``coverage`` ``scripts/coverage.sh``      Line and branch coverage of ``rtl/`` and the
+                                          cover points of the top-level cases
+                                          (section 10)
+``check``    ``scripts/check.sh``         The six stages above
+``gls``      ``scripts/gls.sh``           Unit netlists from reset and one top-level
+                                          case on netlists (section 11)
+``pe-chk``   ``scripts/run_tests.sh``     A top build with the PE checkers bound
+                                          (section 12)
+``synth``    ``scripts/flow.sh``          Synthesis of the full design
+                                          (implementation document)
+``pnr``      ``scripts/flow.sh``          Layout of the unit builds
+                                          (implementation document)
+============ ============================ =============================================
+
+Each stage prints one closing line ``N passed, N failed`` and exits non-zero
+when anything failed. ``make check`` prints the log of every stage with its
+wall time and ends with the same line summed over the stages. A stage that
+ends without a count line, or exits non-zero with no failure counted, adds
+one failure. Build products go to ``build/``, which is never committed.
+
+``make check`` starts every stage at once, and the stages wait for each other
+only as in the following table. The top build and the top-level cases after
+it are the longest path, so they keep normal priority, while lint,
+elaboration, formal and every unit and mutant build run at ``nice`` 19.
 
 ============ ======================================= =========================================
 Stage        Starts                                  Jobs
@@ -630,96 +744,30 @@ mutants      when the unit results are in and the    ``JOBS / 2`` at a time, bes
              top is built
 ============ ======================================= =========================================
 
-The test stage builds the unit tests with ``--coverage-line``, so that
-every unit test is built once per run, and the top with
-``--coverage-user``, so that every case counts the cover points of section
-10.2. The mutant builds compile through
-the cache that the unit builds filled, and only the files that a mutant
-changes are compiled again.
+The test stage builds the unit tests with ``--coverage-line``
+(``COVERAGE=unit``), so that every unit test is built once per run, and the
+coverage and mutant stages take over its results. The mutant builds compile
+through the cache that the unit builds filled.
 
-The last timed run on an idle machine was made on the tree before the PE
-groups, the pairwise scratchpad arbiter, the cover points and the new
-proofs. It took 1,524 seconds (25.4 minutes) and ended with 146 passed and
-0 failed, with M038 waived. Its test stage (24.7 minutes, the top build
-12.9 minutes and ``share_weighted_1124`` 11.8 minutes) was the longest,
-beside lint (12.6), elaboration (10.8), formal (12.5, four proofs) and
-mutants (12.3).
+The run of ``.ci/run`` on a clean clone of this revision, with an empty
+``HOME``, gave the results of the following table. It took 848 s of wall
+time (lint 10.6, elaboration 10.1, formal 9.5, test 11.0 and mutants 3.3
+minutes, partly side by side) beside two unit layout runs on two and three
+cores.
 
-The last run of ``.ci/run`` was made on a clean clone of this revision
-with an empty ``HOME``, beside two unit layout runs on two and three cores.
-It took 848 seconds (14.1 minutes, lint 10.6, elaboration 10.1, formal 9.5,
-test 11.0 and mutants 3.3 minutes, partly side by side) and ended with 192
-passed and 0 failed: lint 3 of 3, elaboration 2 of 2, formal 6 of 6, 149
-tests (23 unit tests, 4 model tests and 122 top-level cases), line coverage
-99.3% and branch coverage 96.6%, the cover points (125 of 136 hit, 10
-waived) with the drain buffer point listed as known failing, and the 30
-mutant rows (28 killed, M013 equivalent, M038 waived). An earlier CI run
-of this revision ended with 177 passed and 1 failed. The part of its log
-that was kept shows only the cover points, and the failure is taken to be
-mutant M010, whose old text was the scheduler's ready line before that line
-changed, because the mutant script counts such a row as failed. The row now
-holds the new line, and ``scripts/mutants_run.sh M010`` kills it.
-
-The run of the previous revision took 1,161 seconds beside one layout run
-and ended with 178 passed and 0 failed. The run before it, on the merged tree before two directed cases were moved
-back onto their timing, took 1,298 seconds beside two layout runs and
-ended with 177 passed and 2 failed. The failures were
-``preempt_reset_before_restore``, whose high-priority tile now committed
-after the last tile of the block that the case meant to interrupt, and the
-cover point ``fault_window_x_fetching``, whose case no longer had a fetch
-open within 32 cycles of its window fault. The descriptor check, which now
-takes up to nine cycles per descriptor, moved both. The first case rings its
-high-priority context one tile earlier, and the second rings a second batch
-of its first context at once, and neither check changed.
-
-An earlier run of ``.ci/run`` was made on a clean clone of the merged tree
-of the previous revision, on a machine shared with other builds at a load
-average of 20 to 38. It took 5,388 seconds and ended with 153 passed and 22 failed.
-The failures and what followed them are listed in the following table.
-
-=============================== ===========================================================
-Failure                         Change after the run
-=============================== ===========================================================
-``preempt_alternate_short_dr2`` The restore bound moved into ``preempt_restore_cost_dr2``,
-                                which is listed as known failing, and the case is again
-                                the one that passed before
-``reset_ctx_fetch_store``       A context reset with a descriptor fetch outstanding never
-                                completed, because the command processor waited for a last
-                                beat that the DMA engine discards for a stopped context.
-                                The fetch now ends when the context stops, and the case
-                                passes and hits ``ctx_reset_fetch_open`` and
-                                ``ctx_reset_writes_open``
-``share_weighted_1124``         Wall-clock limit on the build with the PE code unfolded;
-                                the code folds again and the limit is 3,600 s
-``scn_npu_top`` elaboration     A loop through one process of ``scn_vec_job`` that both
-                                fed and read the MX converters; the process is split and
-                                ``make elab`` passes
-18 cover points                 The two context reset points among them are hit by
-                                ``reset_ctx_fetch_store``, and the other 16 are listed as
-                                known failing (known issues)
-=============================== ===========================================================
-
-Every other check passed in that run: lint, formal (six proofs), the 20
-unit and 4 model tests, the other 87 top-level cases, line and branch
-coverage, and the 30 mutant rows (28 killed, M013 equivalent, M038 waived). After the
-changes above, ``make elab``, ``make lint``, the ``block_acc``,
-``mac_array``, ``vector`` and ``vector_dwconv`` unit tests and the cases
-``mxfp4_square_64``, ``fmt_nvfp4`` and ``utilization_mxfp4_256`` were run
-and pass. After the fetch change, the ``cmd_proc`` unit test, which now
-resets a context while its fetch is outstanding, passes. The 16 top-level
-cases whose names begin with ``reset_`` or ``fault_`` and
-``gemm_single_tile_store`` were run on one top build
-(``scripts/run_tests.sh`` with their names), and all 17 pass. The whole
-``.ci/run`` was not repeated, and its time on an idle machine is not known.
-
-The restore bound then gained the late grant and the descriptor fetch waits
-(interface specification, section 6.11). The nine ``preempt_*`` cases and
-``share_weighted_1124`` were then run from one top build with ``JOBS=4
-scripts/run_tests.sh`` and all pass. In ``preempt_restore_cost_dr2`` the
-worst of the nine restores costs 194 cycles against its bound of 197, with
-its grant 7 cycles late. The other eight have no late grant, and none of the
-nine has a descriptor fetch wait. The unit tests, lint and the other
-top-level cases were not run after this change.
+============ ================================================================ ============
+Stage        Result                                                           Counted
+============ ================================================================ ============
+lint         format, Verilator and slang of ``scn_npu_top`` pass              3 passed
+elab         ``scn_npu_top`` and ``scn_pe_group`` pass                        2 passed
+formal       the six proofs of section 8.1 pass                               6 passed
+test         23 unit tests, 4 model tests and 122 top-level cases pass        149 passed
+coverage     lines and branches pass, cover points with one known failing     2 passed
+             point (section 10.3)
+mutants      28 killed, M013 equivalent, M038 waived                          30 passed
+``check``    summed                                                           192 passed,
+                                                                              0 failed
+============ ================================================================ ============
 
 8. Formal proofs
 ================
@@ -729,9 +777,8 @@ top-level cases were not run after this change.
 ``build/formal/``. ``FORMAL_JOBS`` proofs (default 3) run at a time, and
 ``scn_ctx_sched_bound`` starts first because it is the longest. Each proof
 prints ``PASS`` or ``FAIL`` with its run time, and the script ends with
-``N passed, N failed``. Only a final ``PASS`` of
-SymbiYosys counts, so an undecided proof, an error or a missing tool is a
-failure.
+``N passed, N failed``. Only a final ``PASS`` of SymbiYosys counts, so an
+undecided proof, an error or a missing tool is a failure.
 
 The unit RTL is read unchanged with ``read_slang``, and sizes are set by
 parameter override or by tying unused input bits in the harness. SymbiYosys
@@ -743,52 +790,39 @@ only in the proof. RAMs behind ``scn_sram_sp`` are replaced by cut points, so
 their read data is free. The write-response proof also cuts the storage of
 the FIFOs that carry only data (response, W and write-buffer words).
 
-An unbounded proof is a k-induction. Its harness adds invariants that hold
-in every reachable state, so that the induction step cannot start from a
-state that reset never leads to. The invariants are assertions of the same
-proof, or of a proof of their own when they are assumed by another one.
+Every proof is unbounded, by k-induction. Its harness adds invariants that
+hold in every reachable state, so that the induction step cannot start from
+a state that reset never leads to. The invariants are assertions of the same
+proof, or of a proof of their own when another proof assumes them.
 
 8.1 Results
 -----------
 
-The proofs and their measured results are listed in the following table.
-Times are wall-clock on a shared, loaded host.
+The proofs are listed in the following table with their sizes, engines and
+induction depths. Every proof passed in the ``make check`` run of this
+revision (section 7).
 
-========================= ================= ============================== ================ ========== ====== =======
-Proof                     Unit              Size                           Engine           Depth      Result Time
-========================= ================= ============================== ================ ========== ====== =======
-``scn_spad_partition``    ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     unbounded, pass   136 s
-                                            per requester class,           k-induction      k = 8
+========================= ================= ============================== ================ ========== ======
+Proof                     Unit              Size                           Engine           Induction  Result
+========================= ================= ============================== ================ ========== ======
+``scn_spad_partition``    ``scn_spad``      2 banks of 64 words, one lane  smtbmc yices     k = 8      pass
+                                            per requester class,
                                             ``AGE_LIMIT`` 4
-``scn_dma_window``        ``scn_dma_walk``  One context walker, full width smtbmc yices     unbounded, pass   6 s
-                                                                           k-induction      k = 8
-``scn_dma_rd_steer``      ``scn_dma_rd``    32 read tags, full width       smtbmc bitwuzla  unbounded, pass   271 s
-                                                                           k-induction      k = 3
-``scn_dma_wr_bresp``      ``scn_dma_wr``    4 of 16 write tags in use, two smtbmc yices     unbounded, pass   40 s
-                                            contexts, bursts of one or two k-induction      k = 4
+``scn_dma_window``        ``scn_dma_walk``  One context walker, full width smtbmc yices     k = 8      pass
+``scn_dma_rd_steer``      ``scn_dma_rd``    32 read tags, full width       smtbmc bitwuzla  k = 3      pass
+``scn_dma_wr_bresp``      ``scn_dma_wr``    4 of 16 write tags in use, two smtbmc yices     k = 4      pass
+                                            contexts, bursts of one or two
                                             beats
-``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     unbounded, pass   6 s
-                          and stager model  ``QUANTUM`` 2, weight 1 to 2   k-induction      k = 6
+``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     k = 6      pass
+                          and stager model  ``QUANTUM`` 2, weight 1 to 2
                                             for the waiting context and 1
                                             for the other
-``scn_ctx_sched_bound``   ``scn_ctx_sched`` As ``scn_ctx_sched_inv``, its  smtbmc yices     unbounded, pass   112 s
-                          and stager model  invariants assumed             k-induction      k = 56
-========================= ================= ============================== ================ ========== ====== =======
+``scn_ctx_sched_bound``   ``scn_ctx_sched`` As ``scn_ctx_sched_inv``, its  smtbmc yices     k = 56     pass
+                          and stager model  invariants assumed
+========================= ================= ============================== ================ ========== ======
 
 A bank of 64 words is the smallest that the scratchpad accepts, because a
-bank must hold more than one row per granule. The times are those of one
-``make formal`` run with three proofs at a time, which took 4 min 31 s (3 min
-31 s of CPU) at a load average near 15. The same six proofs one at a time
-took 9 min 9 s at a similar load, and the four proofs before the
-write-response and induction proofs took 2 min 11 s on a quieter host.
-``scn_ctx_sched_bound`` alone took 11 min 43 s in an earlier run at a load
-average near 30. The two scheduler rows are those of the present harness,
-run with ``sby -f`` on their two files one after the other in ``dv/formal``
-at a load average near 9, and were not part of a ``make formal`` run.
-
-The scratchpad proof of the pairwise arbiter was also run alone
-(``sby -f scn_spad_partition.sby``) at a load average near 22 and took
-489 s of wall time and 118 s of process time.
+bank must hold more than one row per granule.
 
 8.2 Properties
 --------------
@@ -853,13 +887,12 @@ Proof                     Properties and assumptions
 The bound of 52 cycles covers one turn of the other context (at most four
 one-cycle tiles, two quanta at weight 1 and ``QUANTUM`` 2, at up to eight
 cycles per tile when its next tile is offered only at the end of the four
-cycles after a commit), the turn change and the grant latency.
-The induction step of ``scn_ctx_sched_bound`` spans 56
-cycles, more than the longest wait, so every wait that could break the bound
-lies inside it, started from any state that meets the invariants of
-``scn_ctx_sched_inv``. Because those invariants are proved on their own, the
-bound holds for a wait that begins in any cycle after reset, not only in the
-first 16 cycles as the bounded check of 52 cycles did before.
+cycles after a commit), the turn change and the grant latency. The induction
+step of ``scn_ctx_sched_bound`` spans 56 cycles, more than the longest wait,
+so every wait that could break the bound lies inside it, started from any
+state that meets the invariants of ``scn_ctx_sched_inv``. Because those
+invariants are proved on their own, the bound holds for a wait that begins in
+any cycle after reset.
 
 The proofs leave out the following, which only simulation covers.
 
@@ -870,8 +903,8 @@ The proofs leave out the following, which only simulation covers.
   change of those names needs a change of the harness.
 * Bursts are issued only with ``window_ok`` set (``burst_ready`` in
   ``scn_dma``), but that wiring, the fetch window check and the tag
-  allocation of ``scn_dma`` are proved only in simulation. A bounded proof of
-  the whole engine at full width reached 8 cycles in more than two minutes.
+  allocation of ``scn_dma`` are proved only in simulation, because the DMA
+  engine is proved in its walker, read and write modules and not as a whole.
 * ``scn_ctx_sched_bound`` covers two low-priority contexts with one-cycle
   tiles, constant weights and ``QUANTUM``, and no high-priority context,
   fault, clear or cancel. The context that passes turns at will has weight 1,
@@ -882,8 +915,9 @@ The proofs leave out the following, which only simulation covers.
 ----------------------------
 
 Each property is also written as concurrent SVA in a checker bound with
-``bind``. ``dv/formal/formal_chk.f`` lists the four checkers, which are added
-to a simulation build after the unit file lists. The checkers keep registered
+``bind``. ``dv/formal/formal_chk.f`` lists the four checkers. The ``spad``,
+``dma``, ``dma_layout``, ``ctx_sched`` and ``ctx_sched_short`` unit tests
+build them in after the unit file lists. The checkers keep registered
 history instead of ``$past`` inside ``|=>``, which Verilator evaluated
 against a different sample.
 
@@ -914,151 +948,71 @@ Checker                        Bound to          Properties
                                                  most two quanta
 ============================== ================= =================================================
 
-When two contexts share a stream ID, ``scn_dma_formal_chk`` accepts a
-window of either and skips the owner checks for that burst. With the
-checkers added, the ``spad``, ``dma``, ``ctx_sched`` and ``ctx_sched_short``
-unit tests pass. The invariants of the proofs that name the harness's stager
-model have no twin, because the unit testbenches have stand-ins of their own.
+When two contexts share a stream ID, ``scn_dma_formal_chk`` accepts a window
+of either and skips the owner checks for that burst. The invariants of the
+proofs that name the harness's stager model have no twin, because the unit
+testbenches have stand-ins of their own.
 
-8.4 Findings
-------------
+8.4 Scheduler rules in simulation
+---------------------------------
 
-The scheduler is now work-conserving (interface specification, section 6.11).
-A holder that is no longer active hands on the turn and keeps its credit while
-it has work, a context without work loses its credit, and credit off the turn
-is cut to one quantum. ``ctx_sched`` has a case of its own for this, two
-low-priority contexts of weights 2 and 1 with 64-cycle tiles at ``QUANTUM``
-256, in which the testbench withholds the ready of context 0 twice while it
-keeps work and once takes its work away. The testbench applies the credit rule
-of the specification to the tiles it issues and expects grant runs of 3, 4, 1,
-4, 16, 4, 2, 4 and 8 tiles, alternating from context 0, and the scheduler
-gives exactly these. On copies of the unit with the credit dropped whenever a
-holder hands on the turn, as before the change, ``scripts/run_tests.sh
-ctx_sched`` fails at the fifth turn (8 tiles where 16 are expected), and
-without the cut to one quantum the checker's ceiling fails first. A turn
-passed at most 9 cycles after the slot freed, against the idle bound of 32.
-The checker of the unit asserts that bound and the one-quantum ceiling off the
-turn in every unit test and top-level case. The bound of
-``scn_ctx_sched_bound`` rose from 36 to 52 cycles, and its harness dropped
-``QUANTUM`` from 3 to 2, because the other context may now offer tiles at
-will, keep the turn through the four cycles after each commit and start a turn
-with two quanta (section 8.2).
+The proofs cover two contexts at small sizes. The rules of interface
+specification section 6.11 at full size are checked in simulation by the
+tests of the following table.
 
-At the top level, ``sched_kept_credit_slow_loads`` tells the two credit
-rules apart (test plan, section 2.3). It was run with ``SEED`` 1 on one top
-build of this revision and on a copy of the tree at the revision before
-the scheduler became work-conserving, checked out under ``build/`` with
-the testbench, model, cases and scripts of this revision copied over it
-(``JOBS=2 scripts/run_tests.sh sched_kept_credit_slow_loads
-sched_work_conserving`` in each tree). The following table gives both
-runs.
+=================================== ==================================================================
+Test                                Rule checked
+=================================== ==================================================================
+``ctx_sched``                       Two low-priority contexts of weights 2 and 1 with 64-cycle tiles
+                                    at ``QUANTUM`` 256, with the ready of context 0 withheld twice
+                                    while it keeps work and its work taken away once. The testbench
+                                    applies the credit rule to the tiles it issues and expects grant
+                                    runs of 3, 4, 1, 4, 16, 4, 2, 4 and 8 tiles, alternating from
+                                    context 0. The unit checker asserts the idle bound of 32 cycles
+                                    and the one-quantum ceiling of credit off the turn.
+``ctx_sched_short``                 A weight-15 context with 128-cycle tiles beside a weight-4
+                                    context with 8-cycle tiles at ``QUANTUM`` 8. Each turn takes one
+                                    long tile, the long-tile context passes at most one round in a
+                                    row, and the service per weight unit of the two stays within two
+                                    long tiles.
+``ctx_sched``, ``ctx_sched_short``  The first turn after every reset goes to the lowest ready context
+                                    of its level, its tiles reach its quantum, and between
+                                    low-priority contexts it takes no tile past it.
+``sched_work_conserving``           Every idle scheduler run with a tile ready ends in a grant within
+                                    32 cycles, and every wait of the short context stays within one
+                                    turn of the other (test plan, section 2.3).
+``sched_kept_credit_slow_loads``    A holder that hands on the turn with work left keeps its credit,
+                                    so five of ten GEMMs of context 0 run in turns above 319 charged
+                                    cycles (test plan, section 2.3).
+=================================== ==================================================================
 
-================================ ======================= =======================
-Figure                           This revision           Before the change
-================================ ======================= =======================
-``sched_kept_credit_slow_loads`` pass                    fail
-Turns of context 0 above 319     5 of 15, largest 384    0 of 20, largest 256
-charged cycles (5 needed)
-Worst idle scheduler run with a  8 cycles                8 cycles
-tile ready (limit 32)
-Worst ready wait of context 0    755 cycles              755 cycles
-(limit 1,024)
-``sched_work_conserving`` worst  4 cycles                8 cycles
-idle scheduler run (limit 32)
-================================ ======================= =======================
+The unit tests measure shares and the round-robin rule on the cycles in which
+tiles stream, as the top-level cases do, and the budget on the cycles in which
+the array is assigned. Busy counters count assigned cycles.
 
-The scheduler before the change also handed on the turn within a few cycles
-when its holder had no tile ready, because its holder counted as active
-only for the four cycles after a commit, so the idle bound of 32 cycles
-does not separate the two rules. What changed is the credit. Before the
-change context 0 lost the rest of its quantum at the end of every GEMM and
-split every GEMM into two turns. In both runs the array streamed no tile
-in 2,500 cycles in which a tile was ready. The scheduler was idle in 288 of
-them (325 before the change), and in the rest a granted tile was on its
-way to the stager or waited in its one pending slot, which the change does
-not touch.
+Two figures of earlier trees remain the best measured for items of the
+known-issues list, and no later run has measured them. The first shows that
+``sched_kept_credit_slow_loads`` tells the two credit rules apart. On a copy
+of the tree at the revision before the scheduler became work-conserving, with
+the testbench, model, cases and scripts of the later tree copied over it, the
+case failed with 0 of 20 turns of context 0 above 319 charged cycles, where it
+passed with 5 of 15 (``JOBS=2 scripts/run_tests.sh
+sched_kept_credit_slow_loads``). The idle bound does not separate the rules,
+because the earlier scheduler also handed on the turn within a few cycles of a
+holder running out of ready tiles (8 cycles against 4 in
+``sched_work_conserving``).
 
-On one top build of this revision (``JOBS=2 scripts/run_tests.sh`` with the
-cases named here, ``SEED`` 1) the 19 cases of the fair-sharing, isolation,
-utilization, preemption, watchdog and single-tile checks and
-``share_weight_change`` passed, as they did on the build before the refund
-paths of section 4 of the implementation document moved.
-``share_weighted_1124`` deviated by at most 0.08 points over its two windows.
-The high-priority job of ``iso_hp_mxfp8_64`` and ``iso_hp_mxfp4_64`` started
-422 cycles after its doorbell and completed at 104.2% and 107.7% of its
-standalone latency, and the three jobs of ``iso_hp_mxfp8_64_lp_attn`` started
-after 449, 501 and 354 cycles and completed at 105.0%, 106.5% and 102.3%.
-``utilization_mxfp4_256`` reached 87.43%. The late grant of
-``preempt_restore_cost_dr2`` fell from 7 to 3 cycles in its last switch
-against a top build of the revision before, and its worst restore cost from
-194 to 190 cycles.
-
-Each tile is now charged its own array cycles once (interface
-specification, section 6.11). Before, the deficit was charged one cycle for
-every cycle in which the array was assigned to the context, and the
-holder's next tile was granted at the commit of its current tile, before
-any of that tile had been charged. A context with a quantum below one tile
-then ran two tiles per turn and passed the round after, and every turn of a
-context that had been switched out paid its restore wait and the start of
-its first tile out of its own quantum. The reservation of section 3.1 of the
-microarchitecture document removes both. The following runs show the
-difference.
-
-* ``ctx_sched_short`` (a weight-15 context with 128-cycle tiles beside a
-  weight-4 context with 8-cycle tiles, ``QUANTUM`` 8) now runs one long tile
-  per turn. The long-tile context passes one round in sixteen and never two
-  in a row, so the other context runs at most eight tiles in a row, and the
-  service per weight unit of the two stays within two long tiles. The same
-  testbench against the scheduler before the change stops at its first
-  check (the first turn took a tile after 128 of 120 cycles), and with that
-  check and the two-tiles-in-a-row check reported instead of failing, it
-  fails on the other context running twelve tiles in a row.
-* Turns start only once the registered quantum is loaded, one cycle after
-  reset, so a context whose work is offered in the first cycle after reset
-  takes the first turn with a full quantum. Both scheduler tests check the
-  first turn after every reset (it goes to the lowest ready context of its
-  level, its tiles reach its quantum, and between low-priority contexts it
-  takes no tile past it). Removing that gate alone is not caught, because
-  the round skip then adds the zero quantum of the first cycle as an empty
-  round and the turn starts one cycle later with the loaded quantum.
-* The bound of ``scn_ctx_sched_bound`` rose from 30 to 36 cycles, because a
-  one-cycle tile now costs one cycle of credit where it also paid its wait
-  in the stager, so a turn takes more tiles. The proof harness also cut the
-  chosen tile length to one bit before it was compared with ``TILE_MAX``,
-  so a choice of 2 gave a tile of length 0 that streamed for two cycles.
-  The length is now compared at the width of the choice.
-
-The unit tests measure shares and the round-robin rule on the cycles in
-which tiles stream, as the top-level cases do, and the budget on the cycles
-in which the array is assigned. Busy counters count assigned cycles as
-before.
-
-``share_weighted_1124`` now meets the fair-sharing target (section 9). In
-the same run ``preempt_alternate_short_dr2`` still fails with two saves of
-context 0 where it needs six. The commit cycles of both contexts, taken with
-``WAIT_TILE`` lines added to a copy of its host script, show why. Context 1
-commits 15 of its 24 tiles (cycles 1,931 to 3,705) before context 0 commits
-its first (cycle 3,818), because context 0 first loads its 64×2048 operands.
-At ``QUANTUM`` 8 context 1 takes four 8-cycle tiles per turn, so its nine
-remaining tiles give context 0 about three switches, and the two that fell in
-mid-block are the two saves. Each 8-cycle tile of context 1 starts a new
-output block, and its tiles commit about 113 cycles apart also while it runs
-alone (cycles 2,012 to 3,705), so each waits about 105 cycles in the stager
-before it starts, which the rule of section 6.11 of the interface
-specification does not charge. A turn of context 1 therefore held the array
-for about 450 cycles while it was charged 32. By the same measure, which was
-not run, a context of 8-cycle single-tile blocks would hold the array for
-about 14,000 cycles per turn of weight 4 at the default ``QUANTUM``. The
-share of busy cycles stays exact, but the wait of the other contexts grows
-with it.
-
-An unbounded proof of the grant bound with ``abc pdr`` did not converge
-within five minutes, so the bound is proved by k-induction with the
-invariants of ``scn_ctx_sched_inv``. The write-response proof was first run
-as a bounded check from reset through its ports alone. Both yices and
-``abc bmc3`` stalled for minutes at the first step in which a B can arrive
-(step 12, or 13 with the small sizes), so it is proved by k-induction
-instead, which needs the invariants on the internal state.
+The second concerns the waits that the credit does not charge. In
+``preempt_alternate_short_dr2``, measured before the scheduler became
+work-conserving with ``WAIT_TILE`` lines added to a copy of its host script,
+context 1 committed 15 of its 24 tiles before context 0 committed its first,
+because context 0 first loads its 64×2048 operands. Each 8-cycle tile of
+context 1 starts a new output block, and its tiles committed about 113 cycles
+apart even while it ran alone, so each waited about 105 cycles in the stager
+before it started, which the rule of interface specification section 6.11
+does not charge. A turn of context 1 therefore held the array for about 450
+cycles while it was charged 32. The share of busy cycles stays exact, but the
+wait of the other contexts grows with such waits.
 
 9. Targets
 ==========
@@ -1067,55 +1021,97 @@ The targets of the requirements are measured by top-level cases of
 ``make test``. Each case prints its figure as a ``METRIC`` line and fails
 when the figure misses the requirement. The figures are formed by the
 testbench from the ports and from the tile commits that it observes at the
-stager's boundary, never from a counter of the design (test plan section
-1). The following table gives each target with its case and the figure
-measured so far.
+stager's boundary, never from a counter of the design (section 1.1). The
+following table gives each target with its case and the figure of this
+revision.
 
-=================== ============================= ============================ ==========================================
-Target              Requirement                   Case                         Measured
-=================== ============================= ============================ ==========================================
-Utilization         at least 80% of the cycles    ``utilization_mxfp4_256``    87.4% (32,768 array cycles of 37,490)
-                    from doorbell to interrupt
-Fair sharing        each of weights 1:1:2:4       ``share_weighted_1124``      0.08 points worst over 2 windows (weight 1
-                    within 3 points of its share                               at 12.47% to 12.52%, weight 2 at 24.93% to
-                    in every 100,000-cycle window                              25.02%, weight 4 at 49.99% to 50.08%) (1)
-                    after the first
-Isolation start     within 1,000 cycles of the    ``iso_hp_mxfp8_64``,         422 cycles in both cases, and 427, 502
-                    doorbell                      ``iso_hp_mxfp4_64``,         and 355 cycles in the three loaded runs
-                                                  ``iso_hp_mxfp8_64_lp_attn``  of ``iso_hp_mxfp8_64_lp_attn`` (1)
-Isolation latency   within 125% of standalone     ``iso_hp_mxfp8_64``,         104.2% (3,607 of 3,460 cycles) and
-                                                  ``iso_hp_mxfp4_64``,         107.7% (2,072 of 1,924 cycles), and
-                                                  ``iso_hp_mxfp8_64_lp_attn``  104.4%, 106.6% and 104.8% (3,612, 3,687
-                                                                               and 3,626 of 3,460 cycles) (1)
-Token bucket        bytes per 2,048 cycles within ``tbkt_rate_window``         16.262 bytes per cycle over 17,151 cycles
-                    the bounds of interface                                    at a configured 16.000, within the bounds
-                    section 6.12
-Low-priority tags   at most 14 reads and 4 writes ``tbkt_lp_tag_caps``         at most 14 reads and 4 writes open
-                    open on the port
-=================== ============================= ============================ ==========================================
+The requirements' targets are given in the following table.
 
-The rows marked (1) were measured by ``scripts/run_tests.sh`` (the script
-behind ``make test``) with ``SEED`` 1 on the design with the per-tile charge
-and the registered level inputs of the scheduler, the DWCONV RAMs and the
-shared block-description table, on the scheduler, isolation, preemption,
-watchdog, counter, token-bucket tag, utilization, attention and vector cases.
-All passed except ``preempt_alternate_short_dr2`` (5 saves of the 6
-required), whose short-tile context then got 48 tiles instead of 24 and
-passed on the same build with 9 saves. The utilization and tag figures came out as in the
-table. The busy counters of ``counters_two_contexts`` were 100.8% and 101.4%
-of the model's array cycles, and the byte counters equal to the port counts.
-That build predates the FP32 save description, the token charge of
-descriptor fetches and the settings cases, which the CI run of section 7
-covers. The other rows were measured by one ``make test`` run of the whole
-suite with ``SEED`` 1 before.
+=================== ============================== ============================ ==========================================
+Target              Requirement                    Case                         Figure
+=================== ============================== ============================ ==========================================
+Utilization         at least 80% of peak array     ``utilization_mxfp4_256``    87.4% (32,768 array cycles of 37,489)
+                    cycles from doorbell to
+                    interrupt, 256×256×2048 MXFP4,
+                    200-cycle read latency
+Fair sharing        weights 1:1:2:4, each share    ``share_weighted_1124``      0.08 points worst over 2 windows (weight 1
+                    within 3 points in every                                    at 12.47% to 12.52%, weight 2 at 24.93% to
+                    100,000-cycle window after the                              25.02%, weight 4 at 49.99% to 50.08%)
+                    first
+Isolation start     high-priority 64×64×512 MXFP8  ``iso_hp_mxfp8_64``,         422 cycles in the first two cases, and
+                    job on the array within 1,000  ``iso_hp_mxfp4_64``,         397, 488 and 342 cycles in the three loaded
+                    cycles of its doorbell         ``iso_hp_mxfp8_64_lp_attn``  runs of the third
+Isolation latency   completion within 125% of      as above                     103.8% (3,610 of 3,477 cycles), 106.8%
+                    standalone latency                                          (2,075 of 1,942 cycles), and 103.1%,
+                                                                                105.7% and 103.7% (3,585, 3,676 and 3,606
+                                                                                of 3,477 cycles)
+Fault containment   a faulting context changes no  the ``fault_*`` cases,       pass, every output of the other contexts
+                    output bit of another context  ``slverr_isolation``         equal to the model's
+=================== ============================== ============================ ==========================================
 
-The weight-1 contexts of ``share_weighted_1124`` had got 9.85% to 13.85% and
-the weight-4 context up to 53.14% (3.14 points) while the scheduler charged
-every assigned cycle and granted the holder's next tile before its current
-tile was charged (section 8.4). The isolation cases also print the most
-low-priority reads and writes open over the whole run (32 and 16), including
-the time before the high-priority context is enabled, when no cap applies.
-The cap itself is checked on every cycle while it applies.
+The isolation cases run MXFP8 E4M3 operands and, in ``iso_hp_mxfp4_64``,
+MXFP4 operands. The loaded runs of the third case are rung while ATTN
+contexts drain S blocks into the softmax epilogue (test plan, section 2.3).
+
+The bounds of the interface specification that the cases and unit tests
+measure are given in the following table.
+
+======================== ============================ ================================== =====================================
+Measure                  Bound                        Case or test                       Figure
+======================== ============================ ================================== =====================================
+Token bucket rate        within the bounds of         ``tbkt_rate_window``               16.255 bytes per cycle over 17,159
+                         interface specification                                         cycles at a configured 16.000
+                         section 6.12
+Low-priority tags open   at most 14 reads and 4       ``tbkt_lp_tag_caps``               14 reads and 4 writes
+                         writes
+Idle scheduler run with  32 cycles                    ``sched_work_conserving``,         4 cycles over 122 runs, 8 cycles
+a tile ready                                          ``sched_kept_credit_slow_loads``   over 196 runs
+Ready wait of a context  1,024 array cycles of the    ``sched_work_conserving``,         759 and 755 cycles
+                         other context                ``sched_kept_credit_slow_loads``
+Kept credit              5 turns above 319 charged    ``sched_kept_credit_slow_loads``   5 of 15 turns, largest 384
+                         cycles
+Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       187 cycles worst over 7 restores
+                         specification section 6.11                                      (bound 190), no late grant, no
+                                                                                         fetch wait
+Epilogue rate of S, PV   8 cycles per row             ``attn_epilogue_rate_dr15``,       7.75 cycles per row in every class
+and LAST blocks                                       ``attn_order_pv_behind_s_rate``    of both cases
+Shadow chain hold        288 cycles                   ``attn_epilogue_rate_dr15``,       254, 254 and 274 cycles
+                                                      ``attn_order_pv_behind_s_rate``,
+                                                      ``vec_order_norm_switch_rate``
+Busy counters            at least the model's array   ``counters_two_contexts``          100.8% and 101.4% of the model's
+                         cycles of committed tiles                                       array cycles
+Fair sharing, unit test  3 points                     ``ctx_sched``                      0.41 points worst (20 windows,
+                                                                                         tiles of 8 to 256 cycles)
+Scratchpad wait          16 cycles, nine lanes on one ``spad``                           15 cycles with nine lanes on one
+                         bank                                                            bank, 11 cycles under full
+                                                                                         contention
+Function units           1.05 ulp against float64     ``model_numerics`` with ``--full`` 0.523 ulp (exponential, 23,291,600
+                                                                                         inputs), 0.512 ulp (reciprocal,
+                                                                                         every significand), 0.518 ulp
+                                                                                         (reciprocal square root, every
+                                                                                         significand of two binades)
+======================== ============================ ================================== =====================================
+
+Every figure of the two tables was measured on this revision with ``SEED`` 1,
+the cases and the unit tests ``spad`` and ``ctx_sched`` with ``JOBS=2
+scripts/run_tests.sh <names>`` (the script behind ``make test``),
+``attn_order_pv_behind_s_rate``, ``sched_kept_credit_slow_loads`` and
+``vec_order_norm_switch_rate`` on the same top build with
+``scripts/run_tests.sh --top <case>``, and the function units with
+``python3 dv/model/tests/test_numerics.py --full``. The fault containment
+row is the pass of every ``fault_*`` case in the ``make check`` run of this
+revision (section 7). The isolation cases also print the most low-priority
+reads and writes open over the whole run (32 and 16), which includes the
+time before the high-priority context is enabled, when no cap applies. The
+cap itself is checked in every cycle while it applies.
+
+The speed of the top-level simulation was measured on the same top build,
+with the binary of ``make test`` run alone three times on ``mxfp4_square_64``
+(6.1 us simulated, about 2,450 cycles at 2.5 ns), on a machine shared with
+two layout runs at a load average near 15. It took 1.01 to 1.12 s of wall
+time, about 2,300 cycles per second. The text of the binary is 7.6 MB
+(``size build/top/sim``). The speed of a build without the fold of section
+2.5 was not measured on this revision.
 
 10. Coverage
 ============
@@ -1124,29 +1120,29 @@ The cap itself is checked on every cycle while it applies.
 -----------------------
 
 ``make coverage`` runs ``scripts/coverage.sh``. It builds every unit test
-and the top with Verilator ``--coverage-line``, which counts every statement
-block and both arms of every ``if``, ``case`` item and ``?:``. Each unit run
-and each top-level case writes its own counts, and ``verilator_coverage``
-merges them and writes an lcov file. The script counts the lines (``DA``
-records) and branches (``BRDA`` records) of files under ``rtl/`` and prints
-both percentages, then ``PASS`` or ``FAIL`` for each against the required
-90%. Points that were never hit are listed in
-``build/coverage/missed.txt``.
+with Verilator ``--coverage-line``, which counts every statement block and
+both arms of every ``if``, ``case`` item and ``?:``. Each unit run writes its
+own counts, and ``verilator_coverage`` merges them and writes an lcov file.
+The script counts the lines (``DA`` records) and branches (``BRDA`` records)
+of files under ``rtl/`` and prints both percentages, then ``PASS`` or
+``FAIL`` for each against the required 90%. Points that were never hit are
+listed in ``build/coverage/missed.txt``.
 
-Within ``make check`` the test stage builds the unit tests with
-``--coverage-line`` (``COVERAGE=unit``), and the coverage stage takes over
-their counts when every unit result carries the stamp of the same tree and
-seed. Otherwise, as when it runs alone, the stage builds and runs the unit
-tests itself in ``build/coverage/``.
-
-By default the stage runs the unit tests only. Top-level cases named in
-``COVERAGE_CASES`` (for example ``make coverage
-COVERAGE_CASES="gemm_single_tile_store mxfp4_square_64"``) add a coverage
-build of the full-size top, which takes about 18 minutes on an idle
-8-core machine, so CI leaves them out and its line and branch figures are
-those of the unit tests alone. Every unit test runs whole. A run that fails
+Within ``make check`` the coverage stage takes over the counts of the test
+stage when every unit result carries the stamp of the same tree and seed.
+Otherwise, as when it runs alone, the stage builds and runs the unit tests
+itself in ``build/coverage/``. Every unit test runs whole. A run that fails
 still counts when it wrote its counts, and a run stopped by an assertion
 writes none.
+
+Top-level cases named in ``COVERAGE_CASES`` (for example ``make coverage
+COVERAGE_CASES="gemm_single_tile_store mxfp4_square_64"``) add a coverage
+build of the full-size top, which takes about 18 minutes on an idle 8-core
+machine. CI leaves them out, so its line and branch figures are those of the
+unit tests alone. The top build with line coverage must be compiled at
+``-O0`` (``TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``), because the
+constructors of its per-instance line counters do not compile in useful time
+at ``-O1``.
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with a
 path pattern, an optional line range and the reason. An exclusion without a
@@ -1164,13 +1160,9 @@ Excluded                           Reason
 -----------------
 
 The cover points of the test plan (section 2.7) are ``cover property``
-statements of the testbench module ``tb_cover``. The top build of ``make
-test`` is always built with ``--coverage-user``, which counts them and the
-``cover property`` lines of the RTL checkers but adds no line or branch
-counters, and every case writes its counts to
-``build/top/<case>/coverage.dat``. Each case also records a stamp of the top
-build, its case spec, the model and the seed (``scripts/run_tests.sh
---case-stamp <case>``).
+statements of the testbench module ``tb_cover``. Every case writes their
+counts, and those of the ``cover property`` lines of the RTL checkers, to
+``build/top/<case>/coverage.dat`` (section 2.4).
 
 After the line and branch figures, the coverage stage takes the counts of
 every case of ``TOP_TESTS`` whose stamp is that of the current tree, runs the
@@ -1184,110 +1176,70 @@ stopped by an assertion writes no counts, and its name is printed.
 A point without a hit fails as ``cover <point>`` unless
 ``dv/cover_waivers.txt`` lists it with a reason, or ``dv/known_failing.txt``
 lists ``cover <point>``, which reports it as known failing. A waiver without
-a reason fails the stage. When every point is hit or waived, the stage
-prints ``PASS cover_points``. With ``COVERAGE_CASES`` the points of those
-cases are printed but not judged, because the other cases did not run.
+a reason fails the stage, and a waived point that is hit is reported. When
+every point is hit or waived, the stage prints ``PASS cover_points``. With
+``COVERAGE_CASES`` the points of those cases are printed but not judged,
+because the other cases did not run. Within ``make check`` the coverage stage
+starts when the test stage has written ``build/top/done`` after its last
+case, so it takes over every case.
 
-Within ``make check`` the coverage stage starts when the test stage has
-written ``build/top/done`` after its last case, so it takes over every case.
 The waivers are listed in the following table.
 
-=========================== ========================================================
-Point                       Reason
-=========================== ========================================================
-``resp_mem_read_exokay``,   The block issues no exclusive access (AxLOCK is 0), so
-``resp_mem_write_exokay``   no memory returns EXOKAY to it
-``resp_host_read_exokay``,  AXI4-Lite has no exclusive access, and the host port
-``resp_host_write_exokay``  answers with OKAY, SLVERR or DECERR
-``resp_host_read_slverr``   Register reads return OKAY or DECERR only (interface
-                            specification, section 2.1)
-=========================== ========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reason
+   * - ``resp_mem_read_exokay``, ``resp_mem_write_exokay``
+     - The block issues no exclusive access (AxLOCK is 0), so no memory
+       returns EXOKAY to it
+   * - ``resp_host_read_exokay``, ``resp_host_write_exokay``
+     - AXI4-Lite has no exclusive access, and the host port answers with
+       OKAY, SLVERR or DECERR
+   * - ``resp_host_read_slverr``
+     - Register reads return OKAY or DECERR only (interface specification,
+       section 2.1)
+   * - ``fault_watchdog_x_fetching``, ``fault_watchdog_x_dma_open``,
+       ``fault_watchdog_x_tile_in_array``, ``fault_watchdog_x_saving``,
+       ``fault_watchdog_x_restoring``
+     - A watchdog that expires with work in flight needs a limit below the
+       latency of that work, and the model cannot predict how much of the
+       work completes, so the cases expire the watchdog only on an event wait
+       with nothing else in flight
 
 10.3 Results
 ------------
 
-The figures of the following table were measured by ``scripts/coverage.sh``
-(the script behind ``make coverage``) with ``SEED`` 1, run alone, so that it
-built and ran every unit test on its own coverage builds.
+The coverage figures of the ``make check`` run of this revision (section 7)
+are given in the following table. The line and branch figures are those of
+the unit tests alone.
 
-=================================== ================================ ======================
-Measure                             Figure                           Command
-=================================== ================================ ======================
-Lines of ``rtl/``, unit tests       99.3% (6,861 of 6,908)           ``make coverage``
-Branches of ``rtl/``, unit tests    95.2% (8,809 of 9,251)           ``make coverage``
-=================================== ================================ ======================
+===================================== ============================== ==================
+Measure                               Figure                         Command
+===================================== ============================== ==================
+Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
+Branches of ``rtl/``, unit tests      96.6%                          ``make coverage``
+Cover points of the top-level cases   125 of 136 hit, 10 waived,     ``make coverage``
+                                      1 known failing
+===================================== ============================== ==================
 
-The cover points were counted in one ``.ci/run`` of the merged tree, on a
-machine shared with other builds. ``make coverage`` merged the points of 87
-top-level cases (the three that failed there wrote none) and counted 108 of
-136 points hit and 10 waived. Of the 18 other points,
-``ctx_reset_fetch_open`` and ``ctx_reset_writes_open`` are now hit by
-``reset_ctx_fetch_store`` (section 7), and the other 16 are listed in
-``dv/known_failing.txt`` and in the known-issues list. The same run
-measured 99.4% of lines (6,959 of 7,002) and 95.4% of branches (9,212 of
-9,654) over the unit tests. The line and branch coverage of top-level cases
-(``COVERAGE_CASES``, about 18 minutes of build on an idle machine) was not
-run in it.
-
-The extra cost of the cover points in CI was not measured on an idle machine. The top build
-gains the 114 points of ``tb_cover`` and the ``cover property`` lines of
-the checkers, the test stage gains seven short cases, and the coverage
-stage now starts after the last case and merges one small file per case.
-
-The cases added since that run for the missing points (test plan, section
-2.7) ran on one top build of this tree with ``SEED`` 1, first through
-``JOBS=4 scripts/run_tests.sh <cases>`` and then one by one with
-``scripts/run_tests.sh --top <case>`` on the same build after their
-stimulus was retimed. Their ``coverage.dat`` files hit 14 of the 18 missing
-points. The points still missing are listed in the known-issues list. The merged count over every case was not taken again.
-
-The line and branch coverage of top-level cases was measured with the
-following command and ``SEED`` 1, with the reference model's Python
-environment on the path and the top compiled without optimization.
-
-.. code-block:: sh
-
-   TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-   COVERAGE_CASES="mxfp4_square_64 mxfp4_square_out_mxfp8 gemm_single_tile_store
-     dma_unaligned_8k ring_wrap_doorbell fmt_special_elements conv_nvfp4_mixed_stride
-     conv_depthwise_int8 attn_seq32_d64_mxfp8 vec_dwconv_mx_int8 vec_layernorm
-     fault_isolation slverr_isolation fault_decerr_burst wdog_stuck_event
-     reset_mid_traffic reset_ctx_tile_dma preempt_long_mxfp4" \
-     JOBS=6 make coverage
-
-The 18 cases run every opcode (NOP, DMA_LOAD, DMA_STORE, GEMM, CONV, ATTN
-and VECTOR), the window, malformed, SLVERR, DECERR and watchdog faults, saves
-and restores, a block reset and a context reset. The run took 8 min 4 s of
-wall time and 2.8 GB. Every unit test and all 18 cases passed, and the
-merged figures are listed in the following table beside those of the unit
-tests alone from the check run of the same tree. The branch count of the
-run with the top build is about twice that of the unit tests alone, and
-the cause was not analysed.
-
-====================================== ================================ ===========================
-Measure                                Figure                           Command
-====================================== ================================ ===========================
-Lines of ``rtl/``, unit tests          99.3% (7,281 of 7,331)           ``make coverage``
-Branches of ``rtl/``, unit tests       95.5% (12,343 of 12,921)         ``make coverage``
-Lines, unit tests and the 18 cases     99.6% (7,300 of 7,331)           the command above
-Branches, unit tests and the 18 cases  96.6% (26,994 of 27,954)         the command above
-Cover points of the 18 cases           52 of 136 hit, 10 waived         the command above
-====================================== ================================ ===========================
-
-An earlier attempt of the same run at ``-O1`` did not build. The C++
-compile of the constructors of the per-instance code with their line
-counters (``Vtb_top_vm_classes_Slow_1.cpp``) ran for 2 hours 14 minutes and
-was stopped.
+The 136 points are the 114 of ``tb_cover`` and the 22 ``cover property``
+lines of the RTL checkers in the top build. The point that is not hit is the
+restore row shifted in the cycle of a drain buffer push
+(``scn_mac_drain_chk.sv`` line 124). No case reaches it, and it is listed in
+``dv/known_failing.txt`` and in the known-issues list. The line and branch
+coverage of top-level cases (``COVERAGE_CASES``) was not measured on this
+revision.
 
 11. Gate-level simulation
 =========================
 
-``make gls`` runs outside CI. It checks the synthesized or laid-out netlists
-of the units in two steps, the reset check of section 11.2 and the top-level
-case of section 11.3, and it fails when either fails. Both use the ASAP7
-cell models of the flow's platform (``platforms/asap7/verilog/stdcell``,
-RVT) and the macro models of ``dv/models/``. Netlists and PDK files are
-never committed.
+``make gls`` runs outside CI. It checks netlists of the units in two steps,
+the reset check of section 11.2 and the top-level case of section 11.3, and
+it fails when either fails. Both use the ASAP7 cell models of the flow's
+platform (``platforms/asap7/verilog/stdcell``, RVT) and the macro models of
+``dv/models/``. Netlists and PDK files are never committed.
 
 11.1 Netlist selection
 ----------------------
@@ -1296,20 +1248,21 @@ The netlists are taken from the flow build folders named in ``GLS_BUILDS``
 (``build/syn`` and ``build/syn_full`` unless set), in that order, a layout
 netlist (``6_final.v``) ahead of a synthesized one (``1_2_yosys.v``) of the
 same folder. A netlist is taken only when the front-end output of its
-synthesis (``1_1_yosys_canonicalize.rtlil``, which the flow writes beside
-it) is identical to the front-end output of the present RTL at the wanted
-size. ``scripts/gls.sh`` makes that reference with ``scripts/flow.sh canon``
-under ``build/gls/canon``, one Yosys front-end run of a few seconds per
-unit and size, and makes it again whenever a file of ``rtl/`` or ``syn/``,
-``scripts/flow.sh``, ``scripts/flist.sh`` or ``scripts/gls.sh`` is newer. The flow writes source locations relative to the clone, so a
-netlist made in another clone of the same sources is taken, and one made
-from other sources, other parameters or other front-end settings (defines,
-the kept hierarchy of the vector unit) is refused with its path and the
-reason. Settings that act after the front end, such as the clock period,
-are not compared. Because the locations include line numbers, an
-edit that moves lines of a unit also refuses its netlist. A layout netlist
-older than the front-end output beside it belongs to an earlier synthesis
-and is refused too.
+synthesis (``1_1_yosys_canonicalize.rtlil``, which the flow writes beside it)
+is identical to the front-end output of the present RTL at the wanted size.
+``scripts/gls.sh`` makes that reference with ``scripts/flow.sh canon`` under
+``build/gls/canon``, one Yosys front-end run of a few seconds per unit and
+size, and makes it again whenever a file of ``rtl/`` or ``syn/``,
+``scripts/flow.sh``, ``scripts/flist.sh`` or ``scripts/gls.sh`` is newer. A
+netlist made in another clone of the same sources is therefore taken, and one
+made from other sources, other parameters or other front-end settings
+(defines, the kept hierarchy of the vector unit) is refused with its path and
+the reason. Settings that act after the front end, such as the clock period,
+are not compared. An edit that moves lines of a unit also refuses its
+netlist. A layout netlist older than the front-end output beside it belongs
+to an earlier synthesis and is refused too. Each netlist taken is copied to
+``build/gls/``, so that a flow run in its build folder cannot change it
+during a simulation build.
 
 The reset check wants each unit at its layout size (the reduced parameters
 of ``scripts/flow.sh``, ``FULL_SIZE`` unset), and the top-level case wants
@@ -1318,10 +1271,9 @@ engine, operand stager, matrix array and quantizer take the abstracts of
 their sub-modules, so their netlists hold black boxes and cannot leave reset
 from X. For these units the reset check takes a synthesis of the whole unit
 at the same parameters (``WHOLE=1 scripts/flow.sh unit <unit>``), and the
-reference front-end output is made the same way. ``scripts/gls.sh
-netlists`` prints the choice for both sizes. The fault unit, scheduler and
-host interface have no reduced parameters, so one synthesis serves both
-steps.
+reference front-end output is made the same way. ``scripts/gls.sh netlists``
+prints the choice for both sizes. The fault unit, scheduler and host
+interface have no reduced parameters, so one synthesis serves both steps.
 
 11.2 Reset from X
 -----------------
@@ -1338,8 +1290,9 @@ netlist of the present RTL at its layout size. The control outputs are the
 valid, ready, request, busy, interrupt and state outputs of each unit, and
 the configuration registers of the host interface. Data outputs are
 qualified by a valid and are not checked. Each testbench declares the port
-widths of its unit's layout size. The control outputs are listed in the
-following table.
+widths of its unit's layout size. Icarus ignores the specify blocks of the
+cell models, so the simulation has zero delay and checks no timing. The
+control outputs are listed in the following table.
 
 ====================== ================= ============================================
 Unit                   Layout size       Control outputs
@@ -1402,13 +1355,12 @@ Unit                   Layout size       Control outputs
                                          ``quant_stg_save_ack_valid``, ``quant_fault_busy``
 ====================== ================= ============================================
 
-The results of one run of ``scripts/gls.sh reset`` are listed in the
-following table. The run took 2 min 40 s with a peak of 3.0 GB (the Icarus
-build of ``scn_quantizer``), measured with ``/usr/bin/time -v
-scripts/gls.sh reset`` on a machine shared with a layout run. Every netlist
-was the synthesized one of the present RTL, made with ``WHOLE=1
-BUILD=build/syn scripts/flow.sh unit <unit>``. The cells are the flow's
-counts (``scn_cells``) of that command.
+The results are listed in the following table. They were measured with
+``/usr/bin/time -v scripts/gls.sh reset`` (2 min 38 s, with a peak of 3.0 GB
+in the Icarus build of ``scn_quantizer``) on netlists of this revision's RTL,
+made with ``WHOLE=1 BUILD=build/syn scripts/flow.sh unit <unit>`` and named
+with ``GLS_BUILDS``. The cells are the flow's counts (``scn_cells``) of that
+command.
 
 ====================== ======== ====== ==========================================
 Unit                   Cells    Result Note
@@ -1419,30 +1371,20 @@ Unit                   Cells    Result Note
 ``scn_cmd_proc``       129,253  pass
 ``scn_dma``            122,118  pass
 ``scn_spad``           28,057   pass
-``scn_operand_stager`` 164,779  pass   after the restore buffer fix and with
-                                       ``KnDepth 4`` passed to the wave build
+``scn_operand_stager`` 164,779  pass
 ``scn_mac_array``      259,786  pass
-``scn_vector``         --       fail   no netlist of the present RTL, see below
+``scn_vector``         --       fail   no netlist of the present RTL
 ``scn_quantizer``      324,151  pass
 ====================== ======== ====== ==========================================
 
-The run was made again with the stager's netlist of the restore buffer fix
-(section 2.6) and the ``KnDepth`` parameter that the
-stager now passes to its wave sequencer, with the other netlists unchanged
-(``GLS_BUILDS`` naming both build folders, 2 min 38 s and 3.0 GB), and gave
-the results of the table. The vector unit's layout build (``LANES 8``) takes
-its row pipelines as abstracts, and synthesized whole it keeps the three
-four-lane pipelines of about 800,000 cells at the shipped size
-(implementation document, section 4.2). It was not synthesized for this
-check, because that could not run beside the layout runs and the check runs
-on the machine. The Icarus build of a netlist that
-size was not tried either. At the 9 kB per cell of the quantizer's build it
-would need about 15 GB, which is an estimate and was not measured.
-
-A copy of the testbench in which ``rst_n`` was never asserted was run by
-hand on the ``scn_dma`` netlist of the table, and it failed with control
-outputs unknown in 17 of 17 cycles, so the check can fail. Icarus ignores the specify blocks of the cell
-models, so the simulation has zero delay and checks no timing.
+The vector unit's layout build (``LANES 8``) takes its row pipelines as
+abstracts, and synthesized whole it keeps three four-lane pipelines of about
+800,000 cells (implementation document, section 4.2). That synthesis was not
+run, because it could not run beside the layout runs of the shared machine,
+and an Icarus build of a netlist of that size was not tried either. A copy of
+the testbench in which ``rst_n`` was never asserted failed on the
+``scn_dma`` netlist with control outputs unknown in 17 of 17 cycles, so the
+check can fail.
 
 11.3 Top-level case
 -------------------
@@ -1458,24 +1400,18 @@ processor, scheduler, DMA engine, scratchpad and fault unit unless set) has
 no full-size netlist, and the case then runs with that unit's RTL.
 
 The testbench is built with Verilator, because Icarus refuses its concurrent
-assertions and unpacked structs. Verilator has two states, so the case
-checks function from a random initial state, and the check from X is the
-Icarus step of section 11.2. Verilator does not read the netlists as they
-are. ``scripts/gls_netlist.py`` rewrites each combinational cell instance as
-one assignment per output, with the expression taken from the gate
-primitives of the cell's model in the platform's Verilog, and each flop as
-a process (``DFFASRHQNx1`` with ``SETN`` ahead of ``RESETN``, as in the
+assertions and unpacked structs. Verilator has two states, so the case checks
+function from a random initial state, and the check from X is the Icarus step
+of section 11.2. Verilator's front end is slow on a netlist of cell
+instances, so ``scripts/gls_netlist.py`` rewrites each combinational cell
+instance as one assignment per output, with the expression taken from the
+gate primitives of the cell's model in the platform's Verilog, and each flop
+as a process (``DFFASRHQNx1`` with ``SETN`` ahead of ``RESETN``, as in the
 platform's UDP). Latches, clock gates and scan flops would stay instances of
-``dv/gls/asap7_seq_cells.v``, and none of the netlists holds one.
-
-Verilator's front end is slow on a netlist of cell instances, which is why
-the netlists are rewritten. Alone, the ``scn_cmd_proc`` netlist took 585 s
-and 3.8 GB in ``verilator --lint-only`` as cell instances (the platform's
-combinational models with the specify blocks cut off) and 165 s and 1.7 GB
-rewritten. The stamp of ``scripts/run_tests.sh`` covers ``rtl/`` and
-``dv/tb/`` but not the netlists, so ``scripts/gls.sh top`` removes it and
-the top is built again whenever the file list or a rewritten netlist
-changes.
+``dv/gls/asap7_seq_cells.v``, and none of the netlists holds one. The stamp of
+``scripts/run_tests.sh`` covers ``rtl/`` and ``dv/tb/`` but not the
+netlists, so ``scripts/gls.sh top`` removes it and the top is built again
+whenever the file list or a rewritten netlist changes.
 
 A netlist keeps the port names of its unit, so the probes of
 ``dv/tb/tb_probes.sv`` that bind to ``scn_ctx_sched`` and ``scn_fault_ctr``
@@ -1485,14 +1421,15 @@ and is dropped without a message. With the command processor netlisted, the
 probe of ``scn_cmd_tile_gen`` (descriptor RAM wait cycles) and the checkers
 bound inside the unit are therefore not run.
 
-The runs of the top-level case on this revision are listed in the
-following table. The netlists were selected as in section 11.1 and were the
-synthesized ones of the present RTL, made with ``BUILD=build/syn
-scripts/flow.sh unit <unit>`` for the fault unit, scheduler and host
-interface and with ``FULL_SIZE=1 BUILD=build/syn_full NUM_CORES=1
-scripts/flow.sh unit <unit>`` for the others. The wall time and the memory
-of the largest process are those of ``/usr/bin/time -v`` around the
-command.
+The run is listed in the following table. ``make gls`` is a listed failure
+of the known-issues list, and this run is its best measured top-level
+figure. It was made with the six full-size netlists of this revision's RTL of
+those units, made with ``BUILD=build/syn scripts/flow.sh unit <unit>`` for
+the fault unit, scheduler and host interface and with ``FULL_SIZE=1
+BUILD=build/syn_full NUM_CORES=1 scripts/flow.sh unit <unit>`` for the
+others, on a tree before the last changes of the operand stager, the vector
+unit and the testbench's power-up reset, which stay RTL or are not part of
+the netlists. It was not repeated on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -1501,49 +1438,61 @@ command.
    * - Netlists in place of RTL
      - Outcome
      - Command
-   * - ``scn_fault_ctr``, ``scn_ctx_sched``, ``scn_host_if`` (76,647 cells)
-     - pass (206 memory lines compared, no mismatch), 9 min 40 s and 2.5 GB
-       for build and run, on a machine shared with a layout run
-     - ``GLS_TOP_UNITS="scn_fault_ctr scn_ctx_sched scn_host_if" JOBS=2
-       scripts/gls.sh top``
-   * - all six of ``GLS_TOP_UNITS`` (944,703 cells)
-     - pass (206 memory lines compared, no mismatch, interrupt at cycle
-       1,012), 10 min 28 s for build and run, largest process 6.8 GB (the
-       Verilator pass), with other synthesis and layout runs held back (a
-       formal proof and one placement step were still running at its
-       start)
+   * - ``scn_host_if``, ``scn_cmd_proc``, ``scn_ctx_sched``, ``scn_dma``,
+       ``scn_spad``, ``scn_fault_ctr`` (944,703 cells)
+     - pass, 206 memory lines compared with no mismatch, interrupt at cycle
+       1,012, 10 min 28 s for build and run, 6.8 GB in the largest process
+       (the Verilator pass), simulation 14.8 s for 3 us
      - ``JOBS=6 TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
        scripts/gls.sh top``
 
-The six netlists hold 944,703 cells, of which ``scn_cmd_proc`` has 227,513,
-``scn_dma`` 253,649 and ``scn_spad`` 386,894 at full size. In the run with
-all six, the Verilator pass took about 6 minutes, the six C++ compiles at
-``-O0`` about 4 minutes, and the simulation 14.8 s for 3 us of simulated
-time. The summed resident memory of every Verilator and compiler process
-on the machine, sampled every 10 s, reached 13.8 GB during the compiles,
-and the machine kept at least 9.4 GB available, so the build fits the 23 GB
-machine when no other large run is beside it. Verilator reports 102
-``UNOPTFLAT`` warnings on the netlists, because it orders whole vectors and
-a vector of a netlist can feed its own other bits. The Yosys ``check`` pass
-at the end of each synthesis reported no combinational loop, so the
-warnings cost speed only. The case checks one GEMM from
-doorbell to interrupt and covers neither errors nor resets under traffic at
-gate level.
+Of the 944,703 cells, ``scn_cmd_proc`` has 227,513, ``scn_dma`` 253,649 and
+``scn_spad`` 386,894 at full size. The summed resident memory of every
+Verilator and compiler process reached 13.8 GB during the C++ compiles, so
+the build fits the machine only when no other large run is beside it.
+Verilator reports ``UNOPTFLAT`` warnings on the netlists, because it orders
+whole vectors and a vector of a netlist can feed its own other bits. The
+Yosys ``check`` pass at the end of each synthesis reported no combinational
+loop, so the warnings cost speed only. The case checks one GEMM from doorbell
+to interrupt and covers neither errors nor resets under traffic at gate
+level.
 
-Earlier revisions had three runs with the six netlists, one as cell
-instances and two rewritten. None of them reached the simulation: the
-first was ended after 30 minutes in the Verilator pass at 4.6 GB, and the
-other two were ended by a watch on free memory after 1 and 5 minutes,
-because the machine had less than 1.2 GB free beside other runs.
+The rewrite of ``scripts/gls_netlist.py`` is a sanity check, not a proof of
+equivalence. The unit tests ``fault_ctr`` and ``ctx_sched`` pass with the
+rewritten netlist in place of the unit's RTL, and in Icarus the netlists of
+``scn_fault_ctr``, ``scn_ctx_sched`` and ``scn_host_if`` as written and as
+rewritten gave the same outputs over 3,000 cycles of random inputs after
+reset. The same comparison found 3 of 8 single-gate changes of the rewritten
+``scn_fault_ctr``.
 
-The rewrite was checked on its own in two ways, both by hand. The unit
-tests ``fault_ctr`` and ``ctx_sched`` were built with the rewritten netlist
-in place of the unit's RTL (the file list of the unit test with the unit's
-``.f`` replaced by the netlist, ``rtl/fault_ctr/scn_fault_ctr_count.sv`` kept
-for the instance that the fault test makes of it, and the checkers left out),
-with the flags of ``scripts/run_tests.sh``, and both passed. In Icarus, the
-netlists of ``scn_fault_ctr``, ``scn_ctx_sched`` and ``scn_host_if`` were
-simulated side by side as written (platform models) and rewritten, with
-random inputs over 3,000 cycles after reset, and no output differed. The
-same comparison found 3 of 8 single-gate changes of the rewritten
-``scn_fault_ctr``, so it is a sanity check and not a proof of equivalence.
+12. PE checker build
+====================
+
+``make pe-chk`` builds the top once more from ``dv/tb/tb_top_pe_chk.f``,
+which adds ``rtl/mac_array/pe_chk.f`` to ``dv/tb/tb_top.f``, in
+``build/pe_chk/``, and runs the cases named in ``PE_CHK_CASES`` (default
+``gemm_single_tile_store``) with ``scripts/run_tests.sh``. The build binds
+``scn_pe_chk`` and ``scn_block_acc_chk`` to each of the 1,024 PEs and
+``scn_block_acc_path_chk`` to each of the 128 span paths, and its PE code is
+not folded (section 2.5). It stays outside CI, because a second top build
+costs several minutes of CPU beside a CI run whose test stage is already its
+longest path.
+
+The run of this revision is given in the following table. It was measured
+with ``/usr/bin/time -v make pe-chk JOBS=2`` on a machine shared with two
+layout runs. The generated model holds 1,024 instances of ``scn_pe_chk`` and
+of ``scn_block_acc_chk`` and 128 of ``scn_block_acc_path_chk``, as counted in
+its symbol table.
+
+========================== ========================================================
+Measure                    Figure
+========================== ========================================================
+Result                     ``gemm_single_tile_store`` passed, no assertion failed
+Wall time, build and case  11 min 40 s
+CPU time                   707 s user, 19 s system
+Peak memory                2.6 GB resident in the largest process (the Verilator
+                           pass)
+Case alone                 3 us simulated in 1.7 s of wall time
+========================== ========================================================
+
+No other case runs with the PE checkers bound at the top level.
