@@ -78,7 +78,7 @@ Command                                         Action
 ``WAIT cycles``                                 Idle
 ``POLL addr value mask cycles``                 Read until the masked value matches
 ``MARK name``                                   Record the current cycle
-``RESET_PULSE cycles [addr v]``                 Assert ``rst_n`` between edges for the cycles; with
+``RESET_PULSE cycles [addr v]``                 Assert ``rst_n`` between edges for the cycles. With
                                                 an address, a read offered in reset must return v
 ``MEM_ERR low high resp``                       Error range of the memory model
 ``MEM_LINE addr data``                          Host write of one 64-byte memory line (ring refill)
@@ -300,7 +300,7 @@ Case                             Shows                                          
 ``iso_hp_mxfp8_64``              High-priority 64x64x512 MXFP8 GEMM and store   DR-5,      ``METRIC start_delay``,
                                  while seven low-priority contexts saturate the DR-9       ``iso_completion``
                                  array and the port after fetching across their
-                                 ring ends; start within 1,000 cycles,
+                                 ring ends, start within 1,000 cycles and
                                  completion within 125% of standalone
 ``iso_hp_mxfp4_64``              The same with MXFP4 operands                   DR-5,      as above
                                                                                 DR-9

@@ -992,15 +992,15 @@ the array is assigned. Busy counters count assigned cycles.
 
 Two figures of earlier trees remain the best measured for items of the
 known-issues list, and no later run has measured them. The first shows that
-``sched_kept_credit_slow_loads`` tells the two credit rules apart. On a copy
-of the tree at the revision before the scheduler became work-conserving, with
-the testbench, model, cases and scripts of the later tree copied over it, the
-case failed with 0 of 20 turns of context 0 above 319 charged cycles, where it
-passed with 5 of 15 (``JOBS=2 scripts/run_tests.sh
-sched_kept_credit_slow_loads``). The idle bound does not separate the rules,
-because the earlier scheduler also handed on the turn within a few cycles of a
-holder running out of ready tiles (8 cycles against 4 in
-``sched_work_conserving``).
+``sched_kept_credit_slow_loads`` tells the two credit rules apart. It passes
+on this revision with 5 of 15 turns of context 0 above 319 charged cycles
+(section 9). On a copy of the tree at the revision before the scheduler
+became work-conserving, with the testbench, model, cases and scripts of the
+later tree copied over it, the case failed with 0 of 20 such turns
+(``JOBS=2 scripts/run_tests.sh sched_kept_credit_slow_loads``). The idle
+bound does not separate the rules, because the earlier scheduler also handed
+on the turn within a few cycles of a holder running out of ready tiles (8
+cycles in ``sched_work_conserving``, where this revision gives 4).
 
 The second concerns the waits that the credit does not charge. In
 ``preempt_alternate_short_dr2``, measured before the scheduler became
@@ -1022,10 +1022,8 @@ The targets of the requirements are measured by top-level cases of
 when the figure misses the requirement. The figures are formed by the
 testbench from the ports and from the tile commits that it observes at the
 stager's boundary, never from a counter of the design (section 1.1). The
-following table gives each target with its case and the figure of this
-revision.
-
-The requirements' targets are given in the following table.
+requirements' targets are given in the following table with their cases and
+the figures of this revision.
 
 =================== ============================== ============================ ==========================================
 Target              Requirement                    Case                         Figure
@@ -1049,9 +1047,10 @@ Fault containment   a faulting context changes no  the ``fault_*`` cases,       
                     output bit of another context  ``slverr_isolation``         equal to the model's
 =================== ============================== ============================ ==========================================
 
-The isolation cases run MXFP8 E4M3 operands and, in ``iso_hp_mxfp4_64``,
-MXFP4 operands. The loaded runs of the third case are rung while ATTN
-contexts drain S blocks into the softmax epilogue (test plan, section 2.3).
+The high-priority job is MXFP8 in ``iso_hp_mxfp8_64`` and
+``iso_hp_mxfp8_64_lp_attn`` and MXFP4 in ``iso_hp_mxfp4_64``. The loaded
+runs of the third case are rung while ATTN contexts drain S blocks into the
+softmax epilogue (test plan, section 2.3).
 
 The bounds of the interface specification that the cases and unit tests
 measure are given in the following table.
@@ -1421,15 +1420,15 @@ and is dropped without a message. With the command processor netlisted, the
 probe of ``scn_cmd_tile_gen`` (descriptor RAM wait cycles) and the checkers
 bound inside the unit are therefore not run.
 
-The run is listed in the following table. ``make gls`` is a listed failure
-of the known-issues list, and this run is its best measured top-level
-figure. It was made with the six full-size netlists of this revision's RTL of
-those units, made with ``BUILD=build/syn scripts/flow.sh unit <unit>`` for
-the fault unit, scheduler and host interface and with ``FULL_SIZE=1
-BUILD=build/syn_full NUM_CORES=1 scripts/flow.sh unit <unit>`` for the
-others, on a tree before the last changes of the operand stager, the vector
-unit and the testbench's power-up reset, which stay RTL or are not part of
-the netlists. It was not repeated on this revision.
+The run is listed in the following table. It was made on the tree before
+the last changes of the operand stager, the vector unit and the testbench's
+power-up reset, and it was not repeated on this revision. The RTL of the six
+netlisted units has not changed since. Their netlists were made with
+``BUILD=build/syn scripts/flow.sh unit <unit>`` for the fault unit,
+scheduler and host interface and with ``FULL_SIZE=1 BUILD=build/syn_full
+NUM_CORES=1 scripts/flow.sh unit <unit>`` for the others. ``make gls`` is a
+failure of the known-issues list, and this run is its best measured
+top-level figure.
 
 .. list-table::
    :header-rows: 1
@@ -1475,14 +1474,13 @@ which adds ``rtl/mac_array/pe_chk.f`` to ``dv/tb/tb_top.f``, in
 ``scn_pe_chk`` and ``scn_block_acc_chk`` to each of the 1,024 PEs and
 ``scn_block_acc_path_chk`` to each of the 128 span paths, and its PE code is
 not folded (section 2.5). It stays outside CI, because a second top build
-costs several minutes of CPU beside a CI run whose test stage is already its
-longest path.
+would run beside the test stage, which is already the longest path of a CI
+run.
 
 The run of this revision is given in the following table. It was measured
 with ``/usr/bin/time -v make pe-chk JOBS=2`` on a machine shared with two
-layout runs. The generated model holds 1,024 instances of ``scn_pe_chk`` and
-of ``scn_block_acc_chk`` and 128 of ``scn_block_acc_path_chk``, as counted in
-its symbol table.
+layout runs. The symbol table of the generated model holds the 1,024, 1,024
+and 128 checker instances.
 
 ========================== ========================================================
 Measure                    Figure
