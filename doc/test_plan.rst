@@ -417,7 +417,10 @@ DMA_LOAD uses and the bytes that each DMA_STORE writes, so the unaligned
 copies tell a count of used bytes from a count of whole beats. Busy must
 equal the cycles in which the stager reports the array assigned to the
 context, and stall the cycles in which the context has a tile ready while
-the array is not assigned to it. ``sched_work_conserving`` takes an idle scheduler
+the array is not assigned to it. No low half of a counter wraps within
+the case, so the sweep never sees two HI values differ, and the retry of the
+read rule is taken only in the ``fault_ctr`` unit test.
+``sched_work_conserving`` takes an idle scheduler
 cycle as one with the slot free, no tile pending and no granted tile between
 its grant and the stager's ``cmd_sched_tile_valid``. The limit of its ready
 wait is one turn of every other context (two quanta and one tile of charged
@@ -704,9 +707,11 @@ Points                              Event
 
 The save itself cannot be seen at the ports, so ``saving`` is taken from the
 commit of the context that takes the array. A point that no case can reach
-is listed with its reason in ``dv/cover_waivers.txt``. A point that a case
-could reach but none does yet is listed in ``dv/known_failing.txt`` as
-``cover <point>`` and in the known-issues list.
+is listed with its reason in ``dv/cover_waivers.txt`` (verification
+document, section 10.2). A point that a case could reach but none does is
+listed in ``dv/known_failing.txt`` as ``cover <point>`` and in the
+known-issues list. The one such point is the restore row shifted in the
+cycle of a drain buffer push (``scn_mac_drain_chk.sv`` line 124).
 
 The cases of the following table reach cover points that the cases of
 sections 2.3 to 2.6 leave out.
@@ -1110,10 +1115,7 @@ Test                             Checks                                         
 
 The following gaps remain in the top-level cases.
 
-* The cover points of section 2.7 are judged over every case by ``make
-  coverage``. The restore row shifted in the cycle of a drain buffer push
-  (``scn_mac_drain_chk.sv`` line 124) is reached by no case and is listed in
-  ``dv/known_failing.txt``.
+* No case reaches the cover point of the drain buffer push (section 2.7).
 * The loaded runs of ``iso_hp_mxfp8_64_lp_attn`` are rung at the commit of
   one ATTN context's S tile, but the blocks of the other ATTN contexts fall
   where the scheduler puts them. The case therefore does not force the
@@ -1126,9 +1128,6 @@ The following gaps remain in the top-level cases.
   not store their outputs, so their saved and restored blocks are compared
   with the model only in ``iso_hp_mxfp8_64_lp_attn`` and the preemption
   cases.
-* No low half of a counter wraps within ``counters_read_while_counting``, so
-  its sweep never sees two HI values differ, and the retry of the counter
-  read rule is taken only in the ``fault_ctr`` unit test.
 * The watchdog expires only on an event wait with nothing else in flight
   (verification document, section 10.2).
 * A block reset with rows in the vector unit is not run at the top level,

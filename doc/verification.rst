@@ -1224,12 +1224,10 @@ Cover points of the top-level cases   125 of 136 hit, 10 waived,     ``make cove
 ===================================== ============================== ==================
 
 The 136 points are the 114 of ``tb_cover`` and the 22 ``cover property``
-lines of the RTL checkers in the top build. The point that is not hit is the
-restore row shifted in the cycle of a drain buffer push
-(``scn_mac_drain_chk.sv`` line 124). No case reaches it, and it is listed in
-``dv/known_failing.txt`` and in the known-issues list. The line and branch
-coverage of top-level cases (``COVERAGE_CASES``) was not measured on this
-revision.
+lines of the RTL checkers in the top build. The point that is not hit is
+named in the test plan (section 2.7) and listed in ``dv/known_failing.txt``.
+The line and branch coverage of top-level cases (``COVERAGE_CASES``) was not
+measured on this revision.
 
 11. Gate-level simulation
 =========================
