@@ -363,17 +363,17 @@ Case                             Shows                                          
 ================================ ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
-that every decision from the eighth cycle after a write response uses the new
-value. The testbench takes the cycle of the write's B handshake as its mark.
-A memory burst counts as decided in the cycle of its address handshake, which
-is when the specification subtracts its length from the bucket. The
-interrupt line rises 4 cycles after a watchdog expiry (interface
+that every decision from the eighth cycle after a write response uses the
+new value. The testbench takes the cycle of the write's B handshake as its
+mark. A memory burst counts as decided in the cycle of its address
+handshake, which is when the specification subtracts its length from the
+bucket. The interrupt line rises 4 cycles after a watchdog expiry (interface
 specification, section 6.11), so ``wdog_limit_change`` allows those 4 cycles
-on top of the 8 cycles of the rule. Sharing is checked in one window of the required
-100,000 cycles with the required 3 points, and a 20,000-cycle window before
-the change is held to 10 points of the old weights to show that the change
-was a real one. Tiles of one 128-cycle K range per output block keep both
-quanta above one tile and avoid saves.
+on top of the 8 cycles of the rule. Sharing is checked in one window of the
+required 100,000 cycles with the required 3 points, and a 20,000-cycle
+window before the change is held to 10 points of the old weights to show
+that the change was a real one. Tiles of one 128-cycle K range per output
+block keep both quanta above one tile and avoid saves.
 
 The bucket check keeps, cycle by cycle from the stream's first burst, the
 largest content that the bucket can hold: it starts at the largest depth set
@@ -824,14 +824,15 @@ write-back lane after the commit of that key tile's S tile. The attention
 blocks of one job must also leave ``vec_quant_row`` in the order in which
 they entered ``arr_vec_row``, which is the tile order, so the S block of a
 query block never overtakes the LAST blocks of the query block before it.
-The probe also measures the epilogue of each array block. Its cycles per
-row are the cycles from the handshake of its first row at ``arr_vec_row``
-to that of its last row, less the cycles in which the array offered no row,
+The probe also measures the epilogue of each array block. Its cycles per row
+are the cycles from the handshake of its first row at ``arr_vec_row`` to
+that of its last row, less the cycles in which the array offered no row,
 divided by the rows of the block. The architecture bounds this at eight
-cycles per row, 256 per block, and the drain buffer that follows the shadow chain keeps
-a slow epilogue from delaying the next exchange by more than one tile. The
-case below takes that as the longest run of ``arr_stg_chain_ready`` low, at
-most one tile of 256 array cycles plus the 32 cycles of the chain shift.
+cycles per row, 256 per block, and the drain buffer that follows the shadow
+chain keeps a slow epilogue from delaying the next exchange by more than one
+tile. The case below takes that as the longest run of
+``arr_stg_chain_ready`` low, at most one tile of 256 array cycles plus the
+32 cycles of the chain shift.
 
 The cases of the following table show these rules, the epilogue under
 backpressure from the write-back, and a context reset with rows in the
