@@ -481,10 +481,13 @@ Case                  Pairing                FP32    INT8    MXFP8 E4M3 MXFP8 E5
 ``fmt_nvfp4``         E2M1, E4M3 per 16      x               x                             x
 ===================== ====================== ======= ======= ========== ========== ======= ========
 
-The format 5 job of ``fmt_int8`` adds bias and GELU. K takes values from 37
-to 1,000, most of them not a multiple of 32 or 16 (``fmt_nvfp4`` pads K=200
-to 13 half blocks, so its last span holds 16 elements). Two jobs read B
-stored K×N, and the latency profile alternates between ``random`` and
+Each x of the matrix is a job of the case and hits the cover point
+``tile_<pairing>_x_<output>`` of that pairing and output format (section
+2.7), and a job whose K is not a multiple of 32 hits ``tile_k_ragged``. The
+format 5 job of ``fmt_int8`` adds bias and GELU. K takes values from 37 to
+1,000, most of them not a multiple of 32 or 16 (``fmt_nvfp4`` pads K=200 to
+13 half blocks, so its last span holds 16 elements). Two jobs read B stored
+K×N, and the latency profile alternates between ``random`` and
 ``backpressure``.
 
 The directed format cases are listed in the following table.
@@ -840,11 +843,14 @@ vector unit. In the backpressure cases two low-priority contexts alternate
 32x32x2048 MXFP4 GEMMs at ``QUANTUM`` 8, so every switch drains a saved
 block of 32 rows at one row per cycle through the quantizer and the
 write-back, and a high-priority context copies twelve blocks of 16 KiB
-through its own granules, so its DMA words win the banks that the
-write-back needs (interface specification, section 8.8). ``QUANT_STALL``
-fails such a case when the quantizer held context 0's rows at
-``vec_quant_row`` for fewer cycles than the table gives, so a case that no
-longer reaches backpressure does not pass silently.
+through its own granules, so its DMA words win the banks that the write-back
+needs (interface specification, section 8.8). ``QUANT_STALL`` fails such a
+case when the quantizer held context 0's rows at ``vec_quant_row`` for fewer
+cycles than the table gives, so a case that does not reach backpressure
+fails, and ``EXPECT`` fails it when either GEMM context was saved fewer than
+four times. The saves and restores of these cases count toward the
+preemption points of section 2.7, and their tiles toward the tile points of
+their jobs.
 
 ================================ ====================================================== ===========================
 Case                             Shows                                                  Checks
@@ -880,7 +886,9 @@ of PV and LAST tiles, ATTN blocks of two contexts, write-back stalls, a
 context reset with attention rows in flight, and SOFTMAX and LAYERNORM
 rows of several contexts. Every case compares memory with the model, and
 ``tb_epi_probe`` checks the attention order rules of section 2.8 in every
-case that runs ATTN.
+case that runs ATTN. The counted cover points that these cases hit are the
+tile points of their jobs and, in the cases with write-back stalls, the
+preemption points of their saves.
 
 ====================================== ====================================================== ===========================
 Case                                   Shows                                                  Checks
