@@ -368,7 +368,7 @@ given in section 9.
 2.6 Layout sizes
 ----------------
 
-Units past 40,000 cells are laid out at the reduced parameters of
+Units too large for one layout are laid out at the reduced parameters of
 ``scripts/flow.sh`` (implementation document, section 1). Two of those sizes
 change more than the number of lanes or contexts, because they also halve a
 buffer depth, so the unit tests of the DMA engine and of the operand stager
@@ -1376,12 +1376,11 @@ Unit                   Cells    Result Note
 
 The vector unit's layout build (``LANES 8``) takes its row pipelines as
 abstracts, and synthesized whole it keeps three four-lane pipelines of about
-800,000 cells (implementation document, section 4.2). That synthesis was not
-run, because it could not run beside the layout runs of the shared machine,
-and an Icarus build of a netlist of that size was not tried either. A copy of
-the testbench in which ``rst_n`` was never asserted failed on the
-``scn_dma`` netlist with control outputs unknown in 17 of 17 cycles, so the
-check can fail.
+800,000 cells (implementation document, section 4.2). Neither that
+synthesis nor an Icarus build of a netlist of that size has been run, so the
+vector unit fails the check. A copy of the testbench in which ``rst_n`` is
+never asserted fails on the ``scn_dma`` netlist with control outputs unknown
+in 17 of 17 cycles, so the check can fail.
 
 11.3 Top-level case
 -------------------
