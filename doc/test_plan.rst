@@ -587,8 +587,8 @@ score scale ``1/sqrt(D)``, so that the softmax is neither flat nor one-hot.
 The requirements ask for the CONV, ATTN and VECTOR cases in the following
 table at the top level, each compared bit for bit with the model. Every pair
 of sequence length, head size and operand format of ATTN is reached by at
-least one case. Whether a case passes today is given by ``make test`` and
-the known-issues list.
+least one case. Their results are those of ``make test`` (verification
+document, section 7).
 
 ====================================== ===============================================================================
 Requirement                            Cases
