@@ -124,12 +124,15 @@ Command                                         Action
                                                 while every context is backlogged, ``METRIC
                                                 share``, fails beyond tol points or with fewer
                                                 than n windows
-``WATCH user``, ``TBKT user rate depth window`` Bytes issued per window between the stream's first
+``WATCH user``                                  Records every burst of the stream for ``TBKT``
+``TBKT user rate depth window``                 Bytes issued per window between the stream's first
                                                 and last burst against the bucket bounds of the
                                                 interface specification section 6.12
-``PRIO_HIGH user``,                             Declares a high-priority stream, checks the open
-``TAG_CAP reads writes``,                       low-priority reads and writes in every cycle, and
-``TAG_CAP_REACHED r w``                         fails when the traffic never reached the numbers
+``PRIO_HIGH user``                              Declares a high-priority stream
+``TAG_CAP reads writes``                        Checks the open low-priority reads and writes in
+                                                every cycle against the caps
+``TAG_CAP_REACHED r w``                         Ends the cap check, ``METRIC lp_tags``, fails when
+                                                the traffic never reached the numbers
 ``COUNTERS ctx user``                           Counters from the context page and the manager
                                                 page, equal to each other, bytes equal to the
                                                 stream's port counts, busy at least the model's
@@ -154,9 +157,10 @@ Command                                         Action
                                                 mark to the last burst before ``stop``, at least
                                                 the floor of section 6.12 of the interface
                                                 specification
-``SHARE_FROM mark offset window n tol ctx``     Shares of array cycles in n windows from the mark
-``weight ...``                                  plus the offset, every context backlogged
-                                                throughout, ``METRIC share_from``
+``SHARE_FROM mark offset window n tol ctx ...`` Shares of array cycles in n windows from the mark
+                                                plus the offset, every context backlogged
+                                                throughout, with a weight after each context,
+                                                ``METRIC share_from``
 ``EPI_RATE class bound blocks``                 Worst cycles per row of the blocks of one class
                                                 (``gemm``, ``gelu``, ``attn_s``, ``attn_pv``,
                                                 ``attn_last``) at the epilogue input, ``METRIC
