@@ -658,59 +658,80 @@ merges and judges them (verification document, section 10). Covergroups are
 not used, because Verilator 5.052 leaves the bin counters of a covergroup
 that is never sampled uninitialized, so they can read as large counts.
 
-=================================== ========================================================================
-Points                              Event
-=================================== ========================================================================
-``tile_<pairing>_x_<output>`` (42)  A tile commit at the stager, with the element pairing (``int8``,
-                                    ``e4m3_e4m3``, ``e4m3_e5m2``, ``e5m2_e4m3``, ``e5m2_e5m2``, ``mxfp4``,
-                                    ``e2m1_e4m3_16``) and output format of its job. Every commit is
-                                    matched in order to the model's tile list, which carries the job's
-                                    opcode, pairing, output format and classes (``tiles.txt``).
-``tile_gemm``, ``tile_conv``,       A tile commit of a GEMM, CONV or ATTN job
-``tile_attn``
-``tile_nan_scale``                  A tile of a GEMM that has a NaN block scale or tensor scale
-``tile_scale_sum_over``,            A tile of a GEMM in which a product of the block scales of one block,
-``tile_scale_sum_under``            tensor scales included, is at least 2^128, or is below 2^-149 and
-                                    not zero
-``tile_k_ragged``                   A tile of a GEMM whose K is not a multiple of 32
-``conv_window_k_cut``               A CONV tile whose window of KH × KW × CH_PITCH elements is longer
-                                    than one K range (256 elements, 512 for E2M1), so that a K-range edge
-                                    falls inside a window
-``conv_window_row_cut``             A CONV tile of a job in which a 32-pixel output tile starts inside an
-                                    output row
-``conv_window_padded``              A CONV tile of a job with padding
-``fetch_<opcode>`` (7)              A beat with OKAY of a read burst inside a context's ring, which holds
-                                    one descriptor, by its OPCODE. Ring base and size come from the
-                                    accepted host writes.
-``fault_<cause>_x_<state>`` (25)    A read of ``FAULT_CAUSE`` with cause WINDOW, MALFORMED, WATCHDOG,
-                                    SLVERR or DECERR after a rise of the context's interrupt, once for
-                                    each state that held within the 32 cycles before the rise:
-                                    ``fetching`` (a fetch burst open), ``dma_open`` (another burst of
-                                    the context's stream open), ``tile_in_array`` (the context's last
-                                    tile on the timeline not ended), ``saving`` (another context
-                                    committed while the context's block was open) and ``restoring``
-                                    (the context committed a tile that continues a saved block)
-``preempt_save_gemm_fp32_out``,     A commit of another context while a context's GEMM block with FP32
-``preempt_save_gemm_other_out``,    output, a GEMM or CONV block with another output format, or an ATTN
-``preempt_save_attn``               S block is open
-``preempt_restore``                 A commit that continues a saved block
-``preempt_switch_at_job_end``       A context that another context followed directly after the last
-                                    tile of a job commits again
-``preempt_cancel_of_restore``       A cancel at the stager of a context whose last commit continued a
-                                    saved block
-``doorbell_end_burst_open``,        An accepted ``DOORBELL`` write while a fetch burst that ends at the
-``doorbell_base_burst_after_end``   ring end is open, or while the burst from the ring base that follows
-                                    it is open
-``ctx_reset_<work>`` (4)            An accepted context reset (``CONTROL`` or ``CTX_CTRL``) while the
-                                    context has a DMA read, a DMA write or a fetch burst open on the
-                                    memory port, or its tile on the array
-``resp_<channel>_<resp>`` (16)      Every response on the memory port (read beats, write responses) and
-                                    the host port, by OKAY, EXOKAY, SLVERR and DECERR
-``bucket_empty``,                   A burst that takes the bucket of a limited context below zero, and
-``bucket_refilled``                 the bucket reaching its depth again after that. The bucket follows
-                                    the rule of interface specification section 6.12 from the settings
-                                    that the host wrote.
-=================================== ========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Points
+     - Event
+   * - ``tile_<pairing>_x_<output>`` (42)
+     - A tile commit at the stager, with the element pairing (``int8``,
+       ``e4m3_e4m3``, ``e4m3_e5m2``, ``e5m2_e4m3``, ``e5m2_e5m2``,
+       ``mxfp4``, ``e2m1_e4m3_16``) and output format of its job. Every
+       commit is matched in order to the model's tile list, which carries
+       the job's opcode, pairing, output format and classes
+       (``tiles.txt``).
+   * - ``tile_gemm``, ``tile_conv``, ``tile_attn``
+     - A tile commit of a GEMM, CONV or ATTN job
+   * - ``tile_nan_scale``
+     - A tile of a GEMM that has a NaN block scale or tensor scale
+   * - ``tile_scale_sum_over``, ``tile_scale_sum_under``
+     - A tile of a GEMM in which a product of the block scales of one
+       block, tensor scales included, is at least 2^128, or is below 2^-149
+       and not zero
+   * - ``tile_k_ragged``
+     - A tile of a GEMM whose K is not a multiple of 32
+   * - ``conv_window_k_cut``
+     - A CONV tile whose window of KH × KW × CH_PITCH elements is longer
+       than one K range (256 elements, 512 for E2M1), so that a K-range
+       edge falls inside a window
+   * - ``conv_window_row_cut``
+     - A CONV tile of a job in which a 32-pixel output tile starts inside
+       an output row
+   * - ``conv_window_padded``
+     - A CONV tile of a job with padding
+   * - ``fetch_<opcode>`` (7)
+     - A beat with OKAY of a read burst inside a context's ring, which
+       holds one descriptor, by its OPCODE. Ring base and size come from
+       the accepted host writes.
+   * - ``fault_<cause>_x_<state>`` (25)
+     - A read of ``FAULT_CAUSE`` with cause WINDOW, MALFORMED, WATCHDOG,
+       SLVERR or DECERR after a rise of the context's interrupt, once for
+       each state that held within the 32 cycles before the rise:
+       ``fetching`` (a fetch burst open), ``dma_open`` (another burst of
+       the context's stream open), ``tile_in_array`` (the context's last
+       tile on the timeline not ended), ``saving`` (another context
+       committed while the context's block was open) and ``restoring`` (the
+       context committed a tile that continues a saved block)
+   * - ``preempt_save_gemm_fp32_out``, ``preempt_save_gemm_other_out``,
+       ``preempt_save_attn``
+     - A commit of another context while a context's GEMM block with FP32
+       output, a GEMM or CONV block with another output format, or an ATTN
+       S block is open
+   * - ``preempt_restore``
+     - A commit that continues a saved block
+   * - ``preempt_switch_at_job_end``
+     - A context that another context followed directly after the last tile
+       of a job commits again
+   * - ``preempt_cancel_of_restore``
+     - A cancel at the stager of a context whose last commit continued a
+       saved block
+   * - ``doorbell_end_burst_open``, ``doorbell_base_burst_after_end``
+     - An accepted ``DOORBELL`` write while a fetch burst that ends at the
+       ring end is open, or while the burst from the ring base that follows
+       it is open
+   * - ``ctx_reset_<work>`` (4)
+     - An accepted context reset (``CONTROL`` or ``CTX_CTRL``) while the
+       context has a DMA read, a DMA write or a fetch burst open on the
+       memory port, or its tile on the array
+   * - ``resp_<channel>_<resp>`` (16)
+     - Every response on the memory port (read beats, write responses) and
+       the host port, by OKAY, EXOKAY, SLVERR and DECERR
+   * - ``bucket_empty``, ``bucket_refilled``
+     - A burst that takes the bucket of a limited context below zero, and
+       the bucket reaching its depth again after that. The bucket follows
+       the rule of interface specification section 6.12 from the settings
+       that the host wrote.
 
 The save itself cannot be seen at the ports, so ``saving`` is taken from the
 commit of the context that takes the array. A point that no case can reach
