@@ -136,6 +136,11 @@ following table.
    * - Vector builds at eight lanes
      - The vector builds at ``LANES 8`` have not been simulated, only
        elaborated (implementation document, section 6.3).
+   * - Vector unit test reset
+     - The ``vector`` unit test never resets the unit in mid-traffic. Context
+       resets with rows in the vector unit run only at the top level
+       (``reset_ctx_vec_rows``, ``attn_order_reset_rows``, test plan, section
+       4).
    * - Counter retry at the top level
      - The retry of the HI, LO and HI read rule is taken only in the fault
        unit's own test, because ``counters_read_while_counting`` wraps no low
@@ -174,10 +179,6 @@ are listed in the following table.
        cycles on a charge of 32, the best figure, taken before the scheduler
        became work-conserving and not measured again (interface specification,
        section 6.11, and verification document, section 8.4).
-   * - Unit of a fetch error
-     - The interface specification names no unit for a bus error on a
-       descriptor fetch, and the design reports unit 4, the DMA engine
-       (interface specification, section 6.10).
    * - Descriptor index of a partition fault
      - A partition fault reports the oldest unretired descriptor of its
        context, because no scratchpad request carries its descriptor. That

@@ -167,7 +167,7 @@ listed in the following table with the command that measured each.
 | Unit layouts at 2.5 ns | every build clean at both corners | 9 of 44 builds clean (missed) | `make pnr` |
 | Reset from X of the unit netlists | every control output known | nine of ten units at their layout parameters, but `scn_vector` has no netlist of the present RTL (missed) | `make gls` (`scripts/gls.sh reset`) |
 | Top-level case on six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB | `make gls` (`scripts/gls.sh top`) |
-| Top-level case with the PE checkers bound | pass | pass, 6 min 59 s | `make pe-chk` |
+| Top-level case with the PE checkers bound | pass | pass, 11 min 40 s | `make pe-chk` |
 
 ## Release
 
