@@ -5,6 +5,7 @@
 # ============================================================================
 """Writes the line file read by tb_vector. Line kinds, numbers in hex:
 
+    L <lanes>                               lane count of the unit, first
     F <function> <x> <expected>             function lane check, 0 exp,
                                             1 recip, 2 GELU, 3 rsqrt
     P <ready_percent> <out_ready_percent>   phase start
@@ -146,12 +147,20 @@ def function_lines(rng):
     return lines
 
 
+def reduced(result, lanes, gelu):
+    """Columns past the unit's lane count leave its column-scale and bias
+    lanes as +0.0, and only the GELU stage, which takes whole rows, still
+    acts on them."""
+    past = int(nm.gelu_f32(np.zeros(1, dtype=np.uint32))[0]) if gelu else 0
+    return [int(value) if lane < lanes else past for lane, value in enumerate(result)]
+
+
 def vector_words(values):
     data = b"".join(int(v).to_bytes(4, "little") for v in values)
     return [int.from_bytes(data[16 * w:16 * w + 16], "little") for w in range(8)]
 
 
-def block(rng, out, region):
+def block(rng, out, region, lanes):
     int_acc = rng.randrange(2)
     col_scale = int_acc and rng.randrange(3) != 0
     bias = rng.randrange(3) != 0
@@ -184,6 +193,7 @@ def block(rng, out, region):
                              col_scale_bits=scales if col_scale else None,
                              bias_bits=biases if bias else None,
                              activation=activation)
+        result = reduced(result, lanes, gelu)
         out.append(f"R {ctx:x} {int_acc:x} {int(bool(col_scale)):x} {bias:x} {relu:x} {gelu:x} "
                    f"{scale_addr:x} {bias_addr:x} {row:x} {int(row == order[-1]):x} "
                    + " ".join(f"{v:x}" for v in raw))
@@ -243,7 +253,7 @@ def random_eps(rng):
     return f32(rng.choice((1e-5, 1e-6, 1e-12, 0.25)))
 
 
-def vector_tile(rng, out, region, job, op=OP_ELEMENTWISE):
+def vector_tile(rng, out, region, job, lanes, op=OP_ELEMENTWISE):
     in_fmt = rng.choice((IN_FP32, IN_FP32, 2, 3, 4))
     if op != OP_ELEMENTWISE:
         in_fmt = rng.choice((IN_FP32, IN_FP32, IN_FP32, 2, 3, 4))
@@ -295,7 +305,10 @@ def vector_tile(rng, out, region, job, op=OP_ELEMENTWISE):
             for word in range(words):
                 out.append(f"M {in_addr // 16 + row * pitch16 + word:x} "
                            f"{int.from_bytes(data[16 * word:16 * word + 16], 'little'):032x}")
-        x = [value if (lane < cols and row < m_valid) else 0 for lane, value in enumerate(values)]
+        # The tile reader passes the columns past the lane count on as +0.0,
+        # so SOFTMAX and LAYERNORM still run over COLS columns
+        x = [value if (lane < cols and lane < lanes and row < m_valid) else 0
+             for lane, value in enumerate(values)]
         x = np.array(x, dtype=np.uint32)
         if op == OP_SOFTMAX:
             result = nm.softmax_row(x, cols)
@@ -313,6 +326,7 @@ def vector_tile(rng, out, region, job, op=OP_ELEMENTWISE):
                 x = nm.mul_f32(x, np.array(scales, dtype=np.uint32))
             result = nm.epilogue(x, False, bias_bits=biases if bias_en else None,
                                  activation=activation)
+        result = reduced(result, lanes, op == OP_ELEMENTWISE and activation == nm.ACT_GELU)
         expect.append(f"V {row:x} " + " ".join(f"{int(v):x}" for v in result))
     out.append(f"J {ctx:x} {in_fmt:x} {in_addr:x} {pitch16:x} {scale_addr:x} {cols:x} {m_valid:x} "
                f"{scale_en:x} {param_a:x} {param_b:x} {bias_en:x} "
@@ -421,9 +435,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, default=LANES)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    lines = function_lines(rng)
+    lines = [f"L {args.lanes:x}"] + function_lines(rng)
     region = 0
     job = 0
     phases = ((100, 100, 6, 0, (OP_ELEMENTWISE,)), (60, 80, 8, 0, (OP_ELEMENTWISE,)),
@@ -442,7 +457,7 @@ def main():
         rng.shuffle(kinds)
         for kind in kinds:
             if kind == "block":
-                region, block_expect = block(rng, lines, region)
+                region, block_expect = block(rng, lines, region, args.lanes)
             else:
                 op = rng.choice((EPI_ATTN_S, EPI_ATTN_S, EPI_ATTN_PV, EPI_ATTN_LAST))
                 region, block_expect = attention_block(rng, lines, region, op,
@@ -450,7 +465,7 @@ def main():
             expect += block_expect
         for _ in range(tiles):
             job += 1
-            region = vector_tile(rng, lines, region, job, rng.choice(ops))
+            region = vector_tile(rng, lines, region, job, args.lanes, rng.choice(ops))
         lines += expect
         lines.append("Z")
     lines.append("Q")

@@ -3,10 +3,14 @@
 // Vector epilogue unit testbench
 // ============================================================================
 
-module tb_vector;
+module tb_vector
   import scn_pkg::*;
+#(
+    parameter int unsigned LANES    = VecLanes,
+    parameter string       TestName = "vector"
+);
 
-  localparam int unsigned Lanes = VecLanes;
+  localparam int unsigned Columns = ArrayCols;
   localparam int unsigned PhaseCycleLimit = 100000;
 
   logic clk = 1'b0;
@@ -36,7 +40,9 @@ module tb_vector;
   logic          [      NumCtx-1:0][      EpochW-1:0] fault_all_epoch;
   logic          [      NumCtx-1:0]                   vec_fault_busy;
 
-  scn_vector u_dut (
+  scn_vector #(
+      .LANES(LANES)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .arr_vec_row_valid   (arr_vec_row_valid),
@@ -59,7 +65,7 @@ module tb_vector;
   );
 
   function automatic void fail(input string reason);
-    $display("TEST vector FAIL: %s", reason);
+    $display("TEST %s FAIL: %s", TestName, reason);
     $fatal(1, reason);
   endfunction
 
@@ -201,14 +207,14 @@ module tb_vector;
   // Expected rows and monitor
   // ----------------------------------------------------------------------------
 
-  logic         [Lanes-1:0][Fp32W-1:0] expect_q               [$];
-  scn_acc_row_t                        sent_q                 [$];
-  scn_acc_row_t                        rows_q                 [$];
-  int unsigned                         checked;
-  int unsigned                         cycle_count = 0;
-  int unsigned                         last_out_cycle = 0;
-  int unsigned                         gelu_rows_in_block = 0;
-  int unsigned                         gelu_rate_checked = 0;
+  logic         [Columns-1:0][Fp32W-1:0] expect_q               [$];
+  scn_acc_row_t                          sent_q                 [$];
+  scn_acc_row_t                          rows_q                 [$];
+  int unsigned                           checked;
+  int unsigned                           cycle_count = 0;
+  int unsigned                           last_out_cycle = 0;
+  int unsigned                           gelu_rows_in_block = 0;
+  int unsigned                           gelu_rate_checked = 0;
 
   always @(posedge clk) cycle_count++;
 
@@ -273,9 +279,9 @@ module tb_vector;
   // Attention rows leave in their own order, and rows past m_valid carry no
   // checked values because the write-back drops them
   typedef struct packed {
-    logic                        checked;
-    logic [SpadWordBits-1:0]     values;
-    logic [Lanes-1:0][Fp32W-1:0] data;
+    logic                          checked;
+    logic [SpadWordBits-1:0]       values;
+    logic [Columns-1:0][Fp32W-1:0] data;
   } attn_expect_t;
 
   attn_expect_t attn_expect_q[$];
@@ -301,7 +307,7 @@ module tb_vector;
              ));
       end
       if (attn_expect_q[0].checked) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
+        for (int lane = 0; lane < Columns; lane++) begin
           if (vec_quant_row.data[lane] !== attn_expect_q[0].data[lane]) begin
             fail($sformatf(
                  "attention op %0d row %0d lane %0d got %h expected %h (input %h)",
@@ -355,7 +361,7 @@ module tb_vector;
              tile_expect_q[0].info
              ));
       end
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < Columns; lane++) begin
         if (vec_quant_row.data[lane] !== tile_expect_q[0].data[lane]) begin
           fail($sformatf(
                "tile %h row %0d lane %0d got %h expected %h",
@@ -398,7 +404,7 @@ module tb_vector;
              sent_q[0].info
              ));
       end
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < Columns; lane++) begin
         if (vec_quant_row.data[lane] !== expect_q[0][lane]) begin
           fail($sformatf(
                "row %0d lane %0d got %h expected %h (input %h)",
@@ -502,7 +508,7 @@ module tb_vector;
     int unsigned                                cycles;
     logic         [SpadWordBits-1:0]            data;
     scn_acc_row_t                               row;
-    logic         [       Lanes-1:0][Fp32W-1:0] expect_row;
+    logic         [     Columns-1:0][Fp32W-1:0] expect_row;
 
     arr_vec_row_valid = 1'b0;
     arr_vec_row       = '0;
@@ -526,6 +532,12 @@ module tb_vector;
     if (!$value$plusargs("vectors=%s", path)) fail("no +vectors file given");
     file = $fopen(path, "r");
     if (file == 0) fail($sformatf("cannot open %s", path));
+
+    // The expected rows hold the columns past LANES as the reduced unit
+    // leaves them, so the file must be made for this lane count
+    if ($fscanf(file, "%s %h", kind, value[0]) != 2 || kind != "L" || value[0] != LANES) begin
+      fail($sformatf("%s is not made for %0d lanes", path, LANES));
+    end
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -551,7 +563,7 @@ module tb_vector;
           mem[SpadWordAddrW'(value[0])] = data;
         end
         "R": begin
-          for (int index = 0; index < 10 + Lanes; index++) begin
+          for (int index = 0; index < 10 + Columns; index++) begin
             void'($fscanf(file, "%h", value[index]));
           end
           row                     = '0;
@@ -569,7 +581,7 @@ module tb_vector;
           row.info.job_id = block_job;
           row.row         = 5'(value[8]);
           row.last_row    = value[9][0];
-          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[10+lane];
+          for (int lane = 0; lane < Columns; lane++) row.data[lane] = value[10+lane];
           rows_q.push_back(row);
         end
         "J": begin
@@ -613,13 +625,13 @@ module tb_vector;
           end
           row.row      = 5'(value[0]);
           row.last_row = value[0] == 31;
-          for (int lane = 0; lane < Lanes; lane++) void'($fscanf(file, "%h", row.data[lane]));
+          for (int lane = 0; lane < Columns; lane++) void'($fscanf(file, "%h", row.data[lane]));
           tile_expect_q.push_back(row);
           tile_rows_of_op[job.op]++;
           tile_op_q.push_back(job.op);
         end
         "A": begin
-          for (int index = 0; index < 11 + Lanes; index++) begin
+          for (int index = 0; index < 11 + Columns; index++) begin
             void'($fscanf(file, "%h", value[index]));
           end
           row                         = '0;
@@ -645,7 +657,7 @@ module tb_vector;
           row.info.job_id    = block_job;
           row.row            = 5'(value[9]);
           row.last_row       = value[10][0];
-          for (int lane = 0; lane < Lanes; lane++) row.data[lane] = value[11+lane];
+          for (int lane = 0; lane < Columns; lane++) row.data[lane] = value[11+lane];
           rows_q.push_back(row);
         end
         "B": begin
@@ -653,14 +665,14 @@ module tb_vector;
           void'($fscanf(file, "%h %h", value[0], data));
           expect_attn.checked = value[0][0];
           expect_attn.values  = data;
-          for (int lane = 0; lane < Lanes; lane++) begin
+          for (int lane = 0; lane < Columns; lane++) begin
             void'($fscanf(file, "%h", value[1]));
             expect_attn.data[lane] = value[1];
           end
           attn_expect_q.push_back(expect_attn);
         end
         "O": begin
-          for (int lane = 0; lane < Lanes; lane++) begin
+          for (int lane = 0; lane < Columns; lane++) begin
             void'($fscanf(file, "%h", value[0]));
             expect_row[lane] = value[0];
           end
@@ -678,7 +690,14 @@ module tb_vector;
                 @(posedge clk);
                 cycles++;
                 if (cycles > PhaseCycleLimit) begin
-                  fail($sformatf("phase %0d stuck with %0d rows left", phases, expect_q.size()));
+                  fail($sformatf(
+                       "phase %0d stuck with %0d rows, %0d tiles, %0d tile rows, %0d attention rows left",
+                       phases,
+                       expect_q.size(),
+                       job_q.size(),
+                       tile_expect_q.size(),
+                       attn_expect_q.size()
+                       ));
                 end
               end
             end
@@ -703,16 +722,16 @@ module tb_vector;
         fail($sformatf("no %s values checked", FunctionName[function_index]));
       end
     end
-    $display("vector: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads",
+    $display("%s: %0d function values, %0d phases, %0d rows, %0d tile rows, %0d reads", TestName,
              function_checked, phases, checked, tile_rows_checked, reads);
-    $display("vector: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d, %0d timed",
+    $display("%s: tile rows ELEMENTWISE %0d, SOFTMAX %0d, LAYERNORM %0d, %0d timed", TestName,
              tile_rows_of_op[VOP_ELEMENTWISE], tile_rows_of_op[VOP_SOFTMAX],
              tile_rows_of_op[VOP_LAYERNORM], norm_rate_checked);
     if (attn_rows_of_op[EPI_ATTN_S] == 0 || attn_rows_of_op[EPI_ATTN_PV] == 0
         || attn_rows_of_op[EPI_ATTN_LAST] == 0 || attn_rate_checked == 0) begin
       fail("an attention epilogue ran no block");
     end
-    $display("vector: attention rows S %0d, PV %0d, LAST %0d, %0d timed",
+    $display("%s: attention rows S %0d, PV %0d, LAST %0d, %0d timed", TestName,
              attn_rows_of_op[EPI_ATTN_S], attn_rows_of_op[EPI_ATTN_PV],
              attn_rows_of_op[EPI_ATTN_LAST], attn_rate_checked);
     for (int kind = 0; kind < LatencyKinds; kind++) begin
@@ -725,7 +744,7 @@ module tb_vector;
              ));
       end
     end
-    $display("TEST vector PASS");
+    $display("TEST %s PASS", TestName);
     $finish;
   end
 

@@ -5,6 +5,7 @@
 # ============================================================================
 """Writes the line file read by tb_vector_dwconv. Line kinds, numbers in hex:
 
+    L <lanes>                               lane count of the unit, first
     P <ready_percent> <out_ready_percent>   phase start
     X <cycles>                              reset that many cycles into the
                                             next phase, dropping its rows
@@ -18,7 +19,9 @@
 Expected rows are the reference model's DWCONV sums after the elementwise
 steps, as they leave the vector unit ahead of the quantizer. Every NaN is
 written as the canonical NaN, and only the lanes and rows that the quantizer
-keeps are compared."""
+keeps are compared. A unit built with fewer lanes than 32 leaves the lanes
+past its count as +0.0 through its DWCONV, scale and bias lanes, and only
+its GELU stage, which takes whole rows, still acts on them."""
 
 import argparse
 import os
@@ -209,11 +212,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, default=LANES)
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
     spad = memory.Scratchpad()
-    out = []
+    out = [f"L {args.lanes:x}"]
     phases = [(100, 100), (60, 100), (100, 40), (35, 70), (80, 80)]
     job_id = 0x800
     for phase, (ready, out_ready) in enumerate(phases):
@@ -233,6 +237,7 @@ def main():
                 out.append(f"M {(base >> 4) + word:x} {int.from_bytes(data, 'little'):032x}")
             oh, ow = desc.conv_output_size(d)
             rows = expected_rows(spad, d)
+            past = int(nm.gelu_f32(np.zeros(1, dtype=np.uint32))[0]) if d["gelu"] else 0
             m_total = oh * ow
             for m0 in range(0, m_total, ROWS):
                 for n0 in range(0, desc.ceil32(d["channels"]), LANES):
@@ -243,7 +248,8 @@ def main():
                     for row in range(ROWS):
                         lanes = [0] * LANES
                         if row < m_valid:
-                            lanes = [canonical(bits) for bits in rows[m0 + row, n0:n0 + LANES]]
+                            lanes = [canonical(bits) if lane < args.lanes else past
+                                     for lane, bits in enumerate(rows[m0 + row, n0:n0 + LANES])]
                         words = " ".join(f"{bits:08x}" for bits in lanes)
                         out.append(f"V {row:x} {n_valid:x} {int(row < m_valid):x} {words}")
             # Regions are reused, so every job is a phase of its own

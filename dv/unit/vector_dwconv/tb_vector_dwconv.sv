@@ -3,10 +3,14 @@
 // Depthwise convolution tiles through the vector unit
 // ============================================================================
 
-module tb_vector_dwconv;
+module tb_vector_dwconv
   import scn_pkg::*;
+#(
+    parameter int unsigned LANES    = VecLanes,
+    parameter string       TestName = "vector_dwconv"
+);
 
-  localparam int unsigned Lanes = VecLanes;
+  localparam int unsigned Columns = ArrayCols;
   localparam int unsigned Rows = ArrayRows;
   localparam int unsigned GroupRows = 8;
   localparam int unsigned PhaseCycleLimit = 200000;
@@ -40,7 +44,9 @@ module tb_vector_dwconv;
   logic          [    NumCtx-1:0][      EpochW-1:0] fault_all_epoch;
   logic          [    NumCtx-1:0]                   vec_fault_busy;
 
-  scn_vector u_dut (
+  scn_vector #(
+      .LANES(LANES)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .arr_vec_row_valid   (arr_vec_row_valid),
@@ -62,7 +68,7 @@ module tb_vector_dwconv;
   );
 
   function automatic void fail(input string reason);
-    $display("TEST vector_dwconv FAIL: %s", reason);
+    $display("TEST %s FAIL: %s", TestName, reason);
     $fatal(1, reason);
   endfunction
 
@@ -116,11 +122,11 @@ module tb_vector_dwconv;
   // ----------------------------------------------------------------------------
 
   typedef struct {
-    logic [JobIdW-1:0]           job_id;
-    logic [4:0]                  row;
-    int unsigned                 lanes_valid;
-    bit                          row_valid;
-    logic [Lanes-1:0][Fp32W-1:0] data;
+    logic [JobIdW-1:0]             job_id;
+    logic [4:0]                    row;
+    int unsigned                   lanes_valid;
+    bit                            row_valid;
+    logic [Columns-1:0][Fp32W-1:0] data;
   } expect_t;
 
   expect_t     expect_q          [$];
@@ -296,6 +302,12 @@ module tb_vector_dwconv;
     file = $fopen(path, "r");
     if (file == 0) fail($sformatf("cannot open %s", path));
 
+    // The expected rows hold the columns past LANES as the reduced unit
+    // leaves them, so the file must be made for this lane count
+    if ($fscanf(file, "%s %h", kind, value[0]) != 2 || kind != "L" || value[0] != LANES) begin
+      fail($sformatf("%s is not made for %0d lanes", path, LANES));
+    end
+
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -371,7 +383,7 @@ module tb_vector_dwconv;
           expect_row.row         = 5'(value[0]);
           expect_row.lanes_valid = value[1];
           expect_row.row_valid   = value[2][0];
-          for (int lane = 0; lane < Lanes; lane++) begin
+          for (int lane = 0; lane < Columns; lane++) begin
             void'($fscanf(file, "%h", expect_row.data[lane]));
           end
           expect_q.push_back(expect_row);
@@ -411,10 +423,10 @@ module tb_vector_dwconv;
            "%0d rows checked and %0d dropped of %0d", rows_checked, rows_dropped, tiles * Rows));
     end
     $display(
-        "vector_dwconv: %0d phases, %0d tiles, %0d rows, %0d lanes (%0d NaN), %0d timed, %0d reads, %0d resets",
-        phases, tiles, rows_checked, lanes_checked, nan_lanes, tiles_timed, reads,
+        "%s: %0d phases, %0d tiles, %0d rows, %0d lanes (%0d NaN), %0d timed, %0d reads, %0d resets",
+        TestName, phases, tiles, rows_checked, lanes_checked, nan_lanes, tiles_timed, reads,
         resets_in_traffic);
-    $display("TEST vector_dwconv PASS");
+    $display("TEST %s PASS", TestName);
     $finish;
   end
 
