@@ -1,0 +1,2 @@
+-f dv/unit/vector/tb.f
+dv/unit/vector_layout/tb_vector_layout.sv
