@@ -99,6 +99,7 @@ class Context:
         self.state = reg.STATE_DISABLED
         self.events = [0] * NUM_EVENTS
         self.tail = 0
+        self.head = 0
         self.retire = 0
         self.irq_status = 0
         self.fault_cause = 0
@@ -153,16 +154,26 @@ class Npu:
     # Doorbell and ring
     # ------------------------------------------------------------------------
     def doorbell(self, ctx, value):
+        """The model fetches a whole accepted range at once, so HEAD is the
+        tail of the last doorbell taken while ACTIVE. A FAULTED context takes
+        the tail under the same checks and fetches nothing, and its overrun
+        only sets OVERFLOW."""
         context = self.contexts[ctx]
-        if not context.enabled or context.state == reg.STATE_FAULTED:
+        if not context.enabled or context.state not in (reg.STATE_ACTIVE, reg.STATE_FAULTED):
             return
         new_tail = value & context.pointer_mask
+        if new_tail == context.tail:
+            return
         ahead = (new_tail - context.retire) & context.pointer_mask
-        if ahead > context.entries:
+        fetched = (context.head - context.retire) & context.pointer_mask
+        if ahead > context.entries or ahead < fetched:
             context.record_fault(reg.CAUSE_MALFORMED, reg.UNIT_CMD,
                                  context.retire & (context.entries - 1), reg.DETAIL_OVERRUN)
             return
         context.tail = new_tail
+        if context.state != reg.STATE_ACTIVE:
+            return
+        context.head = new_tail
         while context.retire != context.tail and context.state == reg.STATE_ACTIVE:
             index = context.retire & (context.entries - 1)
             addr = context.ring_base + index * desc.DESC_BYTES
@@ -177,15 +188,13 @@ class Npu:
 
     def _fetch_error(self, context, index, addr):
         """A descriptor read that meets an error range is a bus-error fault of
-        that descriptor. The address is taken as the descriptor's own, which
-        is the burst address when the descriptor starts its fetch burst. The
-        specification names no unit for a fetch error, so the unit field is
-        left out of the comparison."""
+        that descriptor, reported by the DMA engine. The address is taken as
+        the descriptor's own, which is the burst address when the descriptor
+        starts its fetch burst."""
         for low, high, resp in self.error_ranges:
             if low // 64 * 64 <= addr <= high // 64 * 64 + 63:
                 cause = reg.CAUSE_SLVERR if resp == 2 else reg.CAUSE_DECERR
                 context.record_fault(cause, reg.UNIT_DMA, index, addr)
-                context.fault_cause_mask = ~reg.FAULT_UNIT_FIELD & 0xFFFFFFFF
                 return True
         return False
 

@@ -244,9 +244,48 @@ def test_faults():
     npu.add_memory_error(0x100050, 0x100050, 3)
     npu.doorbell(0, 2)
     expect(context.retire == 1 and context.state == reg.STATE_FAULTED, "fetch error did not stop at its descriptor")
-    expect(context.fault_cause & getattr(context, "fault_cause_mask", 0xFFFFFFFF)
-           == reg.fault_cause_word(reg.CAUSE_DECERR, 0, 1) and context.fault_addr == 0x100040,
-           "fetch error syndrome")
+    expect(context.fault_cause == reg.fault_cause_word(reg.CAUSE_DECERR, reg.UNIT_DMA, 1)
+           and context.fault_addr == 0x100040, "fetch error syndrome")
+
+    # Doorbells of a faulted context: the tail is taken and nothing runs, an
+    # overrun either way only sets OVERFLOW
+    npu, context = npu_with_context(0x3)
+    context.ring_base = 0x100000
+    for index in range(16):
+        words = desc.nop(irq=True)
+        if index == 2:
+            words[0] |= 1 << 16
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(words))
+    npu.doorbell(0, 3)
+    first = reg.fault_cause_word(reg.CAUSE_MALFORMED, reg.UNIT_CMD, 2)
+    expect(context.state == reg.STATE_FAULTED and context.fault_cause == first
+           and context.fault_addr == reg.DETAIL_RESERVED, "reserved bit syndrome")
+    expect((context.tail, context.head, context.retire) == (3, 3, 2), "pointers at the fault")
+    context.irq_status = 0
+    npu.doorbell(0, 9)
+    expect((context.tail, context.head, context.retire) == (9, 3, 2),
+           "faulted doorbell in range did not set only TAIL")
+    expect(context.fault_cause == first and context.irq_status == 0,
+           "faulted doorbell in range changed the syndrome")
+    npu.doorbell(0, 2 + 16 + 1)
+    expect(context.tail == 9 and context.fault_cause == first | reg.FAULT_OVERFLOW
+           and context.fault_addr == reg.DETAIL_RESERVED and context.irq_status == 0,
+           "faulted overrun ahead of the ring")
+    npu, context = npu_with_context(0x3)
+    context.ring_base = 0x100000
+    for index in range(4):
+        words = desc.nop()
+        if index == 3:
+            words[0] = 9
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(words))
+    npu.doorbell(0, 4)
+    npu.doorbell(0, 3)
+    expect(context.tail == 4 and context.fault_cause & reg.FAULT_OVERFLOW,
+           "faulted doorbell behind HEAD is not an overrun")
+    npu.doorbell(0, 4)
+    expect(context.fault_cause == reg.fault_cause_word(reg.CAUSE_MALFORMED, reg.UNIT_CMD, 3,
+                                                       overflow=True),
+           "doorbell equal to TAIL changed the syndrome")
 
 
 def main():
