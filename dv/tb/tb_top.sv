@@ -1675,6 +1675,18 @@ module tb_top;
           count = $sscanf(text, "%s %h", word, first);
           u_stream_mon.watched[int'(first)] = 1'b1;
         end
+        "NO_BURSTS": begin
+          count = $sscanf(text, "%s %h %s", word, first, response);
+          if (count != 3 || !marks.exists(response)) fail("bad NO_BURSTS line");
+          if (!u_stream_mon.watched.exists(int'(first))) fail("NO_BURSTS of a stream not watched");
+          second = u_stream_mon.issued_between(first, marks[response], cycle + 1);
+          $display("NO_BURSTS stream %h issued %0d bytes from %s to cycle %0d", first, second,
+                   response, cycle);
+          if (second != 0) begin
+            fail($sformatf("line %0d: stream %h issued %0d bytes of bursts after %s",
+                           line_number, first, second, response));
+          end
+        end
         "TBKT": begin
           count = $sscanf(text, "%s %h %h %d %d", word, first, second, third, fourth);
           if (count != 5) fail("bad TBKT line");
