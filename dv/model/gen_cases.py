@@ -259,7 +259,10 @@ class ContextBuild:
     def nop_job(self, job):
         for index in range(job.get("count", 1)):
             last = index == job.get("count", 1) - 1
-            self.emit(desc.nop(irq=last and job.get("irq", True)))
+            words = desc.nop(irq=last and job.get("irq", True))
+            for word, value in job.get("poke", {}).items():
+                words[int(word)] = number(value)
+            self.emit(words)
 
     def add_job(self, job):
         kind = job["kind"]

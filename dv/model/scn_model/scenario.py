@@ -612,6 +612,38 @@ class Scenario:
         s.add("WN", f"{reg.ctx_page(ctx) + reg.DOORBELL:04x}", f"{tail:08x}")
         context.record_fault(reg.CAUSE_MALFORMED, reg.UNIT_CMD, pointer % entries, reg.DETAIL_OVERRUN)
 
+    def doorbell(self, ctx, opts):
+        """A doorbell at a pointer of the model's context plus an offset, for a
+        tail that no batch ends at, such as an overrun of a faulted context."""
+        s = self.script
+        context = self.npu.contexts[ctx]
+        pointer = {"retire": context.retire, "head": context.head, "tail": context.tail}[opts["from"]]
+        value = (pointer + opts.get("offset", 0)) & context.pointer_mask
+        s.add("MARK", opts.get("mark", f"doorbell{ctx}"))
+        s.add("WN", f"{reg.ctx_page(ctx) + reg.DOORBELL:04x}", f"{value:08x}")
+        self.npu.doorbell(ctx, value)
+
+    def faulted_state(self, ctx):
+        """Ring, status, interrupt and syndrome registers of a faulted context.
+        The model fetches each range it takes whole, so its HEAD holds only
+        where the faulting descriptor ends the range that its doorbell rang."""
+        s = self.script
+        context = self.npu.contexts[ctx]
+        if context.state != reg.STATE_FAULTED:
+            raise ValueError(f"{self.name}: context {ctx} has not faulted in the model")
+        page = reg.ctx_page(ctx)
+        busy = reg.STATUS_BUSY if context.tail != context.retire else 0
+        s.read(page + reg.TAIL, context.tail)
+        s.read(page + reg.HEAD, context.head)
+        s.read(page + reg.RETIRE, context.retire)
+        s.read(page + reg.STATUS, context.state | busy, 0xF)
+        s.read(page + reg.IRQ_STATUS, context.irq_status)
+        s.read(page + reg.FAULT_CAUSE, context.fault_cause,
+               getattr(context, "fault_cause_mask", 0xFFFFFFFF))
+        s.read(page + reg.FAULT_ADDR_LO, context.fault_addr & 0xFFFFFFFF,
+               getattr(context, "fault_addr_mask", 0xFFFFFFFF))
+        s.read(page + reg.FAULT_ADDR_HI, context.fault_addr >> 32)
+
     def tile_index(self, ctx, job, tile, opcode=desc.OP_GEMM):
         """Index in the context's tile list of tile `tile` of its job number
         `job` among the jobs with this opcode."""
@@ -647,6 +679,12 @@ class Scenario:
             self.reset(args[0], args[1] if len(args) > 1 else "manager")
         elif op == "overrun":
             self.overrun(args[0], args[1])
+        elif op == "doorbell":
+            self.doorbell(args[0], args[1])
+        elif op == "faulted_state":
+            self.faulted_state(args[0])
+        elif op == "no_bursts":
+            s.add("NO_BURSTS", user(args[0]), args[1])
         elif op == "save_fault":
             self.save_fault(args[0], args[1])
         elif op == "reset_done":
