@@ -9,6 +9,7 @@
 # scripts/flow.sh macro <top>           LEF and Liberty abstract of a unit
 # scripts/flow.sh pnr [<top> ...]       units to routed, DRC and timing
 # scripts/flow.sh canon <top>           front-end output of a unit only
+# scripts/flow.sh pins <top>            one unit to floorplan and pin placement
 
 set -euo pipefail
 
@@ -89,9 +90,13 @@ declare -A UNIT_ABSTRACTS=(
 # repairs hold to 10 ps, because at 25 ps the repair after clock tree
 # synthesis reached its buffer limit with every path already positive. The
 # slot build of the stager has 8,472 pins, and at 30% its die edge held
-# 6,412 positions (PPL-0024), so it is laid out at 15%.
+# 6,412 positions (PPL-0024), so it is laid out at 15%. The scheduler places
+# its clock pin alone with syn/clock_pin.tcl, because both of its layouts
+# kept two M5 spacing violations between clk and the signal pins on the
+# tracks beside it.
 declare -A UNIT_VARS=(
   [scn_vector]="SCN_SHARE=0"
+  [scn_ctx_sched]="PRE_IO_PLACEMENT_TCL=$ROOT/syn/clock_pin.tcl"
   [scn_fault_ctr]="CORE_UTILIZATION=20"
   [scn_host_if]="HOLD_SLACK_MARGIN=10"
   [scn_stg_slots]="CORE_UTILIZATION=15"
@@ -244,6 +249,11 @@ case "${1:-}" in
     unit_abstracts "$2"
     orfs "$2" do-yosys-canonicalize >"$BUILD/$2.canon.log" 2>&1
     ;;
+  pins)
+    unit_abstracts "$2"
+    orfs "$2" synth do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop \
+      >"$BUILD/$2.pins.log" 2>&1
+    ;;
   pnr)
     shift
     units=("$@")
@@ -265,7 +275,7 @@ case "${1:-}" in
     exit $status
     ;;
   *)
-    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pnr [<top> ...]" >&2
+    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pins <top> | pnr [<top> ...]" >&2
     exit 2
     ;;
 esac
