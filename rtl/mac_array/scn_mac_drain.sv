@@ -238,6 +238,9 @@ module scn_mac_drain
   logic                 fetch_valid_q;
   logic                 fetch_slot_q;
   logic                 pair_write;
+  logic                 ram_write_q;
+  logic  [   PairW-1:0] ram_addr_q;
+  pair_t                ram_wdata_q;
   logic                 direct_fill;
   logic                 fetch;
   logic                 pair_done;
@@ -250,7 +253,7 @@ module scn_mac_drain
   assign write_pair  = write_ptr_q[RowW-1:1];
   assign pair_write  = buffer_push && write_ptr_q[0];
   assign direct_fill = pair_write && (backlog_q == '0) && !slot_held_q[write_ptr_q[1]];
-  assign fetch       = (backlog_q != '0) && !slot_held_q[place_ptr_q[0]] && !pair_write;
+  assign fetch       = (backlog_q != '0) && !slot_held_q[place_ptr_q[0]] && !ram_write_q;
   assign read_slot   = read_ptr_q[1];
   assign pair_done   = buffer_pop && read_ptr_q[0];
   assign ram_wdata   = {pe_drain_row, even_q};
@@ -277,9 +280,9 @@ module scn_mac_drain
       if (direct_fill || fetch) begin
         place_ptr_q <= (place_ptr_q == PairW'(Pairs - 1)) ? '0 : place_ptr_q + PairW'(1);
       end
-      if (pair_write && !direct_fill) begin
+      if (pair_write && !direct_fill && !fetch) begin
         backlog_q <= backlog_q + BacklogW'(1);
-      end else if (fetch) begin
+      end else if (fetch && !(pair_write && !direct_fill)) begin
         backlog_q <= backlog_q - BacklogW'(1);
       end
       fetch_valid_q <= fetch;
@@ -301,16 +304,36 @@ module scn_mac_drain
     end
   end
 
+  // A completed pair is written to the RAM one cycle later from registers
+  // that drive only the macro inputs. A staging register shared with the
+  // slots and the output path left a macro write-data pin that hold repair
+  // could not close. A fetch waits for a cycle without this write, so it
+  // never reads a pair whose write is still pending.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_write_q <= pair_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_write) begin
+      ram_addr_q  <= write_pair;
+      ram_wdata_q <= ram_wdata;
+    end
+  end
+
   scn_sram_sp #(
       .WORDS(Pairs),
       .WIDTH($bits(pair_t))
   ) u_row_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .ce   (pair_write || fetch),
-      .we   (pair_write),
-      .addr (pair_write ? write_pair : place_ptr_q),
-      .wdata(ram_wdata),
+      .ce   (ram_write_q || fetch),
+      .we   (ram_write_q),
+      .addr (ram_write_q ? ram_addr_q : place_ptr_q),
+      .wdata(ram_wdata_q),
       .rdata(ram_rdata)
   );
 
