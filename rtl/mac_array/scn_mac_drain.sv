@@ -319,9 +319,16 @@ module scn_mac_drain
 
   always_ff @(posedge clk) begin
     if (pair_write) begin
-      ram_addr_q  <= write_pair;
-      ram_wdata_q <= ram_wdata;
+      ram_addr_q <= write_pair;
     end
+  end
+
+  // The write data register loads in every cycle and is used only in the
+  // cycle after a pair completes. An enable would add 2,048 multiplexers to
+  // a unit near the cell limit of a layout build, and the register toggles
+  // only while the chain shifts either way.
+  always_ff @(posedge clk) begin
+    ram_wdata_q <= ram_wdata;
   end
 
   scn_sram_sp #(
