@@ -79,7 +79,9 @@ declare -A UNIT_ABSTRACTS=(
   [scn_vec_norm]="scn_vec_softmax scn_vec_layernorm scn_vec_out_buffer scn_vec_fadd"
   [scn_vec_softmax]="scn_vec_exp scn_vec_recip"
   [scn_vec_layernorm]="scn_vec_rsqrt scn_vec_reduce"
-  [scn_vec_attn]="scn_vec_exp scn_vec_recip"
+  [scn_vec_attn]="scn_vec_attn_load scn_vec_attn_lane scn_vec_attn_row"
+  [scn_vec_attn_lane]="scn_vec_fmul scn_vec_fadd scn_vec_exp"
+  [scn_vec_attn_row]="scn_vec_fmul scn_vec_fadd scn_vec_exp scn_vec_recip"
 )
 
 # Make variables of single units. The vector unit skips resource sharing
@@ -110,8 +112,9 @@ PNR_UNITS=(
   scn_vec_fmul scn_vec_dwconv_mac scn_vec_dwconv_read scn_vec_dwconv
   scn_vec_job scn_vec_exp scn_vec_recip scn_vec_rsqrt scn_vec_gelu
   scn_vec_func scn_vec_reduce scn_vec_softmax scn_vec_layernorm
-  scn_vec_out_buffer scn_vec_fadd scn_vec_norm scn_vec_attn scn_vec_convert
-  scn_vec_add scn_vector scn_quant_prescale scn_quant_lane scn_quant_wb
+  scn_vec_out_buffer scn_vec_fadd scn_vec_norm scn_vec_attn_load
+  scn_vec_attn_lane scn_vec_attn_row scn_vec_attn scn_vec_convert scn_vec_add
+  scn_vector scn_quant_prescale scn_quant_lane scn_quant_wb
   scn_quantizer
 )
 

@@ -5,8 +5,7 @@
 
 module scn_vec_attn
   import scn_pkg::*;
-  import scn_vec_func_pkg::*;
-  import scn_vec_stage_pkg::*;
+  import scn_vec_attn_pkg::*;
 #(
     parameter int unsigned LANES    = VecLanes,
     parameter int unsigned RD_LANES = VecRdLanes
@@ -34,35 +33,15 @@ module scn_vec_attn
     output logic [NumCtx-1:0] attn_vec_busy
 );
 
-  localparam int unsigned ChunkLanes = 4;
+  localparam int unsigned ChunkLanes = AttnChunkLanes;
   localparam int unsigned Chunks = LANES / ChunkLanes;
-  localparam int unsigned ChunkW = 3;
+  localparam int unsigned ChunkW = AttnChunkW;
   localparam int unsigned WordLanes = SpadWordBits / Fp32W;
   localparam int unsigned InfoDepth = 4;
-  localparam int unsigned SideDepth = 16;
-  localparam int unsigned SeqW = $clog2(SideDepth);
+  localparam int unsigned SideDepth = AttnSideDepth;
+  localparam int unsigned SeqW = AttnSeqW;
 
-  // Stages of the S path, counted from the chunk entering at stage 0
-  localparam int unsigned ScaledStage = FmulStages;
-  localparam int unsigned TileMaxStage = ScaledStage + MaxTreeStages;
-  localparam int unsigned NewMaxStage = TileMaxStage + 1;
-  localparam int unsigned ShiftStage = NewMaxStage + 1;
-  localparam int unsigned ExpInStage = ShiftStage + FaddStages;
-  localparam int unsigned RescaleStage = NewMaxStage + FaddStages + VecExpStages;
-  localparam int unsigned ExpOutStage = ExpInStage + VecExpStages;
-  localparam int unsigned SumStage = ExpOutStage + SumTreeStages;
-  localparam int unsigned CarryStage = SumStage - FmulStages;
-  localparam int unsigned SOutStage = SumStage + FaddStages;
-
-  // Stages of the PV path. The reciprocal of the sum is formed from a
-  // delayed copy of the sum, so that it is held from chunk 0 to chunk 7 of
-  // its own row at the final multiply.
-  localparam int unsigned FinalStage = ExpInStage;
-  localparam int unsigned InverseStage = FinalStage - 1;
-  localparam int unsigned RecipInStage = InverseStage - VecRecipStages;
-  localparam int unsigned PvOutStage = FinalStage + FmulStages;
-
-  if (RecipInStage < 1 || CarryStage < RescaleStage) begin : g_stage_check
+  if (RecipInStage < 2 || CarryStage < RescaleStage) begin : g_stage_check
     $error("scn_vec_attn: the row-rate units do not fit the S and PV paths");
   end
 
@@ -76,33 +55,11 @@ module scn_vec_attn
     $error("scn_vec_attn: the side buffer is too small for the S path");
   end
 
-  localparam logic [Fp32W-1:0] FpOne = 32'h3F80_0000;
-  localparam logic [Fp32W-1:0] MinusInf = 32'hFF80_0000;
-
   if (Chunks != 8 || WordLanes != ChunkLanes) begin : g_lane_check
     $error("scn_vec_attn: a row must take eight chunks of one word each");
   end
 
-  typedef struct packed {
-    logic [ChunkW-1:0] chunk;
-    logic [4:0]        row;
-    logic              last_row;
-    logic              score;
-    logic              last;
-    logic [5:0]        count;
-    logic [SeqW-1:0]   seq;
-  } tag_t;
-
-  typedef struct packed {
-    logic [Fp32W-1:0] rescale;
-    logic [Fp32W-1:0] new_max;
-    logic [Fp32W-1:0] old_sum;
-    logic [Fp32W-1:0] old_max;
-  } side_t;
-
-  function automatic logic [Fp32W-1:0] negate(input logic [Fp32W-1:0] value);
-    return {!value[31], value[30:0]};
-  endfunction
+  typedef scn_vec_attn_tag_t tag_t;
 
   // ----------------------------------------------------------------------------
   // Entries
@@ -167,9 +124,14 @@ module scn_vec_attn
   scn_blk_info_t              info_head;
   logic          [NumCtx-1:0] info_busy;
   logic          [  SeqW-1:0] seq_q;
+  logic                       serial_valid_next;
+  logic                       serial_entry_next;
+  logic          [ChunkW-1:0] serial_chunk_next;
+  logic                       in_block_next;
+  logic          [  SeqW-1:0] seq_next;
+  logic                       load_pop_q;
 
   assign serial_last = serial_valid_q && serial_chunk_q == ChunkW'(Chunks - 1);
-  assign load_pop = advance && serial_last;
 
   // The head entry starts, or the other one as the head leaves
   assign start_entry = serial_valid_q ? !load_head : load_head;
@@ -178,6 +140,30 @@ module scn_vec_attn
   assign start = advance && (!serial_valid_q || serial_last) && start_ok;
   assign info_push = start && !in_block_q;
 
+  always_comb begin
+    serial_valid_next = serial_valid_q;
+    serial_entry_next = serial_entry_q;
+    serial_chunk_next = serial_chunk_q;
+    in_block_next     = in_block_q;
+    seq_next          = seq_q;
+    if (start) begin
+      serial_valid_next = 1'b1;
+      serial_entry_next = start_entry;
+      serial_chunk_next = '0;
+      in_block_next     = !load_row[start_entry].last_row;
+    end else if (load_pop) begin
+      serial_valid_next = 1'b0;
+    end else if (advance && serial_valid_q) begin
+      serial_chunk_next = serial_chunk_q + ChunkW'(1);
+    end
+    if (start && start_score) begin
+      seq_next = seq_q + SeqW'(1);
+    end
+  end
+
+  // The entry is released as its last chunk advances. The release leaves
+  // for the entry module from a flop, set a cycle ahead from the enable of
+  // the next cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       serial_valid_q <= 1'b0;
@@ -185,31 +171,26 @@ module scn_vec_attn
       serial_chunk_q <= '0;
       in_block_q     <= 1'b0;
       seq_q          <= '0;
+      load_pop_q     <= 1'b0;
     end else begin
-      if (start) begin
-        serial_valid_q <= 1'b1;
-        serial_entry_q <= start_entry;
-        serial_chunk_q <= '0;
-        in_block_q     <= !load_row[start_entry].last_row;
-      end else if (load_pop) begin
-        serial_valid_q <= 1'b0;
-      end else if (advance && serial_valid_q) begin
-        serial_chunk_q <= serial_chunk_q + ChunkW'(1);
-      end
-      if (start && start_score) begin
-        seq_q <= seq_q + SeqW'(1);
-      end
+      serial_valid_q <= serial_valid_next;
+      serial_entry_q <= serial_entry_next;
+      serial_chunk_q <= serial_chunk_next;
+      in_block_q <= in_block_next;
+      seq_q <= seq_next;
+      load_pop_q <= advance_next && serial_valid_next && serial_chunk_next == ChunkW'(Chunks - 1);
     end
   end
 
-  scn_acc_row_t                               serial_row;
-  // The fourth word of the row values is zero and is not read
+  assign load_pop = load_pop_q;
+
+  // The tag takes the row fields, and the row values give only their
+  // maximum and sum here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [SpadWordBits-1:0]            serial_values;
+  scn_acc_row_t                    serial_row;
+  logic         [SpadWordBits-1:0] serial_values;
   /* verilator lint_on UNUSEDSIGNAL */
-  tag_t                                       tag_s0;
-  logic         [  ChunkLanes-1:0][Fp32W-1:0] data_s0;
-  logic         [  ChunkLanes-1:0][Fp32W-1:0] output_s0;
+  tag_t                            tag_s0;
 
   always_comb begin
     serial_row      = load_row[serial_entry_q];
@@ -221,9 +202,49 @@ module scn_vec_attn
     tag_s0.last     = serial_row.info.attn.op == EPI_ATTN_LAST;
     tag_s0.count    = serial_row.info.attn.keys_valid;
     tag_s0.seq      = seq_q - SeqW'(1);
-    output_s0       = load_output[serial_entry_q][serial_chunk_q];
+  end
+
+  // ----------------------------------------------------------------------------
+  // Lane operands
+  // ----------------------------------------------------------------------------
+
+  // The lanes take the operands of stage 0 from flops, which are loaded
+  // with the chunk of the next cycle. The entry of a chunk in flight is
+  // never written, so its words can be read a cycle early. Only the data
+  // and scale of the row and the rescale factor of its values are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_acc_row_t                               next_row;
+  logic         [SpadWordBits-1:0]            next_values;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       next_score;
+  logic         [  ChunkLanes-1:0][Fp32W-1:0] next_data;
+  logic         [  ChunkLanes-1:0][Fp32W-1:0] next_output;
+  logic         [  ChunkLanes-1:0][Fp32W-1:0] scale_a_q;
+  logic         [       Fp32W-1:0]            scale_b_q;
+  logic         [  ChunkLanes-1:0][Fp32W-1:0] pv_q;
+  logic         [       Fp32W-1:0]            old_max_s1;
+  logic         [       Fp32W-1:0]            old_sum_s1;
+
+  always_comb begin
+    next_row    = load_row[serial_entry_next];
+    next_values = load_values[serial_entry_next];
+    next_output = load_output[serial_entry_next][serial_chunk_next];
+    next_score  = next_row.info.attn.op == EPI_ATTN_S;
     for (int lane = 0; lane < ChunkLanes; lane++) begin
-      data_s0[lane] = serial_row.data[ChunkLanes*serial_chunk_q+lane];
+      next_data[lane] = next_row.data[ChunkLanes*serial_chunk_next+lane];
+    end
+  end
+
+  // Scale: x = S * score_scale, or O * c for PV
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int lane = 0; lane < ChunkLanes; lane++) begin
+        scale_a_q[lane] <= next_score ? next_data[lane] : next_output[lane];
+        pv_q[lane]      <= next_data[lane];
+      end
+      scale_b_q  <= next_score ? next_row.info.attn.softmax_scale : next_values[2*Fp32W+:Fp32W];
+      old_max_s1 <= serial_values[0+:Fp32W];
+      old_sum_s1 <= serial_values[Fp32W+:Fp32W];
     end
   end
 
@@ -251,35 +272,6 @@ module scn_vec_attn
     end
   end
 
-  function automatic logic lane_in_tile(input logic [ChunkW-1:0] chunk, input logic [5:0] count,
-                                        input logic [1:0] lane);
-    return {1'b0, chunk, lane} < count;
-  endfunction
-
-  // ----------------------------------------------------------------------------
-  // Row values of S rows in flight
-  // ----------------------------------------------------------------------------
-
-  // One entry per S row, indexed by its sequence number
-  side_t [SideDepth-1:0] side_q;
-  logic  [    Fp32W-1:0] new_max_s20;
-  logic  [    Fp32W-1:0] rescale_value;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      if (serial_valid_q && tag_s0.chunk == '0 && tag_s0.score) begin
-        side_q[tag_s0.seq].old_max <= serial_values[0+:Fp32W];
-        side_q[tag_s0.seq].old_sum <= serial_values[Fp32W+:Fp32W];
-      end
-      if (valid_q[NewMaxStage] && tag_q[NewMaxStage].chunk == '0 && tag_q[NewMaxStage].score) begin
-        side_q[tag_q[NewMaxStage].seq].new_max <= new_max_s20;
-      end
-      if (valid_q[RescaleStage] && tag_q[RescaleStage].chunk == '0 && tag_q[RescaleStage].score) begin
-        side_q[tag_q[RescaleStage].seq].rescale <= rescale_value;
-      end
-    end
-  end
-
   // ----------------------------------------------------------------------------
   // Stage enables, one copy per group
   // ----------------------------------------------------------------------------
@@ -302,285 +294,89 @@ module scn_vec_attn
   end
 
   // ----------------------------------------------------------------------------
-  // Scale: x = S * score_scale, or O * c for PV
+  // Function lanes and row units
   // ----------------------------------------------------------------------------
 
-  logic [ChunkLanes-1:0][Fp32W-1:0] product_s7;
-  logic [ChunkLanes-1:0][Fp32W-1:0] max_in_s7;
-  logic [ChunkLanes-1:0][Fp32W-1:0] product_s21;
-  logic [ChunkLanes-1:0][Fp32W-1:0] pv_s21;
-  logic [     Fp32W-1:0]            multiplier_s0;
-
-  assign multiplier_s0 = tag_s0.score ? serial_row.info.attn.softmax_scale
-                                      : serial_values[2*Fp32W+:Fp32W];
-
-  for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_scale
-    scn_vec_fmul #(
-        .AHEAD(1'b1)
-    ) u_scale (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .fmul_enable   (group_advance[GroupLane+lane]),
-        .fmul_a_s0     (tag_s0.score ? data_s0[lane] : output_s0[lane]),
-        .fmul_b_s0     (multiplier_s0),
-        .fmul_result_s7(product_s7[lane])
-    );
-
-    assign max_in_s7[lane] = lane_in_tile(
-        tag_q[ScaledStage].chunk, tag_q[ScaledStage].count, 2'(lane)
-    ) ? product_s7[lane] : MinusInf;
-  end
-
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(ChunkLanes * Fp32W),
-      .DEPTH(ShiftStage - ScaledStage)
-  ) u_product_delay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .delay_enable(group_advance[GroupLine]),
-      .delay_in    (product_s7),
-      .delay_out   (product_s21)
-  );
-
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(ChunkLanes * Fp32W),
-      .DEPTH(ShiftStage)
-  ) u_pv_delay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .delay_enable(group_advance[GroupLine]),
-      .delay_in    (data_s0),
-      .delay_out   (pv_s21)
-  );
-
-  // ----------------------------------------------------------------------------
-  // Running maximum and rescale factor
-  // ----------------------------------------------------------------------------
-
-  // The reduction result is taken by stage rather than by its valid
+  logic [  ChunkLanes-1:0][Fp32W-1:0] product_s7;
+  logic [  ChunkLanes-1:0][Fp32W-1:0] exp_s36;
+  logic [  ChunkLanes-1:0][Fp32W-1:0] line_s37;
+  logic [       Fp32W-1:0]            neg_max_s21;
+  logic [       Fp32W-1:0]            final_b_s26;
+  logic [SpadWordBits-1:0]            row_values;
+  // The tree results are taken by stage rather than by their valid
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             tile_max_valid;
-  logic             sum_valid;
+  logic                               tile_max_valid;
+  logic                               sum_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Fp32W-1:0] tile_max_s19;
-  logic [Fp32W-1:0] new_max_q;
-  logic [Fp32W-1:0] rescale_in_s25;
 
-  scn_vec_reduce #(
-      .MAXIMUM(1'b1)
-  ) u_tile_max (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .reduce_enable        (group_advance[GroupRow]),
-      .reduce_chunk_valid_s0(valid_q[ScaledStage] && tag_q[ScaledStage].score),
-      .reduce_chunk_index_s0(tag_q[ScaledStage].chunk),
-      .reduce_chunk_s0      (max_in_s7),
-      .reduce_result_valid  (tile_max_valid),
-      .reduce_result        (tile_max_s19)
-  );
-
-  // The running maximum is the lower-lane operand of the node
-  scn_vec_fmax #(
-      .AHEAD(1'b1)
-  ) u_new_max (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fmax_enable   (group_advance[GroupRow]),
-      .fmax_a_s0     (side_q[tag_q[TileMaxStage].seq].old_max),
-      .fmax_b_s0     (tile_max_s19),
-      .fmax_result_s1(new_max_s20)
-  );
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[NewMaxStage] && tag_q[NewMaxStage].chunk == '0
-        && tag_q[NewMaxStage].score) begin
-      new_max_q <= new_max_s20;
-    end
-  end
-
-  scn_vec_fadd #(
-      .AHEAD(1'b1)
-  ) u_rescale_sub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fadd_enable   (group_advance[GroupRow]),
-      .fadd_a_s0     (side_q[tag_q[NewMaxStage].seq].old_max),
-      .fadd_b_s0     (negate(new_max_s20)),
-      .fadd_result_s5(rescale_in_s25)
-  );
-
-
-  // ----------------------------------------------------------------------------
-  // e = exp(x - m_new), or O * c + PV for PV
-  // ----------------------------------------------------------------------------
-
-  logic [ChunkLanes-1:0][Fp32W-1:0] shifted_s26;
-  logic [ChunkLanes-1:0][Fp32W-1:0] exp_value;
-  logic [ChunkLanes-1:0][Fp32W-1:0] e_value;
-
-  for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_shift
-    scn_vec_fadd #(
-        .AHEAD(1'b1)
-    ) u_shift (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .fadd_enable   (group_advance[GroupLane+lane]),
-        .fadd_a_s0     (product_s21[lane]),
-        .fadd_b_s0     (tag_q[ShiftStage].score ? negate(new_max_q) : pv_s21[lane]),
-        .fadd_result_s5(shifted_s26[lane])
-    );
-
-    scn_vec_exp u_exp (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .exp_enable    (group_advance[GroupExp+lane]),
-        .exp_x_s0      (shifted_s26[lane]),
-        .exp_result_s10(exp_value[lane])
-    );
-
-    assign e_value[lane] = lane_in_tile(
-        tag_q[ExpOutStage].chunk, tag_q[ExpOutStage].count, 2'(lane)
-    ) ? exp_value[lane] : '0;
-  end
-
-  // ----------------------------------------------------------------------------
-  // Running sum: s = s * c + sum of e
-  // ----------------------------------------------------------------------------
-
-  logic [Fp32W-1:0] tile_sum;
-  logic [Fp32W-1:0] carried;
-  logic [Fp32W-1:0] new_sum;
-
-  scn_vec_reduce #(
-      .MAXIMUM(1'b0)
-  ) u_tile_sum (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .reduce_enable        (group_advance[GroupRow]),
-      .reduce_chunk_valid_s0(valid_q[ExpOutStage] && tag_q[ExpOutStage].score),
-      .reduce_chunk_index_s0(tag_q[ExpOutStage].chunk),
-      .reduce_chunk_s0      (e_value),
-      .reduce_result_valid  (sum_valid),
-      .reduce_result        (tile_sum)
-  );
-
-  scn_vec_fmul #(
-      .AHEAD(1'b1)
-  ) u_carry (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fmul_enable   (group_advance[GroupRow]),
-      .fmul_a_s0     (side_q[tag_q[CarryStage].seq].old_sum),
-      .fmul_b_s0     (side_q[tag_q[CarryStage].seq].rescale),
-      .fmul_result_s7(carried)
-  );
-
-  scn_vec_fadd #(
-      .AHEAD(1'b1)
-  ) u_new_sum (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fadd_enable   (group_advance[GroupRow]),
-      .fadd_a_s0     (carried),
-      .fadd_b_s0     (tile_sum),
-      .fadd_result_s5(new_sum)
-  );
-
-  // ----------------------------------------------------------------------------
-  // Last key tile: y = O * recip(s)
-  // ----------------------------------------------------------------------------
-
-  logic [     Fp32W-1:0]            sum_delayed;
-  logic [     Fp32W-1:0]            inverse_value;
-  logic [     Fp32W-1:0]            inverse_q;
-  logic [ChunkLanes-1:0][Fp32W-1:0] pv_result;
-
-  // Row-rate units, one input per row in the stage of chunk 0
-  scn_vec_exp u_rescale_exp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .exp_enable    (group_advance[GroupRow]),
-      .exp_x_s0      (rescale_in_s25),
-      .exp_result_s10(rescale_value)
-  );
-
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(Fp32W),
-      .DEPTH(RecipInStage)
-  ) u_sum_delay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .delay_enable(group_advance[GroupRow]),
-      .delay_in    (serial_values[Fp32W+:Fp32W]),
-      .delay_out   (sum_delayed)
-  );
-
-  scn_vec_recip u_recip (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .recip_enable   (group_advance[GroupRow]),
-      .recip_x_s0     (sum_delayed),
-      .recip_result_s9(inverse_value)
-  );
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[InverseStage] && tag_q[InverseStage].chunk == '0
-        && !tag_q[InverseStage].score) begin
-      inverse_q <= inverse_value;
-    end
-  end
-
-  // A PV row that is not the last one multiplies by one, which is exact
-  for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_final
-    scn_vec_fmul #(
-        .AHEAD(1'b1)
-    ) u_final (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .fmul_enable   (group_advance[GroupLane+lane]),
-        .fmul_a_s0     (shifted_s26[lane]),
-        .fmul_b_s0     (tag_q[FinalStage].last ? inverse_q : FpOne),
-        .fmul_result_s7(pv_result[lane])
+  for (genvar lane = 0; lane < ChunkLanes; lane++) begin : g_lane
+    scn_vec_attn_lane u_lane (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .attn_lane_enable    (group_advance[GroupLane+lane]),
+        .attn_lane_exp_enable(group_advance[GroupExp+lane]),
+        .attn_lane_index     (2'(lane)),
+        .attn_lane_scale_a_s0(scale_a_q[lane]),
+        .attn_lane_scale_b_s0(scale_b_q),
+        .attn_lane_pv_s0     (pv_q[lane]),
+        .attn_lane_score_s21 (tag_q[ShiftStage].score),
+        .row_lane_neg_max_s21(neg_max_s21),
+        .row_lane_final_b_s26(final_b_s26),
+        .attn_lane_score_s36 (tag_q[ExpOutStage].score),
+        .attn_lane_chunk_s36 (tag_q[ExpOutStage].chunk),
+        .attn_lane_count_s36 (tag_q[ExpOutStage].count),
+        .lane_row_product_s7 (product_s7[lane]),
+        .lane_row_exp_s36    (exp_s36[lane]),
+        .lane_attn_line_s37  (line_s37[lane])
     );
   end
+
+  scn_vec_attn_row u_row (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .attn_row_enable        (group_advance[GroupRow]),
+      .attn_row_old_max_s1    (old_max_s1),
+      .attn_row_old_sum_s1    (old_sum_s1),
+      .attn_row_valid_s1      (valid_q[1]),
+      .attn_row_tag_s1        (tag_q[1]),
+      .attn_row_valid_s7      (valid_q[ScaledStage]),
+      .attn_row_tag_s7        (tag_q[ScaledStage]),
+      .attn_row_tag_s19       (tag_q[TileMaxStage]),
+      .attn_row_valid_s20     (valid_q[NewMaxStage]),
+      .attn_row_tag_s20       (tag_q[NewMaxStage]),
+      .attn_row_valid_s25     (valid_q[InverseStage]),
+      .attn_row_tag_s25       (tag_q[InverseStage]),
+      .attn_row_valid_s35     (valid_q[RescaleStage]),
+      .attn_row_tag_s35       (tag_q[RescaleStage]),
+      .attn_row_valid_s36     (valid_q[ExpOutStage]),
+      .attn_row_tag_s36       (tag_q[ExpOutStage]),
+      .attn_row_tag_s61       (tag_q[CarryStage]),
+      .attn_row_valid_s73     (valid_q[SOutStage]),
+      .attn_row_tag_s73       (tag_q[SOutStage]),
+      .lane_row_product_s7    (product_s7),
+      .lane_row_exp_s36       (exp_s36),
+      .row_lane_neg_max_s21   (neg_max_s21),
+      .row_lane_final_b_s26   (final_b_s26),
+      .row_attn_values        (row_values),
+      .row_attn_tile_max_valid(tile_max_valid),
+      .row_attn_sum_valid     (sum_valid)
+  );
 
   // ----------------------------------------------------------------------------
   // Result line to the output stage
   // ----------------------------------------------------------------------------
 
-  // A PV result waits for the stage of the exponential and then shares the
-  // line of the S values, so a PV row right behind an S row cannot overtake
-  // it
-  logic [ChunkLanes-1:0][Fp32W-1:0] pv_result_late;
-  logic [ChunkLanes-1:0][Fp32W-1:0] line_in;
   logic [ChunkLanes-1:0][Fp32W-1:0] line_out;
-
-  scn_vec_delay #(
-      .AHEAD(1'b1),
-      .WIDTH(ChunkLanes * Fp32W),
-      .DEPTH(ExpOutStage - PvOutStage)
-  ) u_pv_result_delay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .delay_enable(group_advance[GroupLine]),
-      .delay_in    (pv_result),
-      .delay_out   (pv_result_late)
-  );
-
-  assign line_in = tag_q[ExpOutStage].score ? e_value : pv_result_late;
 
   scn_vec_delay_ram #(
       .AHEAD(1'b1),
       .WIDTH(ChunkLanes * Fp32W),
-      .DEPTH(SOutStage - ExpOutStage)
+      .DEPTH(SOutStage - LineStage)
   ) u_line_delay (
       .clk         (clk),
       .rst_n       (rst_n),
       .delay_enable(group_advance[GroupLine]),
-      .delay_in    (line_in),
+      .delay_in    (line_s37),
       .delay_out   (line_out)
   );
 
@@ -605,17 +401,16 @@ module scn_vec_attn
   // Collector and output
   // ----------------------------------------------------------------------------
 
-  logic                               score_out;
-  logic                               chunk_out;
+  logic                             score_out;
+  logic                             chunk_out;
   // The collector needs only the position of the chunk
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t                               out_tag;
+  tag_t                             out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [  ChunkLanes-1:0][Fp32W-1:0] out_chunk;
-  logic                               row_done;
-  logic [       LANES-1:0][Fp32W-1:0] collect_q;
-  logic [       LANES-1:0][Fp32W-1:0] collect_row;
-  logic [SpadWordBits-1:0]            values_q;
+  logic [ChunkLanes-1:0][Fp32W-1:0] out_chunk;
+  logic                             row_done;
+  logic [     LANES-1:0][Fp32W-1:0] collect_q;
+  logic [     LANES-1:0][Fp32W-1:0] collect_row;
   typedef struct packed {
     scn_acc_row_t            row;
     logic [SpadWordBits-1:0] values;
@@ -657,12 +452,6 @@ module scn_vec_attn
     if (advance && chunk_out) begin
       collect_q <= collect_row;
     end
-    // Row values in the scratch layout: maximum, sum, rescale factor, zero
-    if (advance && score_out && tag_q[SOutStage].chunk == '0) begin
-      values_q <= {
-        32'd0, side_q[tag_q[SOutStage].seq].rescale, new_sum, side_q[tag_q[SOutStage].seq].new_max
-      };
-    end
   end
 
   always_comb begin
@@ -670,7 +459,7 @@ module scn_vec_attn
     out_row.row.row      = out_tag.row;
     out_row.row.last_row = out_tag.last_row;
     out_row.row.data     = collect_row;
-    out_row.values       = score_out ? values_q : '0;
+    out_row.values       = score_out ? row_values : '0;
   end
 
   assign out_push = advance && row_done;

@@ -6,33 +6,42 @@
 module scn_vec_attn_chk
   import scn_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             arr_attn_row_valid,
-    input logic                             attn_arr_row_ready,
-    input scn_acc_row_t                     arr_attn_row,
-    input logic                             attn_vec_row_valid,
-    input logic                             vec_attn_row_ready,
-    input scn_acc_row_t                     attn_vec_row,
-    input logic          [SpadWordBits-1:0] attn_vec_values,
-    input logic          [  VecRdLanes-1:0] attn_spad_req_valid,
-    input scn_spad_req_t [  VecRdLanes-1:0] attn_spad_req,
-    input logic          [  VecRdLanes-1:0] spad_attn_req_ready,
-    input logic                             advance,
-    input logic                             start,
-    input logic                             start_score,
-    input logic                             load_pop,
-    input logic                             load_head,
-    input logic          [             1:0] load_complete,
-    input logic          [             4:0] start_row,
-    input logic                             row_done,
-    input logic          [             4:0] done_row,
-    input logic                             done_score,
-    input logic          [             5:0] score_flight_limit,
-    input logic                             tile_max_valid,
-    input logic                             tile_max_expected,
-    input logic                             sum_valid,
-    input logic                             sum_expected
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   arr_attn_row_valid,
+    input logic                                   attn_arr_row_ready,
+    input scn_acc_row_t                           arr_attn_row,
+    input logic                                   attn_vec_row_valid,
+    input logic                                   vec_attn_row_ready,
+    input scn_acc_row_t                           attn_vec_row,
+    input logic          [SpadWordBits-1:0]       attn_vec_values,
+    input logic          [  VecRdLanes-1:0]       attn_spad_req_valid,
+    input scn_spad_req_t [  VecRdLanes-1:0]       attn_spad_req,
+    input logic          [  VecRdLanes-1:0]       spad_attn_req_ready,
+    input logic                                   advance,
+    input logic                                   start,
+    input logic                                   start_score,
+    input logic                                   load_pop,
+    input logic                                   load_head,
+    input logic          [             1:0]       load_complete,
+    input logic          [             4:0]       start_row,
+    input logic                                   row_done,
+    input logic          [             4:0]       done_row,
+    input logic                                   done_score,
+    input logic          [             5:0]       score_flight_limit,
+    input logic                                   tile_max_valid,
+    input logic                                   tile_max_expected,
+    input logic                                   sum_valid,
+    input logic                                   sum_expected,
+    input logic                                   serial_valid,
+    input logic                                   serial_last,
+    input logic          [             3:0][31:0] serial_data,
+    input logic          [             3:0][31:0] serial_output,
+    input logic          [            31:0]       serial_scale,
+    input logic                                   serial_score,
+    input logic          [             3:0][31:0] scale_a,
+    input logic          [            31:0]       scale_b,
+    input logic          [             3:0][31:0] pv
 );
 
   // ----------------------------------------------------------------------------
@@ -88,6 +97,18 @@ module scn_vec_attn_chk
   a_pop_complete :
   assert property (@(posedge clk) disable iff (!rst_n) load_pop |-> load_complete[load_head])
   else $error("%m: entry left before its reads returned");
+
+  // The release and the lane operands are registered a cycle ahead, and
+  // must match the chunk that the serializer presents
+  a_pop_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) load_pop == (advance && serial_last))
+  else $error("%m: entry release out of step with the last chunk");
+
+  a_operands_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      serial_valid |-> pv == serial_data && scale_b == serial_scale
+      && scale_a == (serial_score ? serial_data : serial_output))
+  else $error("%m: lane operands out of step with the serializer");
 
   // Rows in flight, in the order they started
   localparam int unsigned OrderDepth = 16;
@@ -187,5 +208,14 @@ bind scn_vec_attn scn_vec_attn_chk u_scn_vec_attn_chk (
     .tile_max_expected  (valid_q[TileMaxStage] && tag_q[TileMaxStage].score
                          && tag_q[TileMaxStage].chunk == '0),
     .sum_valid(sum_valid),
-    .sum_expected(valid_q[SumStage] && tag_q[SumStage].score && tag_q[SumStage].chunk == '0)
+    .sum_expected(valid_q[SumStage] && tag_q[SumStage].score && tag_q[SumStage].chunk == '0),
+    .serial_valid(serial_valid_q),
+    .serial_last(serial_last),
+    .serial_data(serial_row.data[ChunkLanes*serial_chunk_q+:ChunkLanes]),
+    .serial_output(load_output[serial_entry_q][serial_chunk_q]),
+    .serial_scale(tag_s0.score ? serial_row.info.attn.softmax_scale : serial_values[2*Fp32W+:Fp32W]),
+    .serial_score(tag_s0.score),
+    .scale_a(scale_a_q),
+    .scale_b(scale_b_q),
+    .pv(pv_q)
 );

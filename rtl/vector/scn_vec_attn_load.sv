@@ -91,16 +91,13 @@ module scn_vec_attn_load
     if (!rst_n) begin
       head_q   <= 1'b0;
       tail_q   <= 1'b0;
-      used_q   <= '0;
       issued_q <= '0;
     end else begin
       if (load_pop) begin
-        head_q         <= !head_q;
-        used_q[head_q] <= 1'b0;
+        head_q <= !head_q;
       end
       if (take) begin
         tail_q           <= !tail_q;
-        used_q[tail_q]   <= 1'b1;
         issued_q[tail_q] <= ~need;
       end
       for (int lane = 0; lane < RD_LANES; lane++) begin
@@ -185,7 +182,6 @@ module scn_vec_attn_load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_q <= '0;
-      have_q   <= '0;
     end else begin
       for (int lane = 0; lane < RD_LANES; lane++) begin
         return_q[lane][0].valid  <= grant[lane];
@@ -195,17 +191,67 @@ module scn_vec_attn_load
           return_q[lane][stage] <= return_q[lane][stage-1];
         end
       end
-      if (take) begin
-        have_q[tail_q] <= ~need;
-      end
-      for (int lane = 0; lane < RD_LANES; lane++) begin
-        if (return_last[lane].valid) begin
-          if (return_last[lane].values) begin
-            have_q[return_last[lane].entry][ValueWord] <= 1'b1;
-          end else begin
-            have_q[return_last[lane].entry][lane] <= 1'b1;
-          end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Entry state
+  // ----------------------------------------------------------------------------
+
+  // The completion and busy flags leave this module from flops, so they are
+  // formed from the state of the next cycle
+  logic [Entries-1:0]            used_next;
+  logic [Entries-1:0][Words-1:0] have_next;
+  logic [ NumCtx-1:0]            busy_next;
+  logic [Entries-1:0]            complete_q;
+  logic [ NumCtx-1:0]            busy_q;
+
+  always_comb begin
+    used_next = used_q;
+    have_next = have_q;
+    if (load_pop) begin
+      used_next[head_q] = 1'b0;
+    end
+    if (take) begin
+      used_next[tail_q] = 1'b1;
+      have_next[tail_q] = ~need;
+    end
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      if (return_last[lane].valid) begin
+        if (return_last[lane].values) begin
+          have_next[return_last[lane].entry][ValueWord] = 1'b1;
+        end else begin
+          have_next[return_last[lane].entry][lane] = 1'b1;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    busy_next = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (used_next[entry]) begin
+        if (take && tail_q == 1'(entry)) begin
+          busy_next[arr_load_row.info.ctx] = 1'b1;
+        end else begin
+          busy_next[row_q[entry].info.ctx] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q     <= '0;
+      have_q     <= '0;
+      complete_q <= '0;
+      busy_q     <= '0;
+    end else begin
+      used_q <= used_next;
+      have_q <= have_next;
+      busy_q <= busy_next;
+      for (int entry = 0; entry < Entries; entry++) begin
+        complete_q[entry] <= used_next[entry] && have_next[entry] == '1;
       end
     end
   end
@@ -228,28 +274,11 @@ module scn_vec_attn_load
     end
   end
 
-  always_comb begin
-    load_head = head_q;
-    for (int entry = 0; entry < Entries; entry++) begin
-      load_complete[entry] = used_q[entry] && have_q[entry] == '1;
-    end
-  end
-
-  assign load_row    = row_q;
-  assign load_output = output_q;
-  assign load_values = values_q;
-
-  // ----------------------------------------------------------------------------
-  // Busy
-  // ----------------------------------------------------------------------------
-
-  always_comb begin
-    load_vec_busy = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      if (used_q[entry]) begin
-        load_vec_busy[row_q[entry].info.ctx] = 1'b1;
-      end
-    end
-  end
+  assign load_head     = head_q;
+  assign load_complete = complete_q;
+  assign load_row      = row_q;
+  assign load_output   = output_q;
+  assign load_values   = values_q;
+  assign load_vec_busy = busy_q;
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/vector/scn_vec_table_pkg.sv
 rtl/vector/scn_vec_func_pkg.sv
 rtl/vector/scn_vec_stage_pkg.sv
+rtl/vector/scn_vec_attn_pkg.sv
 rtl/vector/scn_vec_advance.sv
 rtl/vector/scn_vec_out_buffer.sv
 rtl/vector/scn_vec_delay.sv
@@ -19,6 +20,8 @@ rtl/vector/scn_vec_softmax.sv
 rtl/vector/scn_vec_layernorm.sv
 rtl/vector/scn_vec_norm.sv
 rtl/vector/scn_vec_attn_load.sv
+rtl/vector/scn_vec_attn_lane.sv
+rtl/vector/scn_vec_attn_row.sv
 rtl/vector/scn_vec_attn.sv
 rtl/vector/scn_vec_convert.sv
 rtl/vector/scn_vec_add.sv
