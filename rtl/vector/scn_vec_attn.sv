@@ -350,7 +350,7 @@ module scn_vec_attn
       .attn_row_tag_s35       (tag_q[RescaleStage]),
       .attn_row_valid_s36     (valid_q[ExpOutStage]),
       .attn_row_tag_s36       (tag_q[ExpOutStage]),
-      .attn_row_tag_s61       (tag_q[CarryStage]),
+      .attn_row_tag_s60       (tag_q[CarryStage-1]),
       .attn_row_valid_s73     (valid_q[SOutStage]),
       .attn_row_tag_s73       (tag_q[SOutStage]),
       .lane_row_product_s7    (product_s7),

@@ -33,7 +33,7 @@ module scn_vec_attn_row
     input scn_vec_attn_tag_t attn_row_tag_s35,
     input logic              attn_row_valid_s36,
     input scn_vec_attn_tag_t attn_row_tag_s36,
-    input scn_vec_attn_tag_t attn_row_tag_s61,
+    input scn_vec_attn_tag_t attn_row_tag_s60,
     input logic              attn_row_valid_s73,
     input scn_vec_attn_tag_t attn_row_tag_s73,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -194,12 +194,25 @@ module scn_vec_attn_row
       .reduce_result        (tile_sum_s68)
   );
 
+  // The carry operands are read from the side table a stage early, so the
+  // multiplier takes them straight from flops. An entry is not written
+  // between the rescale factor of its row and the output stage.
+  logic [Fp32W-1:0] carry_sum_q;
+  logic [Fp32W-1:0] carry_rescale_q;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      carry_sum_q     <= side_q[attn_row_tag_s60.seq].old_sum;
+      carry_rescale_q <= side_q[attn_row_tag_s60.seq].rescale;
+    end
+  end
+
   scn_vec_fmul u_carry (
       .clk           (clk),
       .rst_n         (rst_n),
       .fmul_enable   (enable_q),
-      .fmul_a_s0     (side_q[attn_row_tag_s61.seq].old_sum),
-      .fmul_b_s0     (side_q[attn_row_tag_s61.seq].rescale),
+      .fmul_a_s0     (carry_sum_q),
+      .fmul_b_s0     (carry_rescale_q),
       .fmul_result_s7(carried_s68)
   );
 
