@@ -7,10 +7,12 @@ module scn_dma
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter  int unsigned NUM_CTX  = NumCtx,
-    parameter  int unsigned RD_TAGS  = NumReadTags,
-    parameter  int unsigned WR_TAGS  = NumWriteTags,
-    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx
+    parameter  int unsigned NUM_CTX    = NumCtx,
+    parameter  int unsigned RD_TAGS    = NumReadTags,
+    parameter  int unsigned WR_TAGS    = NumWriteTags,
+    // Response entries per write lane
+    parameter  int unsigned RESP_DEPTH = 8,
+    localparam int unsigned NUM_JOBS   = NUM_CTX * JobsPerCtx
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -105,6 +107,9 @@ module scn_dma
   localparam int unsigned RdCountW = 6;
   localparam int unsigned WrCountW = 5;
   localparam int unsigned ReservedHpTags = 2;
+  // Context and job indices at the built context count
+  localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int unsigned JobIndexW = CtxIndexW + $clog2(JobsPerCtx);
 
   // --------------------------------------------------------------------------
   // Configuration views
@@ -141,20 +146,22 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Job intake
   // --------------------------------------------------------------------------
-  logic                        job_in_valid_q;
-  scn_dma_cmd_t                job_in_q;
-  logic                        job_in_accept;
-  logic                        job_in_stale;
-  logic                        job_in_start;
-  logic                        job_in_drop;
-  logic         [ NUM_CTX-1:0] walker_idle;
-  logic         [ NUM_CTX-1:0] walker_busy;
-  logic         [ NUM_CTX-1:0] job_slot_q;
-  logic         [NUM_JOBS-1:0] entry_valid;
-  logic         [ DmaJobW-1:0] job_in_entry;
+  logic                         job_in_valid_q;
+  scn_dma_cmd_t                 job_in_q;
+  logic                         job_in_accept;
+  logic                         job_in_stale;
+  logic                         job_in_start;
+  logic                         job_in_drop;
+  logic         [  NUM_CTX-1:0] walker_idle;
+  logic         [  NUM_CTX-1:0] walker_busy;
+  logic         [  NUM_CTX-1:0] job_slot_q;
+  logic         [ NUM_JOBS-1:0] entry_valid;
+  logic         [  DmaJobW-1:0] job_in_entry;
+  logic         [CtxIndexW-1:0] job_in_ctx;
+  logic         [JobIndexW-1:0] job_in_index;
 
   // Intake readies stay low until the first edge after reset
-  logic                        intake_enable_q;
+  logic                         intake_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,12 +173,14 @@ module scn_dma
 
   assign cmd_dma_job_ready = intake_enable_q & ~job_in_valid_q;
   assign job_in_accept = cmd_dma_job_valid & cmd_dma_job_ready;
-  assign job_in_entry = {job_in_q.ctx, job_slot_q[job_in_q.ctx]};
-  assign job_in_stale      = fault_all_stop[job_in_q.ctx] |
-                             (job_in_q.epoch != fault_all_epoch[job_in_q.ctx]);
+  assign job_in_ctx = job_in_q.ctx[CtxIndexW-1:0];
+  assign job_in_entry = {job_in_q.ctx, job_slot_q[job_in_ctx]};
+  assign job_in_index = {job_in_ctx, job_slot_q[job_in_ctx]};
+  assign job_in_stale      = fault_all_stop[job_in_ctx] |
+                             (job_in_q.epoch != fault_all_epoch[job_in_ctx]);
   assign job_in_drop = job_in_valid_q & job_in_stale;
-  assign job_in_start      = job_in_valid_q & ~job_in_stale & walker_idle[job_in_q.ctx] &
-                             ~entry_valid[job_in_entry];
+  assign job_in_start      = job_in_valid_q & ~job_in_stale & walker_idle[job_in_ctx] &
+                             ~entry_valid[job_in_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,8 +524,9 @@ module scn_dma
   );
 
   scn_dma_wr #(
-      .NUM_CTX(NUM_CTX),
-      .WR_TAGS(WR_TAGS)
+      .NUM_CTX   (NUM_CTX),
+      .WR_TAGS   (WR_TAGS),
+      .RESP_DEPTH(RESP_DEPTH)
   ) u_wr (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -674,9 +684,9 @@ module scn_dma
 
   always_comb begin
     for (int c = 0; c < int'(NUM_CTX); c++) begin
-      logic [DmaJobW-1:0] next_entry;
-      logic               intake_here;
-      next_entry = {CtxW'(c), job_slot_q[c]};
+      logic [JobIndexW-1:0] next_entry;
+      logic                 intake_here;
+      next_entry = {CtxIndexW'(c), job_slot_q[c]};
       intake_here    = (job_in_valid_q & (job_in_q.ctx == CtxW'(c))) |
                        (job_in_accept & (cmd_dma_job.ctx == CtxW'(c)));
       slot_free_d[c] = walker_idle[c] & ~entry_valid[next_entry] & ~fault_all_stop[c] &

@@ -6,10 +6,11 @@
 module tb_dma
   import scn_pkg::*;
 #(
-    parameter int unsigned NUM_CTX  = NumCtx,
-    parameter int unsigned RD_TAGS  = NumReadTags,
-    parameter int unsigned WR_TAGS  = NumWriteTags,
-    parameter string       TestName = "dma"
+    parameter int unsigned NUM_CTX    = NumCtx,
+    parameter int unsigned RD_TAGS    = NumReadTags,
+    parameter int unsigned WR_TAGS    = NumWriteTags,
+    parameter int unsigned RESP_DEPTH = 8,
+    parameter string       TestName   = "dma"
 );
 
   // --------------------------------------------------------------------------
@@ -129,9 +130,10 @@ module tb_dma
 
 
   scn_dma #(
-      .NUM_CTX(NUM_CTX),
-      .RD_TAGS(RD_TAGS),
-      .WR_TAGS(WR_TAGS)
+      .NUM_CTX   (NUM_CTX),
+      .RD_TAGS   (RD_TAGS),
+      .WR_TAGS   (WR_TAGS),
+      .RESP_DEPTH(RESP_DEPTH)
   ) u_dut (
       .*
   );

@@ -4,20 +4,18 @@
 // ============================================================================
 
 // The sizes of the scn_dma, scn_dma_rd and scn_dma_wr entries of
-// scripts/flow.sh. The response depth is set with defparam, because scn_dma
-// does not pass it on, and the shipped RTL stays as it is synthesized.
+// scripts/flow.sh
 module tb_dma_layout;
 
   localparam int unsigned RespDepth = 4;
 
   tb_dma #(
-      .NUM_CTX (2),
-      .RD_TAGS (4),
-      .WR_TAGS (2),
-      .TestName("dma_layout")
+      .NUM_CTX   (2),
+      .RD_TAGS   (4),
+      .WR_TAGS   (2),
+      .RESP_DEPTH(RespDepth),
+      .TestName  ("dma_layout")
   ) u_tb ();
-
-  defparam u_tb.u_dut.u_wr.RESP_DEPTH = 4;
 
   initial begin
     if (u_tb.u_dut.u_wr.RESP_DEPTH != RespDepth) begin
