@@ -7,13 +7,15 @@ module scn_quant_lane
   import scn_pkg::*;
 (
     input  logic                     clk,
-    input  logic                     quant_lane_enable_s25,
+    input  logic                     rst_n,
+    input  logic                     quant_lane_advance_ahead,
+    input  logic                     quant_lane_valid_s25,
     input  scn_out_fmt_e             quant_lane_fmt_s25,
     input  logic         [Fp32W-1:0] quant_lane_value_s25,
     input  logic         [      8:0] quant_lane_log2_s25,
     input  logic                     quant_lane_keep_s25,
     input  logic signed  [      9:0] quant_lane_shared_s25,
-    input  logic                     quant_lane_enable_s26,
+    input  logic                     quant_lane_valid_s26,
     output logic         [      7:0] quant_lane_code_s27,
     output logic         [Fp32W-1:0] quant_lane_fp32_s27
 );
@@ -107,6 +109,26 @@ module scn_quant_lane
   assign saturate_s25  = int_out && (exp_eff >= 10'sd134);
 
   // ----------------------------------------------------------------------------
+  // Stage enables
+  // ----------------------------------------------------------------------------
+
+  // Each lane registers the enable that the write-back sends a cycle early
+  logic advance;
+  logic enable_s25;
+  logic enable_s26;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b0;
+    end else begin
+      advance <= quant_lane_advance_ahead;
+    end
+  end
+
+  assign enable_s25 = advance && quant_lane_valid_s25;
+  assign enable_s26 = advance && quant_lane_valid_s26;
+
+  // ----------------------------------------------------------------------------
   // Stage 26 registers
   // ----------------------------------------------------------------------------
 
@@ -120,7 +142,7 @@ module scn_quant_lane
   logic                      keep_s26;
 
   always_ff @(posedge clk) begin
-    if (quant_lane_enable_s25) begin
+    if (enable_s25) begin
       fmt_s26       <= quant_lane_fmt_s25;
       value_s26     <= quant_lane_value_s25;
       shift_s26     <= shift_s25;
@@ -191,7 +213,7 @@ module scn_quant_lane
   end
 
   always_ff @(posedge clk) begin
-    if (quant_lane_enable_s26) begin
+    if (enable_s26) begin
       quant_lane_code_s27 <= code_s26;
       quant_lane_fp32_s27 <= (is_nan && !keep_s26) ? CanonicalNan : value_s26;
     end

@@ -11,11 +11,12 @@ module scn_quant_prescale
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  logic                        prescale_enable,
+    input  logic                        quant_prescale_advance_ahead,
     input  logic                        quant_prescale_nv_s0,
     input  logic [LANES-1:0][Fp32W-1:0] quant_prescale_value_s0,
-    input  logic [LANES-1:0][Fp32W-1:0] quant_prescale_bypass_s20,
-    output logic [LANES-1:0][Fp32W-1:0] prescale_quant_value_s20,
+    output logic [LANES-1:0][Fp32W-1:0] prescale_quant_product_s20,
+    output logic                        prescale_quant_nv_s20,
+    output logic [      1:0]            prescale_quant_zero_s20,
     output logic [      1:0][      7:0] prescale_quant_scale_s20
 );
 
@@ -34,12 +35,28 @@ module scn_quant_prescale
   end
 
   // ----------------------------------------------------------------------------
+  // Stage enable
+  // ----------------------------------------------------------------------------
+
+  // The enable comes a cycle early from the write-back and is registered
+  // here, so its fanout to the stages and multipliers starts at a local flop
+  logic prescale_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_enable <= 1'b0;
+    end else begin
+      prescale_enable <= quant_prescale_advance_ahead;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Delay lines
   // ----------------------------------------------------------------------------
 
   // The elements wait for their reciprocal in RAM. Rows of other formats
-  // come back from the row delay of the quantizer, which holds the same
-  // values for all 20 stages.
+  // take their values from the row delay of the quantizer, which holds the
+  // same values for all 20 stages.
   logic [LANES-1:0][Fp32W-1:0] value_recip;
   logic [ Stages:1]            nv_q;
   logic [ Stages:1][      1:0] special_q;
@@ -200,14 +217,18 @@ module scn_quant_prescale
   // Stages 14 to 20: element times reciprocal
   // ----------------------------------------------------------------------------
 
-  logic [LANES-1:0][Fp32W-1:0] product_s20;
   logic [Stages:RecipStage+1][1:0][7:0] code_q;
 
+  // The last stage turns the code of a half with a NaN or infinity into the
+  // NaN scale
   always_ff @(posedge clk) begin
     if (prescale_enable) begin
       code_q[RecipStage+1] <= code_s13;
-      for (int stage = RecipStage + 2; stage <= Stages; stage++) begin
+      for (int stage = RecipStage + 2; stage < Stages; stage++) begin
         code_q[stage] <= code_q[stage-1];
+      end
+      for (int half = 0; half < 2; half++) begin
+        code_q[Stages][half] <= special_q[Stages-1][half] ? E4m3Nan : code_q[Stages-1][half];
       end
     end
   end
@@ -219,7 +240,7 @@ module scn_quant_prescale
         .fmul_enable   (prescale_enable),
         .fmul_a_s0     (value_recip[lane]),
         .fmul_b_s0     (recip_s13[lane/HalfLanes]),
-        .fmul_result_s7(product_s20[lane])
+        .fmul_result_s7(prescale_quant_product_s20[lane])
     );
   end
 
@@ -227,21 +248,10 @@ module scn_quant_prescale
   // Output
   // ----------------------------------------------------------------------------
 
-  // A half with a NaN or infinity gets the NaN scale and zero codes, so its
-  // lanes leave as +0.0
-  always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      prescale_quant_scale_s20[half] = special_q[Stages][half] ? E4m3Nan : code_q[Stages][half];
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (!nv_q[Stages]) begin
-        prescale_quant_value_s20[lane] = quant_prescale_bypass_s20[lane];
-      end else if (special_q[Stages][lane/HalfLanes]) begin
-        prescale_quant_value_s20[lane] = '0;
-      end else begin
-        prescale_quant_value_s20[lane] = product_s20[lane];
-      end
-    end
-  end
+  // Every output leaves from a flop. The quantizer chooses between product
+  // and row delay, and a half with a NaN or infinity leaves as +0.0.
+  assign prescale_quant_nv_s20    = nv_q[Stages];
+  assign prescale_quant_zero_s20  = special_q[Stages];
+  assign prescale_quant_scale_s20 = code_q[Stages];
 
 endmodule

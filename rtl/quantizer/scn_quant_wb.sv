@@ -14,7 +14,7 @@ module scn_quant_wb
 
     // Quantized row, stage 27
     input  logic                                         quant_wb_valid_s27,
-    output logic                                         wb_quant_ready_s27,
+    output logic                                         wb_quant_advance_ahead,
     input  scn_blk_info_t                                quant_wb_info_s27,
     input  logic          [              4:0]            quant_wb_row_s27,
     input  logic                                         quant_wb_last_row_s27,
@@ -75,6 +75,7 @@ module scn_quant_wb
   logic                  scaled_out;
   logic                  byte_out;
   logic                  nibble_out;
+  logic                  ready_s27;
   logic                  take_s27;
   logic [      7:0]      row_scale;
   logic [      7:0]      row_scale_high;
@@ -90,7 +91,7 @@ module scn_quant_wb
   assign nv_out = !save_row && quant_wb_info_s27.out_fmt == OUT_NVFP4;
   assign scaled_out = mx_out || nv_out;
   assign nibble_out = (!save_row && quant_wb_info_s27.out_fmt == OUT_MXFP4) || nv_out;
-  assign take_s27 = quant_wb_valid_s27 && wb_quant_ready_s27;
+  assign take_s27 = quant_wb_valid_s27 && ready_s27;
   assign row_scale = ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid) ? quant_wb_scale_s27
                                                                            : 8'd0;
   assign row_scale_high = ({1'b0, quant_wb_row_s27} < quant_wb_info_s27.m_valid)
@@ -218,6 +219,7 @@ module scn_quant_wb
   logic      [WR_LANES-1:0] active_pend_q;
   wb_group_t                active_q;
   logic                     skid_valid_q;
+  logic                     skid_valid_next;
   wb_group_t                skid_q;
   logic      [WR_LANES-1:0] skid_pend_q;
   logic      [WR_LANES-1:0] active_pend_next;
@@ -233,11 +235,15 @@ module scn_quant_wb
   assign active_retire = active_valid_q
                       && (((active_pend_q & ~spad_wb_req_ready) == '0) || active_stale);
 
-  // Rows enter only while the skid entry is empty, so the ready is a flop
-  // and a stall of one lane never reaches back through a long path.
-  assign wb_quant_ready_s27 = run_q && !skid_valid_q;
+  // Rows enter only while the skid entry is empty. The stages of the
+  // quantizer advance on registered copies of that condition, which each
+  // layout part loads from wb_quant_advance_ahead, so a stall travels one
+  // hop to a flop and never reaches the stage enables within its cycle.
+  assign ready_s27 = run_q && !skid_valid_q;
   assign active_load = !active_valid_q || active_retire;
   assign skid_load = take_s27 && !active_load;
+  assign skid_valid_next = !active_load && (skid_valid_q || skid_load);
+  assign wb_quant_advance_ahead = !skid_valid_next;
 
   always_comb begin
     active_next = skid_q;
@@ -263,11 +269,7 @@ module scn_quant_wb
       end else begin
         active_pend_q <= active_stale ? '0 : (active_pend_q & ~spad_wb_req_ready);
       end
-      if (active_load) begin
-        skid_valid_q <= 1'b0;
-      end else if (skid_load) begin
-        skid_valid_q <= 1'b1;
-      end
+      skid_valid_q <= skid_valid_next;
     end
   end
 

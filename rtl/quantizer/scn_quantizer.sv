@@ -67,6 +67,7 @@ module scn_quantizer
   // A stream keeps the input for a whole block, and the other one takes
   // over at a block boundary when it has a row waiting.
   logic         advance;
+  logic         advance_ahead;
   logic         select_save_q;
   logic         in_block_q;
   logic         current_valid;
@@ -102,6 +103,7 @@ module scn_quantizer
 
   logic                               valid_s1;
   quant_meta_t                        meta_s1;
+  logic                               nv_s1;
   logic        [LANES-1:0][Fp32W-1:0] value_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,6 +121,7 @@ module scn_quantizer
       meta_s1.last_row    <= in_row.last_row;
       meta_s1.nv_scale    <= '0;
       meta_s1.attn_values <= select_save_q ? '0 : vec_quant_values;
+      nv_s1               <= in_row.info.out_fmt == OUT_NVFP4 && !in_row.info.save;
       for (int lane = 0; lane < LANES; lane++) begin
         if (in_row.info.save || (lane < int'(in_row.info.n_valid))) begin
           value_s1[lane] <= in_row.data[lane];
@@ -148,6 +151,9 @@ module scn_quantizer
   logic                                      valid_s21;
   quant_meta_t                               meta_s21;
   logic        [       LANES-1:0][Fp32W-1:0] value_s21;
+  logic        [       LANES-1:0][Fp32W-1:0] product_s21;
+  logic                                      nv_s21;
+  logic        [             1:0]            zero_s21;
   logic        [             1:0][      7:0] nv_scale_s21;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,20 +186,32 @@ module scn_quantizer
   scn_quant_prescale #(
       .LANES(LANES)
   ) u_prescale (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .prescale_enable          (advance),
-      .quant_prescale_nv_s0     (meta_s1.info.out_fmt == OUT_NVFP4 && !meta_s1.info.save),
-      .quant_prescale_value_s0  (value_s1),
-      .quant_prescale_bypass_s20(entry_s21.value),
-      .prescale_quant_value_s20 (value_s21),
-      .prescale_quant_scale_s20 (nv_scale_s21)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .quant_prescale_advance_ahead(advance_ahead),
+      .quant_prescale_nv_s0        (nv_s1),
+      .quant_prescale_value_s0     (value_s1),
+      .prescale_quant_product_s20  (product_s21),
+      .prescale_quant_nv_s20       (nv_s21),
+      .prescale_quant_zero_s20     (zero_s21),
+      .prescale_quant_scale_s20    (nv_scale_s21)
   );
 
+  // Rows of other formats leave the prescale stages unchanged, and a half
+  // with a NaN or infinity leaves as +0.0
   always_comb begin
     valid_s21 = valid_pre_q[PrescaleStages];
     meta_s21 = entry_s21.meta;
     meta_s21.nv_scale = nv_scale_s21;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!nv_s21) begin
+        value_s21[lane] = entry_s21.value[lane];
+      end else if (zero_s21[lane/(LANES/2)]) begin
+        value_s21[lane] = '0;
+      end else begin
+        value_s21[lane] = product_s21[lane];
+      end
+    end
   end
 
   // ----------------------------------------------------------------------------
@@ -443,16 +461,18 @@ module scn_quantizer
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     scn_quant_lane u_lane (
-        .clk                  (clk),
-        .quant_lane_enable_s25(advance && valid_s25),
-        .quant_lane_fmt_s25   (meta_s25.info.out_fmt),
-        .quant_lane_value_s25 (value_s25[lane]),
-        .quant_lane_log2_s25  (log2_s25[lane]),
-        .quant_lane_keep_s25  (meta_s25.info.save),
-        .quant_lane_shared_s25(shared_s25),
-        .quant_lane_enable_s26(advance && valid_s26),
-        .quant_lane_code_s27  (code_s27[lane]),
-        .quant_lane_fp32_s27  (fp32_s27[lane])
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .quant_lane_advance_ahead(advance_ahead),
+        .quant_lane_valid_s25    (valid_s25),
+        .quant_lane_fmt_s25      (meta_s25.info.out_fmt),
+        .quant_lane_value_s25    (value_s25[lane]),
+        .quant_lane_log2_s25     (log2_s25[lane]),
+        .quant_lane_keep_s25     (meta_s25.info.save),
+        .quant_lane_shared_s25   (shared_s25),
+        .quant_lane_valid_s26    (valid_s26),
+        .quant_lane_code_s27     (code_s27[lane]),
+        .quant_lane_fp32_s27     (fp32_s27[lane])
     );
   end
 
@@ -462,7 +482,6 @@ module scn_quantizer
   logic                            special_s27;
   logic        [SpadWordAddrW-1:0] row_word_s27;
   logic        [SpadWordAddrW-1:0] scale_word_s27;
-  logic                            wb_ready_s27;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,19 +494,32 @@ module scn_quantizer
   always_ff @(posedge clk) begin
     if (advance && valid_s26) begin
       meta_s27 <= meta_s26;
-      scale_s27 <= special_s26 ? 8'hFF : 8'(shared_s26 + 10'sd127);
+      // Output format 5 writes the first half-block scale in place of the
+      // shared exponent
+      if (meta_s26.info.out_fmt == OUT_NVFP4) begin
+        scale_s27 <= meta_s26.nv_scale[0];
+      end else if (special_s26) begin
+        scale_s27 <= 8'hFF;
+      end else begin
+        scale_s27 <= 8'(shared_s26 + 10'sd127);
+      end
       special_s27 <= special_s26;
       row_word_s27 <= row_word_s26;
       scale_word_s27 <= scale_word_s26;
     end
   end
 
-  logic scale_nv_s27;
-  assign scale_nv_s27 = meta_s27.info.out_fmt == OUT_NVFP4;
-
   // The whole pipeline moves together, and it holds only while the
-  // write-back skid entry is full.
-  assign advance = wb_ready_s27;
+  // write-back skid entry is full. The write-back decides the enable a cycle
+  // ahead, and the prescale stages, every lane and this register each keep
+  // a copy, so no enable crosses between layout parts within its cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b0;
+    end else begin
+      advance <= advance_ahead;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Write-back
@@ -502,14 +534,14 @@ module scn_quantizer
       .clk                     (clk),
       .rst_n                   (rst_n),
       .quant_wb_valid_s27      (valid_s27),
-      .wb_quant_ready_s27      (wb_ready_s27),
+      .wb_quant_advance_ahead  (advance_ahead),
       .quant_wb_info_s27       (meta_s27.info),
       .quant_wb_row_s27        (meta_s27.row),
       .quant_wb_last_row_s27   (meta_s27.last_row),
       .quant_wb_row_word_s27   (row_word_s27),
       .quant_wb_fp32_s27       (fp32_s27),
       .quant_wb_code_s27       (code_s27),
-      .quant_wb_scale_s27      (scale_nv_s27 ? meta_s27.nv_scale[0] : scale_s27),
+      .quant_wb_scale_s27      (scale_s27),
       .quant_wb_scale_high_s27 (meta_s27.nv_scale[1]),
       .quant_wb_scale_word_s27 (scale_word_s27),
       .quant_wb_special_s27    (special_s27),

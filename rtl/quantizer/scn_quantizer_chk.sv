@@ -21,8 +21,18 @@ module scn_quantizer_chk
     input logic                               quant_stg_save_ack_valid,
     input scn_blk_info_t                      active_info,
     input logic          [          1:0]      nv_valid,
-    input logic          [          1:0][7:0] nv_scale
+    input logic          [          1:0][7:0] nv_scale,
+    input logic                               advance,
+    input logic                               prescale_advance,
+    input logic                               lane_advance,
+    input logic                               wb_ready
 );
+
+  // Every layout part keeps its own copy of the stage enable
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prescale_advance == advance && lane_advance == advance && wb_ready == advance)
+  else $error("%m: stage enable copies differ");
 
   // Lanes 4 and 5 carry FP32 and save rows, and otherwise only the second
   // scale run of output format 5
@@ -88,5 +98,9 @@ bind scn_quantizer scn_quantizer_chk u_scn_quantizer_chk (
     .quant_stg_save_ack_valid(quant_stg_save_ack_valid),
     .active_info             (u_wb.active_q.info),
     .nv_valid                ({2{valid_s21 && meta_s21.info.out_fmt == OUT_NVFP4}}),
-    .nv_scale                (nv_scale_s21)
+    .nv_scale                (nv_scale_s21),
+    .advance                 (advance),
+    .prescale_advance        (u_prescale.prescale_enable),
+    .lane_advance            (g_lane[0].u_lane.advance),
+    .wb_ready                (u_wb.ready_s27)
 );
