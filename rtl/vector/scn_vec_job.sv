@@ -49,6 +49,10 @@ module scn_vec_job
     $error("scn_vec_job: one FP32 row must take one word per read lane");
   end
 
+  if (RD_LANES < ScaleWords) begin : g_scale_lane_check
+    $error("scn_vec_job: the MX scale run needs two read lanes");
+  end
+
   typedef struct packed {
     logic             valid;
     logic             scale;
@@ -138,14 +142,17 @@ module scn_vec_job
   logic [  RD_LANES-1:0]                    row_req;
   logic [  RD_LANES-1:0]                    scale_req;
 
+  // Below four read lanes the scale run shares a lane with the MX row words.
+  // The scale word takes that lane first and the row word waits, so that the
+  // row count and address move only when the row word itself is granted.
   always_comb begin
-    for (int lane = 0; lane < RD_LANES; lane++) begin
-      row_req[lane] = active_q && !dwconv_q && lane < int'(row_words)
-                   && issue_row_q[lane] < rows_read && issue_row_q[lane] < out_row_q + RowW'(Slots);
-      scale_req[lane] = 1'b0;
-    end
+    scale_req = '0;
     for (int word = 0; word < ScaleWords; word++) begin
       scale_req[ScaleLane+word] = scale_pend_q[word];
+    end
+    for (int lane = 0; lane < RD_LANES; lane++) begin
+      row_req[lane] = active_q && !dwconv_q && !scale_req[lane] && lane < int'(row_words)
+                   && issue_row_q[lane] < rows_read && issue_row_q[lane] < out_row_q + RowW'(Slots);
     end
   end
 
@@ -180,8 +187,8 @@ module scn_vec_job
     end
   end
 
-  // MX tiles read their 32-byte scale run first, on lanes that MX rows leave
-  // free. A DWCONV tile hands every lane to its own reader.
+  // MX tiles read their 32-byte scale run first, on the top two read lanes.
+  // A DWCONV tile hands every lane to its own reader.
   logic          [RD_LANES-1:0] row_grant;
   logic          [RD_LANES-1:0] dw_req_valid;
   scn_spad_req_t [RD_LANES-1:0] dw_req;
