@@ -1,4 +1,5 @@
 rtl/vector/scn_vector_chk.sv
+rtl/vector/scn_vec_job_chk.sv
 rtl/vector/scn_vec_desc_table_chk.sv
 rtl/vector/scn_vec_norm_chk.sv
 rtl/vector/scn_vec_dwconv_chk.sv
