@@ -36,6 +36,8 @@ Command                         Result
 ``scripts/flow.sh pnr``         Every layout build placed, routed and timed at both
                                 corners (``make pnr``)
 ``scripts/flow.sh pnr <top>``   The named builds only
+``scripts/flow.sh pins <top>``  Synthesis, floorplan and pin placement of one build
+                                (section 6)
 =============================== ======================================================
 
 The command takes the settings of the following table from its
@@ -66,8 +68,8 @@ Unit                   Size parameters (default)
 ====================== =====================================================
 ``scn_cmd_proc``       ``NUM_CTX`` (8), passed to the decoder, fetch, DMA
                        issue and tile generator
-``scn_dma``            ``NUM_CTX`` (8), ``RD_TAGS`` (32), ``WR_TAGS`` (16),
-                       and ``RESP_DEPTH`` (8) of ``scn_dma_wr``
+``scn_dma``            ``NUM_CTX`` (8), ``RD_TAGS`` (32), ``WR_TAGS`` (16)
+                       and ``RESP_DEPTH`` (8), passed to ``scn_dma_wr``
 ``scn_spad``           ``NUM_BANKS`` (32), ``BANK_WORDS`` (2,048) and the
                        lane count of each requester (12, 8, 8, 4 and 4)
 ``scn_operand_stager`` ``Rows`` and ``Cols`` (32), and ``KnDepth`` (8) of
@@ -251,7 +253,7 @@ Unit                   Parameters      Cells     Flops   Macros Setup   Register
 ``scn_pe_group``       GROUP 4         49,339    4,083   0      974.0   974.0       --    (11)
 ``scn_pe_group``       GROUP 2         30,851    2,671   0      815.0   815.0       --    (11)
 ``scn_block_acc``      shipped         8,126     500     0      -263.7  945.9       --    (12)
-``scn_mac_drain``      shipped         45,003    6,976   8      1,348.4 1,857.4     -51.0 (13)
+``scn_mac_drain``      shipped         45,024    9,029   8      1,360.2 1,911.4     -52.3 (13)
 ``scn_mac_array``      ROWS 4, COLS 4, 13,226    2,345   8      1,395.3 1,990.0     --    (14)
                        GROUP 2
 ``scn_quantizer``      shipped         324,151   34,136  20     855.5   855.5       --    (15)
@@ -303,8 +305,10 @@ cells, so the layout build takes two.
 scripts/flow.sh unit scn_block_acc``. It misses on a combinational port
 path (section 5) and is laid out inside ``scn_pe_group``.
 
-(13) ``scripts/flow.sh unit scn_mac_drain``, eight ``fakeram7_64x256``
-(section 8.1), 18,076.0 um².
+(13) ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit scn_mac_drain``,
+eight ``fakeram7_64x256`` (section 8.1), 18,739.0 um². The worst hold path
+runs from the RAM write register to the macro write data and is left to the
+hold repair after clock tree synthesis (section 2).
 
 (14) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_mac_array``, with
 eight ``scn_pe_group`` abstracts of two PEs as its macros, cut before the
@@ -313,7 +317,8 @@ rows by four columns holds 13,076 of the cells.
 
 (15) ``WHOLE=1 BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit
 scn_quantizer``, with the prescale multipliers and the lanes in the build
-and 20 ``fakeram7_64x256``.
+and 20 ``fakeram7_64x256``. This run predates the registered stage enable
+of the quantizer (section 5) and was not repeated.
 
 (16) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_vector``,
 234,442 um², 27 min 47 s and 6.6 GB, with the slack of its timing step run
@@ -507,10 +512,11 @@ ring index of a descriptor fetch is registered in the window check stage,
 which every fetch burst passes before it can issue or fault. Bus errors are
 reported through one register of ``scn_dma``.
 
-``scn_dma`` does not pass ``RESP_DEPTH`` to its write path. A whole
-synthesis of the engine at its layout parameters therefore builds the write
-path at the shipped depth of eight, while the layout build of
-``scn_dma_wr`` has four.
+``RESP_DEPTH`` (eight response entries per write lane in the block) is
+halved in the builds of ``scn_dma_wr`` and ``scn_dma``, which passes it to
+its write path, so the whole engine at its layout parameters is the engine
+that is laid out. The unit test ``dma_layout`` runs the engine at these
+parameters (verification document, section 2.6).
 
 The lane ready of the scratchpad is one pairwise order over the lanes. A
 lane's ready is its valid less any same-bank request that goes ahead of it,
@@ -534,13 +540,12 @@ them in the lane decode and read return of ``scn_spad`` itself.
 The operand stager is laid out as its wave sequencer (``scn_stg_wave``),
 its walkers with the im2col rows and the scale gatherer
 (``scn_stg_walkers``), and its slots (``scn_stg_slots``). ``KnDepth`` of
-``scn_stg_wave`` (eight words in each K by N buffer) and ``RESP_DEPTH`` of
-``scn_dma_wr`` (eight response entries per lane) are halved in the layout
-builds, because these buffers do not shrink with rows, columns, contexts or
-tags. The rate of K by N operands and of store data is lower at these
-depths. The unit tests ``operand_stager_layout`` and ``dma_layout`` run the
-units at the sizes of their layout builds (verification document, section
-2.6).
+``scn_stg_wave`` (eight words in each K by N buffer) is halved in the
+layout builds, as ``RESP_DEPTH`` of the DMA engine is (section 4.5),
+because neither buffer shrinks with rows, columns, contexts or tags. The
+rate of K by N operands and of store data is lower at these depths. The
+unit test ``operand_stager_layout`` runs the stager at the size of its
+layout builds (verification document, section 2.6).
 
 The array takes its PE groups as abstracts. Its drain buffer keeps its rows
 in RAM (section 8.1), and at the four rows by four columns of the layout
@@ -629,17 +634,6 @@ The paths that fail are listed in the following table with their cause.
        port budgets leave such a path. Inside ``scn_pe_group`` both ends are PE
        registers, so the block accumulator is laid out inside the group and the
        path does not fail there.
-   * - ``scn_quantizer`` with abstracts
-     - the ready flop of ``scn_quant_wb`` to ``prescale_enable`` of
-       ``scn_quant_prescale``
-     - The flop reaches the output ``wb_quant_ready_s27`` after 493.9 ps, and
-       the prescale model needs the advance 2,206.7 ps ahead of the clock,
-       where it gates the stage registers and the 34 multipliers across the
-       prescale die. Synthesized whole, the same path meets 2.5 ns, because
-       synthesis sees no wires and no buffer tree. The advance is decoded from
-       two write-back flops (``run_q`` and ``skid_valid_q``) and enables every
-       stage of the unit, so it must be shortened in the RTL before the unit
-       can meet the clock laid out in parts.
    * - ``scn_operand_stager`` with abstracts
      - the command register of ``scn_stg_slots`` through ``cur_data_ready`` of
        ``scn_stg_wave`` and ``cancel`` of ``scn_stg_slots`` into
@@ -647,6 +641,25 @@ The paths that fail are listed in the following table with their cause.
      - The three abstracts take 859.7, 911.0 and 417.6 ps, and the walker model
        needs ``cancel`` 1,584.6 ps ahead of the clock. Synthesized whole, the
        stager meets 2.5 ns.
+
+The quantizer meets 2.5 ns with its abstracts. Its stages advance on a
+registered enable, which the write-back decides a cycle ahead
+(``wb_quant_advance_ahead``, the next-cycle value of its ready) and which
+the quantizer top, the prescale build and each lane load into a flop of
+their own, reset to 0. Each copy equals the former advance, so the cycle
+behaviour is unchanged, and the assertion ``a_advance_copies`` of
+``scn_quantizer_chk`` checks that the copies agree. The prescale model
+needs that input 176.5 ps ahead of the clock, where it needed the enable
+itself 2,206.7 ps ahead before. The prescale build has no combinational
+path through it. It returns the product, the NVFP4 flag, the NaN-half flags
+and the E4M3 scale from flops, and the top makes the final choice. Every
+other signal between the three builds leaves a flop, except
+``wb_quant_busy``, which decodes two flops of the write-back. The worst path
+into an abstract runs from the input ``fault_all_epoch`` through the stale
+check of the write-back to the enable flop of the prescale build
+(918.4 ps), and the write-back alone meets the port budgets on that path
+with 654.1 ps. The worst hold path ends at a write-data pin of the row
+delay RAM.
 
 6. Layout
 =========
@@ -670,6 +683,9 @@ listed in the following table.
 ================= ======================== =========================================
 Build             Setting                  Reason
 ================= ======================== =========================================
+``scn_ctx_sched`` ``PRE_IO_PLACEMENT_TCL`` its layouts kept two M5 spacing
+                  (``syn/clock_pin.tcl``)  violations between ``clk`` and the
+                                           signal pins beside it (section 6.2)
 ``scn_fault_ctr`` ``CORE_UTILIZATION=20``  its clean layout was made at 20%
 ``scn_host_if``   ``HOLD_SLACK_MARGIN=10`` at 25 ps the hold repair after clock tree
                                            synthesis reached its buffer limit
@@ -680,12 +696,19 @@ Build             Setting                  Reason
 ``scn_vector``    ``SCN_SHARE=0``          section 3.2
 ================= ======================== =========================================
 
+The scheduler places its clock pin with ``syn/clock_pin.tcl`` before pin
+placement. The pin sits on M5 at the track nearest the middle of the lower
+die edge, and signal pins are kept off the six tracks on each side of it.
+``BUILD=build/syn NUM_CORES=1 scripts/flow.sh pins scn_ctx_sched`` placed
+``clk`` at x 58.092 um, with the nearest signal pins six tracks (0.288 um)
+away on both sides. The script assumes a regular M5 track grid and the
+lower edge.
+
 6.1 Layout builds
 -----------------
 
 ``make pnr`` lays out the builds of ``PNR_UNITS`` in ``scripts/flow.sh`` in
-turn. Each build is meant to stay under 50,000 cells after synthesis, and
-only the attention epilogue does not (section 6.3). A unit that no
+turn. Every build stays under 50,000 cells after synthesis. A unit that no
 parameter brings there is laid out as its largest sub-modules, and the unit
 itself then takes them as abstracts (section 1). The builds are listed in the
 following table in the order of ``make pnr``, with the builds of the vector
@@ -769,12 +792,12 @@ hold at the fast corner, in picoseconds.
      - 686.3
      - --
    * - ``scn_dma``
-     - ``NUM_CTX 2``, ``RD_TAGS 4``, ``WR_TAGS 2``
+     - ``NUM_CTX 2``, ``RD_TAGS 4``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - ``scn_dma_rd``, ``scn_dma_wr``
-     - 21,553
+     - 21,702
      - 2,964
-     - 388.4
-     - -12.0
+     - 419.4
+     - -12.4
    * - ``scn_spad``
      - ``NUM_BANKS 2``, ``BANK_WORDS 256``, lanes 6/4/4/2/2
      - --
@@ -848,30 +871,30 @@ hold at the fast corner, in picoseconds.
    * - ``scn_quant_prescale``
      - shipped
      - 34 ``scn_vec_fmul``
-     - 16,963
+     - 15,361
      - --
-     - 919.1
+     - 968.4
      - --
    * - ``scn_quant_lane``
      - shipped
      - --
-     - 1,296
+     - 1,453
      - --
-     - 769.0
+     - 920.0
      - --
    * - ``scn_quant_wb``
      - shipped
      - --
-     - 18,948
+     - 18,508
      - --
-     - 1,150.7
+     - 654.1
      - --
    * - ``scn_quantizer``
      - shipped
      - ``scn_quant_prescale``, 32 ``scn_quant_lane``, ``scn_quant_wb``
-     - 41,057
-     - 9,547
-     - -250.7
+     - 41,732
+     - 9,541
+     - 872.7
      - -48.6
 
 A build without abstracts was synthesized by ``BUILD=build/syn NUM_CORES=1
@@ -882,8 +905,9 @@ its abstracts first, and ``syn/timing.tcl`` leaves the reset input of an
 abstract out as it leaves out the reset pins of flops. The scratchpad was
 run with ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_spad`` and
 holds two ``fakeram7_256x256`` macros, with 1,396.7 ps of slack from
-register to register. The operand stager and the quantizer miss 2.5 ns with
-their abstracts on paths that the whole unit meets (section 5).
+register to register, and the quantizer holds the 12 ``fakeram7_64x256`` of
+its row delay. The operand stager misses 2.5 ns with its abstracts on a
+path that the whole unit meets (section 5).
 
 6.2 Results
 -----------
@@ -957,6 +981,12 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 50.2, 21.2
      - 22.9 min, 6.2 GB
      - clean (5)
+   * - ``scn_vec_recip``
+     - 8,589, 1,073.5 um², 32.1%
+     - 341.2, 1,097.7
+     - 49.2, 20.1
+     - 31.2 min, 3.06 GB
+     - clean (7)
    * - ``scn_ctx_sched``
      - 34,628, 4,098.6 um², 31.5%
      - 57.3, 977.2
@@ -977,7 +1007,9 @@ the total). The hold slack of 6.8 ps at the fast corner lies below the
 
 (3) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision before the abstract cuts of section 6.4, which change only
-builds that take abstracts.
+builds that take abstracts. The layout of ``scn_quant_lane`` predates the
+lane's registered stage enable (section 5), which took the lane from 1,296
+to 1,453 cells, and it has not been run again.
 
 (4) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision.
@@ -991,7 +1023,13 @@ whole-design synthesis. Its two violations are metal spacing on M5 at the
 lower die edge, between the ``clk`` pin and the pins of
 ``host_all_ctx_cfg`` bits 1253 and 1256, and stayed from iteration 33 of
 detailed routing to the end. They point at pin placement rather than at the
-logic of the unit.
+logic of the unit. The scheduler now places its clock pin with
+``syn/clock_pin.tcl`` (section 6), and it has not been laid out since.
+
+(7) ``BUILD=build/synb NUM_CORES=2 scripts/flow.sh pnr scn_vec_recip`` on a
+clone of this revision made before the attention epilogue split and the
+registered quantizer enable, which do not touch the reciprocal, beside
+another layout and unit builds.
 
 ``scn_mac_drain`` has no routed layout. In ``BUILD=build/syn NUM_CORES=4
 scripts/flow.sh pnr scn_mac_drain`` clock tree synthesis met setup and
@@ -999,11 +1037,12 @@ closed hold to its 25 ps margin with 9,611 buffers, which is the best figure
 of the build. After global routing one macro write-data pin
 (``u_row_ram``, ``wd_in[46]``) stayed at -175.4 ps of hold through more than
 1,300 repair iterations, against 26.8 ps estimated at placement, and the run
-was ended unrouted after 2 h 3 min.
+was ended unrouted after 2 h 3 min. That run predates the RAM write
+register of section 8.1, which was added for this pin, and the build has
+not been laid out since.
 
-The other 33 of the 44 builds of ``make pnr`` have not been laid out to the
-end (``scn_vec_recip`` was in detailed routing when this revision was
-recorded). In all, 35 builds have no clean layout.
+The other 35 of the 47 builds of ``make pnr`` have not been laid out to the
+end. In all, 37 builds have no clean layout.
 
 6.3 Vector unit builds
 ----------------------
@@ -1148,12 +1187,34 @@ at the slow corner after synthesis with ideal clocks, in picoseconds.
      - 4,850
      - --
      - (c)
+   * - ``scn_vec_attn_load``
+     - shipped
+     - --
+     - 18,915
+     - 5,050
+     - 843.1
+     - (a)
+   * - ``scn_vec_attn_lane``
+     - shipped
+     - 2 ``scn_vec_fmul``, ``scn_vec_fadd``, ``scn_vec_exp``
+     - 4,185
+     - 1,253
+     - 371.6
+     - (a)
+   * - ``scn_vec_attn_row``
+     - shipped
+     - ``scn_vec_fmul``, 8 ``scn_vec_fadd``, ``scn_vec_exp``,
+       ``scn_vec_recip``
+     - 19,876
+     - 3,298
+     - 632.1
+     - (a)
    * - ``scn_vec_attn``
      - shipped
-     - 5 ``scn_vec_exp``, ``scn_vec_recip``
-     - 171,935
-     - 26,047
-     - 642.3
+     - ``scn_vec_attn_load``, 4 ``scn_vec_attn_lane``, ``scn_vec_attn_row``
+     - 39,493
+     - 6,845 (one RAM macro)
+     - 825.2
      - (a)
    * - ``scn_vec_convert``
      - shipped
@@ -1200,32 +1261,69 @@ The figures come from three kinds of run, all with ``NUM_CORES=1``:
 The slack of the FP32 multiplier is that of its own run of
 ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit scn_vec_fmul``.
 
-``scn_vec_attn`` holds 171,935 cells with its six function units as
-abstracts and has no build under 50,000 cells. This is its best figure,
-measured before the fix of DR-18 added 384 flops to it. Its nine multipliers
-take their enable a cycle early (``AHEAD``), but the abstract of
-``scn_vec_fmul`` is cut without it, for the DWCONV lanes and the quantizer
-prescale, so these multipliers stay in the build. Its twelve adds could take
-the abstract of ``scn_vec_fadd``, which is cut with ``AHEAD``, but that
-would still leave about 144,000 cells (estimated from the 2,332 cells of one
-add in ``scn_vec_norm``). The epilogue must first be split into modules of
-its own. ``scn_vec_norm`` is the only build that takes the ``scn_vec_fadd``
-abstract, because its four adds all take ``AHEAD``. ``scn_vec_reduce`` is
-cut as the sum tree, which is the only tree of ``scn_vec_layernorm``.
+The attention epilogue is laid out as four builds. ``scn_vec_attn_load``
+holds the two row entries and their scratchpad reads, ``scn_vec_attn_lane``
+one of the four function lanes, and ``scn_vec_attn_row`` the row-rate units
+with the side table of S rows. ``scn_vec_attn`` keeps the serializer, the
+chunk tags, the block descriptions, the result delay line, the collector
+and the output buffer, and takes the other three as abstracts, the lane
+four times. Whole, with its six function units as abstracts, the epilogue
+held 171,935 cells. Its nine multipliers are the plain ``scn_vec_fmul``.
+The lane and row modules register the early stage enable themselves and
+drive each multiplier from that flop, so the stages move as before. The
+twelve adds take the abstract of ``scn_vec_fadd``. The maximum tree stays
+in logic in the row build, because ``scn_vec_reduce`` is cut as the sum
+tree, which is the only tree of ``scn_vec_layernorm``, and an abstract
+replaces every instance of its module in a build.
 
-No abstract of a vector build that holds abstracts itself has been cut. The
-cut of ``scn_vec_dwconv_mac`` in ``BUILD=build/syn NUM_CORES=1
-scripts/flow.sh unit scn_vec_dwconv`` stopped in the power grid step of the
-floorplan, because the grid of each of its eight ``scn_vec_fmul`` abstracts
-held no shapes (PDN-0232) and the grid failed (PDN-0233). The cuts of
+Every signal between the four builds starts at a flop. The lane operands of
+stage 0 are loaded a cycle ahead from the serializer state of the next
+cycle, which is safe because the entry of a chunk in flight is never
+written. The entry release is registered a cycle ahead from the enable of
+the next cycle, and the entry module registers its completion and busy
+flags from its next state. The lanes register their result once, and the
+delay line of the top is one stage shorter to match. The row unit reads the
+carry operands and chooses the final multiplier a stage early. The stage
+enables cross a cycle ahead and are registered at the input of each build.
+The attention latencies of the interface specification (section 6.13) are
+unchanged. Two assertions of ``scn_vec_attn_chk`` check the look-ahead: the
+release flop equals the advance of the last chunk, and the lane operand
+flops equal what the serializer presents. A deliberately wrong look-ahead
+of the operands failed the ``vector`` unit test on the second.
+
+The worst setup path of the lane build runs from its operand port into the
+multiplier abstract, which needs the operand 1,328.4 ps before the clock.
+Two combinational paths remain, both to the epilogue's own ports. The
+entry module's ready output depends on its release input, and the
+scratchpad request and ready paths pass through to the ports of the
+epilogue.
+
+The abstracts of ``scn_vec_attn_lane`` and ``scn_vec_attn_row``, which take
+abstracts themselves, were cut without error by ``BUILD=build/syn
+NUM_CORES=1 scripts/flow.sh unit scn_vec_attn`` (section 6.4). They are the
+only vector builds holding abstracts whose own abstract has been cut. The
+cut of
+``scn_vec_dwconv_mac`` in ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh
+unit scn_vec_dwconv`` stopped in the power grid step of the floorplan,
+because the grid of each of its eight ``scn_vec_fmul`` abstracts held no
+shapes (PDN-0232) and the grid failed (PDN-0233). The abstracts of
 ``scn_vec_dwconv``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
-``scn_vec_softmax``, ``scn_vec_layernorm`` and ``scn_vec_norm`` take the
-same step and have not been tried. ``scn_vector`` has therefore not been
+``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_norm`` and
+``scn_vec_attn`` have not been cut. ``scn_vector`` has therefore not been
 built with its abstracts, and no layout of a vector build that takes
 abstracts has been run. ``scn_vector`` elaborates with slang at ``LANES 8``
 and 16 without a warning, and every build of the table was read by the
-flow's slang frontend at its entry, but the builds at eight lanes have not
-been simulated.
+flow's slang frontend at its entry.
+
+A SOFTMAX or LAYERNORM row is normalized over its COLS columns, with the
+columns past ``LANES`` entering as +0.0, and those columns leave the unit
+as +0.0, or as the GELU of +0.0 in a row with GELU. Attention rows keep all
+32 columns. At ``LANES 8`` the unit tests ``vector_layout`` and
+``vector_dwconv_layout`` run (verification document, section 2.6), and the
+first fails (known issues, "Vector unit at eight lanes"). A whole synthesis
+at ``LANES 8`` (``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
+scn_vector``) holds 1,065,958 cells, 119,046 flops and five macros, with
+680.5 ps of setup slack after synthesis.
 
 6.4 Abstract cuts
 -----------------
@@ -1272,17 +1370,21 @@ Build                    Cut Time (s)
 ``scn_stg_walkers``      (r) 636
 ``scn_stg_slots``        (r) 330
 ``scn_vec_fmul``         (t) 106
-``scn_quant_prescale``   (r) 749
-``scn_quant_lane``       (r) 59
-``scn_quant_wb``         (r) 275
+``scn_vec_attn_lane``    (r) 95
+``scn_vec_attn_row``     (r) 309
+``scn_quant_prescale``   (r) 524
+``scn_quant_lane``       (r) 51
+``scn_quant_wb``         (r) 236
 ======================== === ========
 
-(r) Cut from the repaired placement by the present ``scripts/flow.sh``
-(``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro <build>``). (t) Cut
-from the repaired placement with the timing- and routability-driven passes
-still on, which took 192 s of the 508 s of ``scn_stg_wave``. The slowest
-steps of the present cut are the two global placements of a build with
-macros (296 s and 276 s of the 749 s of ``scn_quant_prescale``).
+(r) Cut from the repaired placement by the present ``scripts/flow.sh``,
+with ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro <build>`` or with
+``unit`` on a build that takes the abstract, which cuts it first. (t) Cut from the repaired placement with the
+timing- and routability-driven passes still on, which took 192 s of the
+508 s of ``scn_stg_wave``. The slowest steps of the
+present cut are the two global placements of a build with macros (296 s and
+276 s of a 749 s cut of ``scn_quant_prescale`` made before its registered
+stage enable).
 
 The abstract of ``scn_pe_group`` has not been cut from the repaired
 placement, and the array has not been synthesized with the cuts of this
@@ -1404,10 +1506,11 @@ The arrays are listed by ``scripts/arrays.sh``. It reads the design with
 and dumps every memory and flop cell. Memories are listed by cell. Flops are
 summed by the register that they drive, with the element index of an
 unpacked array dropped, and an array of registers counts as one. On this
-revision the script took 1 min 7 s and 3.0 GB. Every memory over 4,096 bits
-that it found is the array of an ``scn_sram_sp`` instance. They are listed
-in the following table, one line for a set of equal instances, 179 macros
-in all.
+revision the script took 1 min 7 s and 3.0 GB, before the attention
+epilogue split, which shortened the attention result line by one stage.
+Every memory over 4,096 bits that it found is the array of an
+``scn_sram_sp`` instance. They are listed in the following table, one line
+for a set of equal instances, 179 macros in all.
 
 ======================================================== ============= ============ ==============================
 Instance                                                 Words × width Bits         ASAP7 macros
@@ -1476,13 +1579,32 @@ completes when the slot is free, and otherwise waits in the RAM until the
 reader leaves the pair two places before it. A pair fetched from the RAM is
 read from the RAM output in the cycle that it arrives, and the even row of a
 pair not yet complete comes from its staging register. A pair that missed
-its slot is fetched in the first cycle without a chain write after its slot
+its slot is fetched in the first cycle without a RAM write after its slot
 frees, which is at most one cycle late, and the reader needs it two rows
 after the slot frees at the earliest. The checker asserts that a row outside
 the slots is the even row that the chain completes in that cycle.
 
-Besides its output register the buffer holds 6,144 bits of flops (the
-staging register and the slots), and its row multiplexer has three inputs.
-The eight ``fakeram7_64x256`` macros use 16 of their 64 words and cover
-about 12,450 um², against about 9,550 um² for the 32,768 flops of a buffer
-in flops before their multiplexers.
+A completed pair is written to the RAM one cycle after the chain completes
+it, from a write register of 2,048 bits with its pair address and write
+enable, whose outputs drive only the macro inputs. While the staging
+register drove the macro write data and also the slots and the output
+multiplexer, one write-data pin kept negative hold slack after global
+routing (section 6.2). The data register loads in every cycle, because an enable
+would add 2,048 multiplexers (50,847 cells, past the layout limit) and the
+register changes only while the chain shifts. A fetch waits for a cycle
+without this delayed write, so it never reads a pair whose write is
+pending. The delayed writes of a pass fall in alternate cycles as the chain
+writes did, so a fetch is still at most one cycle late, and the rows at the
+ports and their cycles are unchanged. A scratch testbench that was not kept
+drove this version and the previous one with random boundaries, block
+descriptions, restores and output readies for 200,000 cycles each at 32 by
+32, 8 by 4 and 6 by 8 with four seeds, and no output differed.
+
+Besides its output register the buffer holds 8,192 bits of flops (staging
+register, slots and RAM write register), and its row multiplexer has three
+inputs. The buffer stays in macros. The eight ``fakeram7_64x256`` use 16 of
+their 64 words and cover about 12,450 um², and the write register takes
+2,053 flops (598.7 um² of flop area). The 32,768 flops of a flop buffer
+would take about 9,550 um² before their load and read multiplexers, and
+with those multiplexers the unit would pass the 50,000 cells of a layout
+build.
