@@ -1322,8 +1322,9 @@ as +0.0, or as the GELU of +0.0 in a row with GELU. Attention rows keep all
 ``vector_dwconv_layout`` run (verification document, section 2.6), and the
 first fails (known issues, "Vector unit at eight lanes"). A whole synthesis
 at ``LANES 8`` (``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
-scn_vector``) holds 1,065,958 cells, 119,046 flops and five macros, with
-680.5 ps of setup slack after synthesis.
+scn_vector``), made before the attention epilogue split, holds 1,065,958
+cells, 119,046 flops and five macros, with 680.5 ps of setup slack after
+synthesis.
 
 6.4 Abstract cuts
 -----------------

@@ -372,8 +372,9 @@ Units too large for one layout are laid out at the reduced parameters of
 ``scripts/flow.sh`` (implementation document, section 1). Two of those sizes
 change more than the number of lanes or contexts, because they also halve a
 buffer depth, so the unit tests of the DMA engine and of the operand stager
-run once more at them. Each is a test of its own, listed in the following
-table. Its directory holds a file list that adds the unit test's own list to
+run once more at them. The vector unit at eight lanes also reads a row on
+two read lanes instead of eight, so its two unit tests run once more at that
+size. Each is a test of its own, listed in the following table. Its directory holds a file list that adds the unit test's own list to
 a top module of a few lines, which sets the parameters of the unit's
 testbench. The testbench passes them to the unit and derives its tile sizes,
 context numbers, tag caps and skew span from them, so its expected values
@@ -392,6 +393,13 @@ Test                      Parameters                         Runs
                           ``KnDepth`` 4 (the entries of      runs)
                           ``scn_operand_stager`` and
                           ``scn_stg_wave``)
+``vector_layout``         ``scn_vector`` with ``LANES`` 8,   the stimulus of ``vector`` from
+                          which gives ``scn_vec_job``        testbench seeds 1 and 2, the second
+                          ``RD_LANES`` 2 (the entries of     from initial state 3
+                          ``scn_vector`` and
+                          ``scn_vec_job``)
+``vector_dwconv_layout``  as ``vector_layout``               the stimulus of ``vector_dwconv``,
+                                                             as above
 ========================= ================================== ======================================
 
 The ``dma`` scenarios ``fetch_fault`` and ``buserr_both`` need five contexts,
@@ -400,13 +408,34 @@ needs more contexts than the engine has. With two contexts, the second
 faulting context of ``window`` and ``buserr`` and the second busy context of
 ``stop`` are context 0. In ``lpcap`` the low class is capped at two read tags
 and one write tag, because two read tags stay with the high class.
-The shared testbenches have no depth parameter, so the top module of each
-test sets the depth with ``defparam``: ``RESP_DEPTH`` on the write path
-inside ``scn_dma``, which does not pass it on, and ``KnDepth`` on the stager,
-which passes it to its wave sequencer. Each test fails when the depth read
-back from the sub-module differs. The DMA engine and
-stager checkers, and the SVA twins of the DMA proofs, take the tag, context,
-row and column counts of their instance from their ``bind``.
+The DMA testbench passes ``RESP_DEPTH`` to ``scn_dma``, which passes it
+to its write path. The stager testbench has no depth parameter, so the top
+module of its test sets ``KnDepth`` on the stager with ``defparam``, and the
+stager passes it to its wave sequencer. Each test fails when the depth read
+back from the sub-module differs. The DMA engine and stager checkers, and
+the SVA twins of the DMA proofs, take the tag, context, row and column
+counts of their instance from their ``bind``.
+
+The vector testbenches take the lane count as a parameter, and their
+generators take it as ``--lanes``. The first line of the vector file gives
+the lane count, and the testbench fails when it differs. The expected rows
+follow the rule of the implementation document (section 6.3) for the
+columns past ``LANES``, and every column is compared. The top module of each
+test fails when the tile reader (``u_job``) is not at 8 lanes and 2 read
+lanes. The results of the two tests are given in the following table,
+measured with ``JOBS=2 scripts/run_tests.sh <test>`` before the attention
+epilogue split. The ``vector`` and
+``vector_dwconv`` tests pass after the testbench change.
+
+========================= ====== ================================================
+Test                      Result Figures
+========================= ====== ================================================
+``vector_layout``         fail   an MX tile of a VECTOR job hangs, because its
+                                 row 0 is never read (known issues, "Vector unit
+                                 at eight lanes")
+``vector_dwconv_layout``  pass   2 runs, 69 tiles, 1,792 rows, 28,840 lanes,
+                                 19 tiles timed, 4 resets during traffic
+========================= ====== ================================================
 
 The stager's restore buffer (``scn_stg_restore``) places area word a in
 bank a mod ``Banks``, where ``Banks`` is the number of words of a row but at
@@ -669,7 +698,9 @@ M038 moves the sequence number of an attention S row from ``seq_q - 1`` to
 every write and read of a row goes through the same tag, so the mutant moves
 each row to another entry consistently and changes no output. It is waived
 in ``dv/mutants/waivers.tsv`` as equivalent by this reasoning, which has not
-been proved with eqy.
+been proved with eqy. After the attention epilogue was split into builds,
+M038 (its text unchanged, still in ``scn_vec_attn.sv``) was run alone again
+with ``scripts/mutants_run.sh M038`` and survives under its waiver.
 
 M030 makes the store fill stage of the DMA write path start on a slot that
 is not allocated, which after reset holds stale or random fields, so its
@@ -768,6 +799,13 @@ mutants      28 killed, M013 equivalent, M038 waived                          30
 ``check``    summed                                                           192 passed,
                                                                               0 failed
 ============ ================================================================ ============
+
+That run predates the unit tests ``vector_layout`` and
+``vector_dwconv_layout`` (section 2.6) and the cases
+``fault_doorbell_after_malformed`` and ``fault_doorbell_after_window`` (test
+plan, section 2.3), which bring the counts to 25 unit tests and 124
+top-level cases. ``make check`` has not been run since, and
+``vector_layout`` is listed in ``dv/known_failing.txt``.
 
 8. Formal proofs
 ================
@@ -1343,7 +1381,7 @@ Unit                   Layout size       Control outputs
 ``scn_mac_array``      4 by 4 in groups  ``arr_stg_chain_ready``, ``arr_stg_restore_ready``,
                        of 2, whole       ``arr_vec_row_valid``, ``arr_quant_save_valid``,
                                          ``arr_fault_busy``
-``scn_vector``         full              ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
+``scn_vector``         8 lanes, whole    ``arr_vec_row_ready``, ``cmd_vec_job_ready``,
                                          ``vec_quant_row_valid``, ``vec_spad_req_valid``,
                                          ``vec_fault_busy``
 ``scn_quantizer``      full, whole       ``vec_quant_row_ready``, ``arr_quant_save_ready``,
@@ -1352,35 +1390,42 @@ Unit                   Layout size       Control outputs
                                          ``quant_stg_save_ack_valid``, ``quant_fault_busy``
 ====================== ================= ============================================
 
-The results are listed in the following table. They were measured with
-``/usr/bin/time -v scripts/gls.sh reset`` (2 min 38 s, with a peak of 3.0 GB
-in the Icarus build of ``scn_quantizer``) on netlists of this revision's RTL,
-made with ``WHOLE=1 BUILD=build/syn scripts/flow.sh unit <unit>`` and named
-with ``GLS_BUILDS``. The cells are the flow's counts (``scn_cells``) of that
-command.
+The results are listed in the following table. The nine units other than
+the vector unit were measured with ``/usr/bin/time -v scripts/gls.sh reset``
+(2 min 38 s, with a peak of 3.0 GB in the Icarus build of
+``scn_quantizer``) on netlists made with ``WHOLE=1 BUILD=build/syn
+scripts/flow.sh unit <unit>`` and named with ``GLS_BUILDS``, and they were
+not run again on this revision. Four of the netlists of the table predate a
+change of their unit's RTL, as its notes say, and ``scripts/gls.sh`` would
+now refuse them (section 11.1). The cells are the flow's counts
+(``scn_cells``) of that command.
 
-====================== ======== ====== ==========================================
-Unit                   Cells    Result Note
-====================== ======== ====== ==========================================
-``scn_fault_ctr``      14,305   pass
-``scn_ctx_sched``      33,010   pass
-``scn_host_if``        29,332   pass
-``scn_cmd_proc``       129,253  pass
-``scn_dma``            122,118  pass
-``scn_spad``           28,057   pass
-``scn_operand_stager`` 164,779  pass
-``scn_mac_array``      259,786  pass
-``scn_vector``         --       fail   no netlist of the present RTL
-``scn_quantizer``      324,151  pass
-====================== ======== ====== ==========================================
+====================== ========= ====== ==========================================
+Unit                   Cells     Result Note
+====================== ========= ====== ==========================================
+``scn_fault_ctr``      14,305    pass
+``scn_ctx_sched``      33,010    pass
+``scn_host_if``        29,332    pass
+``scn_cmd_proc``       129,253   pass
+``scn_dma``            122,118   pass   netlist before ``RESP_DEPTH`` reached the
+                                        write path
+``scn_spad``           28,057    pass
+``scn_operand_stager`` 164,779   pass
+``scn_mac_array``      259,786   pass   netlist before the RAM write register of
+                                        the drain buffer
+``scn_vector``         1,065,958 pass   run alone, netlist before the attention
+                                        epilogue split (below)
+``scn_quantizer``      324,151   pass   netlist before the registered stage enable
+====================== ========= ====== ==========================================
 
-The vector unit's layout build (``LANES 8``) takes its row pipelines as
-abstracts, and synthesized whole it keeps three four-lane pipelines of about
-800,000 cells (implementation document, section 4.2). Neither that
-synthesis nor an Icarus build of a netlist of that size has been run, so the
-vector unit fails the check. A copy of the testbench in which ``rst_n`` is
-never asserted fails on the ``scn_dma`` netlist with control outputs unknown
-in 17 of 17 cycles, so the check can fail.
+The vector unit's netlist is a whole synthesis at ``LANES 8``
+(implementation document, section 6.3), which took 9 min 56 s with a peak of
+5.0 GB (Yosys 6 min 48 s, 0.8 GB). Its reset check
+(``GLS_RESET_UNITS=scn_vector scripts/gls.sh reset``) passed in 2 min 27 s,
+with a peak of 9.7 GB in the Icarus compiler. A copy of the testbench in
+which ``rst_n`` is never asserted fails on the ``scn_dma`` netlist, and on
+the vector unit's netlist, with every control output unknown in 17 of 17
+cycles, so the check can fail.
 
 11.3 Top-level case
 -------------------
@@ -1420,7 +1465,8 @@ bound inside the unit are therefore not run.
 The run is listed in the following table. It was made on the tree before
 the last changes of the operand stager, the vector unit and the testbench's
 power-up reset, and it was not repeated on this revision. The RTL of the six
-netlisted units has not changed since. Their netlists were made with
+netlisted units has not changed since, except that ``scn_dma`` now passes
+``RESP_DEPTH`` to its write path. Their netlists were made with
 ``BUILD=build/syn scripts/flow.sh unit <unit>`` for the fault unit,
 scheduler and host interface and with ``FULL_SIZE=1 BUILD=build/syn_full
 NUM_CORES=1 scripts/flow.sh unit <unit>`` for the others. ``make gls`` is a
