@@ -18,28 +18,33 @@ keep this revision from sign-off are listed in the following table.
    * - Item
      - Reason
    * - Unit layouts not clean
-     - ``make pnr`` fails, because only 9 of its 44 builds have a clean layout.
-       ``scn_mac_drain`` keeps -175.4 ps of hold on a macro write-data pin
-       after global routing, ``scn_ctx_sched`` keeps two router DRC violations
-       at its die edge that point at pin placement, and 33 builds have not been
-       laid out to the end (implementation document, section 6.2).
-   * - Attention epilogue has no layout build
-     - ``scn_vec_attn`` holds 171,935 cells with its function units as
-       abstracts, past the 50,000 of a layout build, because its multipliers
-       take an early enable and cannot be the ``scn_vec_fmul`` abstract. The
-       figure predates the fix of DR-18. The epilogue must be split into
-       modules before it can be laid out (implementation document, section
-       6.3).
-   * - Units with abstracts miss timing
-     - With their sub-module abstracts the quantizer misses 2.5 ns by 250.7 ps
-       on its pipeline advance and the operand stager by 1,322.8 ps on a path
-       through three abstracts, although both meet it synthesized whole, so
-       their layouts would fail (implementation document, section 5).
+     - ``make pnr`` fails, because only 10 of its 47 builds have a clean
+       layout, and that of ``scn_quant_lane`` predates the lane's registered
+       stage enable. ``scn_mac_drain`` kept negative hold on a macro write-data
+       pin, and ``scn_ctx_sched`` kept two router DRC violations beside its
+       clock pin. Both have since been changed for these faults (a RAM write
+       register and a clock pin script) but have not been laid out again, and
+       35 builds have not been laid out to the end (implementation document,
+       section 6.2).
+   * - Vector builds not laid out
+     - Of the vector builds, only ``scn_vec_fmul``, ``scn_vec_fadd``,
+       ``scn_vec_add``, ``scn_vec_convert``, ``scn_vec_exp`` and
+       ``scn_vec_recip`` have a layout. The four attention builds and every
+       other vector build have not been laid out (implementation document,
+       sections 6.2 and 6.3).
+   * - Stager with abstracts misses timing
+     - With its sub-module abstracts the operand stager misses 2.5 ns by
+       1,322.8 ps on a path through three abstracts, although it meets it
+       synthesized whole, so its layout would fail (implementation document,
+       section 5).
    * - Abstracts not cut
-     - No abstract of a vector build that holds abstracts has been cut, because
-       the power grid step fails (PDN-0233), and the PE group has no abstract
-       from the repaired placement. ``scn_vector`` and ``scn_mac_array`` have
-       therefore not been built with the abstracts of this revision
+     - Of the vector builds that hold abstracts, only the attention lane and
+       row have had their own abstracts cut. The cut of the DWCONV multiply
+       build fails in the power grid step (PDN-0233), the others have not been
+       tried, and the PE group has no abstract from the repaired placement.
+       ``scn_vector`` and ``scn_mac_array`` have therefore not been built with
+       the abstracts of this revision, and ``scn_vector`` has not been
+       synthesized at ``LANES 8`` since the attention epilogue split
        (implementation document, sections 6.3 and 6.4).
    * - Abstracts unpowered
      - The core grid of a build that takes abstracts is cut around them and
@@ -64,11 +69,20 @@ keep this revision from sign-off are listed in the following table.
        as black boxes, and have no slack (implementation document, section
        6.3).
    * - Hold before clock tree synthesis
-     - Every unit build has between -1 and -52 ps of hold slack at the fast
+     - Every unit build has between -1 and -52.3 ps of hold slack at the fast
        corner after synthesis, on flop-to-flop and flop-to-macro paths without
        logic under an ideal clock. Hold is repaired after clock tree synthesis,
        so only a layout shows the final hold (implementation document, sections
        2, 4 and 6.2).
+   * - Drain write register placement
+     - Only their single load keeps the 2,053 flops of the drain buffer's RAM
+       write register near the eight macros, and no constraint places them
+       there, so the hold repair may need about 2,048 more buffers on the write
+       data (implementation document, section 8.1).
+   * - Clock pin script
+     - ``syn/clock_pin.tcl`` assumes a regular M5 track grid and the lower die
+       edge, and only its pin placement has been run (implementation document,
+       section 6).
    * - Host interface hold margin
      - The clean layout of ``scn_host_if`` has 6.8 ps of hold slack at the fast
        corner, because its hold repair runs to 10 ps where a margin of 25 ps
@@ -87,12 +101,15 @@ keep this revision from sign-off are listed in the following table.
        is timed whole only at the top, which has not been placed
        (implementation document, sections 4.5 and 7.2).
    * - Gate-level simulation
-     - ``make gls`` fails, because ``scn_vector`` has no netlist of the present
-       RTL for its reset check from X. The top-level case with six unit
-       netlists passes, but the stager, array, vector unit and quantizer stay
-       RTL in it, its simulation has zero delay and no X, and checkers bound
-       inside a netlist are not run (verification document, sections 11.2 and
-       11.3).
+     - ``make gls`` as a whole has not been run on this revision. The vector
+       unit passes the reset check from X on a whole synthesis at ``LANES 8``
+       (1,065,958 cells), run alone and made before the attention epilogue
+       split. The netlists of the DMA engine, the array and the quantizer
+       predate changes of their RTL, so ``scripts/gls.sh`` would refuse them.
+       The top-level case with six unit netlists passes, but the stager, array,
+       vector unit and quantizer stay RTL in it, its simulation has zero delay
+       and no X, and checkers bound inside a netlist are not run (verification
+       document, sections 11.2 and 11.3).
 
 2. Verification
 ===============
@@ -133,9 +150,35 @@ following table.
        once by another compute job of its context have not been reviewed, and
        the case generator cannot build the second (design review record,
        section 3, and test plan, section 2.9).
-   * - Vector builds at eight lanes
-     - The vector builds at ``LANES 8`` have not been simulated, only
-       elaborated (implementation document, section 6.3).
+   * - Vector unit at eight lanes
+     - ``vector_layout`` fails. An MX tile of a VECTOR job hangs at
+       ``LANES 8``, because its row 0 is never read, so the vector unit at the
+       lane count of its layout build hangs on MX tiles. The test is listed in
+       ``dv/known_failing.txt``. ``vector_dwconv_layout`` passes, and the
+       shipped 32 lanes pass ``vector`` (verification document, section 2.6).
+   * - Vector S-row latency check
+     - The shortest S-row latency that the ``vector`` test checks (85 cycles)
+       holds only for the test's own stimulus. With every tile forced to FP32
+       it is 86 cycles, at 32 lanes too (interface specification, section
+       6.13).
+   * - DWCONV layout test parameters
+     - The top module of ``vector_dwconv_layout`` checks the parameters of the
+       tile reader but not those of ``scn_vec_dwconv``, ``scn_vec_dwconv_mac``
+       and ``scn_vec_dwconv_read`` (verification document, section 2.6).
+   * - Faulted-doorbell model
+     - The model gives HEAD after a doorbell to a FAULTED context correctly
+       only when the faulting descriptor is the last one rung, so both
+       faulted-doorbell cases are built that way, and no cover point counts
+       such a doorbell (test plan, sections 2.3 and 5).
+   * - DMA lint at two contexts
+     - The DMA engine at the two contexts of its layout builds draws index
+       truncation warnings from Verilator ``-Wall``, because its context and
+       tag fields keep their full-size width, and ``make lint`` checks only the
+       shipped size (verification document, section 5).
+   * - CI run before the new tests
+     - The ``make check`` figures predate the two vector tests at eight lanes
+       and the two faulted-doorbell cases, and ``make check`` has not been run
+       since (verification document, section 7).
    * - Vector unit test reset
      - The ``vector`` unit test never resets the unit in mid-traffic. Context
        resets with rows in the vector unit run only at the top level
@@ -223,11 +266,6 @@ are listed in the following table.
        first is a pipeline that takes a descriptor in every cycle and the
        second has five readers in every cycle (implementation document, section
        8).
-   * - Response depth of the DMA engine
-     - ``scn_dma`` does not pass ``RESP_DEPTH`` to its write path, so a whole
-       synthesis of the engine at its layout parameters, such as the one that
-       ``make gls`` checks from reset, builds the write path at depth 8 while
-       its layout build has 4 (implementation document, section 4.5).
    * - File length
      - ``scn_cmd_ctx.sv`` (621 lines of logic) is at the guide of about 600
        lines of logic.

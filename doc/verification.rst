@@ -534,6 +534,12 @@ counts as a failure. Verilator waivers are kept in ``rtl/lint_waivers.vlt``,
 each under a comment that gives its reason. The target counts three results:
 the format check, Verilator and slang.
 
+Only the shipped size is linted. At the two contexts of the DMA layout
+builds, Verilator ``-Wall`` reports 71 index truncation warnings in
+``scn_dma_rd``, ``scn_dma_issue``, ``scn_dma_wr_resp``, ``scn_dma_done``,
+``scn_dma_wr`` and ``scn_dma_fetch``, where context and tag fields keep
+their full-size width.
+
 ``make elab`` reads each build into Yosys with ``read_slang``, runs
 ``hierarchy -check`` and ``proc``, and then checks the items in the following
 table.
