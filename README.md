@@ -134,18 +134,20 @@ The full design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit. A unit past 40,000 cells is laid out at reduced parameters, and a unit
 that no parameter brings under 50,000 cells is laid out as its largest
 sub-modules, which the unit then takes as abstracts. The units are laid out
-as listed in the following table (implementation document, section 6).
+as listed in the following table, with the cells after synthesis of the
+largest build of each unit (implementation document, section 6). Every
+build stays under 50,000 cells.
 
-| Unit | Parameters | Sub-module builds |
-|---|---|---|
-| `scn_host_if`, `scn_ctx_sched`, `scn_fault_ctr` | shipped | none |
-| `scn_cmd_proc` | `NUM_CTX 2` | `scn_cmd_geom`, `scn_cmd_decode`, `scn_cmd_tile_gen` |
-| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, `RESP_DEPTH 4` | `scn_dma_rd`, `scn_dma_wr` |
-| `scn_spad` | 2 banks of 256 words, lanes 6/4/4/2/2 | none |
-| `scn_operand_stager` | `Rows 8`, `Cols 4`, `KnDepth 4` | `scn_stg_wave`, `scn_stg_walkers`, `scn_stg_conv_rows`, `scn_stg_scale_gather`, `scn_stg_slots` |
-| `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2` | `scn_pe_group`, and the drain buffer `scn_mac_drain` alone at its shipped size |
-| `scn_quantizer` | shipped | `scn_quant_prescale`, `scn_quant_lane`, `scn_quant_wb`, `scn_vec_fmul` |
-| `scn_vector` | `LANES 8` | 18 builds of its tile reader, function units and row pipelines, and `scn_vec_fmul` |
+| Unit | Parameters | Sub-module builds | Largest build, cells |
+|---|---|---|---|
+| `scn_host_if`, `scn_ctx_sched`, `scn_fault_ctr` | shipped | none | `scn_ctx_sched`, 32,562 |
+| `scn_cmd_proc` | `NUM_CTX 2` | `scn_cmd_geom`, `scn_cmd_decode`, `scn_cmd_tile_gen` | `scn_cmd_decode`, 45,374 |
+| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, `RESP_DEPTH 4` | `scn_dma_rd`, `scn_dma_wr` | `scn_dma_rd`, 47,820 |
+| `scn_spad` | 2 banks of 256 words, lanes 6/4/4/2/2 | none | `scn_spad`, 28,057 |
+| `scn_operand_stager` | `Rows 8`, `Cols 4`, `KnDepth 4` | `scn_stg_wave`, `scn_stg_walkers`, `scn_stg_conv_rows`, `scn_stg_scale_gather`, `scn_stg_slots` | `scn_stg_wave`, 40,528 |
+| `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2` | `scn_pe_group`, and the drain buffer `scn_mac_drain` alone at its shipped size | `scn_mac_drain`, 45,024 |
+| `scn_quantizer` | shipped | `scn_quant_prescale`, `scn_quant_lane`, `scn_quant_wb`, `scn_vec_fmul` | `scn_quantizer`, 41,732 |
+| `scn_vector` | `LANES 8` | 21 builds of its tile reader, function units, row pipelines and attention epilogue (`scn_vec_attn_load`, `scn_vec_attn_lane`, `scn_vec_attn_row`, `scn_vec_attn`), and `scn_vec_fmul` | `scn_vec_layernorm`, 48,331 |
 
 ## Measured results
 
@@ -158,24 +160,26 @@ listed in the following table with the command that measured each.
 | Fair sharing, weights 1:1:2:4, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level, 0.41 points in the scheduler unit test | `make test`, case `share_weighted_1124` and unit test `ctx_sched` |
 | High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 488 cycles and 105.7% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | no output bit of another context changed | none changed | `make test`, cases `fault_malformed_desc`, `fault_window_burst`, `fault_watchdog_expiry`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| CI checks | no failure | 192 passed, 0 failed: lint 3, elaboration 2, formal 6, 149 tests, coverage and 30 mutant rows | `make check` |
+| CI checks | no failure | 192 passed, 0 failed: lint 3, elaboration 2, formal 6, 149 tests, coverage and 30 mutant rows, on the tree before the vector tests at eight lanes and the faulted-doorbell cases | `make check` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 90% | 99.3% and 96.6% | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 known failing | `make coverage` |
 | Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 230.5 ps on a netlist that predates the stager restore fix, the lane and depth parameters and the fix of DR-18 | `make synth` |
-| Unit layouts at 2.5 ns | every build clean at both corners | 9 of 44 builds clean (missed) | `make pnr` |
-| Reset from X of the unit netlists | every control output known | nine of ten units at their layout parameters, but `scn_vector` has no netlist of the present RTL (missed) | `make gls` (`scripts/gls.sh reset`) |
-| Top-level case on six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB | `make gls` (`scripts/gls.sh top`) |
+| Unit layouts at 2.5 ns | every build clean at both corners | 10 of 47 builds clean, the one of `scn_quant_lane` made before its registered stage enable (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
+| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` run alone. The netlists of `scn_dma`, `scn_mac_array`, `scn_quantizer` and `scn_vector` predate changes of their RTL, and `make gls` as a whole was not run on this revision (missed) | `scripts/gls.sh reset`, `GLS_RESET_UNITS=scn_vector scripts/gls.sh reset` |
+| Top-level case on six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB, on an earlier tree whose `scn_dma` netlist predates the response depth passed to its write path | `scripts/gls.sh top` |
 | Top-level case with the PE checkers bound | pass | pass, 11 min 40 s | `make pe-chk` |
 
 ## Release
 
-This revision is not release 1.0. `make pnr` fails, because only 9 of its
-44 builds have a clean layout and the attention epilogue of the vector unit has
-no build under 50,000 cells, and `make gls` fails, because the vector unit
-has no netlist of its present RTL for the reset check. The vector unit is
-also past its cell and flop targets. The known issues give the reasons and the other open items.
+This revision is not release 1.0. `make pnr` fails, because only 10 of
+its 47 builds have a clean layout. `make gls` has not been run as a whole on
+this revision, and four of its unit netlists predate changes of their RTL.
+`make synth` was last run on RTL older than this revision. The vector unit hangs on MX
+tiles at the eight lanes of its layout build (`vector_layout`), and it is
+past its cell and flop targets. The known issues give the reasons and the
+other open items.
 
 ## Packages
 
