@@ -762,7 +762,11 @@ chunks of four lanes, straight from its loader entry, and the entry is
 refilled in the cycle its last chunk leaves. With reads that are granted at
 once a row is taken every eight cycles. On the read lanes the bias prefetch
 comes first, then attention reads, then tile reads, and a request that was
-presented keeps its lane until its grant.
+presented keeps its lane until its grant. The epilogue is built from its
+row entries (``scn_vec_attn_load``), four function lanes
+(``scn_vec_attn_lane``) and a row-rate unit with the side buffer of S rows
+(``scn_vec_attn_row``), and every signal between them starts at a flop
+(implementation document, section 6.3).
 
 An S row multiplies by ``softmax_scale``, takes the tile maximum and the new
 running maximum, subtracts it, takes the exponential on four exponential
@@ -845,6 +849,12 @@ scale. The write-back issues the row's words on eight lanes together. With
 the last row of a block it writes the 32-byte scale run on two lanes, and for
 output format 5 the second run on two more, one output scale pitch
 (``out_scale_pitch16`` of the block description) after the first.
+
+The stages advance on a registered enable. The write-back decides it a
+cycle ahead (``wb_quant_advance_ahead``), and the quantizer top, the
+prescale stages and each lane load it into a flop of their own, so the
+enable leaves a flop in every part of the unit (implementation document,
+section 5).
 
 A save row takes the same stages and leaves them unchanged. The write-back
 stores its 32 lanes as raw accumulator bits in eight words, 128 bytes per
