@@ -90,11 +90,12 @@ A layout build takes the reduced values that ``PARAMS`` of
 parameter brings under 50,000 cells is laid out as its largest sub-modules,
 named in ``UNIT_ABSTRACTS``. Each of them is a layout of its own at its own
 ``PARAMS`` entry, and the unit takes its LEF view and Liberty models in
-place of the logic. ``unit``, ``macro``, ``canon`` and ``pnr`` cut the
-abstracts of a unit first. A Liberty cell has no parameters, so the frontend
-runs with ``-Wno-undefined-param-override`` and drops the parameters that a
-parent gives an abstract. The parent's entry must therefore agree with that
-of the sub-module, and nothing but the entries themselves ensures it.
+place of the logic. ``unit``, ``macro``, ``canon``, ``pins`` and ``pnr`` cut
+the abstracts of a unit first. A Liberty cell has no parameters, so the
+frontend runs with ``-Wno-undefined-param-override`` and drops the
+parameters that a parent gives an abstract. The parent's entry must
+therefore agree with that of the sub-module, and nothing but the entries
+themselves ensures it.
 
 The quantizer takes a whole output row of 32 lanes per cycle, which is
 exactly one OCP block of 32 elements or two of 16. It cannot find a block
@@ -312,7 +313,8 @@ hold repair after clock tree synthesis (section 2).
 
 (14) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_mac_array``, with
 eight ``scn_pe_group`` abstracts of two PEs as its macros, cut before the
-cuts moved to the repaired placement (section 6.4). The drain buffer at four
+cuts moved to the repaired placement (section 6.4) and before the RAM
+write register of the drain buffer (section 8.1). The drain buffer at four
 rows by four columns holds 13,076 of the cells.
 
 (15) ``WHOLE=1 BUILD=build/synw NUM_CORES=2 scripts/flow.sh unit
@@ -608,9 +610,9 @@ following table. Their slacks are those of sections 4 and 6.1.
    * - ``scn_mac_drain``
      - input ``arr_vec_row_ready`` to the enable of the output register
      - the chain state to a macro address
-   * - ``scn_quantizer``
+   * - ``scn_quantizer`` whole
      - the write-back skid register through the pipeline advance to the
-       exponent register of a lane
+       exponent register of a lane, before the registered stage enable
      - the same
    * - ``scn_vector``
      - ``u_job/dwconv_q`` through the DWCONV select of the registered scale
@@ -647,7 +649,9 @@ registered enable, which the write-back decides a cycle ahead
 (``wb_quant_advance_ahead``, the next-cycle value of its ready) and which
 the quantizer top, the prescale build and each lane load into a flop of
 their own, reset to 0. Each copy equals the former advance, so the cycle
-behaviour is unchanged, and the assertion ``a_advance_copies`` of
+behaviour is unchanged. The quantizer testbench gave the same trace before
+and after the change for seeds 1 to 3, with 3,033 cycles of scratchpad
+backpressure, and the assertion ``a_advance_copies`` of
 ``scn_quantizer_chk`` checks that the copies agree. The prescale model
 needs that input 176.5 ps ahead of the clock, where it needed the enable
 itself 2,206.7 ps ahead before. The prescale build has no combinational
@@ -1009,7 +1013,7 @@ the total). The hold slack of 6.8 ps at the fast corner lies below the
 of this revision before the abstract cuts of section 6.4, which change only
 builds that take abstracts. The layout of ``scn_quant_lane`` predates the
 lane's registered stage enable (section 5), which took the lane from 1,296
-to 1,453 cells, and it has not been run again.
+to 1,453 cells after synthesis, and it has not been run again.
 
 (4) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision.
@@ -1302,11 +1306,10 @@ The abstracts of ``scn_vec_attn_lane`` and ``scn_vec_attn_row``, which take
 abstracts themselves, were cut without error by ``BUILD=build/syn
 NUM_CORES=1 scripts/flow.sh unit scn_vec_attn`` (section 6.4). They are the
 only vector builds holding abstracts whose own abstract has been cut. The
-cut of
-``scn_vec_dwconv_mac`` in ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh
-unit scn_vec_dwconv`` stopped in the power grid step of the floorplan,
-because the grid of each of its eight ``scn_vec_fmul`` abstracts held no
-shapes (PDN-0232) and the grid failed (PDN-0233). The abstracts of
+cut of ``scn_vec_dwconv_mac`` in ``BUILD=build/syn NUM_CORES=1
+scripts/flow.sh unit scn_vec_dwconv`` stopped in the power grid step of the
+floorplan, because the grid of each of its eight ``scn_vec_fmul`` abstracts
+held no shapes (PDN-0232) and the grid failed (PDN-0233). The abstracts of
 ``scn_vec_dwconv``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
 ``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_norm`` and
 ``scn_vec_attn`` have not been cut. ``scn_vector`` has therefore not been
@@ -1322,7 +1325,7 @@ as +0.0, or as the GELU of +0.0 in a row with GELU. Attention rows keep all
 ``vector_dwconv_layout`` run (verification document, section 2.6), and the
 first fails (known issues, "Vector unit at eight lanes"). A whole synthesis
 at ``LANES 8`` (``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
-scn_vector``), made before the attention epilogue split, holds 1,065,958
+scn_vector``), made before the attention epilogue split, held 1,065,958
 cells, 119,046 flops and five macros, with 680.5 ps of setup slack after
 synthesis.
 
@@ -1355,7 +1358,7 @@ unpowered.
 
 The cuts are listed in the following table with the wall time of the flow
 steps of each build, synthesis included, from its step logs. The cells and
-slack of each build are those of section 6.1.
+slack of each build are those of sections 6.1 and 6.3.
 
 ======================== === ========
 Build                    Cut Time (s)
@@ -1380,12 +1383,12 @@ Build                    Cut Time (s)
 
 (r) Cut from the repaired placement by the present ``scripts/flow.sh``,
 with ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro <build>`` or with
-``unit`` on a build that takes the abstract, which cuts it first. (t) Cut from the repaired placement with the
-timing- and routability-driven passes still on, which took 192 s of the
-508 s of ``scn_stg_wave``. The slowest steps of the
-present cut are the two global placements of a build with macros (296 s and
-276 s of a 749 s cut of ``scn_quant_prescale`` made before its registered
-stage enable).
+``unit`` on a build that takes the abstract, which cuts it first. (t) Cut
+from the repaired placement with the timing- and routability-driven passes
+still on, which took 192 s of the 508 s of ``scn_stg_wave``. The slowest
+steps of the present cut are the two global placements of a build with
+macros (296 s and 276 s of a 749 s cut of ``scn_quant_prescale`` made
+before its registered stage enable).
 
 The abstract of ``scn_pe_group`` has not been cut from the repaired
 placement, and the array has not been synthesized with the cuts of this
@@ -1506,8 +1509,8 @@ The arrays are listed by ``scripts/arrays.sh``. It reads the design with
 ``proc``, ``opt_clean`` and ``memory -nomap`` followed by ``stat -width``,
 and dumps every memory and flop cell. Memories are listed by cell. Flops are
 summed by the register that they drive, with the element index of an
-unpacked array dropped, and an array of registers counts as one. On this
-revision the script took 1 min 7 s and 3.0 GB, before the attention
+unpacked array dropped, and an array of registers counts as one. The
+script took 1 min 7 s and 3.0 GB. It was last run before the attention
 epilogue split, which shortened the attention result line by one stage.
 Every memory over 4,096 bits that it found is the array of an
 ``scn_sram_sp`` instance. They are listed in the following table, one line
@@ -1590,9 +1593,9 @@ it, from a write register of 2,048 bits with its pair address and write
 enable, whose outputs drive only the macro inputs. While the staging
 register drove the macro write data and also the slots and the output
 multiplexer, one write-data pin kept negative hold slack after global
-routing (section 6.2). The data register loads in every cycle, because an enable
-would add 2,048 multiplexers (50,847 cells, past the layout limit) and the
-register changes only while the chain shifts. A fetch waits for a cycle
+routing (section 6.2). The data register loads in every cycle, because an
+enable would add 2,048 multiplexers (50,847 cells, past the layout limit)
+and the register changes only while the chain shifts. A fetch waits for a cycle
 without this delayed write, so it never reads a pair whose write is
 pending. The delayed writes of a pass fall in alternate cycles as the chain
 writes did, so a fetch is still at most one cycle late, and the rows at the
