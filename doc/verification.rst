@@ -374,11 +374,12 @@ change more than the number of lanes or contexts, because they also halve a
 buffer depth, so the unit tests of the DMA engine and of the operand stager
 run once more at them. The vector unit at eight lanes also reads a row on
 two read lanes instead of eight, so its two unit tests run once more at that
-size. Each is a test of its own, listed in the following table. Its directory holds a file list that adds the unit test's own list to
-a top module of a few lines, which sets the parameters of the unit's
-testbench. The testbench passes them to the unit and derives its tile sizes,
-context numbers, tag caps and skew span from them, so its expected values
-come from the same models as at full size.
+size. Each is a test of its own, listed in the following table. Its
+directory holds a file list that adds the unit test's own list to a top
+module of a few lines, which sets the parameters of the unit's testbench.
+The testbench passes them to the unit and derives its tile sizes, context
+numbers, tag caps and skew span from them, so its expected values come from
+the same models as at full size.
 
 ========================= ================================== ======================================
 Test                      Parameters                         Runs
@@ -408,6 +409,7 @@ needs more contexts than the engine has. With two contexts, the second
 faulting context of ``window`` and ``buserr`` and the second busy context of
 ``stop`` are context 0. In ``lpcap`` the low class is capped at two read tags
 and one write tag, because two read tags stay with the high class.
+
 The DMA testbench passes ``RESP_DEPTH`` to ``scn_dma``, which passes it
 to its write path. The stager testbench has no depth parameter, so the top
 module of its test sets ``KnDepth`` on the stager with ``defparam``, and the
@@ -415,6 +417,14 @@ stager passes it to its wave sequencer. Each test fails when the depth read
 back from the sub-module differs. The DMA engine and stager checkers, and
 the SVA twins of the DMA proofs, take the tag, context, row and column
 counts of their instance from their ``bind``.
+
+The stager's restore buffer (``scn_stg_restore``) places area word a in
+bank a mod ``Banks``, where ``Banks`` is the number of words of a row but at
+least two. At four columns a row is a single word and two rows share an
+address, so ``operand_stager_layout`` is the test that restores rows
+narrower than the buffer's two read lanes. At 32 columns the buffer is
+checked by ``operand_stager`` and the preemption cases, and its equivalence
+with the buffer before the change to any column count was not proved.
 
 The vector testbenches take the lane count as a parameter, and their
 generators take it as ``--lanes``. The first line of the vector file gives
@@ -424,8 +434,8 @@ columns past ``LANES``, and every column is compared. The top module of each
 test fails when the tile reader (``u_job``) is not at 8 lanes and 2 read
 lanes. The results of the two tests are given in the following table,
 measured with ``JOBS=2 scripts/run_tests.sh <test>`` before the attention
-epilogue split. The ``vector`` and
-``vector_dwconv`` tests pass after the testbench change.
+epilogue split. The ``vector`` and ``vector_dwconv`` tests pass after the
+testbench change.
 
 ========================= ====== ================================================
 Test                      Result Figures
@@ -436,14 +446,6 @@ Test                      Result Figures
 ``vector_dwconv_layout``  pass   2 runs, 69 tiles, 1,792 rows, 28,840 lanes,
                                  19 tiles timed, 4 resets during traffic
 ========================= ====== ================================================
-
-The stager's restore buffer (``scn_stg_restore``) places area word a in
-bank a mod ``Banks``, where ``Banks`` is the number of words of a row but at
-least two. At four columns a row is a single word and two rows share an
-address, so ``operand_stager_layout`` is the test that restores rows
-narrower than the buffer's two read lanes. At 32 columns the buffer is
-checked by ``operand_stager`` and the preemption cases, and its equivalence
-with the buffer before the change to any column count was not proved.
 
 3. Checkers
 ===========
