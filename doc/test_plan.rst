@@ -388,13 +388,6 @@ Case                                Shows                                       
                                     response within 3 points of the new shares
 =================================== ============================================== ========== ===========================
 
-The faulted-doorbell cases judge in three ways that nothing is fetched. No
-burst of the context's stream is issued after the doorbell (``NO_BURSTS``),
-HEAD reads the value that it held at the fault, and the rung batch holds a
-DMA_STORE, whose write would be an unexpected write in the memory
-comparison. HEAD is compared only because the faulting descriptor ends the
-range of its doorbell, and both cases are built that way.
-
 The settings cases check the rule of interface specification section 8.1
 that every decision from the eighth cycle after a write response uses the
 new value. The testbench takes the cycle of the write's B handshake as its
@@ -435,6 +428,13 @@ outputs behind a fenced DMA_STORE, so that their saved and restored blocks are
 compared with the model. Faulting contexts ring their doorbell 150 cycles
 after the others, so that their fault meets bursts of at least two other
 streams, which ``INFLIGHT_AT_IRQ`` checks.
+
+The faulted-doorbell cases judge in three ways that nothing is fetched. No
+burst of the context's stream is issued after the doorbell (``NO_BURSTS``),
+HEAD reads the value that it held at the fault, and the rung batch holds a
+DMA_STORE, whose write would be an unexpected write in the memory
+comparison. HEAD is compared only because the faulting descriptor ends the
+range of its doorbell, and both cases are built that way.
 
 The counter and scheduler checks read the scheduler's boundary through the
 probe ``tb_sched_probe`` of the testbench: ``cmd_sched_tile_ready``, ``stg_sched_slot_free``,
