@@ -635,7 +635,9 @@ ELEMENTWISE tiles of VECTOR jobs are read by a tile reader inside the vector
 unit. Each read lane fetches its word of every row (eight words for FP32, two
 for MXFP8, one for MXFP4) up to four rows ahead of the row being handed on,
 into a row buffer of 4,096 bits. An MX tile first reads its 32-byte scale run
-on lanes 6 and 7, and each element enters as ``RNE_f32(element × 2^(scale −
+on the top two read lanes (lanes 6 and 7 at 32 lanes). Below 16 lanes one of
+these lanes also carries row words, and it then issues its scale word before
+its first row word. Each element enters as ``RNE_f32(element × 2^(scale −
 127))``. The elementwise scale uses the column-scale multiplier of the
 epilogue, and the scale and bias vectors are fetched like those of an array
 block. The input takes array rows or tile rows for a whole block and switches

@@ -1322,8 +1322,8 @@ A SOFTMAX or LAYERNORM row is normalized over its COLS columns, with the
 columns past ``LANES`` entering as +0.0, and those columns leave the unit
 as +0.0, or as the GELU of +0.0 in a row with GELU. Attention rows keep all
 32 columns. At ``LANES 8`` the unit tests ``vector_layout`` and
-``vector_dwconv_layout`` run (verification document, section 2.6), and the
-first fails (known issues, "Vector unit at eight lanes"). A whole synthesis
+``vector_dwconv_layout`` run and pass (verification document, section
+2.6). A whole synthesis
 at ``LANES 8`` (``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit
 scn_vector``), made before the attention epilogue split, held 1,065,958
 cells, 119,046 flops and five macros, with 680.5 ps of setup slack after

@@ -150,12 +150,11 @@ following table.
        once by another compute job of its context have not been reviewed, and
        the case generator cannot build the second (design review record,
        section 3, and test plan, section 2.9).
-   * - Vector unit at eight lanes
-     - ``vector_layout`` fails. An MX tile of a VECTOR job hangs at
-       ``LANES 8``, because its row 0 is never read, so the vector unit at the
-       lane count of its layout build hangs on MX tiles. The test is listed in
-       ``dv/known_failing.txt``. ``vector_dwconv_layout`` passes, and the
-       shipped 32 lanes pass ``vector`` (verification document, section 2.6).
+   * - Vector lane counts between the builds
+     - The vector tests run at 8 and 32 lanes only. Lane counts of 12 to 28
+       (three to seven read lanes) have no committed test, and the wait of a
+       row word behind a scale word on one read lane, which only builds below
+       16 lanes take, has no cover point (verification document, section 2.6).
    * - Vector S-row latency check
      - The shortest S-row latency that the ``vector`` test checks (85 cycles)
        holds only for the test's own stimulus. With every tile forced to FP32

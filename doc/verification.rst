@@ -433,16 +433,21 @@ follow the rule of the implementation document (section 6.3) for the
 columns past ``LANES``, and every column is compared. The top module of each
 test fails when the tile reader (``u_job``) is not at 8 lanes and 2 read
 lanes. The results of the two tests are given in the following table,
-measured with ``JOBS=2 scripts/run_tests.sh <test>`` before the attention
-epilogue split. The ``vector`` and ``vector_dwconv`` tests pass after the
-testbench change.
+measured with ``JOBS=2 scripts/run_tests.sh vector vector_layout
+vector_dwconv vector_dwconv_layout``. At eight lanes the tile reader has two
+read lanes, and the scale run of an MX tile shares them with the row words.
+``vector_layout`` found that a grant of the scale word also advanced the
+row count of its lane, so row 0 of every MX tile was never read and the tile
+hung. A row word now waits until the scale word of its lane is granted, and
+``scn_vec_job_chk`` checks that every row below ``m_valid`` is read once, in
+order, at its own address. The checker fails on the tile reader before the
+fix. At 32 lanes the rows, grants and cycles of ``vector`` are unchanged.
 
 ========================= ====== ================================================
 Test                      Result Figures
 ========================= ====== ================================================
-``vector_layout``         fail   an MX tile of a VECTOR job hangs, because its
-                                 row 0 is never read (known issues, "Vector unit
-                                 at eight lanes")
+``vector_layout``         pass   2 runs, every data and latency check of
+                                 ``vector`` at eight lanes
 ``vector_dwconv_layout``  pass   2 runs, 69 tiles, 1,792 rows, 28,840 lanes,
                                  19 tiles timed, 4 resets during traffic
 ========================= ====== ================================================

@@ -176,9 +176,8 @@ listed in the following table with the command that measured each.
 This revision is not release 1.0. `make pnr` fails, because only 10 of
 its 47 builds have a clean layout. `make gls` has not been run as a whole on
 this revision, and four of its unit netlists predate changes of their RTL.
-`make synth` was last run on RTL older than this revision. The vector unit hangs on MX
-tiles at the eight lanes of its layout build (`vector_layout`), and it is
-past its cell and flop targets. The known issues give the reasons and the
+`make synth` was last run on RTL older than this revision. The vector unit
+is past its cell and flop targets. The known issues give the reasons and the
 other open items.
 
 ## Packages
