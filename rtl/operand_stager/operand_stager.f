@@ -5,6 +5,7 @@ rtl/operand_stager/scn_stg_skew.sv
 rtl/operand_stager/scn_stg_scale_table.sv
 rtl/operand_stager/scn_stg_conv_rows.sv
 rtl/operand_stager/scn_stg_scale_gather.sv
+rtl/operand_stager/scn_stg_wave_need.sv
 rtl/operand_stager/scn_stg_wave.sv
 rtl/operand_stager/scn_stg_restore.sv
 rtl/operand_stager/scn_stg_slots.sv

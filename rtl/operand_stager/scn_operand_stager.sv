@@ -76,35 +76,39 @@ module scn_operand_stager
   // Tile slots
   // --------------------------------------------------------------------------
 
-  logic                          accept;
-  logic                          cancel;
-  logic                          pend_ptr_q;
-  scn_tile_cmd_t [    Slots-1:0] slot_cmd_q;
-  slot_info_t    [    Slots-1:0] slot_info_q;
-  logic                          dead_valid_q;
-  logic                          dead_tag_q;
-  logic                          dead_busy;
-  logic                          pend_table_ok;
-  logic                          cur_slot;
-  logic          [StgCycleW-1:0] cur_cycle;
-  logic                          data_ready;
-  logic                          emit;
-  logic                          emit_boundary;
-  logic                          emit_restore;
-  logic                          flush;
-  logic                          chain_ok;
-  logic                          restore_loaded;
-  logic                          restore_idle;
-  logic                          restore_busy;
-  logic          [     CtxW-1:0] restore_ctx;
-  logic                          restore_chain_event;
-  logic                          restore_start;
-  // Each view of a slot uses only some of the command fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  scn_tile_cmd_t                 pend_cmd;
-  scn_tile_cmd_t                 cur_cmd;
-  slot_info_t                    cur_info;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Every signal between the slots, the wave sequencer and the walkers leaves
+  // its module from a register. The glue here only selects and combines.
+  logic                              accept;
+  logic                              cancel_q;
+  logic                              pend_ptr_q;
+  scn_tile_cmd_t     [    Slots-1:0] slot_cmd_q;
+  slot_info_t        [    Slots-1:0] slot_info_q;
+  logic                              dead_valid_q;
+  logic                              dead_tag_q;
+  logic                              dead_busy;
+  scn_stg_wave_cfg_t [    Slots-1:0] slot_cfg;
+  logic                              str_active_q;
+  logic                              str_slot_q;
+  logic              [StgCycleW-1:0] str_cycle_q;
+  logic                              ready_hold;
+  logic                              ready_advance;
+  logic                              wave_valid_q;
+  logic                              wave_boundary_q;
+  logic                              wave_restore_q;
+  logic                              wave_flush_q;
+  logic                              wave_slot_q;
+  logic              [StgCycleW-1:0] wave_cycle_q;
+  logic                              guard_idle;
+  logic                              restore_loaded;
+  logic                              restore_idle;
+  logic                              restore_busy;
+  logic              [     CtxW-1:0] restore_ctx;
+  logic                              restore_chain_event;
+  logic                              restore_start_q;
+  logic              [     CtxW-1:0] restore_start_ctx_q;
+  logic                              restore_start_high_prio_q;
+  logic              [    Slots-1:0] build_req_q;
+  logic              [    Slots-1:0] table_ready;
 
   scn_stg_slots #(
       .Rows(Rows),
@@ -135,48 +139,53 @@ module scn_operand_stager
       .fault_all_epoch(fault_all_epoch),
       .fault_all_clear(fault_all_clear),
       .stg_fault_busy(stg_fault_busy),
-      .accept(accept),
-      .cancel(cancel),
       .pend_ptr_q(pend_ptr_q),
       .slot_cmd_q(slot_cmd_q),
       .slot_info_q(slot_info_q),
-      .pend_cmd(pend_cmd),
+      .cancel_q(cancel_q),
       .dead_valid_q(dead_valid_q),
       .dead_tag_q(dead_tag_q),
       .dead_busy(dead_busy),
-      .pend_table_ok(pend_table_ok),
-      .cur_slot(cur_slot),
-      .cur_cycle(cur_cycle),
-      .cur_cmd(cur_cmd),
-      .cur_info(cur_info),
-      .data_ready(data_ready),
-      .emit(emit),
-      .emit_boundary(emit_boundary),
-      .emit_restore(emit_restore),
-      .flush(flush),
-      .chain_ok(chain_ok),
+      .build_req(build_req_q),
+      .table_ready(table_ready),
+      .slot_cfg(slot_cfg),
+      .str_active_q(str_active_q),
+      .str_slot_q(str_slot_q),
+      .str_cycle_q(str_cycle_q),
+      .ready_hold(ready_hold),
+      .ready_advance(ready_advance),
+      .wave_valid_q(wave_valid_q),
+      .wave_boundary_q(wave_boundary_q),
+      .wave_restore_q(wave_restore_q),
+      .wave_flush_q(wave_flush_q),
+      .wave_slot_q(wave_slot_q),
+      .wave_cycle_q(wave_cycle_q),
+      .guard_idle(guard_idle),
       .restore_loaded(restore_loaded),
       .restore_idle(restore_idle),
       .restore_busy(restore_busy),
       .restore_ctx(restore_ctx),
       .restore_chain_event(restore_chain_event),
-      .restore_start(restore_start)
+      .restore_start_q(restore_start_q),
+      .restore_start_ctx_q(restore_start_ctx_q),
+      .restore_start_high_prio_q(restore_start_high_prio_q)
   );
+
+  // The slots form their own copy of the accept
+  assign accept = cmd_stg_tile_valid && cmd_stg_tile_ready;
 
   // --------------------------------------------------------------------------
   // Combined scale tables
   // --------------------------------------------------------------------------
 
-  logic [Slots-1:0]           build_req_q;
-  logic                       build_idle;
-  logic                       build_start;
-  logic                       build_slot;
-  logic [Slots-1:0]           table_ready;
-  logic [     15:0][SigW-1:0] table_multiple;
-  logic [ ExpW-1:0]           table_exp;
-  logic                       table_sign;
-  logic                       table_nan;
-  logic                       table_inf;
+  logic                      build_idle;
+  logic                      build_start;
+  logic                      build_slot;
+  logic [    15:0][SigW-1:0] table_multiple;
+  logic [ExpW-1:0]           table_exp;
+  logic                      table_sign;
+  logic                      table_nan;
+  logic                      table_inf;
 
   assign build_slot  = build_req_q[1] && !build_req_q[0];
   assign build_start = (build_req_q != '0) && build_idle;
@@ -188,14 +197,11 @@ module scn_operand_stager
       end else if (accept && (pend_ptr_q == 1'(x))) begin
         build_req_q[x] <= (cmd_stg_tile.scale_mode == SCALE_E4M3_16);
       end else if ((build_start && (build_slot == 1'(x)))
-                   || (cancel && (pend_ptr_q == 1'(x)))) begin
+                   || (dead_valid_q && (dead_tag_q == 1'(x)))) begin
         build_req_q[x] <= 1'b0;
       end
     end
   end
-
-  assign pend_table_ok = (pend_cmd.scale_mode != SCALE_E4M3_16)
-                         || (table_ready[pend_ptr_q] && !build_req_q[pend_ptr_q]);
 
   scn_stg_scale_table #(
       .SigW(SigW),
@@ -209,7 +215,7 @@ module scn_operand_stager
       .tensor_b     (slot_cmd_q[build_slot].tensor_scale_b),
       .build_idle   (build_idle),
       .table_ready  (table_ready),
-      .read_slot    (cur_slot),
+      .read_slot    (wave_slot_q),
       .read_multiple(table_multiple),
       .read_exp     (table_exp),
       .read_sign    (table_sign),
@@ -235,6 +241,11 @@ module scn_operand_stager
   logic [             3:0]                   kn_room;
   logic [             1:0]                   sa_room;
   logic [             1:0]                   sb_room;
+  logic [        Rows-1:0]                   a_room_two;
+  logic [        Cols-1:0]                   b_room_two;
+  logic [             3:0]                   kn_room_two;
+  logic [             1:0]                   sa_room_two;
+  logic [             1:0]                   sb_room_two;
   logic [        Rows-1:0]                   a_reserve;
   logic [        Cols-1:0]                   b_reserve;
   logic [             3:0]                   kn_reserve;
@@ -250,7 +261,8 @@ module scn_operand_stager
       .accept(accept),
       .cmd_stg_tile(cmd_stg_tile),
       .pend_ptr_q(pend_ptr_q),
-      .cancel(cancel),
+      .dead_valid(dead_valid_q),
+      .dead_tag(dead_tag_q),
       .slot_cmd_q(slot_cmd_q),
       .slot_info_q(slot_info_q),
       .stg_spad_req_valid(stg_spad_req_valid[OperandLanes-1:0]),
@@ -271,6 +283,11 @@ module scn_operand_stager
       .kn_room(kn_room),
       .sa_room(sa_room),
       .sb_room(sb_room),
+      .a_room_two(a_room_two),
+      .b_room_two(b_room_two),
+      .kn_room_two(kn_room_two),
+      .sa_room_two(sa_room_two),
+      .sb_room_two(sb_room_two),
       .a_reserve(a_reserve),
       .b_reserve(b_reserve),
       .kn_reserve(kn_reserve),
@@ -348,59 +365,61 @@ module scn_operand_stager
       .Cols   (Cols),
       .KnDepth(KnDepth)
   ) u_wave (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .a_reserve       (a_reserve),
-      .a_write         (a_write),
-      .a_write_tag     (a_write_tag),
-      .a_write_word    (a_write_word),
-      .a_room          (a_room),
-      .b_reserve       (b_reserve),
-      .b_write         (b_write),
-      .b_write_tag     (b_write_tag),
-      .b_write_word    (b_write_word),
-      .b_room          (b_room),
-      .kn_reserve      (kn_reserve),
-      .kn_write        (kn_write),
-      .kn_write_tag    (kn_write_tag),
-      .kn_write_word   (kn_write_word),
-      .kn_room         (kn_room),
-      .sa_reserve      (sa_reserve),
-      .sa_write        (sa_write),
-      .sa_write_tag    (sa_write_tag),
-      .sa_write_word   (sa_write_word),
-      .sa_room         (sa_room),
-      .sb_reserve      (sb_reserve),
-      .sb_write        (sb_write),
-      .sb_write_tag    (sb_write_tag),
-      .sb_write_word   (sb_write_word),
-      .sb_room         (sb_room),
-      .dead_valid      (dead_valid_q),
-      .dead_tag        (dead_tag_q),
-      .dead_held       (buffer_dead_held),
-      .cur_slot        (cur_slot),
-      .cur_cycle       (cur_cycle),
-      .cur_a_fmt       (cur_cmd.a_fmt),
-      .cur_b_fmt       (cur_cmd.b_fmt),
-      .cur_scale_mode  (cur_cmd.scale_mode),
-      .cur_b_kn        (cur_cmd.b_kn),
-      .cur_k_len       (cur_cmd.k_len),
-      .cur_m_valid     (cur_cmd.blk.m_valid),
-      .cur_n_valid     (cur_cmd.blk.n_valid),
-      .cur_row_words   (cur_info.row_words),
-      .cur_scale_blocks(cur_info.scale_blocks),
-      .cur_data_ready  (data_ready),
-      .table_multiple  (table_multiple),
-      .table_exp       (table_exp),
-      .table_sign      (table_sign),
-      .table_nan       (table_nan),
-      .table_inf       (table_inf),
-      .emit_valid      (emit),
-      .emit_boundary   (emit_boundary),
-      .emit_restore    (emit_restore),
-      .flush_valid     (flush),
-      .wave_a          (wave_a),
-      .wave_b          (wave_b)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .a_reserve     (a_reserve),
+      .a_write       (a_write),
+      .a_write_tag   (a_write_tag),
+      .a_write_word  (a_write_word),
+      .a_room        (a_room),
+      .a_room_two    (a_room_two),
+      .b_reserve     (b_reserve),
+      .b_write       (b_write),
+      .b_write_tag   (b_write_tag),
+      .b_write_word  (b_write_word),
+      .b_room        (b_room),
+      .b_room_two    (b_room_two),
+      .kn_reserve    (kn_reserve),
+      .kn_write      (kn_write),
+      .kn_write_tag  (kn_write_tag),
+      .kn_write_word (kn_write_word),
+      .kn_room       (kn_room),
+      .kn_room_two   (kn_room_two),
+      .sa_reserve    (sa_reserve),
+      .sa_write      (sa_write),
+      .sa_write_tag  (sa_write_tag),
+      .sa_write_word (sa_write_word),
+      .sa_room       (sa_room),
+      .sa_room_two   (sa_room_two),
+      .sb_reserve    (sb_reserve),
+      .sb_write      (sb_write),
+      .sb_write_tag  (sb_write_tag),
+      .sb_write_word (sb_write_word),
+      .sb_room       (sb_room),
+      .sb_room_two   (sb_room_two),
+      .dead_valid    (dead_valid_q),
+      .dead_tag      (dead_tag_q),
+      .dead_held     (buffer_dead_held),
+      .slot_cfg      (slot_cfg),
+      .str_active    (str_active_q),
+      .str_slot      (str_slot_q),
+      .str_cycle     (str_cycle_q),
+      .pend_ptr      (pend_ptr_q),
+      .ready_hold    (ready_hold),
+      .ready_advance (ready_advance),
+      .table_multiple(table_multiple),
+      .table_exp     (table_exp),
+      .table_sign    (table_sign),
+      .table_nan     (table_nan),
+      .table_inf     (table_inf),
+      .wave_valid    (wave_valid_q),
+      .wave_boundary (wave_boundary_q),
+      .wave_restore  (wave_restore_q),
+      .wave_flush    (wave_flush_q),
+      .wave_slot     (wave_slot_q),
+      .wave_cycle    (wave_cycle_q),
+      .wave_a        (wave_a),
+      .wave_b        (wave_b)
   );
 
   // Purge of a cancelled tile ends once none of its words can still arrive
@@ -436,8 +455,10 @@ module scn_operand_stager
   // --------------------------------------------------------------------------
 
   logic restore_abort;
+  logic restore_chain_ok;
 
-  assign restore_abort = cancel;
+  assign restore_abort    = cancel_q;
+  assign restore_chain_ok = arr_stg_chain_ready && guard_idle;
 
   scn_stg_restore #(
       .Rows(Rows),
@@ -445,13 +466,13 @@ module scn_operand_stager
   ) u_restore (
       .clk                (clk),
       .rst_n              (rst_n),
-      .start_valid        (restore_start),
-      .start_ctx          (pend_cmd.ctx),
-      .start_high_prio    (pend_cmd.high_prio),
-      .start_base         (host_all_ctx_cfg[pend_cmd.ctx].save_base),
+      .start_valid        (restore_start_q),
+      .start_ctx          (restore_start_ctx_q),
+      .start_high_prio    (restore_start_high_prio_q),
+      .start_base         (host_all_ctx_cfg[restore_start_ctx_q].save_base),
       .abort              (restore_abort),
-      .consume            (emit_restore),
-      .chain_ok           (chain_ok),
+      .consume            (wave_restore_q),
+      .chain_ok           (restore_chain_ok),
       .restore_idle       (restore_idle),
       .restore_busy       (restore_busy),
       .restore_ctx        (restore_ctx),

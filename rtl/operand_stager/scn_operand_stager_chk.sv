@@ -55,8 +55,24 @@ module scn_operand_stager_chk
     input logic                           gather_return_read,
     input logic                           gather_reserve,
     input logic                           gather_write,
-    input logic          [           1:0] sa_room,
-    input logic          [           1:0] sa_route_write
+    input logic          [           1:0] gather_room,
+    input logic          [           1:0] sa_route_write,
+    input logic                           wave_valid,
+    input logic                           wave_slot,
+    input logic                           wave_block_live,
+    input logic          [      Rows-1:0] wave_a_needed,
+    input logic          [      Cols-1:0] wave_b_needed,
+    input logic          [           3:0] wave_kn_needed,
+    input logic          [      Rows-1:0] a_head_valid,
+    input logic          [      Rows-1:0] a_head_tag,
+    input logic          [      Cols-1:0] b_head_valid,
+    input logic          [      Cols-1:0] b_head_tag,
+    input logic          [           3:0] kn_head_valid,
+    input logic          [           3:0] kn_head_tag,
+    input logic          [           1:0] sa_head_valid,
+    input logic          [           1:0] sa_head_tag,
+    input logic          [           1:0] sb_head_valid,
+    input logic          [           1:0] sb_head_tag
 );
 
   // --------------------------------------------------------------------------
@@ -137,6 +153,21 @@ module scn_operand_stager_chk
   assert property (@(posedge clk) disable iff (!rst_n) stg_arr_blk_valid |-> stg_arr_a0.boundary)
   else $error("%m: block description without a boundary");
 
+  // The readiness registered a cycle ahead must leave every needed word at
+  // its buffer head when the wavefront is formed
+  a_wave_words_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wave_valid |-> ((~wave_a_needed | (a_head_valid & ~(a_head_tag ^ {Rows{wave_slot}}))) == '1)
+      && ((~wave_b_needed | (b_head_valid & ~(b_head_tag ^ {Cols{wave_slot}}))) == '1)
+      && ((~wave_kn_needed | (kn_head_valid & ~(kn_head_tag ^ {4{wave_slot}}))) == '1))
+  else $error("%m: wavefront formed without its operand words");
+
+  a_wave_scales_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wave_valid && wave_block_live |-> (&sa_head_valid) && (&sb_head_valid)
+      && (sa_head_tag == {2{wave_slot}}) && (sb_head_tag == {2{wave_slot}}))
+  else $error("%m: wavefront formed without its block scales");
+
   a_restore_with_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
       stg_arr_a0.restore |-> stg_arr_a0.boundary && stg_arr_a0.valid)
@@ -199,7 +230,7 @@ module scn_operand_stager_chk
   else $error("%m: scale gather return without read data");
 
   a_gather_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) gather_reserve |-> (&sa_room))
+  assert property (@(posedge clk) disable iff (!rst_n) gather_reserve |-> $past(&gather_room))
   else $error("%m: scale gather reserved a full buffer");
 
   a_gather_write_alone :
@@ -244,10 +275,10 @@ bind scn_operand_stager scn_operand_stager_chk #(
     .str_slot_q             (u_slots.str_slot_q),
     .pend_ptr_q             (pend_ptr_q),
     .dead_valid_q           (dead_valid_q),
-    .emit                   (emit),
-    .flush                  (flush),
-    .emit_boundary          (emit_boundary),
-    .chain_ok               (chain_ok),
+    .emit                   (u_slots.emit),
+    .flush                  (u_slots.flush),
+    .emit_boundary          (u_slots.emit_boundary),
+    .chain_ok               (u_slots.chain_ok),
     .meta_push              (u_return.meta_push),
     .meta_in_ready          (u_return.meta_in_ready),
     .spad_stg_rdata_valid   (spad_stg_rdata_valid),
@@ -262,6 +293,22 @@ bind scn_operand_stager scn_operand_stager_chk #(
     .gather_return_read     (gather_return_read),
     .gather_reserve         (u_walkers.gather_reserve),
     .gather_write           (gather_write),
-    .sa_room                (sa_room),
-    .sa_route_write         (u_return.sa_route_write)
+    .gather_room            (u_walkers.gather_room),
+    .sa_route_write         (u_return.sa_route_write),
+    .wave_valid             (u_wave.emit),
+    .wave_slot              (wave_slot_q),
+    .wave_block_live        (u_wave.block_live),
+    .wave_a_needed          (u_wave.a_needed),
+    .wave_b_needed          (u_wave.b_needed),
+    .wave_kn_needed         (u_wave.kn_needed),
+    .a_head_valid           (u_wave.a_head_valid),
+    .a_head_tag             (u_wave.a_head_tag),
+    .b_head_valid           (u_wave.b_head_valid),
+    .b_head_tag             (u_wave.b_head_tag),
+    .kn_head_valid          (u_wave.kn_head_valid),
+    .kn_head_tag            (u_wave.kn_head_tag),
+    .sa_head_valid          (u_wave.sa_head_valid),
+    .sa_head_tag            (u_wave.sa_head_tag),
+    .sb_head_valid          (u_wave.sb_head_valid),
+    .sb_head_tag            (u_wave.sb_head_tag)
 );

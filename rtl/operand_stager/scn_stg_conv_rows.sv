@@ -28,12 +28,12 @@ module scn_stg_conv_rows
     output logic              [Slots-1:0] table_ready,
     output scn_stg_conv_cfg_t [Slots-1:0] table_cfg,
 
-    // Walker reads
+    // Walker reads, a cycle ahead
     input  logic              [Ports-1:0]              walk_slot,
     input  logic              [Ports-1:0][RowIdxW-1:0] walk_row,
     output scn_stg_conv_row_t [Ports-1:0]              walk_entry,
 
-    // Scale gather reads, one group of rows
+    // Scale gather reads, one group of rows, a cycle ahead
     input  logic                              gather_slot,
     input  logic              [   GroupW-1:0] gather_group,
     output scn_stg_conv_row_t [GroupRows-1:0] gather_entry
@@ -292,12 +292,33 @@ module scn_stg_conv_rows
   // Read ports
   // --------------------------------------------------------------------------
 
+  // Read addresses are registered, so each reader gives the row it needs in
+  // the next cycle and no path runs through this table from port to port
+  logic [ Ports-1:0]              walk_slot_q;
+  logic [ Ports-1:0][RowIdxW-1:0] walk_row_q;
+  logic                           gather_slot_q;
+  logic [GroupW-1:0]              gather_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_slot_q    <= '0;
+      walk_row_q     <= '0;
+      gather_slot_q  <= 1'b0;
+      gather_group_q <= '0;
+    end else begin
+      walk_slot_q    <= walk_slot;
+      walk_row_q     <= walk_row;
+      gather_slot_q  <= gather_slot;
+      gather_group_q <= gather_group;
+    end
+  end
+
   for (genvar p = 0; p < Ports; p++) begin : g_walk_read
-    assign walk_entry[p] = entry_q[walk_slot[p]][walk_row[p]];
+    assign walk_entry[p] = entry_q[walk_slot_q[p]][walk_row_q[p]];
   end
 
   for (genvar i = 0; i < GroupRows; i++) begin : g_gather_read
-    assign gather_entry[i] = entry_q[gather_slot][GroupRows*gather_group+i];
+    assign gather_entry[i] = entry_q[gather_slot_q][GroupRows*gather_group_q+i];
   end
 
   assign build_slot  = slot_q;

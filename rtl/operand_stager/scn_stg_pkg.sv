@@ -28,6 +28,20 @@ package scn_stg_pkg;
     logic [SpadAddrW-1:0] b_pitch3;
   } scn_stg_slot_info_t;
 
+  // Fields of a slot that the wave sequencer reads
+  typedef struct packed {
+    scn_elem_fmt_e        a_fmt;
+    scn_elem_fmt_e        b_fmt;
+    scn_scale_mode_e      scale_mode;
+    logic                 b_kn;
+    logic [TileKW-1:0]    k_len;
+    logic [5:0]           m_valid;
+    logic [5:0]           n_valid;
+    logic [StgCycleW-1:0] last_cycle;
+    logic [5:0]           row_words;
+    logic [5:0]           scale_blocks;
+  } scn_stg_wave_cfg_t;
+
   // --------------------------------------------------------------------------
   // Per-tile im2col walk, built once per CONV tile
   // --------------------------------------------------------------------------

@@ -143,6 +143,8 @@ module scn_stg_restore
     /* verilator lint_off UNUSEDSIGNAL */
     logic walk_tag;
     logic [9:0] walk_inner;
+    logic walk_tag_next;
+    logic [9:0] walk_inner_next;
     logic load_valid;
     logic [9:0] load_inner;
     logic req_tag;
@@ -171,6 +173,8 @@ module scn_stg_restore
         .walk_free         (walk_free),
         .walk_tag          (walk_tag),
         .walk_inner        (walk_inner),
+        .walk_tag_next     (walk_tag_next),
+        .walk_inner_next   (walk_inner_next),
         .walk_room         (1'b1),
         .conv_cfg          ('0),
         .conv_row          ('0),

@@ -33,14 +33,16 @@ module scn_stg_scale_gather
     output logic                              gather_inflight,
     output logic                              gather_tag,
 
-    // Walk geometry of the gather's own tile, and its row origins
+    // Walk geometry of the gather's own tile, and its row origins. The table
+    // registers the group, so the group of the next cycle is given.
     /* verilator lint_off UNUSEDSIGNAL */
     input  scn_stg_conv_cfg_t                 cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              [   GroupW-1:0] table_group,
     input  scn_stg_conv_row_t [GroupRows-1:0] table_entry,
 
-    // Scale buffer credits, both halves at once
+    // Scale buffer credits, both halves at once. The room given already
+    // counts the reservation that is registered here.
     input  logic [Halves-1:0] room,
     output logic              reserve,
 
@@ -139,7 +141,7 @@ module scn_stg_scale_gather
             // so that its reserved credits are returned
             gen_state_q <= (group_q != '0) ? GenClose : GenIdle;
           end else if (gen_done) begin
-            gen_state_q <= start ? GenRun : GenIdle;
+            gen_state_q <= GenIdle;
           end
         end
         GenClose: if (gen_ready) gen_state_q <= GenIdle;
@@ -177,6 +179,8 @@ module scn_stg_scale_gather
       pix_row_q     <= start_cfg.pix_row_first;
       pix_ofs_q     <= start_cfg.pix_row_first + SpadAddrW'(start_cfg.dx_first);
       plane_q       <= start_cfg.plane_first16;
+    end else if (gen_abort) begin
+      group_q <= '0;
     end else if (gen_push && gen_ready && (gen_state_q == GenRun)) begin
       tile_first_q <= 1'b0;
       if (!gen_block_end) begin
@@ -209,8 +213,20 @@ module scn_stg_scale_gather
   // Scale of row r: base + plane + (iy0 + dy) x IW + (ix0 + dx)
   logic [SpadAddrW-1:0] block_addr;
 
-  assign block_addr  = base_q + {plane_q, 4'd0} + pix_ofs_q;
-  assign table_group = group_q;
+  assign block_addr = base_q + {plane_q, 4'd0} + pix_ofs_q;
+
+  // The group of the next cycle. An abort is left out, because the groups
+  // of an aborted tile are not read, and the group is zero whenever the
+  // generator is idle.
+  always_comb begin
+    table_group = '0;
+    if (gen_state_q == GenRun) begin
+      table_group = group_q;
+      if (gen_ready) begin
+        table_group = gen_block_end ? '0 : group_q + GroupW'(1);
+      end
+    end
+  end
 
   logic [GroupRows-1:0][SpadAddrW-1:0] row_addr;
 
@@ -313,7 +329,18 @@ module scn_stg_scale_gather
   assign run_room   = !(head.first && (index_q == '0)) || (&room);
   assign run_fire   = head_valid && run_space && run_room;
   assign head_take  = run_fire && (run_stop == (IndexW + 1)'(GroupRows));
-  assign reserve    = run_fire && head.first && (index_q == '0);
+
+  logic reserve_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q <= 1'b0;
+    end else begin
+      reserve_q <= run_fire && head.first && (index_q == '0);
+    end
+  end
+
+  assign reserve = reserve_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,26 +463,53 @@ module scn_stg_scale_gather
     end
   end
 
-  assign write_valid = done_valid && done.last;
-  assign write_tag   = done.tag;
+  // The assembled block leaves from a register, so read data never crosses
+  // this module in the cycle it arrives
+  logic                                write_valid_q;
+  logic                                write_tag_q;
+  logic [Halves-1:0][SpadWordBits-1:0] write_word_q;
+  logic [Halves-1:0][SpadWordBits-1:0] write_word_d;
+
   // Half h of the scale run holds rows 16h to 16h + 15
   for (genvar h = 0; h < Halves; h++) begin : g_half
     for (genvar b = 0; b < SpadWordB; b++) begin : g_byte
       if (SpadWordB * h + b < Rows) begin : g_row
-        assign write_word[h][8*b+:8] = assembly[SpadWordB*h+b];
+        assign write_word_d[h][8*b+:8] = assembly[SpadWordB*h+b];
       end else begin : g_none
-        assign write_word[h][8*b+:8] = 8'd0;
+        assign write_word_d[h][8*b+:8] = 8'd0;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+      write_tag_q   <= 1'b0;
+    end else begin
+      write_valid_q <= done_valid && done.last;
+      write_tag_q   <= done.tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid && done.last) begin
+      write_word_q <= write_word_d;
+    end
+  end
+
+  assign write_valid     = write_valid_q;
+  assign write_tag       = write_tag_q;
+  assign write_word      = write_word_q;
 
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
 
-  assign gather_free     = (gen_state_q == GenIdle) || gen_done;
+  // A tile starts only on an idle generator, so the start never waits on a
+  // path through this module
+  assign gather_free     = (gen_state_q == GenIdle);
   assign gather_drained  = (gen_state_q == GenIdle) && !head_valid && !issue_valid;
-  assign gather_inflight = !gather_drained || (delay_valid_q != '0);
+  assign gather_inflight = !gather_drained || (delay_valid_q != '0) || write_valid_q;
   assign gather_tag      = tag_q;
 
 endmodule

@@ -47,28 +47,32 @@ module scn_stg_slots
     output logic [NumCtx-1:0]             stg_fault_busy,
 
     // Slots
-    output logic                              accept,
-    output logic                              cancel,
     output logic                              pend_ptr_q,
     output scn_tile_cmd_t      [StgSlots-1:0] slot_cmd_q,
     output scn_stg_slot_info_t [StgSlots-1:0] slot_info_q,
-    output scn_tile_cmd_t                     pend_cmd,
+    output logic                              cancel_q,
     output logic                              dead_valid_q,
     output logic                              dead_tag_q,
     input  logic                              dead_busy,
-    input  logic                              pend_table_ok,
+    input  logic               [StgSlots-1:0] build_req,
+    input  logic               [StgSlots-1:0] table_ready,
 
-    // Wavefront
-    output logic                               cur_slot,
-    output logic               [StgCycleW-1:0] cur_cycle,
-    output scn_tile_cmd_t                      cur_cmd,
-    output scn_stg_slot_info_t                 cur_info,
-    input  logic                               data_ready,
-    output logic                               emit,
-    output logic                               emit_boundary,
-    output logic                               emit_restore,
-    output logic                               flush,
-    output logic                               chain_ok,
+    // Wavefront position and readiness
+    output scn_stg_wave_cfg_t [ StgSlots-1:0] slot_cfg,
+    output logic                              str_active_q,
+    output logic                              str_slot_q,
+    output logic              [StgCycleW-1:0] str_cycle_q,
+    input  logic                              ready_hold,
+    input  logic                              ready_advance,
+
+    // Wavefront for the next cycle
+    output logic                 wave_valid_q,
+    output logic                 wave_boundary_q,
+    output logic                 wave_restore_q,
+    output logic                 wave_flush_q,
+    output logic                 wave_slot_q,
+    output logic [StgCycleW-1:0] wave_cycle_q,
+    output logic                 guard_idle,
 
     // Restore
     input  logic            restore_loaded,
@@ -76,7 +80,9 @@ module scn_stg_slots
     input  logic            restore_busy,
     input  logic [CtxW-1:0] restore_ctx,
     input  logic            restore_chain_event,
-    output logic            restore_start
+    output logic            restore_start_q,
+    output logic [CtxW-1:0] restore_start_ctx_q,
+    output logic            restore_start_high_prio_q
 );
 
   // --------------------------------------------------------------------------
@@ -87,7 +93,7 @@ module scn_stg_slots
   localparam int unsigned CycleW = StgCycleW;
   localparam int unsigned GuardCycles = 8;
   localparam int unsigned GuardW = 4;
-  localparam int unsigned SkewHold = Rows + Cols + 4;
+  localparam int unsigned SkewHold = Rows + Cols + 5;
   localparam int unsigned SkewHoldW = 7;
   localparam int unsigned SaveCountW = 3;
   localparam int unsigned SaveRowPitch16 = Cols * Fp32W / 8 / SpadWordB;
@@ -129,12 +135,17 @@ module scn_stg_slots
   // Tile slots
   // --------------------------------------------------------------------------
 
-  logic              tile_ready_q;
-  logic [ Slots-1:0] slot_valid_q;
-  logic              str_active_q;
-  logic              str_slot_q;
-  logic [CycleW-1:0] cycle_q;
-  logic [  CtxW-1:0] dead_ctx_q;
+  logic                       tile_ready_q;
+  logic          [ Slots-1:0] slot_valid_q;
+  logic          [ Slots-1:0] slot_settled_q;
+  logic          [CycleW-1:0] cycle_q;
+  logic          [  CtxW-1:0] dead_ctx_q;
+  logic                       accept;
+  logic                       cancel;
+  // Each view of a slot uses only some of the command fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_tile_cmd_t              pend_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign accept = cmd_stg_tile_valid && tile_ready_q;
 
@@ -194,21 +205,39 @@ module scn_stg_slots
   // Wavefront decision
   // --------------------------------------------------------------------------
 
-  logic [GuardW-1:0] guard_q;
-  logic              start_ok;
-  logic              stream_ok;
-  logic              str_last;
+  // The wave sequencer answers a cycle ahead for the position held now and
+  // for the one after it, so the emit of the cycle before picks the answer.
+  // A slot written in the cycle before was not yet seen by that answer, so a
+  // tile starts one cycle after its slot settles at the earliest.
+  logic          [GuardW-1:0] guard_q;
+  logic                       chain_ok;
+  logic                       data_ready;
+  logic                       pend_table_ok;
+  logic                       start_ok;
+  logic                       stream_ok;
+  logic                       str_last;
+  logic                       emit;
+  logic                       emit_boundary;
+  logic                       emit_restore;
+  logic                       flush;
+  logic                       cur_slot;
+  logic          [CycleW-1:0] cur_cycle;
+  // Each view of a slot uses only some of the command fields
   /* verilator lint_off UNUSEDSIGNAL */
+  scn_tile_cmd_t              cur_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chain_ok = arr_stg_chain_ready && (guard_q == '0);
+  assign pend_table_ok = (pend_cmd.scale_mode != SCALE_E4M3_16)
+                         || (table_ready[pend_ptr_q] && !build_req[pend_ptr_q]);
+  assign data_ready = wave_valid_q ? ready_advance : ready_hold;
+  assign guard_idle = (guard_q == '0);
+  assign chain_ok = arr_stg_chain_ready && guard_idle;
   assign cur_slot = str_active_q ? str_slot_q : pend_ptr_q;
   assign cur_cycle = str_active_q ? cycle_q : '0;
   assign cur_cmd = slot_cmd_q[cur_slot];
-  assign cur_info = slot_info_q[cur_slot];
 
-  assign start_ok = !str_active_q && pend_present && !pend_stopped && pend_table_ok
-                    && data_ready && (!pend_need_boundary || chain_ok)
+  assign start_ok = !str_active_q && pend_present && slot_settled_q[pend_ptr_q] && !pend_stopped
+                    && pend_table_ok && data_ready && (!pend_need_boundary || chain_ok)
                     && (!pend_need_restore || restore_loaded);
   assign stream_ok = str_active_q && data_ready;
   assign emit = start_ok || stream_ok;
@@ -223,6 +252,40 @@ module scn_stg_slots
   // for a tile that may never come.
   assign flush = acc_valid_q && (acc_last_q || fault_all_stop[acc_ctx_q])
                  && !str_active_q && !pend_present && chain_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_valid_q    <= 1'b0;
+      wave_boundary_q <= 1'b0;
+      wave_restore_q  <= 1'b0;
+      wave_flush_q    <= 1'b0;
+      wave_slot_q     <= 1'b0;
+      wave_cycle_q    <= '0;
+    end else begin
+      wave_valid_q    <= emit;
+      wave_boundary_q <= emit_boundary;
+      wave_restore_q  <= emit_restore;
+      wave_flush_q    <= flush;
+      wave_slot_q     <= cur_slot;
+      wave_cycle_q    <= cur_cycle;
+    end
+  end
+
+  for (genvar x = 0; x < Slots; x++) begin : g_slot_cfg
+    always_comb begin
+      slot_cfg[x]              = '0;
+      slot_cfg[x].a_fmt        = slot_cmd_q[x].a_fmt;
+      slot_cfg[x].b_fmt        = slot_cmd_q[x].b_fmt;
+      slot_cfg[x].scale_mode   = slot_cmd_q[x].scale_mode;
+      slot_cfg[x].b_kn         = slot_cmd_q[x].b_kn;
+      slot_cfg[x].k_len        = slot_cmd_q[x].k_len;
+      slot_cfg[x].m_valid      = slot_cmd_q[x].blk.m_valid;
+      slot_cfg[x].n_valid      = slot_cmd_q[x].blk.n_valid;
+      slot_cfg[x].last_cycle   = slot_info_q[x].last_cycle;
+      slot_cfg[x].row_words    = slot_info_q[x].row_words;
+      slot_cfg[x].scale_blocks = slot_info_q[x].scale_blocks;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,17 +322,21 @@ module scn_stg_slots
     end
   end
 
-  assign dead_valid_d = cancel || (dead_valid_q && dead_busy);
+  // A purge lasts two cycles at least, because the wave sequencer reports
+  // its held words from a register
+  assign dead_valid_d = cancel || cancel_q || (dead_valid_q && dead_busy);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= '0;
-      pend_ptr_q   <= 1'b0;
-      tile_ready_q <= 1'b0;
+      slot_valid_q   <= '0;
+      slot_settled_q <= '0;
+      pend_ptr_q     <= 1'b0;
+      tile_ready_q   <= 1'b0;
     end else begin
-      slot_valid_q <= slot_valid_d;
-      pend_ptr_q   <= pend_ptr_d;
-      tile_ready_q <= !slot_valid_d[pend_ptr_d] && !dead_valid_d;
+      slot_valid_q   <= slot_valid_d;
+      slot_settled_q <= slot_valid_q & slot_valid_d;
+      pend_ptr_q     <= pend_ptr_d;
+      tile_ready_q   <= !slot_valid_d[pend_ptr_d] && !dead_valid_d;
     end
   end
 
@@ -287,10 +354,12 @@ module scn_stg_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cancel_q     <= 1'b0;
       dead_valid_q <= 1'b0;
       dead_tag_q   <= 1'b0;
       dead_ctx_q   <= '0;
     end else begin
+      cancel_q     <= cancel;
       dead_valid_q <= dead_valid_d;
       if (cancel) begin
         dead_tag_q <= pend_ptr_q;
@@ -298,6 +367,8 @@ module scn_stg_slots
       end
     end
   end
+
+  assign str_cycle_q = cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,16 +455,51 @@ module scn_stg_slots
     end
   end
 
-  assign stg_arr_blk_valid = blk_valid_q;
-  assign stg_arr_blk = blk_q;
+  // The boundary lane is formed a cycle after the decision, and the block
+  // description goes out with it
+  logic          blk_out_valid_q;
+  scn_blk_info_t blk_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_out_valid_q <= 1'b0;
+    end else begin
+      blk_out_valid_q <= blk_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_out_q <= '0;
+    end else if (blk_valid_q) begin
+      blk_out_q <= blk_q;
+    end
+  end
+
+  assign stg_arr_blk_valid = blk_out_valid_q;
+  assign stg_arr_blk = blk_out_q;
 
   // --------------------------------------------------------------------------
   // Restore start
   // --------------------------------------------------------------------------
 
   // A restore waits until every save of its context is acknowledged
-  assign restore_start = restore_idle && pend_present && !pend_stopped && pend_need_restore
-                         && !cancel && (save_count_q[pend_cmd.ctx] == '0);
+  logic restore_start;
+
+  assign restore_start = restore_idle && !restore_start_q && pend_present && !pend_stopped
+                         && pend_need_restore && !cancel && (save_count_q[pend_cmd.ctx] == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_start_q           <= 1'b0;
+      restore_start_ctx_q       <= '0;
+      restore_start_high_prio_q <= 1'b0;
+    end else begin
+      restore_start_q           <= restore_start;
+      restore_start_ctx_q       <= pend_cmd.ctx;
+      restore_start_high_prio_q <= pend_cmd.high_prio;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Commit, cancel and scheduler status

@@ -28,6 +28,8 @@ module scn_stg_walker
     output logic                                  walk_free,
     output logic                                  walk_tag,
     output logic              [       CountW-1:0] walk_inner,
+    output logic                                  walk_tag_next,
+    output logic              [       CountW-1:0] walk_inner_next,
     input  logic                                  walk_room,
     /* verilator lint_off UNUSEDSIGNAL */
     input  scn_stg_conv_cfg_t                     conv_cfg,
@@ -240,16 +242,20 @@ module scn_stg_walker
   // Outputs
   // --------------------------------------------------------------------------
 
-  assign walk_busy     = busy_q;
-  assign walk_free     = !busy_q || finishing;
-  assign walk_tag      = tag_q;
-  assign walk_inner    = inner_q;
-  assign load_valid    = load;
-  assign load_inner    = inner_q;
-  assign req_valid     = head_valid && !head_req.pad;
-  assign req_pad       = head_valid && head_req.pad;
-  assign req_word_addr = head_req.word_addr;
-  assign req_tag       = head_req.tag;
-  assign req_inner     = head_req.inner;
+  assign walk_busy       = busy_q;
+  assign walk_free       = !busy_q || finishing;
+  assign walk_tag        = tag_q;
+  assign walk_inner      = inner_q;
+
+  // Position of the next cycle, for tables that register their read address
+  assign walk_tag_next   = start ? start_tag : tag_q;
+  assign walk_inner_next = start ? '0 : !load ? inner_q : inner_last ? '0 : inner_q + CountW'(1);
+  assign load_valid      = load;
+  assign load_inner      = inner_q;
+  assign req_valid       = head_valid && !head_req.pad;
+  assign req_pad         = head_valid && head_req.pad;
+  assign req_word_addr   = head_req.word_addr;
+  assign req_tag         = head_req.tag;
+  assign req_inner       = head_req.inner;
 
 endmodule

@@ -23,7 +23,8 @@ module scn_stg_walkers
     input scn_tile_cmd_t                     cmd_stg_tile,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                              pend_ptr_q,
-    input logic                              cancel,
+    input logic                              dead_valid,
+    input logic                              dead_tag,
     input scn_tile_cmd_t      [StgSlots-1:0] slot_cmd_q,
     input scn_stg_slot_info_t [StgSlots-1:0] slot_info_q,
 
@@ -47,12 +48,19 @@ module scn_stg_walkers
     output logic [      1:0][SpadWordBits-1:0] gather_write_word,
     output logic                               gather_inflight,
 
-    // Word buffer credits
+    // Word buffer credits. A reservation is registered here and reaches the
+    // buffer a cycle later, so while one is on its way the walker asks for
+    // room for two words.
     input  logic [Rows-1:0] a_room,
     input  logic [Cols-1:0] b_room,
     input  logic [     3:0] kn_room,
     input  logic [     1:0] sa_room,
     input  logic [     1:0] sb_room,
+    input  logic [Rows-1:0] a_room_two,
+    input  logic [Cols-1:0] b_room_two,
+    input  logic [     3:0] kn_room_two,
+    input  logic [     1:0] sa_room_two,
+    input  logic [     1:0] sb_room_two,
     output logic [Rows-1:0] a_reserve,
     output logic [Cols-1:0] b_reserve,
     output logic [     3:0] kn_reserve,
@@ -110,8 +118,14 @@ module scn_stg_walkers
   slot_info_t                                          todo_info;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A cancelled tile is purged while dead_valid holds. No tile enters the
+  // slot before the purge ends, so the level stops its walks as well as a
+  // pulse would.
+  logic                                                todo_dead;
+
   assign todo_cmd  = slot_cmd_q[walk_todo_slot_q];
   assign todo_info = slot_info_q[walk_todo_slot_q];
+  assign todo_dead = dead_valid && (dead_tag == walk_todo_slot_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +134,7 @@ module scn_stg_walkers
     end else if (accept) begin
       walk_todo_q      <= '1;
       walk_todo_slot_q <= pend_ptr_q;
-    end else if (cancel && (pend_ptr_q == walk_todo_slot_q)) begin
+    end else if (todo_dead) begin
       walk_todo_q <= '0;
     end else begin
       walk_todo_q <= walk_todo_q & ~lane_started;
@@ -208,17 +222,29 @@ module scn_stg_walkers
     assign walk_kn[l] = (l >= ALanes) && (l < ALanes + BLanes) && slot_cmd_q[walk_tag[l]].b_kn;
   end
 
+  logic [Rows-1:0] a_room_free;
+  logic [Cols-1:0] b_room_free;
+  logic [     3:0] kn_room_free;
+  logic [     1:0] sa_room_free;
+  logic [     1:0] sb_room_free;
+
+  assign a_room_free  = (a_reserve & a_room_two) | (~a_reserve & a_room);
+  assign b_room_free  = (b_reserve & b_room_two) | (~b_reserve & b_room);
+  assign kn_room_free = (kn_reserve & kn_room_two) | (~kn_reserve & kn_room);
+  assign sa_room_free = (sa_reserve & sa_room_two) | (~sa_reserve & sa_room);
+  assign sb_room_free = (sb_reserve & sb_room_two) | (~sb_reserve & sb_room);
+
   for (genvar j = 0; j < ALanes; j++) begin : g_a_room
-    assign walk_room[j] = a_room[j+4*walk_inner[j][2:0]];
+    assign walk_room[j] = a_room_free[j+4*walk_inner[j][2:0]];
   end
 
   for (genvar j = 0; j < BLanes; j++) begin : g_b_room
-    assign walk_room[ALanes+j] = walk_kn[ALanes+j] ? kn_room[j]
-                                                   : b_room[j+4*walk_inner[ALanes+j][2:0]];
+    assign walk_room[ALanes+j] = walk_kn[ALanes+j] ? kn_room_free[j]
+                                                   : b_room_free[j+4*walk_inner[ALanes+j][2:0]];
   end
 
-  assign walk_room[ScaleALane] = sa_room[walk_inner[ScaleALane][0]];
-  assign walk_room[ScaleBLane] = sb_room[walk_inner[ScaleBLane][0]];
+  assign walk_room[ScaleALane] = sa_room_free[walk_inner[ScaleALane][0]];
+  assign walk_room[ScaleBLane] = sb_room_free[walk_inner[ScaleBLane][0]];
 
   // --------------------------------------------------------------------------
   // Im2col setup
@@ -226,17 +252,22 @@ module scn_stg_walkers
 
   // A CONV tile needs the window origin of each row before its A and scale
   // walks start. The table is built from the slot as soon as it is written.
-  logic                                        conv_build_slot;
-  logic              [ Slots-1:0]              conv_ready;
-  scn_stg_conv_cfg_t [ Slots-1:0]              conv_cfg;
-  logic              [ALanes-1:0]              conv_walk_slot;
-  logic              [ALanes-1:0][RowIdxW-1:0] conv_walk_row;
-  scn_stg_conv_row_t [ALanes-1:0]              conv_walk_entry;
-  logic              [GroupW-1:0]              gather_group;
-  scn_stg_conv_row_t [       7:0]              gather_entry;
-  logic                                        gather_tag;
-  logic                                        todo_conv_ok;
-  logic                                        todo_gather;
+  logic                                              conv_build_slot;
+  logic              [       Slots-1:0]              conv_ready;
+  scn_stg_conv_cfg_t [       Slots-1:0]              conv_cfg;
+  // Only the A lanes read window rows
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [OperandLanes-1:0]              walk_tag_next;
+  logic              [OperandLanes-1:0][ CountW-1:0] walk_inner_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              [      ALanes-1:0]              conv_walk_slot;
+  logic              [      ALanes-1:0][RowIdxW-1:0] conv_walk_row;
+  scn_stg_conv_row_t [      ALanes-1:0]              conv_walk_entry;
+  logic              [      GroupW-1:0]              gather_group;
+  scn_stg_conv_row_t [             7:0]              gather_entry;
+  logic                                              gather_tag;
+  logic                                              todo_conv_ok;
+  logic                                              todo_gather;
 
   scn_stg_conv_rows #(
       .Rows (Rows),
@@ -253,17 +284,21 @@ module scn_stg_walkers
       .walk_slot   (conv_walk_slot),
       .walk_row    (conv_walk_row),
       .walk_entry  (conv_walk_entry),
-      .gather_slot (gather_tag),
+      .gather_slot (gather_table_slot),
       .gather_group(gather_group),
       .gather_entry(gather_entry)
   );
 
+  // An idle gather reads the rows of the tile that it may start next
+  logic gather_table_slot;
+
+  assign gather_table_slot = gather_free ? walk_todo_slot_q : gather_tag;
   assign todo_conv_ok = !todo_cmd.conv || conv_ready[walk_todo_slot_q];
-  assign todo_gather  = todo_cmd.conv && (todo_cmd.scale_mode != SCALE_NONE);
+  assign todo_gather = todo_cmd.conv && (todo_cmd.scale_mode != SCALE_NONE);
 
   for (genvar j = 0; j < ALanes; j++) begin : g_conv_port
-    assign conv_walk_slot[j] = walk_tag[j];
-    assign conv_walk_row[j]  = RowIdxW'(j) + RowIdxW'(4 * walk_inner[j][2:0]);
+    assign conv_walk_slot[j] = walk_tag_next[j];
+    assign conv_walk_row[j]  = RowIdxW'(j) + RowIdxW'(4 * walk_inner_next[j][2:0]);
   end
 
   // --------------------------------------------------------------------------
@@ -279,16 +314,16 @@ module scn_stg_walkers
     scn_stg_conv_cfg_t walk_conv_cfg;
     scn_stg_conv_row_t walk_conv_row;
 
-    // A walker must not start on a tile that is cancelled in the same cycle.
+    // A walker must not start on a tile that is being purged.
     // The A scale lane of a CONV tile belongs to the scale gather, and the
     // two never have requests queued at once.
     if (GatherLane) begin : g_gather_lane
       assign walk_start[l] = walk_todo_q[l] && walk_free[l] && !todo_gather && gather_drained
-                             && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+                             && !todo_dead;
       assign lane_started[l] = walk_start[l] || gather_start;
     end else begin : g_plain_lane
       assign walk_start[l] = walk_todo_q[l] && walk_free[l] && (!ConvLane || todo_conv_ok)
-                             && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+                             && !todo_dead;
       assign lane_started[l] = walk_start[l];
     end
 
@@ -316,12 +351,14 @@ module scn_stg_walkers
         .start_outer_count (walk_cfg[l].outer_count),
         .start_outer_stride(walk_cfg[l].outer_stride),
         .start_conv_cfg    (start_conv_cfg),
-        .abort_valid       (cancel),
-        .abort_tag         (pend_ptr_q),
+        .abort_valid       (dead_valid),
+        .abort_tag         (dead_tag),
         .walk_busy         (walk_busy[l]),
         .walk_free         (walk_free[l]),
         .walk_tag          (walk_tag[l]),
         .walk_inner        (walk_inner[l]),
+        .walk_tag_next     (walk_tag_next[l]),
+        .walk_inner_next   (walk_inner_next[l]),
         .walk_room         (walk_room[l]),
         .conv_cfg          (walk_conv_cfg),
         .conv_row          (walk_conv_row),
@@ -355,11 +392,11 @@ module scn_stg_walkers
   logic [SpadWordAddrW-1:0] gather_req_word_addr;
   logic                     gather_req_tag;
   logic                     gather_reserve;
+  logic [              1:0] gather_room;
   logic                     lane_tag;
 
   assign gather_start = walk_todo_q[ScaleALane] && todo_gather && todo_conv_ok && gather_free
-                        && !walk_busy[ScaleALane] && !req_valid[ScaleALane]
-                        && !(cancel && (pend_ptr_q == walk_todo_slot_q));
+                        && !walk_busy[ScaleALane] && !req_valid[ScaleALane] && !todo_dead;
 
   scn_stg_scale_gather #(
       .Rows(Rows)
@@ -372,8 +409,8 @@ module scn_stg_walkers
       .start_blocks   (todo_info.scale_blocks),
       .start_base     (todo_cmd.a_scale_addr),
       .start_cfg      (conv_cfg[walk_todo_slot_q]),
-      .abort_valid    (cancel),
-      .abort_tag      (pend_ptr_q),
+      .abort_valid    (dead_valid),
+      .abort_tag      (dead_tag),
       .gather_free    (gather_free),
       .gather_drained (gather_drained),
       .gather_inflight(gather_inflight),
@@ -381,7 +418,7 @@ module scn_stg_walkers
       .cfg            (conv_cfg[gather_tag]),
       .table_group    (gather_group),
       .table_entry    (gather_entry),
-      .room           (sa_room),
+      .room           (gather_room),
       .reserve        (gather_reserve),
       .req_valid      (gather_req_valid),
       .req_word_addr  (gather_req_word_addr),
@@ -410,25 +447,46 @@ module scn_stg_walkers
   // Credit reservations
   // --------------------------------------------------------------------------
 
+  // Reservations leave from registers, so no path runs from the buffer room
+  // through the walkers back into the buffers within a cycle
+  logic [Rows-1:0] a_reserve_q;
+  logic [Cols-1:0] b_reserve_q;
+  logic [     3:0] kn_reserve_q;
+  logic [     1:0] sa_reserve_q;
+  logic [     1:0] sb_reserve_q;
 
-  for (genvar r = 0; r < Rows; r++) begin : g_a_reserve
-    assign a_reserve[r] = load_valid[r%4] && (load_inner[r%4][2:0] == 3'(r / 4));
-  end
-
-  for (genvar n = 0; n < Cols; n++) begin : g_b_reserve
-    assign b_reserve[n] = load_valid[ALanes+n%4] && !walk_kn[ALanes+n%4]
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_reserve_q  <= '0;
+      b_reserve_q  <= '0;
+      kn_reserve_q <= '0;
+      sa_reserve_q <= '0;
+      sb_reserve_q <= '0;
+    end else begin
+      for (int r = 0; r < Rows; r++) begin
+        a_reserve_q[r] <= load_valid[r%4] && (load_inner[r%4][2:0] == 3'(r / 4));
+      end
+      for (int n = 0; n < Cols; n++) begin
+        b_reserve_q[n] <= load_valid[ALanes+n%4] && !walk_kn[ALanes+n%4]
                           && (load_inner[ALanes+n%4][2:0] == 3'(n / 4));
+      end
+      for (int q = 0; q < BLanes; q++) begin
+        kn_reserve_q[q] <= load_valid[ALanes+q] && walk_kn[ALanes+q];
+      end
+      for (int h = 0; h < 2; h++) begin
+        sa_reserve_q[h] <= load_valid[ScaleALane] && (load_inner[ScaleALane][0] == 1'(h));
+        sb_reserve_q[h] <= load_valid[ScaleBLane] && (load_inner[ScaleBLane][0] == 1'(h));
+      end
+    end
   end
 
-  for (genvar q = 0; q < BLanes; q++) begin : g_kn_reserve
-    assign kn_reserve[q] = load_valid[ALanes+q] && walk_kn[ALanes+q];
-  end
+  assign a_reserve   = a_reserve_q;
+  assign b_reserve   = b_reserve_q;
+  assign kn_reserve  = kn_reserve_q;
+  assign sa_reserve  = sa_reserve_q | {2{gather_reserve}};
+  assign sb_reserve  = sb_reserve_q;
 
-  for (genvar h = 0; h < 2; h++) begin : g_scale_reserve
-    assign sa_reserve[h] = (load_valid[ScaleALane] && (load_inner[ScaleALane][0] == 1'(h)))
-                           || gather_reserve;
-    assign sb_reserve[h] = load_valid[ScaleBLane] && (load_inner[ScaleBLane][0] == 1'(h));
-  end
-
+  // The gather reserves both halves at once
+  assign gather_room = sa_room_free;
 
 endmodule

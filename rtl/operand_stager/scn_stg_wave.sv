@@ -5,6 +5,7 @@
 
 module scn_stg_wave
   import scn_pkg::*;
+  import scn_stg_pkg::*;
 #(
     parameter  int unsigned Rows       = ArrayRows,
     parameter  int unsigned Cols       = ArrayCols,
@@ -26,43 +27,43 @@ module scn_stg_wave
     input  logic [     Rows-1:0]                   a_write_tag,
     input  logic [     Rows-1:0][SpadWordBits-1:0] a_write_word,
     output logic [     Rows-1:0]                   a_room,
+    output logic [     Rows-1:0]                   a_room_two,
     input  logic [     Cols-1:0]                   b_reserve,
     input  logic [     Cols-1:0]                   b_write,
     input  logic [     Cols-1:0]                   b_write_tag,
     input  logic [     Cols-1:0][SpadWordBits-1:0] b_write_word,
     output logic [     Cols-1:0]                   b_room,
+    output logic [     Cols-1:0]                   b_room_two,
     input  logic [  KnFifos-1:0]                   kn_reserve,
     input  logic [  KnFifos-1:0]                   kn_write,
     input  logic [  KnFifos-1:0]                   kn_write_tag,
     input  logic [  KnFifos-1:0][SpadWordBits-1:0] kn_write_word,
     output logic [  KnFifos-1:0]                   kn_room,
+    output logic [  KnFifos-1:0]                   kn_room_two,
     input  logic [ScaleBufs-1:0]                   sa_reserve,
     input  logic [ScaleBufs-1:0]                   sa_write,
     input  logic [ScaleBufs-1:0]                   sa_write_tag,
     input  logic [ScaleBufs-1:0][SpadWordBits-1:0] sa_write_word,
     output logic [ScaleBufs-1:0]                   sa_room,
+    output logic [ScaleBufs-1:0]                   sa_room_two,
     input  logic [ScaleBufs-1:0]                   sb_reserve,
     input  logic [ScaleBufs-1:0]                   sb_write,
     input  logic [ScaleBufs-1:0]                   sb_write_tag,
     input  logic [ScaleBufs-1:0][SpadWordBits-1:0] sb_write_word,
     output logic [ScaleBufs-1:0]                   sb_room,
+    output logic [ScaleBufs-1:0]                   sb_room_two,
     input  logic                                   dead_valid,
     input  logic                                   dead_tag,
     output logic                                   dead_held,
 
-    // Current tile position
-    input  logic                         cur_slot,
-    input  logic            [CycleW-1:0] cur_cycle,
-    input  scn_elem_fmt_e                cur_a_fmt,
-    input  scn_elem_fmt_e                cur_b_fmt,
-    input  scn_scale_mode_e              cur_scale_mode,
-    input  logic                         cur_b_kn,
-    input  logic            [TileKW-1:0] cur_k_len,
-    input  logic            [       5:0] cur_m_valid,
-    input  logic            [       5:0] cur_n_valid,
-    input  logic            [       5:0] cur_row_words,
-    input  logic            [       5:0] cur_scale_blocks,
-    output logic                         cur_data_ready,
+    // Slots and the position that the slots decide on next
+    input  scn_stg_wave_cfg_t [StgSlots-1:0] slot_cfg,
+    input  logic                             str_active,
+    input  logic                             str_slot,
+    input  logic              [  CycleW-1:0] str_cycle,
+    input  logic                             pend_ptr,
+    output logic                             ready_hold,
+    output logic                             ready_advance,
 
     // Combined B scale of the current tile
     input logic [    15:0][SigW-1:0] table_multiple,
@@ -71,83 +72,102 @@ module scn_stg_wave
     input logic                      table_nan,
     input logic                      table_inf,
 
-    // Wavefront
-    input  logic                   emit_valid,
-    input  logic                   emit_boundary,
-    input  logic                   emit_restore,
-    input  logic                   flush_valid,
-    output scn_a_lane_t [Rows-1:0] wave_a,
-    output scn_b_lane_t [Cols-1:0] wave_b
+    // Wavefront decided in the cycle before
+    input  logic                     wave_valid,
+    input  logic                     wave_boundary,
+    input  logic                     wave_restore,
+    input  logic                     wave_flush,
+    input  logic                     wave_slot,
+    input  logic        [CycleW-1:0] wave_cycle,
+    output scn_a_lane_t [  Rows-1:0] wave_a,
+    output scn_b_lane_t [  Cols-1:0] wave_b
 );
 
   // --------------------------------------------------------------------------
-  // Position decode
+  // Wavefront position
   // --------------------------------------------------------------------------
 
-  logic              fp4;
-  logic [       5:0] word_index;
-  logic              word_last;
-  logic              word_live;
-  logic              span_start;
-  logic              half_start;
-  logic              block_start;
-  logic [CycleW-1:0] block_index;
-  logic              block_live;
-  logic [       3:0] element_live;
-  logic [CycleW+1:0] element_base;
-  logic              kn_high_live;
-  logic [       1:0] kn_pair;
+  scn_stg_wave_cfg_t               wave_cfg;
+  logic                            fp4;
+  logic                            word_live;
+  logic                            word_last;
+  logic                            span_start;
+  logic                            half_start;
+  logic                            block_start;
+  logic                            block_live;
+  logic              [        3:0] element_live;
+  logic              [        1:0] kn_pair;
+  logic              [   Rows-1:0] row_live;
+  logic              [   Cols-1:0] col_live;
+  logic              [   Rows-1:0] a_needed;
+  logic              [   Cols-1:0] b_needed;
+  logic              [KnFifos-1:0] kn_needed;
 
-  assign fp4 = (cur_a_fmt == ELEM_E2M1);
-  assign word_index = fp4 ? 6'(cur_cycle >> 3) : 6'(cur_cycle >> 4);
-  assign word_last = fp4 ? (cur_cycle[2:0] == 3'd7) : (cur_cycle[3:0] == 4'd15);
-  assign word_live = (word_index < cur_row_words);
-  assign span_start = fp4 ? (cur_cycle[2:0] == 3'd0) : (cur_cycle[4:0] == 5'd0);
-  assign half_start   = (cur_scale_mode == SCALE_E4M3_16)
-                        && (fp4 ? (cur_cycle[1:0] == 2'd0) : (cur_cycle[3:0] == 4'd0));
-  assign block_start  = (cur_scale_mode == SCALE_E4M3_16) ? half_start
-                        : ((cur_scale_mode == SCALE_E8M0_32) && span_start);
-  assign block_index  = (cur_scale_mode == SCALE_E4M3_16)
-                        ? (fp4 ? (cur_cycle >> 2) : (cur_cycle >> 4))
-                        : (fp4 ? (cur_cycle >> 3) : (cur_cycle >> 5));
-  assign block_live = block_start && (block_index < CycleW'(cur_scale_blocks));
-  assign element_base = fp4 ? {cur_cycle, 2'b00} : {2'b00, cur_cycle};
-  assign kn_high_live = (cur_n_valid > 6'd16);
-  assign kn_pair = {cur_cycle[0], 1'b0};
+  assign wave_cfg = slot_cfg[wave_slot];
 
-  for (genvar j = 0; j < 4; j++) begin : g_element_live
-    assign element_live[j] = ((element_base + (CycleW + 2)'(j)) < (CycleW + 2)'(cur_k_len))
-                             && (fp4 || (j == 0));
-  end
+  scn_stg_wave_need #(
+      .Rows(Rows),
+      .Cols(Cols)
+  ) u_need (
+      .cfg         (wave_cfg),
+      .cycle       (wave_cycle),
+      .fp4         (fp4),
+      .word_live   (word_live),
+      .word_last   (word_last),
+      .span_start  (span_start),
+      .half_start  (half_start),
+      .block_start (block_start),
+      .block_live  (block_live),
+      .element_live(element_live),
+      .kn_pair     (kn_pair),
+      .row_live    (row_live),
+      .col_live    (col_live),
+      .a_needed    (a_needed),
+      .b_needed    (b_needed),
+      .kn_needed   (kn_needed)
+  );
 
   // --------------------------------------------------------------------------
   // Buffers
   // --------------------------------------------------------------------------
 
-  logic [     Rows-1:0]                   a_head_valid;
-  logic [     Rows-1:0]                   a_head_tag;
   logic [     Rows-1:0][SpadWordBits-1:0] a_head_word;
   logic [     Rows-1:0]                   a_pop;
   logic [     Rows-1:0]                   a_dead_held;
-  logic [     Cols-1:0]                   b_head_valid;
-  logic [     Cols-1:0]                   b_head_tag;
   logic [     Cols-1:0][SpadWordBits-1:0] b_head_word;
   logic [     Cols-1:0]                   b_pop;
   logic [     Cols-1:0]                   b_dead_held;
-  logic [  KnFifos-1:0]                   kn_head_valid;
-  logic [  KnFifos-1:0]                   kn_head_tag;
   logic [  KnFifos-1:0][SpadWordBits-1:0] kn_head_word;
   logic [  KnFifos-1:0]                   kn_pop;
   logic [  KnFifos-1:0]                   kn_dead_held;
-  logic [ScaleBufs-1:0]                   sa_head_valid;
-  logic [ScaleBufs-1:0]                   sa_head_tag;
   logic [ScaleBufs-1:0][SpadWordBits-1:0] sa_head_word;
   logic [ScaleBufs-1:0]                   sa_dead_held;
-  logic [ScaleBufs-1:0]                   sb_head_valid;
-  logic [ScaleBufs-1:0]                   sb_head_tag;
   logic [ScaleBufs-1:0][SpadWordBits-1:0] sb_head_word;
   logic [ScaleBufs-1:0]                   sb_dead_held;
+  // Head flags are checked by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     Rows-1:0]                   a_head_valid;
+  logic [     Rows-1:0]                   a_head_tag;
+  logic [     Cols-1:0]                   b_head_valid;
+  logic [     Cols-1:0]                   b_head_tag;
+  logic [  KnFifos-1:0]                   kn_head_valid;
+  logic [  KnFifos-1:0]                   kn_head_tag;
+  logic [ScaleBufs-1:0]                   sa_head_valid;
+  logic [ScaleBufs-1:0]                   sa_head_tag;
+  logic [ScaleBufs-1:0]                   sb_head_valid;
+  logic [ScaleBufs-1:0]                   sb_head_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   scale_pop;
+  logic [     Rows-1:0][             1:0] a_next_valid;
+  logic [     Rows-1:0][             1:0] a_next_tag;
+  logic [     Cols-1:0][             1:0] b_next_valid;
+  logic [     Cols-1:0][             1:0] b_next_tag;
+  logic [  KnFifos-1:0][             1:0] kn_next_valid;
+  logic [  KnFifos-1:0][             1:0] kn_next_tag;
+  logic [ScaleBufs-1:0][             1:0] sa_next_valid;
+  logic [ScaleBufs-1:0][             1:0] sa_next_tag;
+  logic [ScaleBufs-1:0][             1:0] sb_next_valid;
+  logic [ScaleBufs-1:0][             1:0] sb_next_tag;
 
   for (genvar r = 0; r < Rows; r++) begin : g_a_buf
     scn_stg_wordbuf #(
@@ -163,6 +183,9 @@ module scn_stg_wave
         .dead_valid (dead_valid),
         .dead_tag   (dead_tag),
         .room       (a_room[r]),
+        .room_two   (a_room_two[r]),
+        .next_valid (a_next_valid[r]),
+        .next_tag   (a_next_tag[r]),
         .head_valid (a_head_valid[r]),
         .head_tag   (a_head_tag[r]),
         .head_word  (a_head_word[r]),
@@ -184,6 +207,9 @@ module scn_stg_wave
         .dead_valid (dead_valid),
         .dead_tag   (dead_tag),
         .room       (b_room[n]),
+        .room_two   (b_room_two[n]),
+        .next_valid (b_next_valid[n]),
+        .next_tag   (b_next_tag[n]),
         .head_valid (b_head_valid[n]),
         .head_tag   (b_head_tag[n]),
         .head_word  (b_head_word[n]),
@@ -205,6 +231,9 @@ module scn_stg_wave
         .dead_valid (dead_valid),
         .dead_tag   (dead_tag),
         .room       (kn_room[q]),
+        .room_two   (kn_room_two[q]),
+        .next_valid (kn_next_valid[q]),
+        .next_tag   (kn_next_tag[q]),
         .head_valid (kn_head_valid[q]),
         .head_tag   (kn_head_tag[q]),
         .head_word  (kn_head_word[q]),
@@ -226,6 +255,9 @@ module scn_stg_wave
         .dead_valid (dead_valid),
         .dead_tag   (dead_tag),
         .room       (sa_room[h]),
+        .room_two   (sa_room_two[h]),
+        .next_valid (sa_next_valid[h]),
+        .next_tag   (sa_next_tag[h]),
         .head_valid (sa_head_valid[h]),
         .head_tag   (sa_head_tag[h]),
         .head_word  (sa_head_word[h]),
@@ -245,6 +277,9 @@ module scn_stg_wave
         .dead_valid (dead_valid),
         .dead_tag   (dead_tag),
         .room       (sb_room[h]),
+        .room_two   (sb_room_two[h]),
+        .next_valid (sb_next_valid[h]),
+        .next_tag   (sb_next_tag[h]),
         .head_valid (sb_head_valid[h]),
         .head_tag   (sb_head_tag[h]),
         .head_word  (sb_head_word[h]),
@@ -252,74 +287,196 @@ module scn_stg_wave
     );
   end
 
-  assign dead_held = |{a_dead_held, b_dead_held, kn_dead_held, sa_dead_held, sb_dead_held};
+  // A cancelled tile's word held now, or written in this cycle, is reported
+  // from a register. The slots keep a purge for at least two cycles, so the
+  // register never reports the cycle before the purge began.
+  logic dead_write;
+  logic dead_held_q;
 
-  // --------------------------------------------------------------------------
-  // Readiness
-  // --------------------------------------------------------------------------
+  assign dead_write = dead_valid
+                      && (|{a_write & ~(a_write_tag ^ {Rows{dead_tag}}),
+                            b_write & ~(b_write_tag ^ {Cols{dead_tag}}),
+                            kn_write & ~(kn_write_tag ^ {KnFifos{dead_tag}}),
+                            sa_write & ~(sa_write_tag ^ {ScaleBufs{dead_tag}}),
+                            sb_write & ~(sb_write_tag ^ {ScaleBufs{dead_tag}})});
 
-  logic [   Rows-1:0] row_live;
-  logic [   Cols-1:0] col_live;
-  logic [   Rows-1:0] a_needed;
-  logic [   Cols-1:0] b_needed;
-  logic [KnFifos-1:0] kn_needed;
-  logic               scale_needed;
-  logic               a_ready;
-  logic               b_ready;
-  logic               kn_ready;
-  logic               scale_ready;
-  logic               emit;
-
-  for (genvar r = 0; r < Rows; r++) begin : g_a_need
-    assign row_live[r] = (6'(r) < cur_m_valid);
-    assign a_needed[r] = row_live[r] && word_live;
-    assign a_pop[r]    = emit && a_needed[r] && word_last;
-  end
-
-  for (genvar n = 0; n < Cols; n++) begin : g_b_need
-    assign col_live[n] = (6'(n) < cur_n_valid);
-    assign b_needed[n] = !cur_b_kn && col_live[n] && word_live;
-    assign b_pop[n]    = emit && b_needed[n] && word_last;
-  end
-
-  for (genvar q = 0; q < KnFifos; q++) begin : g_kn_need
-    if (q % 2 == 0) begin : g_low
-      assign kn_needed[q] = cur_b_kn && (fp4 ? element_live[q]
-                                        : (element_live[0] && (kn_pair == 2'(q))));
-    end else begin : g_high
-      assign kn_needed[q] = cur_b_kn && (fp4 ? element_live[q]
-                                        : (element_live[0] && kn_high_live
-                                           && (kn_pair == 2'(q - 1))));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_held_q <= 1'b0;
+    end else begin
+      dead_held_q <= dead_write
+                     || (|{a_dead_held, b_dead_held, kn_dead_held, sa_dead_held, sb_dead_held});
     end
+  end
+
+  assign dead_held = dead_held_q;
+
+  // --------------------------------------------------------------------------
+  // Pops of the wavefront in this cycle
+  // --------------------------------------------------------------------------
+
+  logic emit;
+
+  assign emit = wave_valid;
+
+  for (genvar r = 0; r < Rows; r++) begin : g_a_pop
+    assign a_pop[r] = emit && a_needed[r] && word_last;
+  end
+
+  for (genvar n = 0; n < Cols; n++) begin : g_b_pop
+    assign b_pop[n] = emit && b_needed[n] && word_last;
+  end
+
+  for (genvar q = 0; q < KnFifos; q++) begin : g_kn_pop
     assign kn_pop[q] = emit && kn_needed[q];
   end
 
-  assign scale_needed = block_live;
-  assign scale_pop    = emit && scale_needed;
+  assign scale_pop = emit && block_live;
+
+  // --------------------------------------------------------------------------
+  // Readiness one cycle ahead
+  // --------------------------------------------------------------------------
+
+  // The slots decide in cycle t + 1 on the position that they hold now, or
+  // on the one after it if they emit now, and the wavefront they decide on is
+  // formed here in t + 2. Both answers are registered. They are taken from
+  // the buffers as they stand after this cycle's pops and writes, and the
+  // advanced position looks past the words that the held one pops.
+  typedef struct packed {
+    logic              slot;
+    logic [CycleW-1:0] cycle;
+  } position_t;
+
+  position_t hold_pos;
+  position_t next_pos;
+  position_t [1:0] look_pos;
+
+  assign hold_pos.slot  = str_active ? str_slot : pend_ptr;
+  assign hold_pos.cycle = str_active ? str_cycle : '0;
 
   always_comb begin
-    a_ready = 1'b1;
-    for (int r = 0; r < Rows; r++) begin
-      a_ready &= !a_needed[r] || (a_head_valid[r] && (a_head_tag[r] == cur_slot));
-    end
-    b_ready = 1'b1;
-    for (int n = 0; n < Cols; n++) begin
-      b_ready &= !b_needed[n] || (b_head_valid[n] && (b_head_tag[n] == cur_slot));
-    end
-    kn_ready = 1'b1;
-    for (int q = 0; q < KnFifos; q++) begin
-      kn_ready &= !kn_needed[q] || (kn_head_valid[q] && (kn_head_tag[q] == cur_slot));
-    end
-    scale_ready = !scale_needed;
-    if (scale_needed) begin
-      scale_ready = (&sa_head_valid) && (&sb_head_valid)
-                    && (sa_head_tag == {ScaleBufs{cur_slot}})
-                    && (sb_head_tag == {ScaleBufs{cur_slot}});
+    next_pos.slot  = hold_pos.slot;
+    next_pos.cycle = hold_pos.cycle + CycleW'(1);
+    if (str_active && (str_cycle == slot_cfg[str_slot].last_cycle)) begin
+      next_pos.slot  = pend_ptr;
+      next_pos.cycle = '0;
+    end else if (!str_active && (slot_cfg[pend_ptr].last_cycle == '0)) begin
+      next_pos.slot  = !pend_ptr;
+      next_pos.cycle = '0;
     end
   end
 
-  assign cur_data_ready = a_ready && b_ready && kn_ready && scale_ready;
-  assign emit           = emit_valid;
+  assign look_pos[0] = hold_pos;
+  assign look_pos[1] = next_pos;
+
+  logic [1:0][   Rows-1:0] look_a_needed;
+  logic [1:0][   Cols-1:0] look_b_needed;
+  logic [1:0][KnFifos-1:0] look_kn_needed;
+  logic [1:0]              look_scale_needed;
+  // Only the held position's pops are looked past
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]              look_word_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0]              look_ready;
+
+  for (genvar v = 0; v < 2; v++) begin : g_look
+    // Only the needs of a looked-ahead position are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic            look_fp4;
+    logic            look_word_live;
+    logic            look_span_start;
+    logic            look_half_start;
+    logic            look_block_start;
+    logic [     3:0] look_element_live;
+    logic [     1:0] look_kn_pair;
+    logic [Rows-1:0] look_row_live;
+    logic [Cols-1:0] look_col_live;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    scn_stg_wave_need #(
+        .Rows(Rows),
+        .Cols(Cols)
+    ) u_need (
+        .cfg         (slot_cfg[look_pos[v].slot]),
+        .cycle       (look_pos[v].cycle),
+        .fp4         (look_fp4),
+        .word_live   (look_word_live),
+        .word_last   (look_word_last[v]),
+        .span_start  (look_span_start),
+        .half_start  (look_half_start),
+        .block_start (look_block_start),
+        .block_live  (look_scale_needed[v]),
+        .element_live(look_element_live),
+        .kn_pair     (look_kn_pair),
+        .row_live    (look_row_live),
+        .col_live    (look_col_live),
+        .a_needed    (look_a_needed[v]),
+        .b_needed    (look_b_needed[v]),
+        .kn_needed   (look_kn_needed[v])
+    );
+  end
+
+  // Words that the held position pops come before the next position's words
+  logic [   Rows-1:0] skip_a;
+  logic [   Cols-1:0] skip_b;
+  logic [KnFifos-1:0] skip_kn;
+  logic               skip_scale;
+
+  assign skip_a     = look_word_last[0] ? look_a_needed[0] : '0;
+  assign skip_b     = look_word_last[0] ? look_b_needed[0] : '0;
+  assign skip_kn    = look_kn_needed[0];
+  assign skip_scale = look_scale_needed[0];
+
+  for (genvar v = 0; v < 2; v++) begin : g_ready
+    logic slot;
+
+    assign slot = look_pos[v].slot;
+
+    always_comb begin
+      look_ready[v] = 1'b1;
+      for (int r = 0; r < Rows; r++) begin
+        logic depth;
+        depth = (v == 1) && skip_a[r];
+        look_ready[v] &= !look_a_needed[v][r]
+                         || (a_next_valid[r][depth] && (a_next_tag[r][depth] == slot));
+      end
+      for (int n = 0; n < Cols; n++) begin
+        logic depth;
+        depth = (v == 1) && skip_b[n];
+        look_ready[v] &= !look_b_needed[v][n]
+                         || (b_next_valid[n][depth] && (b_next_tag[n][depth] == slot));
+      end
+      for (int q = 0; q < KnFifos; q++) begin
+        logic depth;
+        depth = (v == 1) && skip_kn[q];
+        look_ready[v] &= !look_kn_needed[v][q]
+                         || (kn_next_valid[q][depth] && (kn_next_tag[q][depth] == slot));
+      end
+      for (int h = 0; h < ScaleBufs; h++) begin
+        logic depth;
+        depth = (v == 1) && skip_scale;
+        look_ready[v] &= !look_scale_needed[v]
+                         || (sa_next_valid[h][depth] && (sa_next_tag[h][depth] == slot)
+                             && sb_next_valid[h][depth] && (sb_next_tag[h][depth] == slot));
+      end
+    end
+  end
+
+  logic ready_hold_q;
+  logic ready_advance_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_hold_q    <= 1'b0;
+      ready_advance_q <= 1'b0;
+    end else begin
+      ready_hold_q    <= look_ready[0];
+      ready_advance_q <= look_ready[1];
+    end
+  end
+
+  assign ready_hold    = ready_hold_q;
+  assign ready_advance = ready_advance_q;
 
   // --------------------------------------------------------------------------
   // Element extraction
@@ -349,7 +506,7 @@ module scn_stg_wave
 
   for (genvar r = 0; r < Rows; r++) begin : g_a_pick
     assign a_element[r] = a_needed[r] ? pick_elements(
-        a_head_word[r], fp4, cur_cycle[3:0], element_live
+        a_head_word[r], fp4, wave_cycle[3:0], element_live
     ) : 16'd0;
   end
 
@@ -374,10 +531,10 @@ module scn_stg_wave
     always_comb begin
       b_element[n] = '0;
       if (col_live[n]) begin
-        if (cur_b_kn) begin
+        if (wave_cfg.b_kn) begin
           b_element[n] = kn_element;
         end else if (word_live) begin
-          b_element[n] = pick_elements(b_head_word[n], fp4, cur_cycle[3:0], element_live);
+          b_element[n] = pick_elements(b_head_word[n], fp4, wave_cycle[3:0], element_live);
         end
       end
     end
@@ -395,7 +552,7 @@ module scn_stg_wave
   logic [Rows-1:0][7:0] a_scale;
   logic [Cols-1:0][7:0] b_scale;
 
-  assign scale_none = (cur_scale_mode == SCALE_NONE);
+  assign scale_none = (wave_cfg.scale_mode == SCALE_NONE);
 
   for (genvar r = 0; r < Rows; r++) begin : g_a_scale
     logic [7:0] fetched;
@@ -447,13 +604,13 @@ module scn_stg_wave
         lane.valid      = 1'b1;
         lane.span_start = span_start;
         lane.half_start = half_start;
-        lane.boundary   = emit_boundary;
-        lane.restore    = emit_restore;
-        lane.fmt        = cur_a_fmt;
-        lane.scale_mode = cur_scale_mode;
+        lane.boundary   = wave_boundary;
+        lane.restore    = wave_restore;
+        lane.fmt        = wave_cfg.a_fmt;
+        lane.scale_mode = wave_cfg.scale_mode;
         lane.data       = a_element[r];
         lane.scale      = a_scale[r];
-      end else if (flush_valid) begin
+      end else if (wave_flush) begin
         lane.boundary = 1'b1;
       end
     end
@@ -481,12 +638,12 @@ module scn_stg_wave
         lane.valid      = 1'b1;
         lane.span_start = span_start;
         lane.half_start = half_start;
-        lane.boundary   = emit_boundary;
-        lane.fmt        = cur_b_fmt;
-        lane.scale_mode = cur_scale_mode;
+        lane.boundary   = wave_boundary;
+        lane.fmt        = wave_cfg.b_fmt;
+        lane.scale_mode = wave_cfg.scale_mode;
         lane.data       = b_element[n];
         lane.scale      = b_scale[n];
-        if (cur_scale_mode == SCALE_E4M3_16) begin
+        if (wave_cfg.scale_mode == SCALE_E4M3_16) begin
           lane.scale_nan  = table_nan || (b_scale[n][6:0] == 7'h7F);
           lane.scale_sign = table_sign ^ b_scale[n][7];
           if (table_inf) begin
@@ -497,7 +654,7 @@ module scn_stg_wave
             lane.scale_sig = table_multiple[significand];
           end
         end
-      end else if (flush_valid) begin
+      end else if (wave_flush) begin
         lane.boundary = 1'b1;
       end
     end

@@ -20,6 +20,9 @@ module scn_stg_wordbuf
     input  logic                    dead_valid,
     input  logic                    dead_tag,
     output logic                    room,
+    output logic                    room_two,
+    output logic [             1:0] next_valid,
+    output logic [             1:0] next_tag,
     output logic                    head_valid,
     output logic                    head_tag,
     output logic [SpadWordBits-1:0] head_word,
@@ -60,13 +63,41 @@ module scn_stg_wordbuf
   // Credits
   // --------------------------------------------------------------------------
 
-  assign room = (credit_q < CountW'(DEPTH));
+  assign room     = (credit_q < CountW'(DEPTH));
+  assign room_two = (CountW'(credit_q + CountW'(1)) < CountW'(DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
     end else if (reserve ^ take) begin
       credit_q <= reserve ? credit_q + CountW'(1) : credit_q - CountW'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next-cycle view
+  // --------------------------------------------------------------------------
+
+  // The first two entries from the head as they will stand after this
+  // cycle's take and write, for readiness that is registered a cycle ahead
+  logic [PtrW-1:0] next_head;
+
+  assign next_head = !take ? read_ptr_q : (read_ptr_q == LastEntry) ? '0 : read_ptr_q + PtrW'(1);
+
+  for (genvar k = 0; k < 2; k++) begin : g_next
+    if (k < DEPTH) begin : g_entry
+      logic [  PtrW:0] index;
+      logic [PtrW-1:0] slot;
+      logic            written;
+
+      assign index = (PtrW + 1)'(next_head) + (PtrW + 1)'(k);
+      assign slot = (index >= (PtrW + 1)'(DEPTH)) ? PtrW'(index - (PtrW + 1)'(DEPTH)) : PtrW'(index);
+      assign written = write_valid && (write_ptr_q == slot);
+      assign next_valid[k] = written || (entry_valid_q[slot] && !(take && (slot == read_ptr_q)));
+      assign next_tag[k] = written ? write_tag : entry_tag_q[slot];
+    end else begin : g_none
+      assign next_valid[k] = 1'b0;
+      assign next_tag[k]   = 1'b0;
     end
   end
 

@@ -1120,7 +1120,7 @@ module tb_operand_stager
             pending.size(), stream_q.size(), model_acc_valid, model_acc_last,
             u_dut.u_slots.slot_valid_q, u_dut.pend_ptr_q, u_dut.u_slots.str_active_q,
             u_dut.dead_valid_q, u_dut.u_restore.state_q, arr_stg_chain_ready,
-            u_dut.u_slots.guard_q, u_dut.data_ready, u_dut.u_walkers.walk_busy);
+            u_dut.u_slots.guard_q, u_dut.u_slots.data_ready, u_dut.u_walkers.walk_busy);
         $display("restore returned %0d %0d inflight %0d %0d busy %b req %b",
                  u_dut.u_restore.returned_q[0], u_dut.u_restore.returned_q[1],
                  u_dut.u_restore.inflight_q[0], u_dut.u_restore.inflight_q[1],
