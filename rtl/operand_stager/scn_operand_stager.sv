@@ -97,7 +97,6 @@ module scn_operand_stager
   logic                              wave_restore_q;
   logic                              wave_flush_q;
   logic                              wave_slot_q;
-  logic              [StgCycleW-1:0] wave_cycle_q;
   logic                              guard_idle;
   logic                              restore_loaded;
   logic                              restore_idle;
@@ -159,7 +158,6 @@ module scn_operand_stager
       .wave_restore_q(wave_restore_q),
       .wave_flush_q(wave_flush_q),
       .wave_slot_q(wave_slot_q),
-      .wave_cycle_q(wave_cycle_q),
       .guard_idle(guard_idle),
       .restore_loaded(restore_loaded),
       .restore_idle(restore_idle),
@@ -416,8 +414,6 @@ module scn_operand_stager
       .wave_boundary (wave_boundary_q),
       .wave_restore  (wave_restore_q),
       .wave_flush    (wave_flush_q),
-      .wave_slot     (wave_slot_q),
-      .wave_cycle    (wave_cycle_q),
       .wave_a        (wave_a),
       .wave_b        (wave_b)
   );

@@ -296,7 +296,7 @@ bind scn_operand_stager scn_operand_stager_chk #(
     .gather_room            (u_walkers.gather_room),
     .sa_route_write         (u_return.sa_route_write),
     .wave_valid             (u_wave.emit),
-    .wave_slot              (wave_slot_q),
+    .wave_slot              (u_wave.wave_slot_q),
     .wave_block_live        (u_wave.block_live),
     .wave_a_needed          (u_wave.a_needed),
     .wave_b_needed          (u_wave.b_needed),

@@ -66,13 +66,12 @@ module scn_stg_slots
     input  logic                              ready_advance,
 
     // Wavefront for the next cycle
-    output logic                 wave_valid_q,
-    output logic                 wave_boundary_q,
-    output logic                 wave_restore_q,
-    output logic                 wave_flush_q,
-    output logic                 wave_slot_q,
-    output logic [StgCycleW-1:0] wave_cycle_q,
-    output logic                 guard_idle,
+    output logic wave_valid_q,
+    output logic wave_boundary_q,
+    output logic wave_restore_q,
+    output logic wave_flush_q,
+    output logic wave_slot_q,
+    output logic guard_idle,
 
     // Restore
     input  logic            restore_loaded,
@@ -221,7 +220,6 @@ module scn_stg_slots
   logic                       emit_restore;
   logic                       flush;
   logic                       cur_slot;
-  logic          [CycleW-1:0] cur_cycle;
   // Each view of a slot uses only some of the command fields
   /* verilator lint_off UNUSEDSIGNAL */
   scn_tile_cmd_t              cur_cmd;
@@ -233,7 +231,6 @@ module scn_stg_slots
   assign guard_idle = (guard_q == '0);
   assign chain_ok = arr_stg_chain_ready && guard_idle;
   assign cur_slot = str_active_q ? str_slot_q : pend_ptr_q;
-  assign cur_cycle = str_active_q ? cycle_q : '0;
   assign cur_cmd = slot_cmd_q[cur_slot];
 
   assign start_ok = !str_active_q && pend_present && slot_settled_q[pend_ptr_q] && !pend_stopped
@@ -260,14 +257,12 @@ module scn_stg_slots
       wave_restore_q  <= 1'b0;
       wave_flush_q    <= 1'b0;
       wave_slot_q     <= 1'b0;
-      wave_cycle_q    <= '0;
     end else begin
       wave_valid_q    <= emit;
       wave_boundary_q <= emit_boundary;
       wave_restore_q  <= emit_restore;
       wave_flush_q    <= flush;
       wave_slot_q     <= cur_slot;
-      wave_cycle_q    <= cur_cycle;
     end
   end
 

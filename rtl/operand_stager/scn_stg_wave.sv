@@ -73,59 +73,13 @@ module scn_stg_wave
     input logic                      table_inf,
 
     // Wavefront decided in the cycle before
-    input  logic                     wave_valid,
-    input  logic                     wave_boundary,
-    input  logic                     wave_restore,
-    input  logic                     wave_flush,
-    input  logic                     wave_slot,
-    input  logic        [CycleW-1:0] wave_cycle,
-    output scn_a_lane_t [  Rows-1:0] wave_a,
-    output scn_b_lane_t [  Cols-1:0] wave_b
+    input  logic                   wave_valid,
+    input  logic                   wave_boundary,
+    input  logic                   wave_restore,
+    input  logic                   wave_flush,
+    output scn_a_lane_t [Rows-1:0] wave_a,
+    output scn_b_lane_t [Cols-1:0] wave_b
 );
-
-  // --------------------------------------------------------------------------
-  // Wavefront position
-  // --------------------------------------------------------------------------
-
-  scn_stg_wave_cfg_t               wave_cfg;
-  logic                            fp4;
-  logic                            word_live;
-  logic                            word_last;
-  logic                            span_start;
-  logic                            half_start;
-  logic                            block_start;
-  logic                            block_live;
-  logic              [        3:0] element_live;
-  logic              [        1:0] kn_pair;
-  logic              [   Rows-1:0] row_live;
-  logic              [   Cols-1:0] col_live;
-  logic              [   Rows-1:0] a_needed;
-  logic              [   Cols-1:0] b_needed;
-  logic              [KnFifos-1:0] kn_needed;
-
-  assign wave_cfg = slot_cfg[wave_slot];
-
-  scn_stg_wave_need #(
-      .Rows(Rows),
-      .Cols(Cols)
-  ) u_need (
-      .cfg         (wave_cfg),
-      .cycle       (wave_cycle),
-      .fp4         (fp4),
-      .word_live   (word_live),
-      .word_last   (word_last),
-      .span_start  (span_start),
-      .half_start  (half_start),
-      .block_start (block_start),
-      .block_live  (block_live),
-      .element_live(element_live),
-      .kn_pair     (kn_pair),
-      .row_live    (row_live),
-      .col_live    (col_live),
-      .a_needed    (a_needed),
-      .b_needed    (b_needed),
-      .kn_needed   (kn_needed)
-  );
 
   // --------------------------------------------------------------------------
   // Buffers
@@ -312,28 +266,6 @@ module scn_stg_wave
   assign dead_held = dead_held_q;
 
   // --------------------------------------------------------------------------
-  // Pops of the wavefront in this cycle
-  // --------------------------------------------------------------------------
-
-  logic emit;
-
-  assign emit = wave_valid;
-
-  for (genvar r = 0; r < Rows; r++) begin : g_a_pop
-    assign a_pop[r] = emit && a_needed[r] && word_last;
-  end
-
-  for (genvar n = 0; n < Cols; n++) begin : g_b_pop
-    assign b_pop[n] = emit && b_needed[n] && word_last;
-  end
-
-  for (genvar q = 0; q < KnFifos; q++) begin : g_kn_pop
-    assign kn_pop[q] = emit && kn_needed[q];
-  end
-
-  assign scale_pop = emit && block_live;
-
-  // --------------------------------------------------------------------------
   // Readiness one cycle ahead
   // --------------------------------------------------------------------------
 
@@ -373,43 +305,39 @@ module scn_stg_wave
   logic [1:0][   Cols-1:0] look_b_needed;
   logic [1:0][KnFifos-1:0] look_kn_needed;
   logic [1:0]              look_scale_needed;
-  // Only the held position's pops are looked past
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]              look_word_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0]              look_ready;
+  // The wavefront takes the rest of the held position's decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]              look_fp4;
+  logic [1:0]              look_word_live;
+  logic [1:0]              look_word_last;
+  logic [1:0]              look_span_start;
+  logic [1:0]              look_half_start;
+  logic [1:0]              look_block_start;
+  logic [1:0][        3:0] look_element_live;
+  logic [1:0][        1:0] look_kn_pair;
+  logic [1:0][   Rows-1:0] look_row_live;
+  logic [1:0][   Cols-1:0] look_col_live;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar v = 0; v < 2; v++) begin : g_look
-    // Only the needs of a looked-ahead position are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic            look_fp4;
-    logic            look_word_live;
-    logic            look_span_start;
-    logic            look_half_start;
-    logic            look_block_start;
-    logic [     3:0] look_element_live;
-    logic [     1:0] look_kn_pair;
-    logic [Rows-1:0] look_row_live;
-    logic [Cols-1:0] look_col_live;
-    /* verilator lint_on UNUSEDSIGNAL */
-
     scn_stg_wave_need #(
         .Rows(Rows),
         .Cols(Cols)
     ) u_need (
         .cfg         (slot_cfg[look_pos[v].slot]),
         .cycle       (look_pos[v].cycle),
-        .fp4         (look_fp4),
-        .word_live   (look_word_live),
+        .fp4         (look_fp4[v]),
+        .word_live   (look_word_live[v]),
         .word_last   (look_word_last[v]),
-        .span_start  (look_span_start),
-        .half_start  (look_half_start),
-        .block_start (look_block_start),
+        .span_start  (look_span_start[v]),
+        .half_start  (look_half_start[v]),
+        .block_start (look_block_start[v]),
         .block_live  (look_scale_needed[v]),
-        .element_live(look_element_live),
-        .kn_pair     (look_kn_pair),
-        .row_live    (look_row_live),
-        .col_live    (look_col_live),
+        .element_live(look_element_live[v]),
+        .kn_pair     (look_kn_pair[v]),
+        .row_live    (look_row_live[v]),
+        .col_live    (look_col_live[v]),
         .a_needed    (look_a_needed[v]),
         .b_needed    (look_b_needed[v]),
         .kn_needed   (look_kn_needed[v])
@@ -479,6 +407,98 @@ module scn_stg_wave
   assign ready_advance = ready_advance_q;
 
   // --------------------------------------------------------------------------
+  // Wavefront position
+  // --------------------------------------------------------------------------
+
+  // The slots emit in the next cycle at the position held now, so its decode
+  // is registered here and the wavefront needs no decode of its own
+  // Only the formats and the K by N flag of the slot fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  scn_stg_wave_cfg_t               wave_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The slot of the wavefront is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            wave_slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              [        3:0] wave_cycle;
+  logic                            fp4;
+  logic                            word_live;
+  logic                            word_last;
+  logic                            span_start;
+  logic                            half_start;
+  logic                            block_start;
+  logic                            block_live;
+  logic              [        3:0] element_live;
+  logic              [        1:0] kn_pair;
+  logic              [   Rows-1:0] row_live;
+  logic              [   Cols-1:0] col_live;
+  logic              [   Rows-1:0] a_needed;
+  logic              [   Cols-1:0] b_needed;
+  logic              [KnFifos-1:0] kn_needed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_cfg     <= '0;
+      wave_slot_q  <= 1'b0;
+      wave_cycle   <= '0;
+      fp4          <= 1'b0;
+      word_live    <= 1'b0;
+      word_last    <= 1'b0;
+      span_start   <= 1'b0;
+      half_start   <= 1'b0;
+      block_start  <= 1'b0;
+      block_live   <= 1'b0;
+      element_live <= '0;
+      kn_pair      <= '0;
+      row_live     <= '0;
+      col_live     <= '0;
+      a_needed     <= '0;
+      b_needed     <= '0;
+      kn_needed    <= '0;
+    end else begin
+      wave_cfg     <= slot_cfg[hold_pos.slot];
+      wave_slot_q  <= hold_pos.slot;
+      wave_cycle   <= hold_pos.cycle[3:0];
+      fp4          <= look_fp4[0];
+      word_live    <= look_word_live[0];
+      word_last    <= look_word_last[0];
+      span_start   <= look_span_start[0];
+      half_start   <= look_half_start[0];
+      block_start  <= look_block_start[0];
+      block_live   <= look_scale_needed[0];
+      element_live <= look_element_live[0];
+      kn_pair      <= look_kn_pair[0];
+      row_live     <= look_row_live[0];
+      col_live     <= look_col_live[0];
+      a_needed     <= look_a_needed[0];
+      b_needed     <= look_b_needed[0];
+      kn_needed    <= look_kn_needed[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pops of the wavefront in this cycle
+  // --------------------------------------------------------------------------
+
+  logic emit;
+
+  assign emit = wave_valid;
+
+  for (genvar r = 0; r < Rows; r++) begin : g_a_pop
+    assign a_pop[r] = emit && a_needed[r] && word_last;
+  end
+
+  for (genvar n = 0; n < Cols; n++) begin : g_b_pop
+    assign b_pop[n] = emit && b_needed[n] && word_last;
+  end
+
+  for (genvar q = 0; q < KnFifos; q++) begin : g_kn_pop
+    assign kn_pop[q] = emit && kn_needed[q];
+  end
+
+  assign scale_pop = emit && block_live;
+
+  // --------------------------------------------------------------------------
   // Element extraction
   // --------------------------------------------------------------------------
 
@@ -506,7 +526,7 @@ module scn_stg_wave
 
   for (genvar r = 0; r < Rows; r++) begin : g_a_pick
     assign a_element[r] = a_needed[r] ? pick_elements(
-        a_head_word[r], fp4, wave_cycle[3:0], element_live
+        a_head_word[r], fp4, wave_cycle, element_live
     ) : 16'd0;
   end
 
@@ -534,7 +554,7 @@ module scn_stg_wave
         if (wave_cfg.b_kn) begin
           b_element[n] = kn_element;
         end else if (word_live) begin
-          b_element[n] = pick_elements(b_head_word[n], fp4, wave_cycle[3:0], element_live);
+          b_element[n] = pick_elements(b_head_word[n], fp4, wave_cycle, element_live);
         end
       end
     end
