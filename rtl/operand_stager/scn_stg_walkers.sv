@@ -268,6 +268,7 @@ module scn_stg_walkers
   logic                                              gather_tag;
   logic                                              todo_conv_ok;
   logic                                              todo_gather;
+  logic                                              gather_table_slot;
 
   scn_stg_conv_rows #(
       .Rows (Rows),
@@ -290,8 +291,6 @@ module scn_stg_walkers
   );
 
   // An idle gather reads the rows of the tile that it may start next
-  logic gather_table_slot;
-
   assign gather_table_slot = gather_free ? walk_todo_slot_q : gather_tag;
   assign todo_conv_ok = !todo_cmd.conv || conv_ready[walk_todo_slot_q];
   assign todo_gather = todo_cmd.conv && (todo_cmd.scale_mode != SCALE_NONE);
