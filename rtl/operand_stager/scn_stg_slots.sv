@@ -136,6 +136,7 @@ module scn_stg_slots
 
   logic                       tile_ready_q;
   logic          [ Slots-1:0] slot_valid_q;
+  logic          [ Slots-1:0] slot_seen_q;
   logic          [ Slots-1:0] slot_settled_q;
   logic          [CycleW-1:0] cycle_q;
   logic          [  CtxW-1:0] dead_ctx_q;
@@ -206,8 +207,8 @@ module scn_stg_slots
 
   // The wave sequencer answers a cycle ahead for the position held now and
   // for the one after it, so the emit of the cycle before picks the answer.
-  // A slot written in the cycle before was not yet seen by that answer, so a
-  // tile starts one cycle after its slot settles at the earliest.
+  // That answer comes from slot fields of two cycles before, so a tile
+  // starts three cycles after it is accepted at the earliest.
   logic          [GuardW-1:0] guard_q;
   logic                       chain_ok;
   logic                       data_ready;
@@ -324,12 +325,14 @@ module scn_stg_slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q   <= '0;
+      slot_seen_q    <= '0;
       slot_settled_q <= '0;
       pend_ptr_q     <= 1'b0;
       tile_ready_q   <= 1'b0;
     end else begin
       slot_valid_q   <= slot_valid_d;
-      slot_settled_q <= slot_valid_q & slot_valid_d;
+      slot_seen_q    <= slot_valid_q & slot_valid_d;
+      slot_settled_q <= slot_seen_q & slot_valid_d;
       pend_ptr_q     <= pend_ptr_d;
       tile_ready_q   <= !slot_valid_d[pend_ptr_d] && !dead_valid_d;
     end

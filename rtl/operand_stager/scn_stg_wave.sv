@@ -269,123 +269,162 @@ module scn_stg_wave
   // Readiness one cycle ahead
   // --------------------------------------------------------------------------
 
-  // The slots decide in cycle t + 1 on the position that they hold now, or
-  // on the one after it if they emit now, and the wavefront they decide on is
-  // formed here in t + 2. Both answers are registered. They are taken from
-  // the buffers as they stand after this cycle's pops and writes, and the
-  // advanced position looks past the words that the held one pops.
+  // The slots decide in cycle t + 1 on the position that they hold in t, or
+  // on the one after it if they emit in t, and the wavefront that they decide
+  // on is formed here in t + 2. Both answers are registered in t, from the
+  // buffers as they stand after the pops and writes of t, and the advanced
+  // position looks past the words that the held one pops. The positions are
+  // decoded a cycle earlier still: the held position of t - 1 and the two
+  // after it are registered in t - 1, and the emit of t - 1 picks two of them.
   typedef struct packed {
+    logic              active;
     logic              slot;
     logic [CycleW-1:0] cycle;
-  } position_t;
+    logic              pend;
+  } walk_state_t;
 
-  position_t hold_pos;
-  position_t next_pos;
-  position_t [1:0] look_pos;
+  typedef struct packed {
+    logic               slot;
+    logic [3:0]         cycle;
+    logic               fp4;
+    logic               word_live;
+    logic               word_last;
+    logic               span_start;
+    logic               half_start;
+    logic               block_start;
+    logic               block_live;
+    logic [3:0]         element_live;
+    logic [1:0]         kn_pair;
+    logic [Rows-1:0]    row_live;
+    logic [Cols-1:0]    col_live;
+    logic [Rows-1:0]    a_needed;
+    logic [Cols-1:0]    b_needed;
+    logic [KnFifos-1:0] kn_needed;
+  } decode_t;
 
-  assign hold_pos.slot  = str_active ? str_slot : pend_ptr;
-  assign hold_pos.cycle = str_active ? str_cycle : '0;
-
-  always_comb begin
-    next_pos.slot  = hold_pos.slot;
-    next_pos.cycle = hold_pos.cycle + CycleW'(1);
-    if (str_active && (str_cycle == slot_cfg[str_slot].last_cycle)) begin
-      next_pos.slot  = pend_ptr;
-      next_pos.cycle = '0;
-    end else if (!str_active && (slot_cfg[pend_ptr].last_cycle == '0)) begin
-      next_pos.slot  = !pend_ptr;
-      next_pos.cycle = '0;
+  // The slot state after one emit, as the slots step it
+  function automatic walk_state_t advance(input walk_state_t state,
+                                          input logic [StgSlots-1:0][CycleW-1:0] last);
+    walk_state_t result;
+    result = state;
+    if (state.active) begin
+      result.cycle = state.cycle + CycleW'(1);
+      if (state.cycle == last[state.slot]) begin
+        result.active = 1'b0;
+      end
+    end else begin
+      result.active = (last[state.pend] != '0);
+      result.slot   = state.pend;
+      result.cycle  = CycleW'(1);
+      result.pend   = !state.pend;
     end
+    return result;
+  endfunction
+
+  logic        [StgSlots-1:0][CycleW-1:0] last_cycle;
+  walk_state_t [         2:0]             look_state;
+  decode_t     [         2:0]             look_decode;
+  decode_t     [         2:0]             decode_q;
+  decode_t                                hold_decode;
+  decode_t                                next_decode;
+
+  for (genvar x = 0; x < StgSlots; x++) begin : g_last
+    assign last_cycle[x] = slot_cfg[x].last_cycle;
   end
 
-  assign look_pos[0] = hold_pos;
-  assign look_pos[1] = next_pos;
+  assign look_state[0] = '{active: str_active, slot: str_slot, cycle: str_cycle, pend: pend_ptr};
+  assign look_state[1] = advance(look_state[0], last_cycle);
+  assign look_state[2] = advance(look_state[1], last_cycle);
 
-  logic [1:0][   Rows-1:0] look_a_needed;
-  logic [1:0][   Cols-1:0] look_b_needed;
-  logic [1:0][KnFifos-1:0] look_kn_needed;
-  logic [1:0]              look_scale_needed;
-  logic [1:0]              look_ready;
-  // The wavefront takes the rest of the held position's decode
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]              look_fp4;
-  logic [1:0]              look_word_live;
-  logic [1:0]              look_word_last;
-  logic [1:0]              look_span_start;
-  logic [1:0]              look_half_start;
-  logic [1:0]              look_block_start;
-  logic [1:0][        3:0] look_element_live;
-  logic [1:0][        1:0] look_kn_pair;
-  logic [1:0][   Rows-1:0] look_row_live;
-  logic [1:0][   Cols-1:0] look_col_live;
-  /* verilator lint_on UNUSEDSIGNAL */
+  for (genvar v = 0; v < 3; v++) begin : g_look
+    logic              slot;
+    logic [CycleW-1:0] cycle;
 
-  for (genvar v = 0; v < 2; v++) begin : g_look
+    assign slot = look_state[v].active ? look_state[v].slot : look_state[v].pend;
+    assign cycle = look_state[v].active ? look_state[v].cycle : '0;
+    assign look_decode[v].slot = slot;
+    assign look_decode[v].cycle = cycle[3:0];
+
     scn_stg_wave_need #(
         .Rows(Rows),
         .Cols(Cols)
     ) u_need (
-        .cfg         (slot_cfg[look_pos[v].slot]),
-        .cycle       (look_pos[v].cycle),
-        .fp4         (look_fp4[v]),
-        .word_live   (look_word_live[v]),
-        .word_last   (look_word_last[v]),
-        .span_start  (look_span_start[v]),
-        .half_start  (look_half_start[v]),
-        .block_start (look_block_start[v]),
-        .block_live  (look_scale_needed[v]),
-        .element_live(look_element_live[v]),
-        .kn_pair     (look_kn_pair[v]),
-        .row_live    (look_row_live[v]),
-        .col_live    (look_col_live[v]),
-        .a_needed    (look_a_needed[v]),
-        .b_needed    (look_b_needed[v]),
-        .kn_needed   (look_kn_needed[v])
+        .cfg         (slot_cfg[slot]),
+        .cycle       (cycle),
+        .fp4         (look_decode[v].fp4),
+        .word_live   (look_decode[v].word_live),
+        .word_last   (look_decode[v].word_last),
+        .span_start  (look_decode[v].span_start),
+        .half_start  (look_decode[v].half_start),
+        .block_start (look_decode[v].block_start),
+        .block_live  (look_decode[v].block_live),
+        .element_live(look_decode[v].element_live),
+        .kn_pair     (look_decode[v].kn_pair),
+        .row_live    (look_decode[v].row_live),
+        .col_live    (look_decode[v].col_live),
+        .a_needed    (look_decode[v].a_needed),
+        .b_needed    (look_decode[v].b_needed),
+        .kn_needed   (look_decode[v].kn_needed)
     );
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_q <= '0;
+    end else begin
+      decode_q <= look_decode;
+    end
+  end
+
+  assign hold_decode = wave_valid ? decode_q[1] : decode_q[0];
+  assign next_decode = wave_valid ? decode_q[2] : decode_q[1];
 
   // Words that the held position pops come before the next position's words
   logic [   Rows-1:0] skip_a;
   logic [   Cols-1:0] skip_b;
   logic [KnFifos-1:0] skip_kn;
   logic               skip_scale;
+  logic [        1:0] look_ready;
 
-  assign skip_a     = look_word_last[0] ? look_a_needed[0] : '0;
-  assign skip_b     = look_word_last[0] ? look_b_needed[0] : '0;
-  assign skip_kn    = look_kn_needed[0];
-  assign skip_scale = look_scale_needed[0];
+  assign skip_a     = hold_decode.word_last ? hold_decode.a_needed : '0;
+  assign skip_b     = hold_decode.word_last ? hold_decode.b_needed : '0;
+  assign skip_kn    = hold_decode.kn_needed;
+  assign skip_scale = hold_decode.block_live;
 
   for (genvar v = 0; v < 2; v++) begin : g_ready
-    logic slot;
+    // Readiness reads only the needs and the slot of a decode
+    /* verilator lint_off UNUSEDSIGNAL */
+    decode_t look;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign slot = look_pos[v].slot;
+    assign look = (v == 0) ? hold_decode : next_decode;
 
     always_comb begin
       look_ready[v] = 1'b1;
       for (int r = 0; r < Rows; r++) begin
         logic depth;
         depth = (v == 1) && skip_a[r];
-        look_ready[v] &= !look_a_needed[v][r]
-                         || (a_next_valid[r][depth] && (a_next_tag[r][depth] == slot));
+        look_ready[v] &= !look.a_needed[r]
+                         || (a_next_valid[r][depth] && (a_next_tag[r][depth] == look.slot));
       end
       for (int n = 0; n < Cols; n++) begin
         logic depth;
         depth = (v == 1) && skip_b[n];
-        look_ready[v] &= !look_b_needed[v][n]
-                         || (b_next_valid[n][depth] && (b_next_tag[n][depth] == slot));
+        look_ready[v] &= !look.b_needed[n]
+                         || (b_next_valid[n][depth] && (b_next_tag[n][depth] == look.slot));
       end
       for (int q = 0; q < KnFifos; q++) begin
         logic depth;
         depth = (v == 1) && skip_kn[q];
-        look_ready[v] &= !look_kn_needed[v][q]
-                         || (kn_next_valid[q][depth] && (kn_next_tag[q][depth] == slot));
+        look_ready[v] &= !look.kn_needed[q]
+                         || (kn_next_valid[q][depth] && (kn_next_tag[q][depth] == look.slot));
       end
       for (int h = 0; h < ScaleBufs; h++) begin
         logic depth;
         depth = (v == 1) && skip_scale;
-        look_ready[v] &= !look_scale_needed[v]
-                         || (sa_next_valid[h][depth] && (sa_next_tag[h][depth] == slot)
-                             && sb_next_valid[h][depth] && (sb_next_tag[h][depth] == slot));
+        look_ready[v] &= !look.block_live
+                         || (sa_next_valid[h][depth] && (sa_next_tag[h][depth] == look.slot)
+                             && sb_next_valid[h][depth] && (sb_next_tag[h][depth] == look.slot));
       end
     end
   end
@@ -414,67 +453,55 @@ module scn_stg_wave
   // is registered here and the wavefront needs no decode of its own
   // Only the formats and the K by N flag of the slot fields are read
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_stg_wave_cfg_t               wave_cfg;
+  scn_stg_wave_cfg_t wave_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  decode_t wave_decode_q;
   // The slot of the wavefront is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            wave_slot_q;
+  logic wave_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              [        3:0] wave_cycle;
-  logic                            fp4;
-  logic                            word_live;
-  logic                            word_last;
-  logic                            span_start;
-  logic                            half_start;
-  logic                            block_start;
-  logic                            block_live;
-  logic              [        3:0] element_live;
-  logic              [        1:0] kn_pair;
-  logic              [   Rows-1:0] row_live;
-  logic              [   Cols-1:0] col_live;
-  logic              [   Rows-1:0] a_needed;
-  logic              [   Cols-1:0] b_needed;
-  logic              [KnFifos-1:0] kn_needed;
+  logic [3:0] wave_cycle;
+  logic fp4;
+  logic word_live;
+  logic word_last;
+  logic span_start;
+  logic half_start;
+  logic block_start;
+  logic block_live;
+  logic [3:0] element_live;
+  logic [1:0] kn_pair;
+  logic [Rows-1:0] row_live;
+  logic [Cols-1:0] col_live;
+  logic [Rows-1:0] a_needed;
+  logic [Cols-1:0] b_needed;
+  logic [KnFifos-1:0] kn_needed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wave_cfg     <= '0;
-      wave_slot_q  <= 1'b0;
-      wave_cycle   <= '0;
-      fp4          <= 1'b0;
-      word_live    <= 1'b0;
-      word_last    <= 1'b0;
-      span_start   <= 1'b0;
-      half_start   <= 1'b0;
-      block_start  <= 1'b0;
-      block_live   <= 1'b0;
-      element_live <= '0;
-      kn_pair      <= '0;
-      row_live     <= '0;
-      col_live     <= '0;
-      a_needed     <= '0;
-      b_needed     <= '0;
-      kn_needed    <= '0;
+      wave_cfg      <= '0;
+      wave_decode_q <= '0;
     end else begin
-      wave_cfg     <= slot_cfg[hold_pos.slot];
-      wave_slot_q  <= hold_pos.slot;
-      wave_cycle   <= hold_pos.cycle[3:0];
-      fp4          <= look_fp4[0];
-      word_live    <= look_word_live[0];
-      word_last    <= look_word_last[0];
-      span_start   <= look_span_start[0];
-      half_start   <= look_half_start[0];
-      block_start  <= look_block_start[0];
-      block_live   <= look_scale_needed[0];
-      element_live <= look_element_live[0];
-      kn_pair      <= look_kn_pair[0];
-      row_live     <= look_row_live[0];
-      col_live     <= look_col_live[0];
-      a_needed     <= look_a_needed[0];
-      b_needed     <= look_b_needed[0];
-      kn_needed    <= look_kn_needed[0];
+      wave_cfg      <= slot_cfg[hold_decode.slot];
+      wave_decode_q <= hold_decode;
     end
   end
+
+  assign wave_slot_q  = wave_decode_q.slot;
+  assign wave_cycle   = wave_decode_q.cycle;
+  assign fp4          = wave_decode_q.fp4;
+  assign word_live    = wave_decode_q.word_live;
+  assign word_last    = wave_decode_q.word_last;
+  assign span_start   = wave_decode_q.span_start;
+  assign half_start   = wave_decode_q.half_start;
+  assign block_start  = wave_decode_q.block_start;
+  assign block_live   = wave_decode_q.block_live;
+  assign element_live = wave_decode_q.element_live;
+  assign kn_pair      = wave_decode_q.kn_pair;
+  assign row_live     = wave_decode_q.row_live;
+  assign col_live     = wave_decode_q.col_live;
+  assign a_needed     = wave_decode_q.a_needed;
+  assign b_needed     = wave_decode_q.b_needed;
+  assign kn_needed    = wave_decode_q.kn_needed;
 
   // --------------------------------------------------------------------------
   // Pops of the wavefront in this cycle
