@@ -487,6 +487,22 @@ origin plus the kernel offset. A position outside the image issues no read.
 It leaves the request queue at once and returns a zero word through a
 delay line of the read latency, in order with the reads of its lane.
 
+The stager is laid out as five builds, and every signal between them leaves
+its module from a register. The slots decide a wavefront in one cycle and the
+wave sequencer forms it in the next, so the first wavefront of a tile reaches
+the array edge two cycles after the decision. The wave sequencer registers
+its readiness a cycle ahead, for the position that the slots hold and for
+the one after it, and the emit of the cycle before selects the answer. The
+positions are decoded a further cycle ahead, so a tile starts three cycles
+after its accept at the earliest. This is never the limit, because its first
+words return later. Buffer reservations leave the walkers from registers,
+and while one is on its way a walker asks for room for two words. The scale
+gather registers its reservation and its assembled block, and starts a tile
+only on an idle generator. The window table registers its read addresses,
+and its readers give the row they need in the next cycle. A cancel leaves the
+slots from a register, so a walker may load one more word of the cancelled
+tile, which is purged with the rest. A purge lasts at least two cycles.
+
 The A scales of a CONV tile come from a different input pixel in every row,
 so lane 8 is then driven by a scale gather instead of its walker. The gather
 computes the scale addresses of eight rows per cycle and splits them into

@@ -1177,11 +1177,11 @@ chain guard before the incoming tile's first wavefront. The outgoing tile
 ends ``T`` cycles after its first wavefront, and the incoming tile's first
 wavefront follows its end by at most
 
-``C = max(0, 14 + W / 2 + L + R + G + D + B + F − T)``
+``C = max(0, 15 + W / 2 + L + R + G + D + B + F − T)``
 
 with the terms of the following table. At the shipped sizes and with no
-waits, ``C = 186 − T`` for an outgoing tile of ``T`` < 186 array cycles, so a
-tile of 186 cycles or more hides the restore.
+waits, ``C = 187 − T`` for an outgoing tile of ``T`` < 187 array cycles, so a
+tile of 187 cycles or more hides the restore.
 
 ====== ======================================================== ========
 Term   Meaning                                                  Value
@@ -1191,8 +1191,9 @@ Term   Meaning                                                  Value
 ``L``  scratchpad read latency                                  4
 ``R``  array rows, one shift each                               32
 ``G``  guard cycles after a chain pass                          8
-14     grant, tile path and slot (8), walker start (1), buffer  14
-       full and pass start (3), first row out (2)
+15     grant, tile path and slot (8), restore start (1), walker 15
+       start (1), buffer full and pass start (3), first row out
+       (2)
 ``D``  cycles by which the incoming tile's grant is later than  measured
        one cycle after the outgoing tile's start
 ``B``  cycles in which a restore read waits for its bank        measured
@@ -1398,8 +1399,9 @@ preemption request plays no part. A preemption that arrives in the cycle a
 job's last tile ends therefore finds no partial block, saves nothing, and
 the job completes normally.
 
-The choice of the next tile commits when its first operand enters the array.
-A high-priority request that arrives before that replaces the pending tile.
+The choice of the next tile commits one cycle before its first operand
+wavefront leaves the stager. ``stg_all_commit_valid`` is high in the cycle
+before that wavefront is on ``stg_arr_a[0]``. A high-priority request that arrives before that replaces the pending tile.
 When that tile needed a restore, the restore is abandoned and the save area
 is left intact. The replaced tile is not committed, so it is issued again at
 the next grant of its context, and its restore starts again from the save
