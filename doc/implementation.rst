@@ -636,13 +636,6 @@ The paths that fail are listed in the following table with their cause.
        port budgets leave such a path. Inside ``scn_pe_group`` both ends are PE
        registers, so the block accumulator is laid out inside the group and the
        path does not fail there.
-   * - ``scn_operand_stager`` with abstracts
-     - the command register of ``scn_stg_slots`` through ``cur_data_ready`` of
-       ``scn_stg_wave`` and ``cancel`` of ``scn_stg_slots`` into
-       ``scn_stg_walkers``
-     - The three abstracts take 859.7, 911.0 and 417.6 ps, and the walker model
-       needs ``cancel`` 1,584.6 ps ahead of the clock. Synthesized whole, the
-       stager meets 2.5 ns.
 
 The quantizer meets 2.5 ns with its abstracts. Its stages advance on a
 registered enable, which the write-back decides a cycle ahead
@@ -664,6 +657,18 @@ check of the write-back to the enable flop of the prescale build
 (918.4 ps), and the write-back alone meets the port budgets on that path
 with 654.1 ps. The worst hold path ends at a write-data pin of the row
 delay RAM.
+
+The operand stager also meets 2.5 ns with its abstracts (551.9 ps, with
+``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit scn_operand_stager``,
+26 min 31 s and 0.70 GB with its five cuts). Its readiness, emit and cancel
+once crossed three abstracts in one cycle and missed by 1,322.8 ps. Every
+signal between its five builds now leaves its module from a register
+(architecture document, section 3.3.1), and the restore of a switch takes
+one cycle more (interface specification, section 6.11). The worst path runs
+from the pending pointer of ``scn_stg_slots`` (671.0 ps to its output) into
+the wave sequencer, whose model needs it 1,227.0 ps ahead of the clock. The
+only port path left through the glue is ``accept``, from the top port
+through one AND gate to the walkers.
 
 6. Layout
 =========
@@ -812,44 +817,44 @@ hold at the fast corner, in picoseconds.
    * - ``scn_stg_wave``
      - ``Rows 8``, ``Cols 4``, ``KnDepth 4``
      - --
-     - 40,528
-     - 6,189
-     - 347.0
-     - --
+     - 44,485
+     - 6,484
+     - 604.8
+     - -17.4
    * - ``scn_stg_conv_rows``
      - ``Rows 8``
      - --
-     - 27,648
-     - --
-     - 603.1
-     - --
+     - 27,680
+     - 2,281
+     - 708.6
+     - -12.9
    * - ``scn_stg_scale_gather``
      - ``Rows 8``
      - --
-     - 10,697
-     - --
-     - 562.3
-     - --
+     - 11,214
+     - 1,209
+     - 891.3
+     - -19.2
    * - ``scn_stg_walkers``
      - ``Rows 8``, ``Cols 4``
      - ``scn_stg_conv_rows``, ``scn_stg_scale_gather``
-     - 37,497
-     - --
-     - 403.1
-     - --
+     - 36,623
+     - 2,813
+     - 466.7
+     - -9.3
    * - ``scn_stg_slots``
      - ``Rows 8``, ``Cols 4``
      - --
-     - 13,422
-     - --
-     - 418.1
-     - --
+     - 11,538
+     - 2,433
+     - 1,156.3
+     - -14.3
    * - ``scn_operand_stager``
      - ``Rows 8``, ``Cols 4``, ``KnDepth 4``
      - ``scn_stg_wave``, ``scn_stg_walkers``, ``scn_stg_slots``
-     - 32,917
-     - 5,895
-     - -1,322.8
+     - 33,545
+     - 6,024
+     - 551.9
      - -19.2
    * - ``scn_pe_group``
      - ``GROUP 2``
@@ -1368,11 +1373,11 @@ Build                    Cut Time (s)
 ``scn_cmd_tile_gen``     (r) 314
 ``scn_dma_rd``           (r) 303
 ``scn_dma_wr``           (r) 398
-``scn_stg_wave``         (t) 508
-``scn_stg_conv_rows``    (t) 315
-``scn_stg_scale_gather`` (t) 153
-``scn_stg_walkers``      (r) 636
-``scn_stg_slots``        (r) 330
+``scn_stg_wave``         (r) 399
+``scn_stg_conv_rows``    (r) 233
+``scn_stg_scale_gather`` (r) 138
+``scn_stg_walkers``      (r) 659
+``scn_stg_slots``        (r) 285
 ``scn_vec_fmul``         (t) 106
 ``scn_vec_attn_lane``    (r) 95
 ``scn_vec_attn_row``     (r) 309
@@ -1385,7 +1390,7 @@ Build                    Cut Time (s)
 with ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro <build>`` or with
 ``unit`` on a build that takes the abstract, which cuts it first. (t) Cut
 from the repaired placement with the timing- and routability-driven passes
-still on, which took 192 s of the 508 s of ``scn_stg_wave``. The slowest
+still on. The slowest
 steps of the present cut are the two global placements of a build with
 macros (296 s and 276 s of a 749 s cut of ``scn_quant_prescale`` made
 before its registered stage enable).

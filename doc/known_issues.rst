@@ -32,11 +32,6 @@ keep this revision from sign-off are listed in the following table.
        ``scn_vec_recip`` have a layout. The four attention builds and every
        other vector build have not been laid out (implementation document,
        sections 6.2 and 6.3).
-   * - Stager with abstracts misses timing
-     - With its sub-module abstracts the operand stager misses 2.5 ns by
-       1,322.8 ps on a path through three abstracts, although it meets it
-       synthesized whole, so its layout would fail (implementation document,
-       section 5).
    * - Abstracts not cut
      - Of the vector builds that hold abstracts, only the attention lane and
        row have had their own abstracts cut. The cut of the DWCONV multiply

@@ -144,7 +144,7 @@ build stays under 50,000 cells.
 | `scn_cmd_proc` | `NUM_CTX 2` | `scn_cmd_geom`, `scn_cmd_decode`, `scn_cmd_tile_gen` | `scn_cmd_decode`, 45,374 |
 | `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, `RESP_DEPTH 4` | `scn_dma_rd`, `scn_dma_wr` | `scn_dma_rd`, 47,820 |
 | `scn_spad` | 2 banks of 256 words, lanes 6/4/4/2/2 | none | `scn_spad`, 28,057 |
-| `scn_operand_stager` | `Rows 8`, `Cols 4`, `KnDepth 4` | `scn_stg_wave`, `scn_stg_walkers`, `scn_stg_conv_rows`, `scn_stg_scale_gather`, `scn_stg_slots` | `scn_stg_wave`, 40,528 |
+| `scn_operand_stager` | `Rows 8`, `Cols 4`, `KnDepth 4` | `scn_stg_wave`, `scn_stg_walkers`, `scn_stg_conv_rows`, `scn_stg_scale_gather`, `scn_stg_slots` | `scn_stg_wave`, 44,485 |
 | `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2` | `scn_pe_group`, and the drain buffer `scn_mac_drain` alone at its shipped size | `scn_mac_drain`, 45,024 |
 | `scn_quantizer` | shipped | `scn_quant_prescale`, `scn_quant_lane`, `scn_quant_wb`, `scn_vec_fmul` | `scn_quantizer`, 41,732 |
 | `scn_vector` | `LANES 8` | 21 builds of its tile reader, function units, row pipelines and attention epilogue (`scn_vec_attn_load`, `scn_vec_attn_lane`, `scn_vec_attn_row`, `scn_vec_attn`), and `scn_vec_fmul` | `scn_vec_layernorm`, 48,331 |
