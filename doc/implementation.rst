@@ -996,12 +996,24 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 49.2, 20.1
      - 31.2 min, 3.06 GB
      - clean (7)
+   * - ``scn_vec_rsqrt``
+     - 12,882, 1,605.4 um², 32.0%
+     - 346.5, 1,059.2
+     - 45.1, 18.4
+     - 43.7 min, 4.46 GB
+     - clean (7)
+   * - ``scn_pe_group``
+     - 34,263, 4,183.2 um², 33.0%
+     - 403.1, 1,481.0
+     - 59.4, 15.3
+     - 61.2 min, 10.31 GB
+     - clean (8)
    * - ``scn_ctx_sched``
-     - 34,628, 4,098.6 um², 31.5%
-     - 57.3, 977.2
-     - 78.6, 14.9
-     - 83.6 min, 10.53 GB
-     - failed, 2 router DRC violations (6)
+     - 34,532, 4,089.6 um², 31.4%
+     - 70.9, 955.2
+     - 65.7, 19.6
+     - 83.7 min, 10.38 GB
+     - clean (6)
 
 (1) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_fault_ctr`` on a
 clone with the fault unit, packages and constraints of this revision and the
@@ -1018,7 +1030,10 @@ the total). The hold slack of 6.8 ps at the fast corner lies below the
 of this revision before the abstract cuts of section 6.4, which change only
 builds that take abstracts. The layout of ``scn_quant_lane`` predates the
 lane's registered stage enable (section 5), which took the lane from 1,296
-to 1,453 cells after synthesis, and it has not been run again.
+to 1,453 cells after synthesis. The layout of ``scn_stg_scale_gather``
+likewise predates the registered reservation and block of the scale gather
+(section 5), which took it from 10,697 to 11,214 cells. Neither counts as
+a clean layout of this revision.
 
 (4) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision.
@@ -1026,32 +1041,41 @@ of this revision.
 (5) ``BUILD=build/syn2 NUM_CORES=4 scripts/flow.sh pnr scn_vec_exp`` on the
 clone of note (4).
 
-(6) ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_ctx_sched`` on a
-clone of this revision before the vector row-order cases, beside a
-whole-design synthesis. Its two violations are metal spacing on M5 at the
-lower die edge, between the ``clk`` pin and the pins of
-``host_all_ctx_cfg`` bits 1253 and 1256, and stayed from iteration 33 of
-detailed routing to the end. They point at pin placement rather than at the
-logic of the unit. The scheduler now places its clock pin with
-``syn/clock_pin.tcl`` (section 6), and it has not been laid out since.
+(6) ``BUILD=build/sync NUM_CORES=3 scripts/flow.sh pnr scn_ctx_sched``,
+with the clock pin placed alone by ``syn/clock_pin.tcl`` (section 6). Two
+layouts before that script routed every net and kept two metal spacing
+violations on M5 at the lower die edge, between ``clk`` and the signal pins
+on the tracks beside it.
 
-(7) ``BUILD=build/synb NUM_CORES=2 scripts/flow.sh pnr scn_vec_recip`` on a
-clone of this revision made before the attention epilogue split and the
-registered quantizer enable, which do not touch the reciprocal, beside
+(7) ``BUILD=build/synb NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
+of this revision made before the attention epilogue split and the
+registered quantizer enable, which do not touch these units, beside
 another layout and unit builds.
 
-``scn_mac_drain`` has no routed layout. In ``BUILD=build/syn NUM_CORES=4
-scripts/flow.sh pnr scn_mac_drain`` clock tree synthesis met setup and
-closed hold to its 25 ps margin with 9,611 buffers, which is the best figure
-of the build. After global routing one macro write-data pin
-(``u_row_ram``, ``wd_in[46]``) stayed at -175.4 ps of hold through more than
-1,300 repair iterations, against 26.8 ps estimated at placement, and the run
-was ended unrouted after 2 h 3 min. That run predates the RAM write
-register of section 8.1, which was added for this pin, and the build has
-not been laid out since.
+(8) ``BUILD=build/syna NUM_CORES=4 scripts/flow.sh pnr scn_pe_group``. Its
+first detailed routing was ended by the out-of-memory killer beside other
+builds, and detailed routing and the final steps were run again from its
+global routing in the same folder. The wall time is that of the steps of
+the final database.
 
-The other 35 of the 47 builds of ``make pnr`` have not been laid out to the
-end. In all, 37 builds have no clean layout.
+``scn_mac_drain`` has no routed layout after three attempts. In the best,
+clock tree synthesis met setup and closed hold to its 25 ps margin with
+9,611 buffers, but after global routing one macro write-data pin
+(``u_row_ram``, ``wd_in[46]``) stayed at -175.4 ps of hold through more than
+1,300 repair iterations, and the run was ended unrouted after 2 h 3 min.
+With the RAM write register of section 8.1 (``BUILD=build/syne NUM_CORES=4
+scripts/flow.sh pnr scn_mac_drain``) the hold repair of clock tree
+synthesis reached its buffer limit (RSZ-0060) after 10,336 buffers with
+-137.6 ps left at the write-data pins of a macro. The macro library asks
+for 50 ps of hold on its write data, and with the 50 ps of clock
+uncertainty a path from the register without logic needs more than 100 ps
+of delay on each of 2,048 bits, besides the skew between the register and
+the macro clock, which was not analysed.
+
+Eleven of the 47 builds of ``make pnr`` have a clean layout of this
+revision. ``scn_mac_drain`` failed three times, ``scn_quant_lane`` and
+``scn_stg_scale_gather`` have clean layouts of earlier RTL, and the other
+33 have not been laid out to the end.
 
 6.3 Vector unit builds
 ----------------------
