@@ -70,6 +70,9 @@ def main():
         figures["drc"] = int(metric(logs, "5_2_route", "detailedroute__route__drc_errors"))
         figures["antenna_nets"] = int(metric(logs, "5_2_route", "detailedroute__antenna__violating__nets"))
         figures["unrouted_nets"] = int(line(timing, r"^scn_unrouted_nets\s+(\d+)$", "unrouted nets"))
+        for net in ("VDD", "VSS"):
+            figures[f"unpowered_{net}"] = int(line(timing, rf"^scn_power_grid\s+{net} (\d+)$", f"{net} grid check"))
+            figures[f"floating_{net}"] = int(line(timing, rf"^scn_power_shapes\s+{net} (\d+)$", f"{net} grid shapes"))
         seconds, peak = step_times(logs)
         figures["flow_minutes"] = round(seconds / 60.0, 1)
         figures["peak_gb"] = round(peak / 1e6, 2)
@@ -82,7 +85,8 @@ def main():
 
     # Pass or fail
     reasons = [f"{name} {figures[name]}" for name in figures if name.endswith("_ps") and figures[name] < 0]
-    reasons += [f"{name} {figures[name]}" for name in ("drc", "unrouted_nets") if figures[name] > 0]
+    checked = ("drc", "unrouted_nets", "unpowered_VDD", "unpowered_VSS", "floating_VDD", "floating_VSS")
+    reasons += [f"{name} {figures[name]}" for name in checked if figures[name] > 0]
     if reasons:
         print(f"{top}: FAIL, " + ", ".join(reasons))
         sys.exit(1)

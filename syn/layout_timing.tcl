@@ -55,5 +55,47 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "scn_unrouted_nets   $unrouted"
 
+# ----------------------------------------------------------------------------
+# Supply connections
+# ----------------------------------------------------------------------------
+# check_power_grid stops with PSM-0069 on an open grid and leaves one marker
+# per unconnected instance and per floating grid shape in the PSM category of
+# the block. Before placement only fixed instances, the macros and abstracts,
+# are checked.
+set block [ord::get_db_block]
+set grid_args [expr {[string index $stage 0] < 3 ? "-floorplanning" : ""}]
+foreach net {VDD VSS} {
+  set old [$block findMarkerCategory PSM]
+  if {$old ne "NULL"} {
+    odb::dbMarkerCategory_destroy $old
+  }
+  set failed [catch {check_power_grid -net $net {*}$grid_args} message]
+  if {$failed && ![string match *PSM-0069* $message]} {
+    puts "scn_power_grid_error $net $message"
+    continue
+  }
+  set counts {}
+  foreach kind {"Unconnected instance" "Unconnected shape"} {
+    set count 0
+    set category [$block findMarkerCategory PSM]
+    if {$category ne "NULL"} {
+      set category [$category findMarkerCategory $net]
+    }
+    if {$category ne "NULL"} {
+      set category [$category findMarkerCategory $kind]
+    }
+    if {$category ne "NULL"} {
+      set count [$category getMarkerCount]
+    }
+    lappend counts $count
+  }
+  if {$failed && [lindex $counts 0] + [lindex $counts 1] == 0} {
+    puts "scn_power_grid_error $net failed without a marker"
+    continue
+  }
+  puts [format "scn_power_grid      %s %d" $net [lindex $counts 0]]
+  puts [format "scn_power_shapes    %s %d" $net [lindex $counts 1]]
+}
+
 report_checks -path_delay max -corner WC -digits 1
 report_checks -path_delay min -corner BC -digits 1
