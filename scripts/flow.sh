@@ -158,7 +158,8 @@ orfs() {
 # and it removes both placements afterwards, so that a layout run places
 # the build again with the flow's own settings. The flow's do- steps always
 # run, so an abstract newer than its netlist and than the abstracts that it
-# takes is kept as it is.
+# takes is kept as it is. An abstract that takes abstracts must also be newer
+# than syn/pdn.tcl, because its supply pins come from that grid.
 abstract() {
   local top=$1 home=${WORK_BASE:-$BUILD} base sub file fresh=1
   base=$home/$1/results/asap7/$1/base
@@ -167,6 +168,7 @@ abstract() {
     [ "$file" -nt "$base/1_synth.odb" ] || fresh=0
     for sub in $(unit_subs "$top"); do
       [ "$file" -nt "$home/$sub/results/asap7/$sub/base/$sub.lef" ] || fresh=0
+      [ "$file" -nt "$ROOT/syn/pdn.tcl" ] || fresh=0
     done
   done
   if [ $fresh = 1 ]; then
