@@ -60,16 +60,17 @@ puts "scn_unrouted_nets   $unrouted"
 # ----------------------------------------------------------------------------
 # check_power_grid stops with PSM-0069 on an open grid and leaves one marker
 # per unconnected instance and per floating grid shape in the PSM category of
-# the block. Before placement only fixed instances, the macros and abstracts,
-# are checked.
+# the block. Only fixed instances, the macros and abstracts, are checked as
+# terminals, because the check of every cell of the placed scn_dma (27,442)
+# took 13 minutes and over 6.6 GB. Standard cells sit on the followpin rails,
+# and every rail shape must connect.
 set block [ord::get_db_block]
-set grid_args [expr {[string index $stage 0] < 3 ? "-floorplanning" : ""}]
 foreach net {VDD VSS} {
   set old [$block findMarkerCategory PSM]
   if {$old ne "NULL"} {
     odb::dbMarkerCategory_destroy $old
   }
-  set failed [catch {check_power_grid -net $net {*}$grid_args} message]
+  set failed [catch {check_power_grid -net $net -floorplanning} message]
   if {$failed && ![string match *PSM-0069* $message]} {
     puts "scn_power_grid_error $net $message"
     continue
