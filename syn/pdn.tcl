@@ -58,8 +58,8 @@ foreach inst [find_macros] {
   dict set abstract_masters [$master getName] $pin_level
   set grid_top [expr {max($grid_top, $pin_level + 1)}]
 }
-if { [$tech findRoutingLayer $grid_top] eq "NULL" } {
-  utl::error FLW 11 "No metal layer above the supply pins of the abstracts"
+if { $grid_top > [[$tech findLayer M9] getRoutingLevel] } {
+  utl::error FLW 11 "No strap layer up to M9 lies above the supply pins of the abstracts"
 }
 set top_layer [[$tech findRoutingLayer $grid_top] getName]
 
