@@ -28,6 +28,17 @@ proc lcm {a b} {
   return [expr {$a / [gcd $a $b] * $b}]
 }
 
+# Next macro position on the step grid. It is rounded down, so that the
+# halos of neighbours overlap a little. Rounded up, they left slivers of
+# rail between them that the grid could not connect (PDN-0179).
+proc advance {position size gap step} {
+  set next [expr {($position + $size + $gap) / $step * $step}]
+  if { $next <= $position + $size } {
+    set next [expr {($position + $size + $gap + $step - 1) / $step * $step}]
+  }
+  return $next
+}
+
 # Macros by height
 set macros {}
 set pitch_x 1
@@ -72,13 +83,13 @@ foreach entry $macros {
   set width [[$inst getMaster] getWidth]
   set height [[$inst getMaster] getHeight]
   if { $x > 0 && $x + $width > $row_width } {
-    set y [expr {($y + $shelf_height + $gap_y + $step_y - 1) / $step_y * $step_y}]
+    set y [advance $y $shelf_height $gap_y $step_y]
     set x 0
     set shelf_height 0
   }
   lappend spots [list $inst $x $y]
   set used_width [expr {max($used_width, $x + $width)}]
-  set x [expr {($x + $width + $gap_x + $step_x - 1) / $step_x * $step_x}]
+  set x [advance $x $width $gap_x $step_x]
   set shelf_height [expr {max($shelf_height, $height)}]
 }
 set used_height [expr {$y + $shelf_height}]
