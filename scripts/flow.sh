@@ -10,6 +10,7 @@
 # scripts/flow.sh pnr [<top> ...]       units to routed, DRC and timing
 # scripts/flow.sh canon <top>           front-end output of a unit only
 # scripts/flow.sh pins <top>            one unit to floorplan and pin placement
+# scripts/flow.sh report <top>          checks of a finished layout again
 
 set -euo pipefail
 
@@ -256,6 +257,9 @@ case "${1:-}" in
     unit_abstracts "$2"
     abstract "$2" >"$BUILD/$2.macro.log" 2>&1
     ;;
+  report)
+    route_report "$2"
+    ;;
   canon)
     unit_abstracts "$2"
     orfs "$2" do-yosys-canonicalize >"$BUILD/$2.canon.log" 2>&1
@@ -286,7 +290,7 @@ case "${1:-}" in
     exit $status
     ;;
   *)
-    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pins <top> | pnr [<top> ...]" >&2
+    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pins <top> | report <top> | pnr [<top> ...]" >&2
     exit 2
     ;;
 esac
