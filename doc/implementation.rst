@@ -1378,12 +1378,7 @@ core by ``syn/macro_place.tcl``, and the flow's macro placer finds none left
 to place. The macro placer partitions the netlist around the macros, and on
 ``scn_cmd_decode`` it was still partitioning around its one ``scn_cmd_geom``
 macro after 13 minutes. The same builds take their power grid from
-``syn/pdn.tcl``, the platform grid with its macro grids limited to the RAM
-macros. An abstract carries its supply pins on M6, which the platform's
-macro grid (M4 to M5) cannot reach (PDN-0233). The core grid is therefore
-cut around each abstract, and its supply pins are joined to the supply nets
-only logically, so a layout of a build that takes abstracts would leave them
-unpowered.
+``syn/pdn.tcl`` (section 6.5).
 
 The cuts are listed in the following table with the wall time of the flow
 steps of each build, synthesis included, from its step logs. The cells and
@@ -1422,6 +1417,113 @@ before its registered stage enable).
 The abstract of ``scn_pe_group`` has not been cut from the repaired
 placement, and the array has not been synthesized with the cuts of this
 table. Its figures in section 4 come from an earlier cut of the group.
+
+6.5 Power grid of builds with abstracts
+---------------------------------------
+
+A build without abstracts takes the platform grid. Its supply pins are the
+M6 straps, so an abstract cut from it carries VDD and VSS on M6 over its
+whole area and obstructs M1 to M6 everywhere (``generate_abstract`` writes
+every occupied layer as one obstruction). A parent can reach these pins
+only from M7. A build that takes abstracts gets its grid from
+``syn/pdn.tcl``. The script reads the supply pins of each abstract from its
+LEF view, adds straps on the layer above the highest of them, and connects
+every abstract from its pin layer to that strap layer. The RAM macros keep
+the platform's connection from their M4 pins to the M5 straps. The supply
+pins of the build itself are placed on its top strap layer, so an abstract
+cut from a build with abstracts carries its pins on M7 and its parent adds
+M8.
+
+The layers of the grid are listed in the following table. Widths, spacings
+and pitches are in micrometres.
+
+======== ============================ ======= ======= ======= ==========================
+Layer    Use                          Width   Spacing Pitch   Builds
+======== ============================ ======= ======= ======= ==========================
+M1, M2   Followpin rails              0.018   --      0.54    every build
+M5       Straps                       0.12    0.072   5.4     every build
+M6       Straps                       0.288   0.096   5.4     every build
+M7       Straps, abstract pins to M7  0.288   0.096   10.8    builds with abstracts
+M8       Straps, abstract pins to M8  0.32    0.08    10.8    builds whose abstracts
+                                                              take abstracts
+======== ============================ ======= ======= ======= ==========================
+
+Each strap layer above M6 connects to the layer below it over the whole
+core. M7 is the top signal layer of the flow, so its straps come in pairs
+every 10.8 um only. M8 and M9 carry no signals. M9 is the last strap layer,
+so abstracts can nest three deep at most, and a deeper build stops in its
+power grid step with FLW-11.
+
+``syn/macro_place.tcl`` places every macro on the site grid and on the
+routing tracks of its signal pin layers (0.048 um on M4 and M5), with the
+halos of neighbours overlapping by less than one step. With the abstracts
+on the site grid only, the first global route of ``scn_dma`` found no
+access point for pins of both abstracts (DRT-0073), and halos left apart by
+rounding left slivers of rail that the grid of ``scn_quantizer`` could not
+connect (PDN-0179).
+
+``syn/layout_timing.tcl`` checks the grid with ``check_power_grid`` on VDD
+and VSS. It prints the unconnected instances of each net
+(``scn_power_grid``) and its floating grid shapes (``scn_power_shapes``),
+and ``scripts/pnr_report.py`` fails a layout on either figure above zero or
+a missing line. Only the fixed instances, the macros and abstracts, are
+taken as terminals (``-floorplanning``). Standard cells sit on the
+followpin rails, and every rail shape must connect. A check of every cell of
+the placed ``scn_dma`` (27,442 cells) took about 13 minutes and over
+6.6 GB, and it found no unconnected instance.
+
+The grid was checked on four floorplans, listed in the following table.
+Figures are given for VDD and VSS.
+
+=============================== ================= ============ =========== =====================
+Build and grid                  Macros            Unconnected  Floating    Connection over
+                                                  instances    shapes      each abstract
+=============================== ================= ============ =========== =====================
+``scn_dma``                     2 abstracts       0 / 0        0 / 0       351 and 990 M6-M7
+                                                                           vias per net
+``scn_dma``, RAM grids only     2 abstracts       2 / 2        72 / 72     none
+``scn_quant_prescale``          34 abstracts,     0 / 0        0 / 0       40 or 50 M6-M7 vias
+                                8 RAMs                                     per net
+``scn_quantizer``               34 lane, write-   0 / 0        0 / 0       3,080 M7-M8 vias per
+                                back and prescale                          net over the
+                                abstracts,                                 prescale
+                                12 RAMs
+=============================== ================= ============ =========== =====================
+
+The abstracts were cut by ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh
+macro <build>``. Each parent was built by the flow's ``floorplan`` target,
+called with the variables that ``scripts/flow.sh`` gives the build, and
+checked by ``syn/layout_timing.tcl`` with ``SCN_STAGE=2_floorplan``
+through the flow's ``run`` target. The second row is the same floorplan
+with the grid that left the abstracts out. That check reported both
+abstracts (PSM-0039) and their M6 pins as floating shapes. The cut of
+``scn_quant_prescale`` took 12.3 minutes of step time.
+
+``scn_dma`` was placed and globally routed by the flow's ``grt`` target
+with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``. Its
+first clock tree run with repair found 2,640 endpoints failing setup by up
+to 9,071.6 ps (port ``dma_spad_wr_req[410]``) and 4,935 failing hold, and
+it was stopped during the hold repair. Global routing derated the layers as
+listed in the following table (GRT-0053). The flow reduces every layer by
+25%, so the straps and obstructions took 7.3 points of M6 and 7.5 points
+of M7.
+
+===== =========== ============ ============ ===========
+Layer Direction   Original     Derated      Reduction
+===== =========== ============ ============ ===========
+M2    Horizontal  7,715,619    5,550,926    28.06%
+M3    Vertical    9,423,202    6,998,214    25.73%
+M4    Horizontal  7,218,391    5,360,144    25.74%
+M5    Vertical    6,962,669    5,164,504    25.83%
+M6    Horizontal  4,847,518    3,283,279    32.27%
+M7    Vertical    5,181,302    3,497,314    32.50%
+===== =========== ============ ============ ===========
+
+The router had not removed its overflow after 17 of its 30 extra
+iterations and was stopped, so no overflow figure exists. Global placement
+had estimated a weighted routing congestion of 1.21 with 27% of its tiles
+overflowed (GPL-0047 and GPL-0042). The route was not repeated without the
+M7 straps, so their share of the overflow is not known.
 
 7. Whole design
 ===============

@@ -41,11 +41,21 @@ keep this revision from sign-off are listed in the following table.
        the abstracts of this revision, and ``scn_vector`` has not been
        synthesized at ``LANES 8`` since the attention epilogue split
        (implementation document, sections 6.3 and 6.4).
-   * - Abstracts unpowered
-     - The core grid of a build that takes abstracts is cut around them and
-       their supply pins are joined to the supply nets only logically, so a
-       layout of such a build would leave its abstracts unpowered
-       (implementation document, section 6.4).
+   * - Layouts with abstracts
+     - A build with abstracts connects their supply pins through straps on
+       the layer above them, checked on the floorplans of ``scn_dma``,
+       ``scn_quant_prescale`` and ``scn_quantizer``, but no build that takes
+       abstracts has been routed (implementation document, section 6.5).
+       Abstracts nest three deep at most, because M9 is the last strap layer,
+       so ``scn_vector``, whose DWCONV path nests four deep, would stop in its
+       power grid step (derived from the layer count, not run).
+   * - ``scn_dma`` layout timing
+     - With its abstracts, the first clock tree run with repair found 2,640
+       endpoints failing setup by up to 9,071.6 ps (port
+       ``dma_spad_wr_req[410]``) and 4,935 failing hold, against 419.4 ps of
+       setup slack after synthesis, and its global routing had not removed its
+       overflow after 17 of 30 extra iterations. Neither cause has been traced
+       (implementation document, section 6.5).
    * - Vector unit size
      - ``scn_vector`` has 1,638,383 cells and 177,439 flops against at most
        1,000,000 and 120,000, measured before its lane parameter and the fix of
