@@ -156,9 +156,9 @@ listed in the following table with the command that measured each.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
-| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% of array cycles from doorbell to interrupt | 87.4% (32,768 of 37,489 cycles) | `make test`, case `utilization_mxfp4_256` |
+| Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% of array cycles from doorbell to interrupt | 87.46% (32,768 of 37,466 cycles) | `make test`, case `utilization_mxfp4_256` |
 | Fair sharing, weights 1:1:2:4, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level, 0.41 points in the scheduler unit test | `make test`, case `share_weighted_1124` and unit test `ctx_sched` |
-| High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 488 cycles and 105.7% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
+| High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 485 cycles and 105.6% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | no output bit of another context changed | none changed | `make test`, cases `fault_malformed_desc`, `fault_window_burst`, `fault_watchdog_expiry`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
 | CI checks | no failure | 192 passed, 0 failed: lint 3, elaboration 2, formal 6, 149 tests, coverage and 30 mutant rows, on the tree before the vector tests at eight lanes and the faulted-doorbell cases | `make check` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
