@@ -791,8 +791,10 @@ Case                        Shows                                          Cover
                             new job in the same partition
 ``fault_while_saving``      Malformed, window, SLVERR and DECERR faults of ``fault_<cause>_x_saving``
                             four low-priority contexts in turn, each rung
-                            5 cycles before the end of the tile after
-                            which a high-priority GEMM takes the array
+                            before the end of the tile after which a
+                            high-priority GEMM takes the array, the
+                            malformed descriptor 5 cycles before, the
+                            other three 25 cycles before
 ``fault_while_restoring``   The same faults, each rung 5 cycles after the  ``fault_<cause>_x_restoring``
                             end of the high-priority tile, when the
                             preempted context resumes its block
