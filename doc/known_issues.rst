@@ -140,6 +140,12 @@ following table.
        array, and opcodes are counted when a descriptor is fetched, so a point
        can be hit by work that ended before the fault or never ran (test plan,
        section 2.7).
+   * - Tuned fault and stall timing
+     - The doorbell offsets of ``fault_while_saving`` and the copy start of
+       ``vec_order_norm_mix_wb_stall`` are tuned to the present save, fault
+       and write-back latencies, not derived from them, and each missed its
+       cover point or stall after the stager and quantizer changes of this
+       revision until it was tuned again (test plan, sections 2.7 and 2.9).
    * - Watchdog cover points
      - The five points of a watchdog fault with work in flight are waived,
        because an expiry during a fetch, burst or tile needs a limit below that

@@ -167,7 +167,7 @@ listed in the following table with the command that measured each.
 | Cover points of the test plan | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 known failing | `make coverage` |
 | Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 230.5 ps on a netlist that predates the stager restore fix, the lane and depth parameters and the fix of DR-18 | `make synth` |
 | Unit layouts at 2.5 ns | every build clean at both corners | 10 of 47 builds clean, the one of `scn_quant_lane` made before its registered stage enable (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
-| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` run alone. The netlists of `scn_dma`, `scn_mac_array`, `scn_quantizer` and `scn_vector` predate changes of their RTL, and `make gls` as a whole was not run on this revision (missed) | `scripts/gls.sh reset`, `GLS_RESET_UNITS=scn_vector scripts/gls.sh reset` |
+| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` run alone. The netlists of `scn_dma`, `scn_operand_stager`, `scn_mac_array`, `scn_quantizer` and `scn_vector` predate changes of their RTL, and `make gls` as a whole was not run on this revision (missed) | `scripts/gls.sh reset`, `GLS_RESET_UNITS=scn_vector scripts/gls.sh reset` |
 | Top-level case on six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB, on an earlier tree whose `scn_dma` netlist predates the response depth passed to its write path | `scripts/gls.sh top` |
 | Top-level case with the PE checkers bound | pass | pass, 11 min 40 s | `make pe-chk` |
 
@@ -175,7 +175,7 @@ listed in the following table with the command that measured each.
 
 This revision is not release 1.0. `make pnr` fails, because only 10 of
 its 47 builds have a clean layout. `make gls` has not been run as a whole on
-this revision, and four of its unit netlists predate changes of their RTL.
+this revision, and five of its unit netlists predate changes of their RTL.
 `make synth` was last run on RTL older than this revision. The vector unit
 is past its cell and flop targets. The known issues give the reasons and the
 other open items.
