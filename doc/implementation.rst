@@ -961,11 +961,11 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 11.3 min, 2.79 GB
      - clean (3)
    * - ``scn_stg_scale_gather``
-     - 14,164, 1,674.5 um², 36.3%
-     - 433.2, 713.5
-     - 50.9, 20.4
-     - 29.4 min, 4.52 GB
-     - clean (3)
+     - 14,758, 1,748.6 um², 36.2%
+     - 694.6, 1,244.4
+     - 53.7, 19.5
+     - 44.9 min, 4.68 GB
+     - clean (10)
    * - ``scn_vec_add``
      - 2,709, 341.8 um², 34.7%
      - 879.9, 1,319.5
@@ -1008,6 +1008,12 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 59.4, 15.3
      - 61.2 min, 10.31 GB
      - clean (8)
+   * - ``scn_vec_out_buffer``
+     - 17,226, 2,219.7 um², 37.1%
+     - 727.4, 829.0
+     - 54.7, 10.6
+     - 95.4 min, 6.08 GB
+     - clean (9)
    * - ``scn_ctx_sched``
      - 34,532, 4,089.6 um², 31.4%
      - 70.9, 955.2
@@ -1030,10 +1036,8 @@ the total). The hold slack of 6.8 ps at the fast corner lies below the
 of this revision before the abstract cuts of section 6.4, which change only
 builds that take abstracts. The layout of ``scn_quant_lane`` predates the
 lane's registered stage enable (section 5), which took the lane from 1,296
-to 1,453 cells after synthesis. The layout of ``scn_stg_scale_gather``
-likewise predates the registered reservation and block of the scale gather
-(section 5), which took it from 10,697 to 11,214 cells. Neither counts as
-a clean layout of this revision.
+to 1,453 cells after synthesis, so it does not count as a clean layout of
+this revision.
 
 (4) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision.
@@ -1058,6 +1062,42 @@ builds, and detailed routing and the final steps were run again from its
 global routing in the same folder. The wall time is that of the steps of
 the final database.
 
+(10) ``BUILD=build/syng NUM_CORES=2 scripts/flow.sh pnr scn_stg_scale_gather``
+on the stager with its registered boundaries, beside four other layouts
+and the check run. Its earlier clean layout (14,164 cells) was made before
+that change.
+
+(9) ``BUILD=build/synd NUM_CORES=1 scripts/flow.sh pnr scn_vec_out_buffer``
+with hold repaired to 10 ps, beside five other layouts and the check runs.
+At 25 ps the hold repair of clock tree synthesis reached its buffer limit
+(RSZ-0060) with every hold path at 18.2 ps or more.
+
+The power grid check of section 6.5 was added after these layouts, and
+``scripts/flow.sh report <build>`` ran it on the final databases of
+``scn_vec_recip``, ``scn_vec_rsqrt``, ``scn_pe_group``, ``scn_ctx_sched``
+and ``scn_vec_out_buffer``, with no unconnected instance on VDD or VSS, and
+the layout of ``scn_stg_scale_gather`` was checked with it. It was not run
+on the earlier layouts.
+
+Several builds stopped in clock tree synthesis at the 25 ps hold margin in
+the same way, each with every hold path near or above zero but the repair
+at its buffer limit. They are listed in the following table with the hold
+slack at which the repair stopped. Each was started again with a margin of
+10 ps (``UNIT_VARS`` of ``scripts/flow.sh``), and the last column gives the
+state of that second attempt when this revision was recorded.
+
+========================== ============= ============= =====================================
+Build                      Hold buffers  Hold slack    Second attempt at 10 ps
+                                         (ps)
+========================== ============= ============= =====================================
+``scn_vec_reduce``         2,936         8.0           passed clock tree synthesis, routing ended unfinished
+``scn_vec_out_buffer``     3,389         18.2          clean, see the table above
+``scn_vec_dwconv_read``    3,506         -4.9          passed clock tree synthesis, routing ended unfinished
+``scn_stg_slots``          3,626         0.0           passed clock tree synthesis, routing ended unfinished
+``scn_quant_wb``           4,166         2.8           passed clock tree synthesis, routing ended unfinished
+``scn_vec_attn_load``      5,457         -9.5          not run
+========================== ============= ============= =====================================
+
 ``scn_mac_drain`` has no routed layout after three attempts. In the best,
 clock tree synthesis met setup and closed hold to its 25 ps margin with
 9,611 buffers, but after global routing one macro write-data pin
@@ -1072,10 +1112,10 @@ uncertainty a path from the register without logic needs more than 100 ps
 of delay on each of 2,048 bits, besides the skew between the register and
 the macro clock, which was not analysed.
 
-Eleven of the 47 builds of ``make pnr`` have a clean layout of this
-revision. ``scn_mac_drain`` failed three times, ``scn_quant_lane`` and
-``scn_stg_scale_gather`` have clean layouts of earlier RTL, and the other
-33 have not been laid out to the end.
+Thirteen of the 47 builds of ``make pnr`` have a clean layout of this
+revision. ``scn_mac_drain`` failed three times, ``scn_quant_lane`` has a
+clean layout of earlier RTL, and the other 32 have not been laid out to the
+end.
 
 6.3 Vector unit builds
 ----------------------

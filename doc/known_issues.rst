@@ -18,20 +18,19 @@ keep this revision from sign-off are listed in the following table.
    * - Item
      - Reason
    * - Unit layouts not clean
-     - ``make pnr`` fails, because only 10 of its 47 builds have a clean
-       layout, and that of ``scn_quant_lane`` predates the lane's registered
-       stage enable. ``scn_mac_drain`` kept negative hold on a macro write-data
-       pin, and ``scn_ctx_sched`` kept two router DRC violations beside its
-       clock pin. Both have since been changed for these faults (a RAM write
-       register and a clock pin script) but have not been laid out again, and
-       35 builds have not been laid out to the end (implementation document,
-       section 6.2).
+     - ``make pnr`` fails, because only 13 of its 47 builds have a clean
+       layout of this revision. ``scn_mac_drain`` failed three times on hold
+       at its macro write-data pins, the last time with the RAM write
+       register (-137.6 ps, hold repair at its buffer limit). The layout of
+       ``scn_quant_lane`` predates a change of its RTL, several builds need a hold margin of 10 ps instead of
+       25 ps, and the other builds have not been laid out to the end
+       (implementation document, section 6.2).
    * - Vector builds not laid out
-     - Of the vector builds, only ``scn_vec_fmul``, ``scn_vec_fadd``,
-       ``scn_vec_add``, ``scn_vec_convert``, ``scn_vec_exp`` and
-       ``scn_vec_recip`` have a layout. The four attention builds and every
-       other vector build have not been laid out (implementation document,
-       sections 6.2 and 6.3).
+     - Of the vector builds, only ``scn_vec_fmul``, ``scn_vec_fadd``, ``scn_vec_add``,
+       ``scn_vec_convert``, ``scn_vec_exp``, ``scn_vec_recip``, ``scn_vec_rsqrt``
+       and ``scn_vec_out_buffer`` have a clean layout. The
+       four attention builds and every other vector build have not been laid
+       out to the end (implementation document, sections 6.2 and 6.3).
    * - Abstracts not cut
      - Of the vector builds that hold abstracts, only the attention lane and
        row have had their own abstracts cut. The cut of the DWCONV multiply
@@ -185,10 +184,6 @@ following table.
        truncation warnings from Verilator ``-Wall``, because its context and
        tag fields keep their full-size width, and ``make lint`` checks only the
        shipped size (verification document, section 5).
-   * - CI run before the new tests
-     - The ``make check`` figures predate the two vector tests at eight lanes
-       and the two faulted-doorbell cases, and ``make check`` has not been run
-       since (verification document, section 7).
    * - Vector unit test reset
      - The ``vector`` unit test never resets the unit in mid-traffic. Context
        resets with rows in the vector unit run only at the top level

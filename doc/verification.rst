@@ -794,10 +794,9 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 848 s of wall
-time (lint 10.6, elaboration 10.1, formal 9.5, test 11.0 and mutants 3.3
-minutes, partly side by side) beside two unit layout runs on two and three
-cores.
+``HOME``, gave the results of the following table. It took 43 min 28 s of wall
+time beside five unit layout runs, which stretched the formal and
+elaboration stages to about 28 minutes each.
 
 ============ ================================================================ ============
 Stage        Result                                                           Counted
@@ -805,20 +804,13 @@ Stage        Result                                                           Co
 lint         format, Verilator and slang of ``scn_npu_top`` pass              3 passed
 elab         ``scn_npu_top`` and ``scn_pe_group`` pass                        2 passed
 formal       the six proofs of section 8.1 pass                               6 passed
-test         23 unit tests, 4 model tests and 122 top-level cases pass        149 passed
+test         25 unit tests, 4 model tests and 124 top-level cases pass        153 passed
 coverage     lines and branches pass, cover points with one known failing     2 passed
              point (section 10.3)
 mutants      28 killed, M013 equivalent, M038 waived                          30 passed
-``check``    summed                                                           192 passed,
+``check``    summed                                                           196 passed,
                                                                               0 failed
 ============ ================================================================ ============
-
-That run predates the unit tests ``vector_layout`` and
-``vector_dwconv_layout`` (section 2.6) and the cases
-``fault_doorbell_after_malformed`` and ``fault_doorbell_after_window`` (test
-plan, section 2.3), which bring the counts to 25 unit tests and 124
-top-level cases. ``make check`` has not been run since, and
-``vector_layout`` is listed in ``dv/known_failing.txt``.
 
 8. Formal proofs
 ================
@@ -1269,7 +1261,7 @@ the unit tests alone.
 Measure                               Figure                         Command
 ===================================== ============================== ==================
 Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
-Branches of ``rtl/``, unit tests      96.6%                          ``make coverage``
+Branches of ``rtl/``, unit tests      96.1%                          ``make coverage``
 Cover points of the top-level cases   125 of 136 hit, 10 waived,     ``make coverage``
                                       1 known failing
 ===================================== ============================== ==================
@@ -1533,9 +1525,12 @@ not folded (section 2.5). It stays outside CI, because a second top build
 would run beside the test stage, which is already the longest path of a CI
 run.
 
-The run of this revision is given in the following table. It was measured
+The last complete run is given in the following table. It was measured
 with ``/usr/bin/time -v make pe-chk JOBS=2`` on a machine shared with two
-layout runs. The symbol table of the generated model holds the 1,024, 1,024
+layout runs, on the tree before the stager, quantizer and attention
+changes of this revision, which leave the PE and span path unchanged. A run
+on this revision was ended by the out-of-memory killer in its C++ build
+beside five layouts. The symbol table of the generated model holds the 1,024, 1,024
 and 128 checker instances.
 
 ========================== ========================================================

@@ -160,24 +160,25 @@ listed in the following table with the command that measured each.
 | Fair sharing, weights 1:1:2:4, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level, 0.41 points in the scheduler unit test | `make test`, case `share_weighted_1124` and unit test `ctx_sched` |
 | High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 485 cycles and 105.6% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | no output bit of another context changed | none changed | `make test`, cases `fault_malformed_desc`, `fault_window_burst`, `fault_watchdog_expiry`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| CI checks | no failure | 192 passed, 0 failed: lint 3, elaboration 2, formal 6, 149 tests, coverage and 30 mutant rows, on the tree before the vector tests at eight lanes and the faulted-doorbell cases | `make check` |
+| CI checks | no failure | 196 passed, 0 failed, 1 known failing cover point: lint 3, elaboration 2, formal 6, 153 tests (25 unit, 4 model, 124 top-level), coverage 2 and 30 mutant rows | `make check` |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
-| Line and branch coverage of `rtl/` | 90% | 99.3% and 96.6% | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.3% and 96.1% | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 known failing | `make coverage` |
 | Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 230.5 ps on a netlist that predates the stager restore fix, the lane and depth parameters and the fix of DR-18 | `make synth` |
-| Unit layouts at 2.5 ns | every build clean at both corners | 10 of 47 builds clean, the one of `scn_quant_lane` made before its registered stage enable (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
+| Unit layouts at 2.5 ns | every build clean at both corners | 13 of 47 builds clean: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`; `scn_mac_drain` failed three times (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
 | Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` run alone. The netlists of `scn_dma`, `scn_operand_stager`, `scn_mac_array`, `scn_quantizer` and `scn_vector` predate changes of their RTL, and `make gls` as a whole was not run on this revision (missed) | `scripts/gls.sh reset`, `GLS_RESET_UNITS=scn_vector scripts/gls.sh reset` |
 | Top-level case on six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB, on an earlier tree whose `scn_dma` netlist predates the response depth passed to its write path | `scripts/gls.sh top` |
-| Top-level case with the PE checkers bound | pass | pass, 11 min 40 s | `make pe-chk` |
+| Top-level case with the PE checkers bound | pass | pass, 11 min 40 s, on the tree before the stager, quantizer and attention changes of this revision (a run on this revision was ended by the out-of-memory killer beside the layouts) | `make pe-chk` |
 
 ## Release
 
-This revision is not release 1.0. `make pnr` fails, because only 10 of
-its 47 builds have a clean layout. `make gls` has not been run as a whole on
+This revision is not release 1.0. `make pnr` fails, because only 13 of
+its 47 builds have a clean layout and no build that takes abstracts has been
+routed. `make gls` has not been run as a whole on
 this revision, and five of its unit netlists predate changes of their RTL.
-`make synth` was last run on RTL older than this revision. The vector unit
-is past its cell and flop targets. The known issues give the reasons and the
+`make synth` and `make pe-chk` were last run on RTL older than this
+revision. The vector unit is past its cell and flop targets. The known issues give the reasons and the
 other open items.
 
 ## Packages
