@@ -174,16 +174,20 @@ orfs() {
 # places without the timing- and routability-driven passes, which on
 # scn_quant_prescale and its 34 macros had not converged after 9 minutes,
 # and it removes both placements afterwards, so that a layout run places
-# the build again with the flow's own settings. The flow's do- steps always
+# the build again with the flow's own settings. A build with a finished
+# layout of its present netlist is cut from that layout instead, so that its
+# models carry the routed clock tree and wires. The flow's do- steps always
 # run, so an abstract newer than its netlist and than the abstracts that it
 # takes is kept as it is. An abstract that takes abstracts must also be newer
 # than syn/pdn.tcl, because its supply pins come from that grid.
 abstract() {
-  local top=$1 home=${WORK_BASE:-$BUILD} base sub file fresh=1
+  local top=$1 home=${WORK_BASE:-$BUILD} base sub file fresh=1 final=0
   base=$home/$1/results/asap7/$1/base
   orfs "$top" synth || return 1
+  [ "$base/6_final.odb" -nt "$base/1_synth.odb" ] && final=1
   for file in "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"; do
     [ "$file" -nt "$base/1_synth.odb" ] || fresh=0
+    [ $final = 0 ] || [ "$file" -nt "$base/6_final.odb" ] || fresh=0
     for sub in $(unit_subs "$top"); do
       [ "$file" -nt "$home/$sub/results/asap7/$sub/base/$sub.lef" ] || fresh=0
       [ "$file" -nt "$ROOT/syn/pdn.tcl" ] || fresh=0
@@ -191,6 +195,11 @@ abstract() {
   done
   if [ $fresh = 1 ]; then
     echo "$top: abstract is newer than its netlist, kept"
+    return
+  fi
+  if [ $final = 1 ]; then
+    orfs "$top" do-generate_abstract ABSTRACT_SOURCE=6_final || return 1
+    ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
     return
   fi
   orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop || return 1
