@@ -394,6 +394,7 @@ module tb_top;
   // Host commands
   // --------------------------------------------------------------------------
   longint unsigned marks       [string];
+  logic     [31:0] kept        [string];
   string           case_dir;
   int unsigned     line_number;
 
@@ -1363,6 +1364,39 @@ module tb_top;
                  second,
                  third
                  ));
+          end
+        end
+        // A ring pointer that the specification bounds but does not fix,
+        // counted from low modulo the mask plus one, kept for R_SAME
+        "R_RING": begin
+          logic [31:0] offset;
+          logic [31:0] span;
+          count = $sscanf(text, "%s %h %h %h %h %s", word, first, second, third, fourth, response);
+          if (count != 6) fail("bad R_RING line");
+          host_read(HostAddrW'(first), data, RespOkay);
+          offset = (data - 32'(second)) & 32'(fourth);
+          span   = (32'(third) - 32'(second)) & 32'(fourth);
+          $display("R_RING %h = %h, bounds %h to %h", first, data & 32'(fourth), second, third);
+          if (offset > span) begin
+            fail($sformatf(
+                 "line %0d: read %h = %h, expected %h to %h under mask %h",
+                 line_number,
+                 first,
+                 data,
+                 second,
+                 third,
+                 fourth
+                 ));
+          end
+          kept[response] = data & 32'(fourth);
+        end
+        "R_SAME": begin
+          count = $sscanf(text, "%s %h %s", word, first, response);
+          if (count != 3 || !kept.exists(response)) fail("bad R_SAME line");
+          host_read(HostAddrW'(first), data, RespOkay);
+          if (data !== kept[response]) begin
+            fail($sformatf("line %0d: read %h = %h, expected %h as read for %s", line_number,
+                           first, data, kept[response], response));
           end
         end
         "WAIT_IRQ": begin
