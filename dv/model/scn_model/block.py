@@ -100,6 +100,8 @@ class Context:
         self.events = [0] * NUM_EVENTS
         self.tail = 0
         self.head = 0
+        # Lowest HEAD that the block may hold, below head only once FAULTED
+        self.head_low = 0
         self.retire = 0
         self.irq_status = 0
         self.fault_cause = 0
@@ -115,10 +117,20 @@ class Context:
     def pointer_mask(self):
         return 2 * self.entries - 1
 
-    def record_fault(self, cause, unit, index, addr):
+    def record_fault(self, cause, unit, index, addr, pointer=None):
+        """`pointer` is the ring pointer of the descriptor that the fault is
+        tied to, by default RETIRE while descriptors are still outstanding."""
         if self.state == reg.STATE_FAULTED:
             self.fault_cause |= 1 << 8
             return
+        # The fetch stops at the fault. The range rung so far may still have
+        # been fetched only up to the faulting descriptor, so HEAD then lies
+        # anywhere from just past it to the tail of the last doorbell taken
+        # while ACTIVE.
+        if pointer is None and self.retire != self.head:
+            pointer = self.retire
+        if pointer is not None:
+            self.head_low = (pointer + 1) & self.pointer_mask
         self.state = reg.STATE_FAULTED
         self.fault_cause = reg.fault_cause_word(cause, unit, index)
         self.fault_addr = addr
@@ -157,7 +169,8 @@ class Npu:
         """The model fetches a whole accepted range at once, so HEAD is the
         tail of the last doorbell taken while ACTIVE. A FAULTED context takes
         the tail under the same checks and fetches nothing, and its overrun
-        only sets OVERFLOW."""
+        only sets OVERFLOW. Its HEAD is known only between head_low and head,
+        so a tail between the two has no single outcome and is refused."""
         context = self.contexts[ctx]
         if not context.enabled or context.state not in (reg.STATE_ACTIVE, reg.STATE_FAULTED):
             return
@@ -166,6 +179,10 @@ class Npu:
             return
         ahead = (new_tail - context.retire) & context.pointer_mask
         fetched = (context.head - context.retire) & context.pointer_mask
+        fetched_low = (context.head_low - context.retire) & context.pointer_mask
+        if fetched_low <= ahead < fetched:
+            raise ModelError(f"doorbell {new_tail:#x} of context {ctx} lies between the lowest "
+                             f"HEAD {context.head_low:#x} and the highest {context.head:#x}")
         if ahead > context.entries or ahead < fetched:
             context.record_fault(reg.CAUSE_MALFORMED, reg.UNIT_CMD,
                                  context.retire & (context.entries - 1), reg.DETAIL_OVERRUN)
@@ -174,6 +191,7 @@ class Npu:
         if context.state != reg.STATE_ACTIVE:
             return
         context.head = new_tail
+        context.head_low = new_tail
         while context.retire != context.tail and context.state == reg.STATE_ACTIVE:
             index = context.retire & (context.entries - 1)
             addr = context.ring_base + index * desc.DESC_BYTES

@@ -420,6 +420,8 @@ class Scenario:
         self.drained = {}
         self.batch_start = {}
         self.job_positions = {}
+        self.head_kept = {}
+        self.head_kept_names = []
 
     # ------------------------------------------------------------------------
     # Contexts
@@ -551,6 +553,7 @@ class Scenario:
             s.write(reg.ctx_block(ctx) + reg.CTX_CTRL,
                     self.ctrl_value(self.ctx_spec(ctx), reg.CTX_CTRL_RESET))
         self.npu.contexts[ctx] = fresh_context(self.npu.contexts[ctx])
+        self.head_kept.pop(ctx, None)
         # The ring starts again at index 0 with the next batch
         next_batch = build.batches_run
         self.ring_start[ctx] = self.batch_start[ctx][next_batch] if next_batch < len(build.batch_ends) else len(build.ring)
@@ -593,7 +596,8 @@ class Scenario:
         context = self.npu.contexts[ctx]
         position = self.job_positions[ctx][desc.OP_GEMM][job]
         index = (position - self.ring_start[ctx]) % (1 << build.ring_log2)
-        context.record_fault(reg.CAUSE_PARTITION, reg.UNIT_SPAD, index, build.save_addr)
+        context.record_fault(reg.CAUSE_PARTITION, reg.UNIT_SPAD, index, build.save_addr,
+                             pointer=position - self.ring_start[ctx])
         context.fault_cause_mask = ~reg.FAULT_OVERFLOW & 0xFFFFFFFF
         context.fault_addr_mask = ~(SAVE_BYTES - 1) & 0xFFFFFFFF
 
@@ -610,7 +614,8 @@ class Scenario:
         tail = (pointer + entries + 2) & context.pointer_mask
         s.add("MARK", f"overrun{ctx}")
         s.add("WN", f"{reg.ctx_page(ctx) + reg.DOORBELL:04x}", f"{tail:08x}")
-        context.record_fault(reg.CAUSE_MALFORMED, reg.UNIT_CMD, pointer % entries, reg.DETAIL_OVERRUN)
+        context.record_fault(reg.CAUSE_MALFORMED, reg.UNIT_CMD, pointer % entries, reg.DETAIL_OVERRUN,
+                             pointer=pointer)
 
     def doorbell(self, ctx, opts):
         """A doorbell at a pointer of the model's context plus an offset, for a
@@ -625,8 +630,9 @@ class Scenario:
 
     def faulted_state(self, ctx):
         """Ring, status, interrupt and syndrome registers of a faulted context.
-        The model fetches each range it takes whole, so its HEAD holds only
-        where the faulting descriptor ends the range that its doorbell rang."""
+        HEAD is checked against its bounds at the fault on the first read and
+        against that read afterwards, because nothing is fetched while the
+        context is FAULTED."""
         s = self.script
         context = self.npu.contexts[ctx]
         if context.state != reg.STATE_FAULTED:
@@ -634,7 +640,13 @@ class Scenario:
         page = reg.ctx_page(ctx)
         busy = reg.STATUS_BUSY if context.tail != context.retire else 0
         s.read(page + reg.TAIL, context.tail)
-        s.read(page + reg.HEAD, context.head)
+        if ctx in self.head_kept:
+            s.add("R_SAME", f"{page + reg.HEAD:04x}", self.head_kept[ctx])
+        else:
+            self.head_kept[ctx] = f"head{ctx}_{len(self.head_kept_names)}"
+            self.head_kept_names.append(self.head_kept[ctx])
+            s.add("R_RING", f"{page + reg.HEAD:04x}", f"{context.head_low:08x}", f"{context.head:08x}",
+                  f"{context.pointer_mask:08x}", self.head_kept[ctx])
         s.read(page + reg.RETIRE, context.retire)
         s.read(page + reg.STATUS, context.state | busy, 0xF)
         s.read(page + reg.IRQ_STATUS, context.irq_status)

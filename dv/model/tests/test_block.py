@@ -17,8 +17,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from scn_model import descriptors as desc  # noqa: E402
 from scn_model import numerics as nm  # noqa: E402
 from scn_model import registers as reg  # noqa: E402
-from scn_model.block import Context, Npu, Window  # noqa: E402
+from scn_model.block import Context, ModelError, Npu, Window  # noqa: E402
 from scn_model.memory import SparseMemory  # noqa: E402
+from scn_model.scenario import fresh_context  # noqa: E402
 
 FAILURES = []
 
@@ -261,6 +262,7 @@ def test_faults():
     expect(context.state == reg.STATE_FAULTED and context.fault_cause == first
            and context.fault_addr == reg.DETAIL_RESERVED, "reserved bit syndrome")
     expect((context.tail, context.head, context.retire) == (3, 3, 2), "pointers at the fault")
+    expect(context.head_low == 3, "HEAD bound where the faulting descriptor ends the range")
     context.irq_status = 0
     npu.doorbell(0, 9)
     expect((context.tail, context.head, context.retire) == (9, 3, 2),
@@ -288,11 +290,84 @@ def test_faults():
            "doorbell equal to TAIL changed the syndrome")
 
 
+def test_faulted_doorbells():
+    """HEAD of a context whose faulting descriptor is followed by more rung
+    descriptors, and doorbells to it inside, across the end of, behind and
+    ahead of its ring."""
+    npu, context = npu_with_context(0x3)
+    context.ring_base = 0x100000
+    for index in range(16):
+        words = desc.nop()
+        if index == 2:
+            words[0] |= 1 << 16
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(words))
+    npu.doorbell(0, 8)
+    first = reg.fault_cause_word(reg.CAUSE_MALFORMED, reg.UNIT_CMD, 2)
+    expect(context.fault_cause == first and context.retire == 2, "fault in mid-range")
+    expect((context.head_low, context.head, context.tail) == (3, 8, 8),
+           "HEAD bounds of a fault in mid-range")
+
+    # A tail between the bounds has no single outcome
+    try:
+        npu.doorbell(0, 5)
+        expect(False, "doorbell between the HEAD bounds was taken")
+    except ModelError:
+        pass
+
+    # Two doorbells of several descriptors, the second across the ring end
+    npu.doorbell(0, 12)
+    npu.doorbell(0, 18)
+    expect((context.head_low, context.head, context.tail, context.retire) == (3, 8, 18, 2),
+           "faulted doorbells across the ring end moved more than TAIL")
+    expect(context.fault_cause == first and context.state == reg.STATE_FAULTED,
+           "faulted doorbells changed the syndrome")
+
+    # Back to the highest HEAD is taken, behind the lowest is an overrun
+    npu.doorbell(0, 8)
+    expect(context.tail == 8 and context.fault_cause == first, "tail at the highest HEAD refused")
+    npu.doorbell(0, 2)
+    expect(context.tail == 8 and context.fault_cause == first | reg.FAULT_OVERFLOW,
+           "tail at RETIRE is not an overrun")
+    npu.doorbell(0, 2 + 16 + 1)
+    expect(context.tail == 8 and context.fault_cause == first | reg.FAULT_OVERFLOW,
+           "tail past the ring changed TAIL")
+
+    # A fetch error ties HEAD to the burst of the failing descriptor
+    npu, context = npu_with_context(0x3)
+    context.ring_base = 0x100000
+    for index in range(6):
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(desc.nop()))
+    npu.add_memory_error(0x100080, 0x100080, 2)
+    npu.doorbell(0, 6)
+    expect((context.head_low, context.head, context.retire) == (3, 6, 2),
+           "HEAD bounds of a fetch error")
+
+    # A context reset clears the pointers and bounds, and the ring runs again
+    npu, context = npu_with_context(0x3)
+    context.ring_base = 0x100000
+    for index in range(16):
+        words = desc.nop(irq=True)
+        if index == 1:
+            words[0] |= 1 << 16
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(words))
+    npu.doorbell(0, 4)
+    npu.doorbell(0, 20)
+    context = npu.contexts[0] = fresh_context(context)
+    for index in range(16):
+        npu.memory.write(0x100000 + 64 * index, desc.to_bytes(desc.nop(irq=True)))
+    expect((context.tail, context.head, context.head_low, context.retire, context.fault_cause)
+           == (0, 0, 0, 0, 0) and context.state == reg.STATE_ACTIVE, "context reset")
+    npu.doorbell(0, 5)
+    expect((context.tail, context.head, context.head_low, context.retire) == (5, 5, 5, 5)
+           and context.irq_status == reg.IRQ_DONE, "work after a context reset")
+
+
 def main():
     test_checks()
     test_dma()
     test_gemm_semantics()
     test_faults()
+    test_faulted_doorbells()
     if FAILURES:
         print(f"TEST model_block FAIL: {len(FAILURES)} checks failed")
         return 1
