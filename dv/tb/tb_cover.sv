@@ -71,11 +71,13 @@ module tb_cover
   localparam int unsigned RegRingBaseLo = 'h010;
   localparam int unsigned RegRingBaseHi = 'h014;
   localparam int unsigned RegRingSize = 'h018;
+  localparam int unsigned RegStatus = 'h020;
   localparam int unsigned RegControl = 'h024;
   localparam int unsigned RegFaultCause = 'h030;
   localparam int unsigned RegCtxCtrl = 'h00;
   localparam int unsigned RegTbRate = 'h10;
   localparam int unsigned RegTbDepth = 'h14;
+  localparam int unsigned StateFaulted = 3;
 
   typedef enum int unsigned {
     StateFetching,
@@ -111,7 +113,8 @@ module tb_cover
   localparam int unsigned PointCtxReset = 92;
   localparam int unsigned PointResp = 96;
   localparam int unsigned PointBucket = 112;
-  localparam int unsigned NumPoints = 114;
+  localparam int unsigned PointDoorbellFaulted = 114;
+  localparam int unsigned NumPoints = 115;
 
   localparam int unsigned NumPairings = 7;
   localparam int unsigned NumOutFormats = 6;
@@ -181,6 +184,9 @@ module tb_cover
 
   // Fault state at the last interrupt rise, sampled when its cause is read
   bit                             fault_pending   [NumCtx];
+  // Only a context reset leaves FAULTED, so a STATUS read of FAULTED holds
+  // until the next accepted reset request
+  bit                             faulted_seen    [NumCtx];
   bit              [ StateIdle:0] fault_states    [NumCtx];
   logic            [NumLines-1:0] irq_q;
 
@@ -197,6 +203,7 @@ module tb_cover
       bucket_content[ctx] = 'h4000 * 256;
       bucket_emptied[ctx] = 1'b0;
       fault_pending[ctx]  = 1'b0;
+      faulted_seen[ctx]   = 1'b0;
       fault_states[ctx]   = '0;
       fetch_seen[ctx]     = 0;
       dma_seen[ctx]       = 0;
@@ -268,6 +275,7 @@ module tb_cover
         RegRingBaseHi: ring_base[ctx] = {16'h0, data[15:0], ring_base[ctx][31:0]};
         RegRingSize:   ring_log2[ctx] = data[3:0] < 4 ? 4 : (data[3:0] > 12 ? 12 : int'(data[3:0]));
         RegDoorbell: begin
+          if (faulted_seen[ctx]) mark(PointDoorbellFaulted);
           if (end_bursts_open[ctx] > 0) mark(PointDoorbell + 0);
           else if (wrap_started[ctx] && base_bursts_open[ctx] > 0) mark(PointDoorbell + 1);
         end
@@ -301,6 +309,7 @@ module tb_cover
   endtask
 
   function automatic void ctx_reset(input int unsigned ctx);
+    faulted_seen[ctx] = 1'b0;
     if (reads_open[ctx] > 0) mark(PointCtxReset + 0);
     if (writes_open[ctx] > 0) mark(PointCtxReset + 1);
     if (fetches_open[ctx] > 0) mark(PointCtxReset + 2);
@@ -311,8 +320,12 @@ module tb_cover
     int unsigned page;
     int unsigned ctx;
     page = int'(addr) >> 12;
-    if (page < 1 || page > NumCtx || (int'(addr) & 'hFFF) != RegFaultCause) return;
+    if (page < 1 || page > NumCtx) return;
     ctx = page - 1;
+    if ((int'(addr) & 'hFFF) == RegStatus && int'(data[2:0]) == StateFaulted) begin
+      faulted_seen[ctx] = 1'b1;
+    end
+    if ((int'(addr) & 'hFFF) != RegFaultCause) return;
     if (!fault_pending[ctx] || data[3:0] == 0) return;
     fault_pending[ctx] = 1'b0;
     if (fault_cause_index(int'(data[3:0])) < 0) return;
@@ -350,6 +363,7 @@ module tb_cover
       host_aw_queue.delete();
       host_w_queue.delete();
       host_ar_queue.delete();
+      for (int ctx = 0; ctx < NumCtx; ctx++) faulted_seen[ctx] = 1'b0;
     end
   end
 
@@ -667,5 +681,8 @@ module tb_cover
   // Token bucket
   bucket_empty:                     cover property (@(posedge clk) point_q[PointBucket + 0]);
   bucket_refilled:                  cover property (@(posedge clk) point_q[PointBucket + 1]);
+
+  // Doorbell to a faulted context
+  doorbell_faulted:                 cover property (@(posedge clk) point_q[PointDoorbellFaulted]);
 
 endmodule
