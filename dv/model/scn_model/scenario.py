@@ -656,6 +656,11 @@ class Scenario:
                getattr(context, "fault_addr_mask", 0xFFFFFFFF))
         s.read(page + reg.FAULT_ADDR_HI, context.fault_addr >> 32)
 
+        # Busy bit and interrupt line of the context in the manager page,
+        # with every interrupt enabled
+        line = 1 if context.irq_status & (reg.IRQ_DONE | reg.IRQ_FAULT) else 0
+        s.read(reg.CTX_STATUS, (1 if busy else 0) << ctx | line << (8 + ctx), 1 << ctx | 1 << (8 + ctx))
+
     def tile_index(self, ctx, job, tile, opcode=desc.OP_GEMM):
         """Index in the context's tile list of tile `tile` of its job number
         `job` among the jobs with this opcode."""
