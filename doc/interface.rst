@@ -1052,6 +1052,10 @@ reported like those of DMA descriptors. The descriptor index in
 of the oldest descriptor not yet retired when the fault is not tied to one
 descriptor, as for a watchdog fault.
 
+At a fault the descriptor fetch of the context stops and ``HEAD`` keeps its
+value, which lies past the faulting descriptor and at most at ``TAIL``. How
+many of the descriptors rung behind the faulting one were fetched is free.
+
 The context's tile in flight completes without writing its output. The DMA
 engine drains the context's bursts. Read data still arriving for the context
 is discarded, and its write bursts whose address was issued complete, so

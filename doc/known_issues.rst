@@ -174,11 +174,6 @@ following table.
      - The top module of ``vector_dwconv_layout`` checks the parameters of the
        tile reader but not those of ``scn_vec_dwconv``, ``scn_vec_dwconv_mac``
        and ``scn_vec_dwconv_read`` (verification document, section 2.6).
-   * - Faulted-doorbell model
-     - The model gives HEAD after a doorbell to a FAULTED context correctly
-       only when the faulting descriptor is the last one rung, so both
-       faulted-doorbell cases are built that way, and no cover point counts
-       such a doorbell (test plan, sections 2.3 and 5).
    * - DMA lint at two contexts
      - The DMA engine at the two contexts of its layout builds draws index
        truncation warnings from Verilator ``-Wall``, because its context and

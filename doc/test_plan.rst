@@ -73,6 +73,9 @@ Command                                         Action
 ``W addr data [resp]``                          Register write with all strobes
 ``WS addr data strb [resp]``                    Register write with the given strobes
 ``R addr value mask [resp]``                    Register read, compared under the mask
+``R_RING addr low high mask name``              Register read, whose masked value must lie from low
+                                                to high counted modulo mask + 1, kept as name
+``R_SAME addr name``                            Register read, equal to the value kept as name
 ``WAIT_IRQ ctx cycles``                         Wait for ``irq[ctx]``, fail after the cycles
 ``CLEAR_IRQ ctx bits``                          Write the bits to the context's ``IRQ_STATUS``
 ``WAIT cycles``                                 Idle
@@ -261,132 +264,156 @@ The cases of the tenant guarantees are listed in the following table. Unless
 the table says otherwise, the GEMMs are MXFP4 to FP32, and the outputs of
 every context that does not fault are compared bit for bit with the model.
 
-=================================== ============================================== ========== ===========================
-Case                                Shows                                          Finding    Cover points
-=================================== ============================================== ========== ===========================
-``preempt_long_mxfp4``              High-priority doorbells inside three output    DR-2       saves, restores
-                                    blocks of a 64x64x2048 low-priority job
-``preempt_last_tile_end``           High-priority doorbells swept from 8 cycles    --         no save at a job end
-                                    before to 36 after the end of the last tile
-                                    of eight single-block jobs
-``preempt_during_restore``          A second high-priority context arrives while   --         cancel of a pending
-                                    the preempted context's restore tile is                   restore
-                                    pending
-``preempt_alternate_short_dr2``     Weight 15 with 128-cycle tiles against weight  DR-2,      save and restore at
-                                    4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles
-``preempt_restore_cost_dr2``        The same, with the cost of every switch with   DR-10      ``METRIC restore_cost``
-                                    a restore held to its bound (interface                    within its bound
-                                    specification, section 6.11)
-``preempt_reset_before_restore``    A preempted context is reset and runs a new    DR-6       no stale restore
-                                    job in the same partition
-``preempt_fault_before_restore``    A preempted context takes a window fault,      DR-6       fault while saved
-                                    then a reset and a new job
-``fault_window_burst``              Window fault in mid-load beside three GEMM     --         syndrome, drain, other
-                                    contexts                                                  streams in flight
-``fault_malformed_desc``            Reserved bit set, own load in flight           --         as above
-``fault_watchdog_expiry``           Event wait that nothing signals, limit 1,500   DR-7       as above, not before
-                                                                                              the limit
-``fault_slverr_burst``              SLVERR on the fifth burst of a 16 KiB load     --         as above
-``fault_decerr_burst``              DECERR on the fifth burst of a 16 KiB load     --         as above
-``fault_doorbell_after_malformed``  Context 1 faults on a NOP with a reserved bit  --         none counted (no point for
-                                    set. A doorbell within its ring then sets TAIL            a doorbell while FAULTED)
-                                    and fetches nothing: no burst of its stream,
-                                    no write by the store that it rang, HEAD,
-                                    RETIRE and the syndrome unchanged. A doorbell
-                                    19 entries ahead of RETIRE leaves TAIL
-                                    unchanged and sets only OVERFLOW. Then a
-                                    context reset through the context page and a
-                                    new MXFP4 GEMM, while context 0 runs two GEMMs
-                                    throughout
-``fault_doorbell_after_window``     Context 2 takes a window fault on the last     --         as above
-                                    descriptor of a batch. A doorbell then refills
-                                    its 16-entry ring across the ring end, which
-                                    sets TAIL and fetches nothing. A doorbell
-                                    equal to TAIL has no effect, and one at RETIRE
-                                    (behind HEAD) leaves TAIL unchanged and sets
-                                    only OVERFLOW. Then a context reset through
-                                    the manager page and a new MXFP8 GEMM, beside
-                                    MXFP8 and INT8 GEMMs of context 0
-``reset_ctx_tile_dma``              Context reset with a tile in the array and     DR-6       reset drain, doorbell
-                                    its load open, doorbell retried until the                 at the end of RESETTING
-                                    reset ends, new job in the same partition
-``reset_ctx_mid_epilogue``          Context reset 40 cycles after the last K tile  DR-6       no stale write-back
-                                    of its first output block, while the block is             into a new job
-                                    in the epilogue and write-back, then a new job
-                                    in the same partition
-``reset_block_three_contexts``      ``rst_n`` while three contexts run, a read     --         block reset in traffic
-                                    offered in reset, then every job again
-``wdog_stuck_event``                Watchdog fault no earlier than its limit       DR-7       watchdog expiry
-``wdog_starved_weight1_dr7``        Weight 1 with a 20,000-cycle limit waits over  DR-7       no watchdog while
-                                    20,000 cycles behind seven weight-15 contexts             waiting for a grant
-``share_weighted_1124``             Weights 1:1:2:4 with MXFP4 K=2048, INT8 K=512, DR-10      ``METRIC share``
-                                    MXFP4 K=480 and MXFP4 K=1024 tiles, every
-                                    100,000-cycle window after the first within
-                                    3 points
-``iso_hp_mxfp8_64``                 High-priority 64x64x512 MXFP8 GEMM and store   DR-5,      ``METRIC start_delay``,
-                                    while seven low-priority contexts saturate the DR-9       ``iso_completion``
-                                    array and the port after fetching across their
-                                    ring ends, start within 1,000 cycles and
-                                    completion within 125% of standalone
-``iso_hp_mxfp4_64``                 The same with MXFP4 operands                   DR-5,      as above
-                                                                                   DR-9
-``iso_hp_mxfp8_64_lp_attn``         The same job rung three times while contexts   DR-5,      as above, ATTN
-                                    1, 3 and 5 run ATTN (D of 32, 64 and 256) and  DR-9       epilogues ahead of the
-                                    the other four GEMMs with loads and copies                high-priority blocks
-``preempt_attn_split_s``            A high-priority GEMM rung while the first K    --         save and restore of an
-                                    range of an S tile with D=288 runs, so the                S block
-                                    ATTN context is saved in mid-block
-``preempt_gemm_int8_out``           A high-priority GEMM rung inside the only      --         save and restore of a
-                                    output block of an MXFP8 GEMM with INT8                   block whose output
-                                    output                                                    format is not FP32
-``tbkt_rate_window``                16 bytes per cycle with a 4 KiB bucket beside  --         ``METRIC tbkt``
-                                    an unlimited context, per 2,048-cycle window
-``tbkt_lp_tag_caps``                Six low-priority streams at 200 cycles of      DR-5,      ``METRIC lp_tags``
-                                    latency never hold more than 14 reads and 4    DR-9
-                                    writes while a high-priority context is
-                                    enabled
-``counters_two_contexts``           Counters of two contexts against the port      --         both pages, kept over a
-                                    counts and the model's tile cycles                        context reset
-``wdog_limit_change``               ``WDOG_LIMIT`` of a stuck context lowered from --         ``METRIC irq_by``, limit
-                                    1,000,000 to 1,000 after about 3,000 counted              raised before expiry
-                                    cycles faults within 12 cycles of the write
-                                    response, and one raised from 3,000 to 9,000
-                                    before expiry does not fault before 9,000
-``tbkt_rate_cut_raise``             After a gap that fills the bucket,             --         ``METRIC bucket_bound``,
-                                    ``TB_RATE`` cut from 16 to 4 bytes per cycle              ``bucket_floor``
-                                    and ``TB_DEPTH`` from 16 KiB to 2 KiB in
-                                    mid-load, then ``TB_RATE`` raised to 24 bytes
-                                    per cycle
-``tbkt_depth_gap``                  ``TB_DEPTH`` cut from 16 KiB to 2 KiB in       --         ``METRIC bucket_bound``,
-                                    mid-load, then a gap of twelve GEMMs that                 refill past the new depth
-                                    would refill the old depth before the next
-                                    load
-``tbkt_rate_change``                The cut of ``tbkt_rate_cut_raise`` without the --         ``METRIC bucket_bound``,
-                                    gap, then an idle gap, a second doorbell and              ``bucket_floor``, fetch
-                                    the raise, so the fetch of the second batch               after a refill
-                                    meets a full bucket
-``counters_read_while_counting``    Every counter of contexts 2 and 5 read as HI,  DR-16      ``METRIC counter_sweep``,
-                                    LO and HI from both pages while both run                  both pages, unaligned
-                                    GEMMs, loads and unaligned copies, then bytes             copies
-                                    against the model and busy and stall against
-                                    their definitions
-``sched_work_conserving``           Short MXFP4 tiles whose operands arrive from   --         ``METRIC sched_idle_ready``,
-                                    memory at 200 cycles of latency beside long               ``array_idle_ready``
-                                    MXFP8 tiles with resident operands, every idle
-                                    scheduler run with a tile ready within 32
-                                    cycles of its grant, every wait of the short
-                                    context within one turn of the other
-``sched_kept_credit_slow_loads``    INT8 GEMMs of six 64-cycle tiles whose         --         ``METRIC kept_credit``,
-                                    operands are loaded at 200 cycles of latency              ``sched_idle_ready``,
-                                    behind the store of the GEMM before, beside               ``ready_wait``
-                                    256-cycle MXFP8 tiles with resident operands
-                                    at ``QUANTUM`` 256, five turns of the short
-                                    context above one quantum and one tile
-``share_weight_change``             Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
-                                    rewritten to 3:1, the 100,000-cycle window
-                                    from the eighth cycle after the last write
-                                    response within 3 points of the new shares
-=================================== ============================================== ========== ===========================
+========================================= ============================================== ========== ===========================
+Case                                      Shows                                          Finding    Cover points
+========================================= ============================================== ========== ===========================
+``preempt_long_mxfp4``                    High-priority doorbells inside three output    DR-2       saves, restores
+                                          blocks of a 64x64x2048 low-priority job
+``preempt_last_tile_end``                 High-priority doorbells swept from 8 cycles    --         no save at a job end
+                                          before to 36 after the end of the last tile
+                                          of eight single-block jobs
+``preempt_during_restore``                A second high-priority context arrives while   --         cancel of a pending
+                                          the preempted context's restore tile is                   restore
+                                          pending
+``preempt_alternate_short_dr2``           Weight 15 with 128-cycle tiles against weight  DR-2,      save and restore at
+                                          4 with 8-cycle tiles at QUANTUM 8              DR-10      most long tiles
+``preempt_restore_cost_dr2``              The same, with the cost of every switch with   DR-10      ``METRIC restore_cost``
+                                          a restore held to its bound (interface                    within its bound
+                                          specification, section 6.11)
+``preempt_reset_before_restore``          A preempted context is reset and runs a new    DR-6       no stale restore
+                                          job in the same partition
+``preempt_fault_before_restore``          A preempted context takes a window fault,      DR-6       fault while saved
+                                          then a reset and a new job
+``fault_window_burst``                    Window fault in mid-load beside three GEMM     --         syndrome, drain, other
+                                          contexts                                                  streams in flight
+``fault_malformed_desc``                  Reserved bit set, own load in flight           --         as above
+``fault_watchdog_expiry``                 Event wait that nothing signals, limit 1,500   DR-7       as above, not before
+                                                                                                    the limit
+``fault_slverr_burst``                    SLVERR on the fifth burst of a 16 KiB load     --         as above
+``fault_decerr_burst``                    DECERR on the fifth burst of a 16 KiB load     --         as above
+``fault_doorbell_after_malformed``        Context 1 faults on a NOP with a reserved bit  --         ``doorbell_faulted``
+                                          set. A doorbell within its ring then sets TAIL
+                                          and fetches nothing: no burst of its stream,
+                                          no write by the store that it rang, HEAD,
+                                          RETIRE and the syndrome unchanged. A doorbell
+                                          19 entries ahead of RETIRE leaves TAIL
+                                          unchanged and sets only OVERFLOW. Then a
+                                          context reset through the context page and a
+                                          new MXFP4 GEMM, while context 0 runs two GEMMs
+                                          throughout
+``fault_doorbell_after_window``           Context 2 takes a window fault on the last     --         as above
+                                          descriptor of a batch. A doorbell then refills
+                                          its 16-entry ring across the ring end, which
+                                          sets TAIL and fetches nothing. A doorbell
+                                          equal to TAIL has no effect, and one at RETIRE
+                                          (behind HEAD) leaves TAIL unchanged and sets
+                                          only OVERFLOW. Then a context reset through
+                                          the manager page and a new MXFP8 GEMM, beside
+                                          MXFP8 and INT8 GEMMs of context 0
+``fault_doorbell_malformed_mid_range``    Context 1 faults on a malformed NOP that four  --         ``doorbell_faulted``, HEAD
+                                          more rung descriptors follow, so HEAD may lie             between its bounds
+                                          anywhere from the next entry to TAIL. Two
+                                          doorbells while FAULTED, the second across the
+                                          ring end, set TAIL and fetch nothing, HEAD
+                                          keeps its first value, and doorbells at RETIRE
+                                          and 17 entries past it set only OVERFLOW. Then
+                                          a context reset through the context page and a
+                                          new MXFP4 GEMM, while context 0 runs two GEMMs
+``fault_doorbell_window_mid_range``       Context 2 takes a window fault on a load that  --         as above, TAIL taken back
+                                          three more rung descriptors follow. Two
+                                          doorbells while FAULTED, the second across the
+                                          ring end, one equal to TAIL, one at the
+                                          highest HEAD that the fault allows, which
+                                          takes TAIL back, and one at RETIRE, which sets
+                                          only OVERFLOW. Then a reset through the
+                                          manager page and a new MXFP8 GEMM beside two
+                                          GEMMs of context 0
+``fault_doorbell_fetch_error_mid_range``  SLVERR on the fetch of the first of 20 rung    --         as above, fetch stopped
+                                          NOPs of a 32-entry ring. Two doorbells while              inside the rung range
+                                          FAULTED, the second across the ring end, and
+                                          overruns past the ring and at RETIRE, then a
+                                          reset through the context page and a new MXFP4
+                                          GEMM beside two GEMMs of context 0
+``reset_ctx_tile_dma``                    Context reset with a tile in the array and     DR-6       reset drain, doorbell
+                                          its load open, doorbell retried until the                 at the end of RESETTING
+                                          reset ends, new job in the same partition
+``reset_ctx_mid_epilogue``                Context reset 40 cycles after the last K tile  DR-6       no stale write-back
+                                          of its first output block, while the block is             into a new job
+                                          in the epilogue and write-back, then a new job
+                                          in the same partition
+``reset_block_three_contexts``            ``rst_n`` while three contexts run, a read     --         block reset in traffic
+                                          offered in reset, then every job again
+``wdog_stuck_event``                      Watchdog fault no earlier than its limit       DR-7       watchdog expiry
+``wdog_starved_weight1_dr7``              Weight 1 with a 20,000-cycle limit waits over  DR-7       no watchdog while
+                                          20,000 cycles behind seven weight-15 contexts             waiting for a grant
+``share_weighted_1124``                   Weights 1:1:2:4 with MXFP4 K=2048, INT8 K=512, DR-10      ``METRIC share``
+                                          MXFP4 K=480 and MXFP4 K=1024 tiles, every
+                                          100,000-cycle window after the first within
+                                          3 points
+``iso_hp_mxfp8_64``                       High-priority 64x64x512 MXFP8 GEMM and store   DR-5,      ``METRIC start_delay``,
+                                          while seven low-priority contexts saturate the DR-9       ``iso_completion``
+                                          array and the port after fetching across their
+                                          ring ends, start within 1,000 cycles and
+                                          completion within 125% of standalone
+``iso_hp_mxfp4_64``                       The same with MXFP4 operands                   DR-5,      as above
+                                                                                         DR-9
+``iso_hp_mxfp8_64_lp_attn``               The same job rung three times while contexts   DR-5,      as above, ATTN
+                                          1, 3 and 5 run ATTN (D of 32, 64 and 256) and  DR-9       epilogues ahead of the
+                                          the other four GEMMs with loads and copies                high-priority blocks
+``preempt_attn_split_s``                  A high-priority GEMM rung while the first K    --         save and restore of an
+                                          range of an S tile with D=288 runs, so the                S block
+                                          ATTN context is saved in mid-block
+``preempt_gemm_int8_out``                 A high-priority GEMM rung inside the only      --         save and restore of a
+                                          output block of an MXFP8 GEMM with INT8                   block whose output
+                                          output                                                    format is not FP32
+``tbkt_rate_window``                      16 bytes per cycle with a 4 KiB bucket beside  --         ``METRIC tbkt``
+                                          an unlimited context, per 2,048-cycle window
+``tbkt_lp_tag_caps``                      Six low-priority streams at 200 cycles of      DR-5,      ``METRIC lp_tags``
+                                          latency never hold more than 14 reads and 4    DR-9
+                                          writes while a high-priority context is
+                                          enabled
+``counters_two_contexts``                 Counters of two contexts against the port      --         both pages, kept over a
+                                          counts and the model's tile cycles                        context reset
+``wdog_limit_change``                     ``WDOG_LIMIT`` of a stuck context lowered from --         ``METRIC irq_by``, limit
+                                          1,000,000 to 1,000 after about 3,000 counted              raised before expiry
+                                          cycles faults within 12 cycles of the write
+                                          response, and one raised from 3,000 to 9,000
+                                          before expiry does not fault before 9,000
+``tbkt_rate_cut_raise``                   After a gap that fills the bucket,             --         ``METRIC bucket_bound``,
+                                          ``TB_RATE`` cut from 16 to 4 bytes per cycle              ``bucket_floor``
+                                          and ``TB_DEPTH`` from 16 KiB to 2 KiB in
+                                          mid-load, then ``TB_RATE`` raised to 24 bytes
+                                          per cycle
+``tbkt_depth_gap``                        ``TB_DEPTH`` cut from 16 KiB to 2 KiB in       --         ``METRIC bucket_bound``,
+                                          mid-load, then a gap of twelve GEMMs that                 refill past the new depth
+                                          would refill the old depth before the next
+                                          load
+``tbkt_rate_change``                      The cut of ``tbkt_rate_cut_raise`` without the --         ``METRIC bucket_bound``,
+                                          gap, then an idle gap, a second doorbell and              ``bucket_floor``, fetch
+                                          the raise, so the fetch of the second batch               after a refill
+                                          meets a full bucket
+``counters_read_while_counting``          Every counter of contexts 2 and 5 read as HI,  DR-16      ``METRIC counter_sweep``,
+                                          LO and HI from both pages while both run                  both pages, unaligned
+                                          GEMMs, loads and unaligned copies, then bytes             copies
+                                          against the model and busy and stall against
+                                          their definitions
+``sched_work_conserving``                 Short MXFP4 tiles whose operands arrive from   --         ``METRIC sched_idle_ready``,
+                                          memory at 200 cycles of latency beside long               ``array_idle_ready``
+                                          MXFP8 tiles with resident operands, every idle
+                                          scheduler run with a tile ready within 32
+                                          cycles of its grant, every wait of the short
+                                          context within one turn of the other
+``sched_kept_credit_slow_loads``          INT8 GEMMs of six 64-cycle tiles whose         --         ``METRIC kept_credit``,
+                                          operands are loaded at 200 cycles of latency              ``sched_idle_ready``,
+                                          behind the store of the GEMM before, beside               ``ready_wait``
+                                          256-cycle MXFP8 tiles with resident operands
+                                          at ``QUANTUM`` 256, five turns of the short
+                                          context above one quantum and one tile
+``share_weight_change``                   Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
+                                          rewritten to 3:1, the 100,000-cycle window
+                                          from the eighth cycle after the last write
+                                          response within 3 points of the new shares
+========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
 that every decision from the eighth cycle after a write response uses the
@@ -433,8 +460,14 @@ The faulted-doorbell cases judge in three ways that nothing is fetched. No
 burst of the context's stream is issued after the doorbell (``NO_BURSTS``),
 HEAD reads the value that it held at the fault, and the rung batch holds a
 DMA_STORE, whose write would be an unexpected write in the memory
-comparison. HEAD is compared only because the faulting descriptor ends the
-range of its doorbell, and both cases are built that way.
+comparison. HEAD is not fixed by the fault, because the descriptors rung
+behind the faulting one may not all have been fetched when the fetch stopped
+(interface specification, section 6.10). The first read after the fault must
+therefore lie from the entry after the faulting descriptor to the tail of the
+last doorbell taken while ACTIVE (``R_RING``), and every later read must equal
+it (``R_SAME``). ``CTX_STATUS`` must show the context busy with its interrupt
+line low. The generator refuses a doorbell whose tail lies between these
+bounds, because its outcome would depend on where the fetch stopped.
 
 The counter and scheduler checks read the scheduler's boundary through the
 probe ``tb_sched_probe`` of the testbench: ``cmd_sched_tile_ready``, ``stg_sched_slot_free``,
@@ -745,6 +778,9 @@ that is never sampled uninitialized, so they can read as large counts.
    * - ``preempt_cancel_of_restore``
      - A cancel at the stager of a context whose last commit continued a
        saved block
+   * - ``doorbell_faulted``
+     - A ``DOORBELL`` write with OKAY to a context whose ``STATUS`` was read as
+       FAULTED since its last accepted context reset
    * - ``doorbell_end_burst_open``, ``doorbell_base_burst_after_end``
      - An accepted ``DOORBELL`` write while a fetch burst that ends at the
        ring end is open, or while the burst from the ring base that follows
@@ -1008,6 +1044,10 @@ row's last word, the window, overrun and fetch-error syndromes, and the GEMM
 layouts. It also checks the MatMul semantics: every FP32 output of ragged and
 square MXFP4 GEMMs lies within ``ceil(K/32) * 2^-24`` of the sum of absolute
 products of the dequantized inputs, against NumPy float64 and onnxruntime.
+It also checks doorbells to a faulted context: the bounds of HEAD after a
+fault in mid-range and after a fetch error, doorbells across the ring end,
+behind HEAD and past the ring, the refusal of a tail between the bounds, and
+a context reset followed by new work.
 
 ``dv/model/tests/test_jobs.py`` checks the models of every GEMM pairing, of
 CONV, ATTN and VECTOR, and of their descriptor checks. Operands are decoded
@@ -1197,10 +1237,9 @@ The following gaps remain in the top-level cases.
   not store their outputs, so their saved and restored blocks are compared
   with the model only in ``iso_hp_mxfp8_64_lp_attn`` and the preemption
   cases.
-* No cover point counts a doorbell to a FAULTED context. The cases
-  ``fault_doorbell_after_malformed`` and ``fault_doorbell_after_window``
-  ring one on purpose, and the model gives HEAD correctly only when the
-  faulting descriptor is the last one rung.
+* HEAD after a fault is checked against its bounds and against its own
+  first read, not against the entry at which the fetch stopped, and no case
+  rings a faulted context with a tail between the bounds.
 * The watchdog expires only on an event wait with nothing else in flight
   (verification document, section 10.2).
 * A block reset with rows in the vector unit is not run at the top level,

@@ -189,7 +189,10 @@ File                 Contents
 The model runs the descriptors of each context in ring order and reproduces
 the accumulation order of the array, so every output must match bit for bit.
 Output bytes of a context that faults are left out of the comparison,
-because its work in flight may have been cut at any point. All other bytes,
+because its work in flight may have been cut at any point. After a fault
+the model keeps HEAD as a range, from the entry after the faulting
+descriptor to the tail of the last doorbell taken while ACTIVE, because the
+fetch may stop anywhere in between. All other bytes,
 inputs included, are compared. Window and bus-error addresses assume that a
 row is cut into bursts at 1 KiB boundaries, so the cases place every such
 fault at the first burst of a 1 KiB-aligned row, where the syndrome does not
