@@ -1409,9 +1409,12 @@ repaired placement. The cut places the build without the timing- and
 routability-driven passes, because with them the global placement of
 ``scn_quant_prescale`` around its 34 macros had not finished after 9
 minutes, and it removes the placement afterwards, so that a layout of the
-build places it again with the flow's own settings. An abstract that is
-newer than its netlist and than the abstracts that it takes is kept by the
-next command.
+build places it again with the flow's own settings. A build with a
+finished layout that is newer than its netlist is cut from that layout
+instead (``ABSTRACT_SOURCE=6_final``), so that its Liberty models carry the
+routed clock tree and the extracted wires. An abstract that is newer than
+its netlist, than its finished layout and than the abstracts that it takes
+is kept by the next command.
 
 A build that takes abstracts has its macros placed in rows centred in the
 core by ``syn/macro_place.tcl``, and the flow's macro placer finds none left
@@ -1454,9 +1457,11 @@ steps of the present cut are the two global placements of a build with
 macros (296 s and 276 s of a 749 s cut of ``scn_quant_prescale`` made
 before its registered stage enable).
 
-The abstract of ``scn_pe_group`` has not been cut from the repaired
-placement, and the array has not been synthesized with the cuts of this
-table. Its figures in section 4 come from an earlier cut of the group.
+The abstract of ``scn_pe_group`` at ``GROUP 2`` was cut from its clean
+layout (section 6.2) by ``BUILD=build/syna NUM_CORES=1 scripts/flow.sh macro
+scn_pe_group`` in 41 s with a peak of 0.79 GB. The shipped group of eight PEs
+(85,577 cells) has no layout, so ``make synth`` takes an abstract of it cut
+from the repaired placement.
 
 6.5 Power grid of builds with abstracts
 ---------------------------------------
