@@ -1295,9 +1295,13 @@ A row with GELU, a SOFTMAX or LAYERNORM row and an attention row take eight
 cycles each, so an epilogue takes at most 256 cycles per block of 32 rows.
 The following table gives the latency of a row from the array, from the
 cycle in which the vector unit takes it to the cycle in which it presents
-the row to the quantizer, when no stage waits for a scratchpad read or for
-the quantizer. These latencies are the shortest that the vector unit test
-(``scripts/run_tests.sh vector``) measured over its rows.
+the row to the quantizer. A row has this latency when it is taken while the
+vector unit holds no other row or tile, no stage waits for a scratchpad read
+or for the quantizer, and the row before it took the same path (the array
+epilogue for GEMM and CONV rows, the attention epilogue for ATTN rows). A
+row that follows a row of the other path may take up to two cycles more,
+while the output of the unit turns from one path to the other. No row takes
+less than its latency.
 
 =================================== ========
 Row                                 Cycles
@@ -1305,7 +1309,7 @@ Row                                 Cycles
 GEMM or CONV, scale, bias and ReLU  22
 GEMM or CONV with GELU              95
 ATTN, S tile                        85
-ATTN, PV tile and last PV tile      86
+ATTN, PV tile and last PV tile      85
 =================================== ========
 
 A PV or LAST row passes as many pipeline stages as an S row, so an attention
