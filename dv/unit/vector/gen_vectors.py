@@ -160,11 +160,17 @@ def vector_words(values):
     return [int.from_bytes(data[16 * w:16 * w + 16], "little") for w in range(8)]
 
 
-def block(rng, out, region, lanes):
+def block(rng, out, region, lanes, unread_activation=None):
+    """One array block. With unread_activation set, the block has that
+    activation and neither column scale nor bias, so it reads nothing."""
     int_acc = rng.randrange(2)
     col_scale = int_acc and rng.randrange(3) != 0
     bias = rng.randrange(3) != 0
     activation = rng.choice((nm.ACT_NONE, nm.ACT_RELU, nm.ACT_GELU))
+    if unread_activation is not None:
+        col_scale = False
+        bias = 0
+        activation = unread_activation
     relu = int(activation == nm.ACT_RELU)
     gelu = int(activation == nm.ACT_GELU)
     ctx = rng.randrange(8)
@@ -373,11 +379,15 @@ def values_word(values):
     return int.from_bytes(data, "little")
 
 
-def attention_block(rng, out, region, op, first_key):
-    """One S, PV or LAST block. Returns the next free region and its lines."""
+def attention_block(rng, out, region, op, first_key, unread_lead=False):
+    """One S, PV or LAST block. Returns the next free region and its lines.
+    With unread_lead set, the block is sent from its last row up and its
+    first 24 rows lie past m_valid, so they read nothing."""
     ctx = rng.randrange(8)
     keys = rng.choice((32, rng.randrange(1, 33)))
     m_valid = rng.choice((32, rng.randrange(1, 33)))
+    if unread_lead:
+        m_valid = rng.randrange(1, 9)
     scale = f32(rng.choice((0.125, 0.08838835, 1.0, rng.uniform(0.01, 2.0))))
     if rng.randrange(12) == 0:
         scale = random_f32(rng, 10)
@@ -387,6 +397,8 @@ def attention_block(rng, out, region, op, first_key):
     o_addr = scratch + 0x800 + 128 * rng.randrange(o_pitch16 // 8)
     expect = []
     order = list(range(ROWS)) if rng.random() < 0.5 else list(range(ROWS - 1, -1, -1))
+    if unread_lead:
+        order = list(range(ROWS - 1, -1, -1))
     for row in order:
         kept = row < m_valid
         if op == EPI_ATTN_S:
@@ -467,6 +479,24 @@ def main():
             job += 1
             region = vector_tile(rng, lines, region, job, args.lanes, rng.choice(ops))
         lines += expect
+        lines.append("Z")
+
+    # Blocks that each enter an idle unit, with every lane ready and no read,
+    # whose first row has the latency of the interface specification. Each
+    # kind follows a block of the other path and one of its own.
+    unread = [("block", nm.ACT_RELU), ("block", nm.ACT_GELU), ("attention", EPI_ATTN_S),
+              ("attention", EPI_ATTN_PV), ("attention", EPI_ATTN_LAST), ("block", nm.ACT_NONE),
+              ("attention", EPI_ATTN_PV), ("block", nm.ACT_GELU), ("block", nm.ACT_RELU),
+              ("attention", EPI_ATTN_LAST), ("attention", EPI_ATTN_S)]
+    for kind, choice in unread:
+        lines.append("P 64 64")
+        if kind == "block":
+            region, block_expect = block(rng, lines, region, args.lanes, choice)
+        else:
+            # An S row of the first key tile reads no running values
+            region, block_expect = attention_block(rng, lines, region, choice,
+                                                   choice == EPI_ATTN_S, choice != EPI_ATTN_S)
+        lines += block_expect
         lines.append("Z")
     lines.append("Q")
     with open(args.out, "w") as handle:

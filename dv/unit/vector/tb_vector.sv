@@ -204,6 +204,48 @@ module tb_vector
   end
 
   // ----------------------------------------------------------------------------
+  // Scale and row words on one read lane
+  // ----------------------------------------------------------------------------
+
+  // Below 16 lanes the scale word of an MX tile shares a read lane with row
+  // words of the tile, and the lane's first row word waits until the scale
+  // word is granted. The wait is counted when the scale word was refused at
+  // least once before its grant and a row word of the same tile followed on
+  // that lane. Tiles are numbered from 1 in file order.
+  int unsigned scale_word_tile[logic [SpadWordAddrW-1:0]];
+  int unsigned row_word_tile[logic [SpadWordAddrW-1:0]];
+  bit scale_refused[VecRdLanes] = '{default: 1'b0};
+  bit scale_waited[VecRdLanes] = '{default: 1'b0};
+  int unsigned scale_granted_tile[VecRdLanes] = '{default: 0};
+  int unsigned shared_lane_tiles = 0;
+  int unsigned scale_waits = 0;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < VecRdLanes; lane++) begin
+      if (rst_n && vec_spad_req_valid[lane]) begin
+        automatic logic [SpadWordAddrW-1:0] word_addr = vec_spad_req[lane].word_addr;
+        automatic bit row_word = 1'b0;
+        if (row_word_tile.exists(word_addr)) begin
+          row_word = row_word_tile[word_addr] == scale_granted_tile[lane];
+        end
+        if (scale_word_tile.exists(word_addr)) begin
+          if (!spad_vec_req_ready[lane]) begin
+            scale_refused[lane] = 1'b1;
+          end else begin
+            scale_granted_tile[lane] = scale_word_tile[word_addr];
+            scale_waited[lane]       = scale_refused[lane];
+            scale_refused[lane]      = 1'b0;
+          end
+        end else if (spad_vec_req_ready[lane] && row_word) begin
+          shared_lane_tiles++;
+          if (scale_waited[lane]) scale_waits++;
+          scale_granted_tile[lane] = 0;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Expected rows and monitor
   // ----------------------------------------------------------------------------
 
@@ -222,48 +264,97 @@ module tb_vector
   // Row latency
   // ----------------------------------------------------------------------------
 
-  // The shortest latency of each kind of array row, from the cycle it is
-  // taken to the cycle it is presented, must be that of the interface
-  // specification, section 6.13
+  // The latency of each kind of array row runs from the cycle it is taken
+  // to the cycle it is first presented. A row that is taken while the unit
+  // holds no other row or tile, and meets no scratchpad read request before
+  // it is presented, must take exactly the latency of the interface
+  // specification, section 6.13, and no row may take less.
   localparam int unsigned LatencyKinds = 4;
   localparam int unsigned LatencyPlain = 0;
   localparam int unsigned LatencyGelu = 1;
   localparam int unsigned LatencyScore = 2;
   localparam int unsigned LatencyOutput = 3;
   localparam int unsigned SpecLatency[LatencyKinds] = '{22, 95, 85, 86};
-  localparam string LatencyName[LatencyKinds] = '{"plain", "GELU", "S", "PV"};
+  localparam string LatencyName[LatencyKinds] = '{"plain", "GELU", "S", "PV or LAST"};
+  localparam string PathName[2] = '{"array or tile", "attention"};
 
-  int unsigned row_in_cycle_q[$];
-  int unsigned attn_in_cycle_q[$];
-  int unsigned shortest_latency[LatencyKinds] = '{default: 32'hFFFF_FFFF};
+  typedef struct {
+    int unsigned cycle;
+    int unsigned read_cycles;
+    bit          idle;
+    bit          after_attention;
+  } row_entry_t;
+
+  row_entry_t row_in_q[$];
+  row_entry_t attn_in_q[$];
+  int unsigned rows_inside = 0;
+  int unsigned tiles_inside = 0;
+  int unsigned read_cycles = 0;
+  bit last_out_attention = 1'b0;
   logic out_presented_q = 1'b0;
   int unsigned out_present_cycle = 0;
+  int unsigned out_present_reads = 0;
+  int unsigned shortest_latency[LatencyKinds] = '{default: 32'hFFFF_FFFF};
+
+  // Rows of the exact latency, by kind and by the path of the row before them
+  int unsigned idle_rows[LatencyKinds][2] = '{default: '{default: 0}};
+  int unsigned idle_shortest[LatencyKinds][2] = '{default: '{default: 32'hFFFF_FFFF}};
+  int unsigned idle_longest[LatencyKinds][2] = '{default: '{default: 0}};
 
   always @(posedge clk) begin
-    if (rst_n && arr_vec_row_valid && arr_vec_row_ready) begin
-      if (arr_vec_row.info.attn.op != EPI_GEMM) attn_in_cycle_q.push_back(cycle_count);
-      else row_in_cycle_q.push_back(cycle_count);
+    automatic bit out_fire = rst_n && vec_quant_row_valid && vec_quant_row_ready;
+    automatic bit job_take = rst_n && cmd_vec_job_valid && cmd_vec_job_ready;
+    if (rst_n && vec_quant_row_valid && !out_presented_q) begin
+      out_present_cycle = cycle_count;
+      out_present_reads = read_cycles;
     end
-    if (rst_n && vec_quant_row_valid && !out_presented_q) out_present_cycle = cycle_count;
     out_presented_q <= rst_n && vec_quant_row_valid && !vec_quant_row_ready;
-    if (rst_n && vec_quant_row_valid && vec_quant_row_ready
-        && !vec_quant_row.info.job_id[JobIdW-1]) begin
+
+    if (rst_n && arr_vec_row_valid && arr_vec_row_ready) begin
+      automatic row_entry_t entry;
+      entry.cycle = cycle_count;
+      entry.read_cycles = read_cycles;
+      entry.idle = rows_inside == 0 && tiles_inside == 0 && !out_fire && !job_take;
+      entry.after_attention = last_out_attention;
+      if (arr_vec_row.info.attn.op != EPI_GEMM) attn_in_q.push_back(entry);
+      else row_in_q.push_back(entry);
+      rows_inside++;
+    end
+    if (job_take) tiles_inside++;
+
+    if (out_fire && vec_quant_row.info.job_id[JobIdW-1]) begin
+      if (vec_quant_row.last_row) tiles_inside--;
+      last_out_attention = 1'b0;
+    end else if (out_fire) begin
       automatic int unsigned kind;
-      automatic int unsigned taken;
+      automatic int unsigned latency;
+      automatic row_entry_t  entry;
       if (vec_quant_row.info.attn.op == EPI_ATTN_S) begin
         kind  = LatencyScore;
-        taken = attn_in_cycle_q.pop_front();
+        entry = attn_in_q.pop_front();
       end else if (vec_quant_row.info.attn.op != EPI_GEMM) begin
         kind  = LatencyOutput;
-        taken = attn_in_cycle_q.pop_front();
+        entry = attn_in_q.pop_front();
       end else begin
         kind  = vec_quant_row.info.gelu ? LatencyGelu : LatencyPlain;
-        taken = row_in_cycle_q.pop_front();
+        entry = row_in_q.pop_front();
       end
-      if (out_present_cycle - taken < shortest_latency[kind]) begin
-        shortest_latency[kind] = out_present_cycle - taken;
+      latency = out_present_cycle - entry.cycle;
+      if (latency < shortest_latency[kind]) shortest_latency[kind] = latency;
+      if (entry.idle && out_present_reads == entry.read_cycles) begin
+        idle_rows[kind][entry.after_attention]++;
+        if (latency < idle_shortest[kind][entry.after_attention]) begin
+          idle_shortest[kind][entry.after_attention] = latency;
+        end
+        if (latency > idle_longest[kind][entry.after_attention]) begin
+          idle_longest[kind][entry.after_attention] = latency;
+        end
       end
+      rows_inside--;
+      last_out_attention = vec_quant_row.info.attn.op != EPI_GEMM;
     end
+
+    if (rst_n && vec_spad_req_valid != '0) read_cycles++;
   end
 
   // ELEMENTWISE tiles carry job ids with the top bit set
@@ -489,26 +580,79 @@ module tb_vector
   endtask
 
   // ----------------------------------------------------------------------------
+  // Latency results
+  // ----------------------------------------------------------------------------
+
+  // Every difference is listed before the test fails, so that one run shows
+  // each kind and path
+  task automatic check_latency();
+    string differences = "";
+    for (int kind = 0; kind < LatencyKinds; kind++) begin
+      if (idle_rows[kind][0] + idle_rows[kind][1] == 0) begin
+        differences = {
+          differences,
+          $sformatf("; no %s row entered an idle unit without a read", LatencyName[kind])
+        };
+      end
+      for (int path = 0; path < 2; path++) begin
+        if (idle_rows[kind][path] == 0) continue;
+        $display(
+            "%s: %s rows after %s rows, entering idle without a read: %0d rows, %0d to %0d cycles, specified %0d",
+            TestName, LatencyName[kind], PathName[path], idle_rows[kind][path],
+            idle_shortest[kind][path], idle_longest[kind][path], SpecLatency[kind]);
+        if (idle_shortest[kind][path] != SpecLatency[kind]
+            || idle_longest[kind][path] != SpecLatency[kind]) begin
+          differences = {
+            differences,
+            $sformatf(
+                "; %s row after %s rows took %0d to %0d cycles, specified %0d",
+                LatencyName[kind],
+                PathName[path],
+                idle_shortest[kind][path],
+                idle_longest[kind][path],
+                SpecLatency[kind]
+            )
+          };
+        end
+      end
+      if (shortest_latency[kind] < SpecLatency[kind]) begin
+        differences = {
+          differences,
+          $sformatf(
+              "; a %s row took %0d cycles, specified %0d",
+              LatencyName[kind],
+              shortest_latency[kind],
+              SpecLatency[kind]
+          )
+        };
+      end
+    end
+    if (differences != "") fail({"row latency:", differences.substr(1, differences.len() - 1)});
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Main
   // ----------------------------------------------------------------------------
 
   initial begin
-    string                                      path;
-    int                                         file;
-    string                                      kind;
-    int unsigned                                value         [48];
-    logic         [      JobIdW-1:0]            block_job;
-    scn_out_fmt_e                               block_fmt;
-    logic                                       block_high;
-    logic         [             5:0]            block_n_valid;
-    scn_vec_cmd_t                               job;
-    bit                                         block_done;
-    int unsigned                                seed;
-    int unsigned                                phases;
-    int unsigned                                cycles;
-    logic         [SpadWordBits-1:0]            data;
-    scn_acc_row_t                               row;
-    logic         [     Columns-1:0][Fp32W-1:0] expect_row;
+    string                                       path;
+    int                                          file;
+    string                                       kind;
+    int unsigned                                 value         [48];
+    logic         [       JobIdW-1:0]            block_job;
+    scn_out_fmt_e                                block_fmt;
+    logic                                        block_high;
+    logic         [              5:0]            block_n_valid;
+    scn_vec_cmd_t                                job;
+    bit                                          block_done;
+    int unsigned                                 seed;
+    int unsigned                                 phases;
+    int unsigned                                 tiles_read;
+    logic         [SpadWordAddrW-1:0]            word_addr;
+    int unsigned                                 cycles;
+    logic         [ SpadWordBits-1:0]            data;
+    scn_acc_row_t                                row;
+    logic         [      Columns-1:0][Fp32W-1:0] expect_row;
 
     arr_vec_row_valid = 1'b0;
     arr_vec_row       = '0;
@@ -518,6 +662,7 @@ module tb_vector
     ready_percent     = 100;
     out_ready_percent = 100;
     phases            = 0;
+    tiles_read        = 0;
     checked           = 0;
     reads             = 0;
     for (int stage = 0; stage < SpadRdLatency; stage++) return_valid[stage] = '0;
@@ -609,6 +754,18 @@ module tb_vector
           job.blk.col_scale_en = 1'($urandom);
           job.eps              = value[15];
           job_q.push_back(job);
+          tiles_read++;
+          // Scale run and row words of an MX tile
+          if (job.in_fmt != 0) begin
+            word_addr                    = SpadWordAddrW'(job.in_scale_addr >> 4);
+            scale_word_tile[word_addr]   = tiles_read;
+            scale_word_tile[word_addr+1] = tiles_read;
+            for (int row_index = 0; row_index < int'(job.blk.m_valid); row_index++) begin
+              word_addr = SpadWordAddrW'((job.in_addr >> 4) + row_index * job.in_pitch16);
+              row_word_tile[word_addr] = tiles_read;
+              row_word_tile[word_addr+1] = tiles_read;
+            end
+          end
         end
         "V": begin
           void'($fscanf(file, "%h", value[0]));
@@ -734,16 +891,16 @@ module tb_vector
     $display("%s: attention rows S %0d, PV %0d, LAST %0d, %0d timed", TestName,
              attn_rows_of_op[EPI_ATTN_S], attn_rows_of_op[EPI_ATTN_PV],
              attn_rows_of_op[EPI_ATTN_LAST], attn_rate_checked);
-    for (int kind = 0; kind < LatencyKinds; kind++) begin
-      if (shortest_latency[kind] != SpecLatency[kind]) begin
-        fail($sformatf(
-             "shortest %s row latency %0d, specified %0d",
-             LatencyName[kind],
-             shortest_latency[kind],
-             SpecLatency[kind]
-             ));
-      end
+    $display(
+        "%s: %0d tiles with a read lane shared by scale and row words, %0d with the row word waiting",
+        TestName, shared_lane_tiles, scale_waits);
+    // From 16 lanes on the scale run has read lanes of its own
+    // (microarchitecture document, section 3.3.3)
+    if (LANES < 16 && scale_waits == 0) fail("no row word waited behind a refused scale word");
+    if (LANES >= 16 && shared_lane_tiles != 0) begin
+      fail($sformatf("%0d tiles read scale and row words on one lane", shared_lane_tiles));
     end
+    check_latency();
     $display("TEST %s PASS", TestName);
     $finish;
   end
