@@ -1,0 +1,2 @@
+-f dv/unit/vector/tb.f
+dv/unit/vector_lanes16/tb_vector_lanes16.sv

@@ -1,0 +1,2 @@
+-f dv/unit/vector/tb.f
+dv/unit/vector_lanes24/tb_vector_lanes24.sv
