@@ -1,0 +1,3 @@
+-f dv/unit/vector_dwconv/tb.f
+dv/unit/vector_dwconv/tb_vec_dwconv_params.sv
+dv/unit/vector_dwconv_lanes12/tb_vector_dwconv_lanes12.sv
