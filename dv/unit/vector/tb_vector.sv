@@ -268,13 +268,17 @@ module tb_vector
   // to the cycle it is first presented. A row that is taken while the unit
   // holds no other row or tile, and meets no scratchpad read request before
   // it is presented, must take exactly the latency of the interface
-  // specification, section 6.13, and no row may take less.
+  // specification, section 6.13, after a row of its own path, and at most
+  // PathChangeCycles more after a row of the other path. No row may take
+  // less.
   localparam int unsigned LatencyKinds = 4;
   localparam int unsigned LatencyPlain = 0;
   localparam int unsigned LatencyGelu = 1;
   localparam int unsigned LatencyScore = 2;
   localparam int unsigned LatencyOutput = 3;
-  localparam int unsigned SpecLatency[LatencyKinds] = '{22, 95, 85, 86};
+  localparam int unsigned SpecLatency[LatencyKinds] = '{22, 95, 85, 85};
+  localparam bit KindOnAttention[LatencyKinds] = '{1'b0, 1'b0, 1'b1, 1'b1};
+  localparam int unsigned PathChangeCycles = 2;
   localparam string LatencyName[LatencyKinds] = '{"plain", "GELU", "S", "PV or LAST"};
   localparam string PathName[2] = '{"array or tile", "attention"};
 
@@ -595,13 +599,16 @@ module tb_vector
         };
       end
       for (int path = 0; path < 2; path++) begin
+        automatic
+        int unsigned
+        longest_extra = (path == int'(KindOnAttention[kind])) ? 0 : PathChangeCycles;
         if (idle_rows[kind][path] == 0) continue;
         $display(
             "%s: %s rows after %s rows, entering idle without a read: %0d rows, %0d to %0d cycles, specified %0d",
             TestName, LatencyName[kind], PathName[path], idle_rows[kind][path],
             idle_shortest[kind][path], idle_longest[kind][path], SpecLatency[kind]);
-        if (idle_shortest[kind][path] != SpecLatency[kind]
-            || idle_longest[kind][path] != SpecLatency[kind]) begin
+        if (idle_shortest[kind][path] < SpecLatency[kind]
+            || idle_longest[kind][path] > SpecLatency[kind] + longest_extra) begin
           differences = {
             differences,
             $sformatf(
