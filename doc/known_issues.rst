@@ -160,30 +160,23 @@ following table.
        once by another compute job of its context have not been reviewed, and
        the case generator cannot build the second (design review record,
        section 3, and test plan, section 2.9).
-   * - Vector lane counts between the builds
-     - The vector tests run at 8 and 32 lanes only. Lane counts of 12 to 28
-       (three to seven read lanes) have no committed test, and the wait of a
-       row word behind a scale word on one read lane, which only builds below
-       16 lanes take, has no cover point (verification document, section 2.6).
-   * - Vector S-row latency check
-     - The shortest S-row latency that the ``vector`` test checks (85 cycles)
-       holds only for the test's own stimulus. With every tile forced to FP32
-       it is 86 cycles, at 32 lanes too (interface specification, section
-       6.13).
-   * - DWCONV layout test parameters
-     - The top module of ``vector_dwconv_layout`` checks the parameters of the
-       tile reader but not those of ``scn_vec_dwconv``, ``scn_vec_dwconv_mac``
-       and ``scn_vec_dwconv_read`` (verification document, section 2.6).
    * - DMA lint at two contexts
      - The DMA engine at the two contexts of its layout builds draws index
        truncation warnings from Verilator ``-Wall``, because its context and
        tag fields keep their full-size width, and ``make lint`` checks only the
        shipped size (verification document, section 5).
    * - Vector unit test reset
-     - The ``vector`` unit test never resets the unit in mid-traffic. Context
+     - The vector unit tests (``vector``, ``vector_layout``,
+       ``vector_lanes12``, ``vector_lanes16`` and ``vector_lanes24``) never
+       reset the unit in mid-traffic. Context
        resets with rows in the vector unit run only at the top level
        (``reset_ctx_vec_rows``, ``attn_order_reset_rows``, test plan, section
        4).
+   * - Vector row latency after a path change
+     - A row that enters an idle vector unit after a row of the other path
+       (array epilogue or attention) takes one or two cycles more than after
+       a row of its own path. The interface specification (section 6.13)
+       allows it, and the cause in the output stage was not traced.
    * - Counter retry at the top level
      - The retry of the HI, LO and HI read rule is taken only in the fault
        unit's own test, because ``counters_read_while_counting`` wraps no low

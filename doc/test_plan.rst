@@ -1116,8 +1116,9 @@ The unit tests of ``dv/unit/`` are listed in the following table with what
 each checks and the states that its stimulus must reach. A test fails when
 it misses one of those states (verification document, section 2.2). Every
 test also runs the bound checkers of its units. Every test except
-``vector``, ``vector_layout`` and ``top_models`` resets in mid-traffic and
-offers an access in the first cycle after the reset ends.
+``vector``, ``vector_layout``, ``vector_lanes12``, ``vector_lanes16``,
+``vector_lanes24`` and ``top_models`` resets in mid-traffic and offers an
+access in the first cycle after the reset ends.
 
 ================================ ================================================ ===================================
 Test                             Checks                                           States reached
@@ -1193,15 +1194,25 @@ Test                             Checks                                         
                                  descriptions, restore, against exact sums        reset, back-to-back blocks of
                                  computed in the testbench                        minimum K
 ``vector``                       Epilogue rows, attention rows and function       every phase drained, attention rows
-                                 lanes against rows from the reference model,     in their own order
-                                 row latency, tile reads
+                                 lanes against rows from the reference model,     in their own order, every row kind
+                                 the latency of rows that enter an idle unit,     entering an idle unit after a block
+                                 tile reads, read lanes shared by scale and row   of each path
+                                 words
 ``vector_dwconv``                DWCONV tiles through the vector unit against     reset with tiles in flight, NaN
                                  rows from the reference model, and the rate of   lanes, timed tiles
                                  a tile's rows with every lane ready
-``vector_layout``                ``vector`` at the layout build's eight lanes     as ``vector``
-                                 (verification document, section 2.6)
+``vector_layout``                ``vector`` at the layout build's eight lanes     as ``vector``, and a row word
+                                 and two read lanes (verification document,       waiting behind a refused scale word
+                                 section 2.6)                                     on its read lane
+``vector_lanes12``               ``vector`` at 12 lanes and three read lanes      as ``vector_layout``
+``vector_lanes16``,              ``vector`` at 16 and 24 lanes, with no read      as ``vector``
+``vector_lanes24``               lane shared by scale and row words
 ``vector_dwconv_layout``         ``vector_dwconv`` at the layout build's eight    as ``vector_dwconv``
-                                 lanes
+                                 lanes, with the elaborated parameters of the
+                                 DWCONV modules
+``vector_dwconv_lanes12``,       ``vector_dwconv_layout`` at 12, 16 and 24 lanes  as ``vector_dwconv``
+``vector_dwconv_lanes16``,
+``vector_dwconv_lanes24``
 ``vec_func``                     ``scn_vec_exp``, ``scn_vec_recip`` and           three resets in mid-traffic, each
                                  ``scn_vec_rsqrt`` bit for bit against the model  followed by an advance in the first
                                  and against float64 within 1.05 ulp, on every    cycle after it, full-rate, sparse
@@ -1218,6 +1229,19 @@ Test                             Checks                                         
                                                                                   error responses, the exact
                                                                                   200-cycle latency
 ================================ ================================================ ===================================
+
+The ``vector`` testbench measures the latency of every array row from the
+cycle in which the unit takes it to the cycle in which it first presents it.
+A row that is taken while the unit holds no other row or tile, and before
+whose presentation no read lane requests a word, must have the latency of
+the interface specification (section 6.13) after a row of its own path and
+at most two cycles more after a row of the other path, and no row may take
+less. The generator ends with eleven phases of one block each at full ready
+that read nothing: plain and GELU blocks without column scale or bias, S
+blocks of the first key tile, and PV and LAST blocks sent from row 31 with
+``m_valid`` of at most 8. Each kind therefore enters an idle unit after a
+block of its own path and after one of the other, and the test fails when a
+kind has no such row.
 
 5. Not covered
 ==============

@@ -433,27 +433,56 @@ The vector testbenches take the lane count as a parameter, and their
 generators take it as ``--lanes``. The first line of the vector file gives
 the lane count, and the testbench fails when it differs. The expected rows
 follow the rule of the implementation document (section 6.3) for the
-columns past ``LANES``, and every column is compared. The top module of each
-test fails when the tile reader (``u_job``) is not at 8 lanes and 2 read
-lanes. The results of the two tests are given in the following table,
-measured with ``JOBS=2 scripts/run_tests.sh vector vector_layout
-vector_dwconv vector_dwconv_layout``. At eight lanes the tile reader has two
-read lanes, and the scale run of an MX tile shares them with the row words.
-``vector_layout`` found that a grant of the scale word also advanced the
-row count of its lane, so row 0 of every MX tile was never read and the tile
-hung. A row word now waits until the scale word of its lane is granted, and
-``scn_vec_job_chk`` checks that every row below ``m_valid`` is read once, in
-order, at its own address. The checker fails on the tile reader before the
-fix. At 32 lanes the rows, grants and cycles of ``vector`` are unchanged.
+columns past ``LANES``, and every column is compared. Besides the layout
+size, both testbenches run at 12, 16 and 24 lanes, each as a test of its own
+with the runs of ``vector_layout`` or ``vector_dwconv_layout``. The top
+module of each test fails when the tile reader (``u_job``) is not at its lane
+count with one read lane per four lanes. The top module of each DWCONV test
+also binds a probe (``dv/unit/vector_dwconv/tb_vec_dwconv_params.sv``) to
+every instance of ``scn_vec_dwconv``, ``scn_vec_dwconv_mac`` and
+``scn_vec_dwconv_read``, which records ``LANES`` and ``RD_LANES`` as
+elaborated, and the test fails when a module has no instance or an instance
+differs from the tile reader. The lane counts are given in the following
+table.
 
-========================= ====== ================================================
-Test                      Result Figures
-========================= ====== ================================================
-``vector_layout``         pass   2 runs, every data and latency check of
-                                 ``vector`` at eight lanes
-``vector_dwconv_layout``  pass   2 runs, 69 tiles, 1,792 rows, 28,840 lanes,
-                                 19 tiles timed, 4 resets during traffic
-========================= ====== ================================================
+============================================== ===== ======== ===================
+Tests                                          LANES RD_LANES Scale run shares a
+                                                              read lane
+============================================== ===== ======== ===================
+``vector_layout``, ``vector_dwconv_layout``    8     2        yes
+``vector_lanes12``, ``vector_dwconv_lanes12``  12    3        yes
+``vector_lanes16``, ``vector_dwconv_lanes16``  16    4        no
+``vector_lanes24``, ``vector_dwconv_lanes24``  24    6        no
+``vector``, ``vector_dwconv``                  32    8        no
+============================================== ===== ======== ===================
+
+Below 16 lanes the scale run of an MX tile shares a read lane with row
+words. ``vector_layout`` found that a grant of the scale word also advanced
+the row count of its lane, so row 0 of every MX tile was never read and the
+tile hung. A row word now waits until the scale word of its lane is granted,
+and ``scn_vec_job_chk`` checks that every row below ``m_valid`` is read
+once, in order, at its own address. The ``vector`` testbench counts at its
+read ports the MX tiles whose scale word and row words are granted on one
+lane, and those whose scale word was refused at least once before a row word
+followed. Below 16 lanes the test fails when no row word waited, and from 16
+lanes on it fails when any tile shares a lane. The results are given in the
+following table, measured with ``SEED=<n> JOBS=1 scripts/run_tests.sh
+<test>`` for seeds 1, 2 and 3. The row latency check of the test plan
+(section 4) in its present form, with the path-change cycles of the
+interface specification (section 6.13), was run at seeds 1 and 3 for
+``vector`` and at seed 1 for the other vector tests.
+
+================================================ ====== ================================================
+Test                                             Result Figures
+================================================ ====== ================================================
+``vector_layout``                                pass   38 to 49 tiles share a lane, 9 to 14 waits
+``vector_lanes12``                               pass   13 to 19 tiles share a lane, 4 to 7 waits
+``vector_lanes16``, ``vector_lanes24``           pass   no shared lane
+``vector_dwconv_layout``                         pass   2 runs, 69 tiles, 1,770 to 1,792 rows, 19 tiles
+                                                        timed, 4 resets during traffic
+``vector_dwconv_lanes12``, ``_lanes16``,         pass   as ``vector_dwconv_layout``, 3 DWCONV
+``_lanes24``                                            instances checked
+================================================ ====== ================================================
 
 3. Checkers
 ===========
