@@ -1020,6 +1020,18 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 65.7, 19.6
      - 83.7 min, 10.38 GB
      - clean (6)
+   * - ``scn_vec_dwconv_read``
+     - 19,159, 2,743.7 um², 34.1%
+     - 773.5, 1,254.6
+     - 71.2, 7.4
+     - 52.7 min, 7.23 GB
+     - clean (11)
+   * - ``scn_quant_wb``
+     - 23,209, 3,163.2 um², 35.4%
+     - 456.9, 733.6
+     - 71.8, 8.0
+     - 74.2 min, 8.49 GB
+     - clean (11)
 
 (1) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_fault_ctr`` on a
 clone with the fault unit, packages and constraints of this revision and the
@@ -1067,6 +1079,15 @@ on the stager with its registered boundaries, beside four other layouts
 and the check run. Its earlier clean layout (14,164 cells) was made before
 that change.
 
+(11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``
+and ``BUILD=build/synj NUM_CORES=3 scripts/flow.sh pnr scn_quant_wb``, each
+with hold repaired to 10 ps, on clones whose RTL, flow configuration and
+constraints equal this revision's. Detailed routing and the final steps were
+run from the global routing of the second attempt, which the out-of-memory
+killer or the end of a session had stopped, in the same build folder. The
+hold slack at the fast corner lies below the 25 ps margin of the other
+builds.
+
 (9) ``BUILD=build/synd NUM_CORES=1 scripts/flow.sh pnr scn_vec_out_buffer``
 with hold repaired to 10 ps, beside five other layouts and the check runs.
 At 25 ps the hold repair of clock tree synthesis reached its buffer limit
@@ -1092,9 +1113,9 @@ Build                      Hold buffers  Hold slack    Second attempt at 10 ps
 ========================== ============= ============= =====================================
 ``scn_vec_reduce``         2,936         8.0           passed clock tree synthesis, routing ended unfinished
 ``scn_vec_out_buffer``     3,389         18.2          clean, see the table above
-``scn_vec_dwconv_read``    3,506         -4.9          passed clock tree synthesis, routing ended unfinished
+``scn_vec_dwconv_read``    3,506         -4.9          clean, see the table above
 ``scn_stg_slots``          3,626         0.0           passed clock tree synthesis, routing ended unfinished
-``scn_quant_wb``           4,166         2.8           passed clock tree synthesis, routing ended unfinished
+``scn_quant_wb``           4,166         2.8           clean, see the table above
 ``scn_vec_attn_load``      5,457         -9.5          not run
 ========================== ============= ============= =====================================
 
