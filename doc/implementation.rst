@@ -1026,6 +1026,12 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 71.2, 7.4
      - 52.7 min, 7.23 GB
      - clean (11)
+   * - ``scn_vec_reduce``
+     - 14,960, 1,995.4 um², 32.1%
+     - 825.2, 1,297.2
+     - 62.8, 7.7
+     - 27.3 min, 5.71 GB
+     - clean (11)
    * - ``scn_quant_wb``
      - 23,209, 3,163.2 um², 35.4%
      - 456.9, 733.6
@@ -1079,8 +1085,9 @@ on the stager with its registered boundaries, beside four other layouts
 and the check run. Its earlier clean layout (14,164 cells) was made before
 that change.
 
-(11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``
-and ``BUILD=build/synj NUM_CORES=3 scripts/flow.sh pnr scn_quant_wb``, each
+(11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``,
+``BUILD=build/synd NUM_CORES=3 scripts/flow.sh pnr scn_vec_reduce`` and
+``BUILD=build/synj NUM_CORES=3 scripts/flow.sh pnr scn_quant_wb``, each
 with hold repaired to 10 ps, on clones whose RTL, flow configuration and
 constraints equal this revision's. Detailed routing and the final steps were
 run from the global routing of the second attempt, which the out-of-memory
@@ -1111,7 +1118,7 @@ state of that second attempt when this revision was recorded.
 Build                      Hold buffers  Hold slack    Second attempt at 10 ps
                                          (ps)
 ========================== ============= ============= =====================================
-``scn_vec_reduce``         2,936         8.0           passed clock tree synthesis, routing ended unfinished
+``scn_vec_reduce``         2,936         8.0           clean, see the table above
 ``scn_vec_out_buffer``     3,389         18.2          clean, see the table above
 ``scn_vec_dwconv_read``    3,506         -4.9          clean, see the table above
 ``scn_stg_slots``          3,626         0.0           passed clock tree synthesis, routing ended unfinished
