@@ -1624,35 +1624,25 @@ timed with the PE group as an abstract (section 1).
 -----------------
 
 ``make synth`` (``scripts/flow.sh synth``) synthesizes ``scn_npu_top`` at
-full size with the PE group taken as its abstract. The netlist of the
-following tables was made before the restore buffer fix of the stager, the
-lane parameter of the vector unit and the depth parameter of the stager
-(these three keep the shipped logic, and the first was not proved
-equivalent at 32 columns, verification document, section 2.6), and before
-the fix of DR-18, which sends the PV results of the attention epilogue down
-the delay line of the S path (384 more flops in the vector unit). It was
-made after the vector unit's fixed-point function units, the
-work-conserving scheduler, the addressed read port of the fault unit and
-the shared range multipliers of the command processor, and it has not been
-made again. The abstract of the PE group in this run was cut after pin
-placement, because the group has no clean layout, and ``make synth`` now
-cuts it after global placement (section 6.4). The steps of the run are
-listed in the following table, as wall time on a machine shared with one
-unit layout and simulation builds.
+full size with the PE group taken as its abstract, cut from the repaired
+placement of the shipped group of eight PEs (section 6.4). The run of the
+following tables was made on the RTL of this revision. The Yosys steps were run by
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh synth`` beside unit layouts
+and simulation builds, and the command was run again alone for its timing
+step, which found the abstract and the netlist up to date. The steps are
+listed in the following table.
 
 =========================== =========== ===========
 Step                        Wall time   Peak memory
 =========================== =========== ===========
-Abstract of the PE group    about 6 min 1.0 GB
-Yosys frontend              14 s        0.4 GB
-Yosys synthesis             50 min 45 s 4.0 GB
-Database                    2 min 14 s  9.3 GB
-Timing (``syn/timing.tcl``) 8 min 10 s  18.2 GB
+Abstract of the PE group    12 min 35 s 0.97 GB
+Yosys frontend              18 s        0.38 GB
+Yosys synthesis             42 min 42 s 3.97 GB
+Database                    2 min 8 s   9.36 GB
+Timing (``syn/timing.tcl``) 9 min 25 s  18.39 GB
 =========================== =========== ===========
 
-The timing step was run alone with the flow's ``run`` target and
-``RUN_SCRIPT=syn/timing.tcl``, as ``scripts/flow.sh`` calls it, because at
-18.2 GB it cannot run beside a layout on this machine. Its results are
+The timing step cannot run beside a layout on this machine. Its results are
 listed in the following table. Cells count each of the 128 PE groups and
 179 RAM macros as one, and flops are the registers as the timer counts
 them.
@@ -1660,42 +1650,41 @@ them.
 ============================================ =================================
 Result                                       Figure
 ============================================ =================================
-Cells                                        3,673,237
-Flops                                        457,932
-Area of cells and macros                     2,342,621 um², PE groups included
-Worst setup slack, slow corner               230.5 ps
-Worst hold slack before clock tree synthesis -51.9 ps
+Cells                                        3,705,580
+Flops                                        462,366
+Area of cells and macros                     2,368,131 um², PE groups included
+Worst setup slack, slow corner               167.2 ps
+Worst hold slack before clock tree synthesis -52.3 ps
 ============================================ =================================
 
-The design meets 2.5 ns. The 20 worst endpoints all lie in the output buffer
-of ``scn_vec_norm`` and start at ``u_job/dwconv_q``, on the path of the
-vector unit's own build across the 192-pin scale byte net (section 5). The
-worst hold path is the one into the macro of the vector unit's description
-line that the unit build also shows, and hold is repaired after clock tree
-synthesis. The worst path into each unit is listed in the following table.
+The design meets 2.5 ns. The 20 worst endpoints all lie in the write slots
+of the DMA engine (``u_dma/u_wr/slot_q``) and start at the input
+``m_axi_arready``, which arrives 750 ps into the cycle by the port budget of
+section 2 and passes the read issue logic before it reaches the write path.
+Hold is repaired after clock tree synthesis. The worst path into each unit
+is listed in the following table.
 
-==================== ========== ===============================================
+==================== ========== ====================================================
 Endpoints in         Slack (ps) Start of the worst path
-==================== ========== ===============================================
+==================== ========== ====================================================
 ``u_cmd_proc``       602.1      ``u_cmd_proc/u_decode/u_geom/carry``
 ``u_ctx_sched``      357.0      ``u_ctx_sched/credit_q``
-``u_dma``            235.7      input ``m_axi_arready``
-``u_fault_ctr``      1,663.2    ``u_fault_ctr/g_count[0].u_stall_cycles.low_q``
+``u_dma``            167.2      input ``m_axi_arready``
+``u_fault_ctr``      1,683.0    ``u_fault_ctr/g_count[4].u_stall_cycles.low_q``
 ``u_host_if``        1,224.0    ``u_host_if/u_axi.axi_reg_wr_addr``
-``u_mac_array``      1,020.4    ``u_quantizer/u_wb/skid_valid_q``
-``u_operand_stager`` 282.1      ``u_operand_stager/u_slots/pend_ptr_q``
-``u_quantizer``      479.4      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
-``u_spad``           282.1      ``u_vector/u_attn/u_load/used_q``
-``u_vector``         230.5      ``u_vector/u_job/dwconv_q``
-==================== ========== ===============================================
+``u_mac_array``      1,538.3    ``scn_pe_group`` abstract output ``group_south_b``
+``u_operand_stager`` 706.7      ``u_vector/u_attn/u_load/used_q``
+``u_quantizer``      457.7      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
+``u_spad``           354.1      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
+``u_vector``         233.3      ``u_vector/u_job/dwconv_q``
+==================== ========== ====================================================
 
-Four of these paths cross a unit boundary (quantizer to array, vector unit
-to quantizer, vector unit to scratchpad, and the memory port into the DMA
-engine), and each meets 2.5 ns. The path into the scratchpad starts at the
-attention loader of the vector unit and runs through the combinational
-grant of the bank arbitration, which a unit build times only against its
-port budget (known issues, "Paths between units"). The top has not been
-placed, and no figure with wire delays exists for these paths.
+Three of these paths cross from the vector unit into another unit (the
+stager, the quantizer and the scratchpad), and each meets 2.5 ns. The paths
+into the scratchpad and the stager run through the combinational grant of
+the bank arbitration, which a unit build times only against its port budget
+(known issues, "Paths between units"). The top has not been placed, and no
+figure with wire delays exists for these paths.
 
 8. Arrays over 4,096 bits
 =========================
