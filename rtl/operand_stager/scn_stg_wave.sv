@@ -455,26 +455,10 @@ module scn_stg_wave
   /* verilator lint_off UNUSEDSIGNAL */
   scn_stg_wave_cfg_t wave_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  decode_t wave_decode_q;
   // The slot of the wavefront is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic wave_slot_q;
+  decode_t           wave_decode_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0] wave_cycle;
-  logic fp4;
-  logic word_live;
-  logic word_last;
-  logic span_start;
-  logic half_start;
-  logic block_start;
-  logic block_live;
-  logic [3:0] element_live;
-  logic [1:0] kn_pair;
-  logic [Rows-1:0] row_live;
-  logic [Cols-1:0] col_live;
-  logic [Rows-1:0] a_needed;
-  logic [Cols-1:0] b_needed;
-  logic [KnFifos-1:0] kn_needed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,23 +470,6 @@ module scn_stg_wave
     end
   end
 
-  assign wave_slot_q  = wave_decode_q.slot;
-  assign wave_cycle   = wave_decode_q.cycle;
-  assign fp4          = wave_decode_q.fp4;
-  assign word_live    = wave_decode_q.word_live;
-  assign word_last    = wave_decode_q.word_last;
-  assign span_start   = wave_decode_q.span_start;
-  assign half_start   = wave_decode_q.half_start;
-  assign block_start  = wave_decode_q.block_start;
-  assign block_live   = wave_decode_q.block_live;
-  assign element_live = wave_decode_q.element_live;
-  assign kn_pair      = wave_decode_q.kn_pair;
-  assign row_live     = wave_decode_q.row_live;
-  assign col_live     = wave_decode_q.col_live;
-  assign a_needed     = wave_decode_q.a_needed;
-  assign b_needed     = wave_decode_q.b_needed;
-  assign kn_needed    = wave_decode_q.kn_needed;
-
   // --------------------------------------------------------------------------
   // Pops of the wavefront in this cycle
   // --------------------------------------------------------------------------
@@ -512,18 +479,18 @@ module scn_stg_wave
   assign emit = wave_valid;
 
   for (genvar r = 0; r < Rows; r++) begin : g_a_pop
-    assign a_pop[r] = emit && a_needed[r] && word_last;
+    assign a_pop[r] = emit && wave_decode_q.a_needed[r] && wave_decode_q.word_last;
   end
 
   for (genvar n = 0; n < Cols; n++) begin : g_b_pop
-    assign b_pop[n] = emit && b_needed[n] && word_last;
+    assign b_pop[n] = emit && wave_decode_q.b_needed[n] && wave_decode_q.word_last;
   end
 
   for (genvar q = 0; q < KnFifos; q++) begin : g_kn_pop
-    assign kn_pop[q] = emit && kn_needed[q];
+    assign kn_pop[q] = emit && wave_decode_q.kn_needed[q];
   end
 
-  assign scale_pop = emit && block_live;
+  assign scale_pop = emit && wave_decode_q.block_live;
 
   // --------------------------------------------------------------------------
   // Element extraction
@@ -552,8 +519,8 @@ module scn_stg_wave
   logic [Cols-1:0][15:0] b_element;
 
   for (genvar r = 0; r < Rows; r++) begin : g_a_pick
-    assign a_element[r] = a_needed[r] ? pick_elements(
-        a_head_word[r], fp4, wave_cycle, element_live
+    assign a_element[r] = wave_decode_q.a_needed[r] ? pick_elements(
+        a_head_word[r], wave_decode_q.fp4, wave_decode_q.cycle, wave_decode_q.element_live
     ) : 16'd0;
   end
 
@@ -561,27 +528,28 @@ module scn_stg_wave
     logic [15:0] kn_element;
     logic [ 7:0] kn_byte;
 
-    assign kn_byte = (n < 16) ? kn_head_word[kn_pair][8*(n%16)+:8]
-                              : kn_head_word[kn_pair+2'd1][8*(n%16)+:8];
+    assign kn_byte = (n < 16) ? kn_head_word[wave_decode_q.kn_pair][8*(n%16)+:8]
+                              : kn_head_word[wave_decode_q.kn_pair+2'd1][8*(n%16)+:8];
 
     always_comb begin
       kn_element = '0;
-      if (fp4) begin
+      if (wave_decode_q.fp4) begin
         for (int j = 0; j < 4; j++) begin
-          kn_element[4*j+:4] = element_live[j] ? kn_head_word[j][4*n+:4] : 4'd0;
+          kn_element[4*j+:4] = wave_decode_q.element_live[j] ? kn_head_word[j][4*n+:4] : 4'd0;
         end
       end else begin
-        kn_element[7:0] = element_live[0] ? kn_byte : 8'd0;
+        kn_element[7:0] = wave_decode_q.element_live[0] ? kn_byte : 8'd0;
       end
     end
 
     always_comb begin
       b_element[n] = '0;
-      if (col_live[n]) begin
+      if (wave_decode_q.col_live[n]) begin
         if (wave_cfg.b_kn) begin
           b_element[n] = kn_element;
-        end else if (word_live) begin
-          b_element[n] = pick_elements(b_head_word[n], fp4, wave_cycle, element_live);
+        end else if (wave_decode_q.word_live) begin
+          b_element[n] = pick_elements(b_head_word[n], wave_decode_q.fp4, wave_decode_q.cycle,
+                                       wave_decode_q.element_live);
         end
       end
     end
@@ -604,13 +572,14 @@ module scn_stg_wave
   for (genvar r = 0; r < Rows; r++) begin : g_a_scale
     logic [7:0] fetched;
 
-    assign fetched    = (block_live && row_live[r]) ? sa_head_word[r/16][8*(r%16)+:8] : 8'd0;
-    assign a_scale[r] = block_start ? fetched : (scale_none ? 8'd0 : a_scale_q[r]);
+    assign fetched    = (wave_decode_q.block_live && wave_decode_q.row_live[r])
+                        ? sa_head_word[r/16][8*(r%16)+:8] : 8'd0;
+    assign a_scale[r] = wave_decode_q.block_start ? fetched : (scale_none ? 8'd0 : a_scale_q[r]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         a_scale_q[r] <= '0;
-      end else if (emit && block_start) begin
+      end else if (emit && wave_decode_q.block_start) begin
         a_scale_q[r] <= fetched;
       end
     end
@@ -619,13 +588,14 @@ module scn_stg_wave
   for (genvar n = 0; n < Cols; n++) begin : g_b_scale
     logic [7:0] fetched;
 
-    assign fetched    = (block_live && col_live[n]) ? sb_head_word[n/16][8*(n%16)+:8] : 8'd0;
-    assign b_scale[n] = block_start ? fetched : (scale_none ? 8'd0 : b_scale_q[n]);
+    assign fetched    = (wave_decode_q.block_live && wave_decode_q.col_live[n])
+                        ? sb_head_word[n/16][8*(n%16)+:8] : 8'd0;
+    assign b_scale[n] = wave_decode_q.block_start ? fetched : (scale_none ? 8'd0 : b_scale_q[n]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         b_scale_q[n] <= '0;
-      end else if (emit && block_start) begin
+      end else if (emit && wave_decode_q.block_start) begin
         b_scale_q[n] <= fetched;
       end
     end
@@ -649,8 +619,8 @@ module scn_stg_wave
       lane = '0;
       if (emit) begin
         lane.valid      = 1'b1;
-        lane.span_start = span_start;
-        lane.half_start = half_start;
+        lane.span_start = wave_decode_q.span_start;
+        lane.half_start = wave_decode_q.half_start;
         lane.boundary   = wave_boundary;
         lane.restore    = wave_restore;
         lane.fmt        = wave_cfg.a_fmt;
@@ -683,8 +653,8 @@ module scn_stg_wave
       lane = '0;
       if (emit) begin
         lane.valid      = 1'b1;
-        lane.span_start = span_start;
-        lane.half_start = half_start;
+        lane.span_start = wave_decode_q.span_start;
+        lane.half_start = wave_decode_q.half_start;
         lane.boundary   = wave_boundary;
         lane.fmt        = wave_cfg.b_fmt;
         lane.scale_mode = wave_cfg.scale_mode;
