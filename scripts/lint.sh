@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ============================================================================
 # lint.sh
-# Format check, Verilator and slang lint of shipped builds
+# Format check, Verilator and slang lint of the builds
 # ============================================================================
 
 set -uo pipefail
@@ -77,6 +77,47 @@ while read -r top filelist _; do
     record 1 "slang $top" "$log"
   fi
 done <"$BUILDS"
+
+# ----------------------------------------------------------------------------
+# Layout builds
+# ----------------------------------------------------------------------------
+
+# The DMA engine is also linted at its entry in the PARAMS table of
+# scripts/flow.sh, because its index widths follow the context and tag
+# counts. Each line gives a top and its file lists.
+LAYOUT_BUILDS=(
+  "scn_dma rtl/common/common.f rtl/dma/dma.f"
+)
+
+for build in "${LAYOUT_BUILDS[@]}"; do
+  read -r top lists <<<"$build"
+  log="$LOG_DIR/$top.layout.verilator.log"
+  pairs=$(sed -n "/^declare -A PARAMS=(/,/^)/s/^ *\[$top\]=\"\(.*\)\"$/\1/p" scripts/flow.sh)
+  file_args=()
+  for list in $lists; do file_args+=(-f "$list"); done
+  param_args=()
+  read -ra words <<<"$pairs"
+  for ((i = 0; i + 1 < ${#words[@]}; i += 2)); do
+    param_args+=("-G${words[i]}=${words[i + 1]}")
+  done
+  if [ ${#param_args[@]} -eq 0 ] || [ $((${#words[@]} % 2)) -ne 0 ]; then
+    echo "no name and value pairs of $top in the PARAMS table of scripts/flow.sh" >"$log"
+    record 1 "verilator $top at ${pairs:-no parameters}" "$log"
+    continue
+  fi
+
+  verilator --lint-only -Wall "$WAIVERS" "${file_args[@]}" --top-module "$top" \
+    "${param_args[@]}" >"$log" 2>&1
+  record $? "verilator $top at $pairs" "$log"
+
+  log="$LOG_DIR/$top.layout.slang.log"
+  if slang "${file_args[@]}" --top "$top" "${param_args[@]}" >"$log" 2>&1 &&
+    grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
+    record 0 "slang $top at $pairs" "$log"
+  else
+    record 1 "slang $top at $pairs" "$log"
+  fi
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

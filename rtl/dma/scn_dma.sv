@@ -107,9 +107,10 @@ module scn_dma
   localparam int unsigned RdCountW = 6;
   localparam int unsigned WrCountW = 5;
   localparam int unsigned ReservedHpTags = 2;
-  // Context and job indices at the built context count
+  // Context, job and read tag indices at the built sizes
   localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned JobIndexW = CtxIndexW + $clog2(JobsPerCtx);
+  localparam int unsigned ReadTagIndexW = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1;
 
   // --------------------------------------------------------------------------
   // Configuration views
@@ -493,7 +494,7 @@ module scn_dma
       .clk                  (clk),
       .rst_n                (rst_n),
       .alloc_valid          (rd_alloc),
-      .alloc_tag            (rd_alloc_tag),
+      .alloc_tag            (rd_alloc_tag[ReadTagIndexW-1:0]),
       .alloc_entry          (rd_alloc_entry),
       .stop                 (fault_all_stop),
       .m_axi_rvalid         (m_axi_rvalid),

@@ -7,8 +7,9 @@ module scn_dma_done
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter  int unsigned NUM_CTX  = NumCtx,
-    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx
+    parameter  int unsigned NUM_CTX   = NumCtx,
+    localparam int unsigned NUM_JOBS  = NUM_CTX * JobsPerCtx,
+    localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -81,12 +82,12 @@ module scn_dma_done
   // Burst count per job: one generated, up to three finished per cycle
   always_comb begin
     for (int j = 0; j < int'(NUM_JOBS); j++) begin
-      logic [CtxW-1:0] owner;
-      logic            push_hit;
-      logic            drop_hit;
-      logic            rd_hit;
-      logic            wr_hit;
-      owner = CtxW'(j / int'(JobsPerCtx));
+      logic [CtxIndexW-1:0] owner;
+      logic                 push_hit;
+      logic                 drop_hit;
+      logic                 rd_hit;
+      logic                 wr_hit;
+      owner = CtxIndexW'(j / int'(JobsPerCtx));
       push_hit = push_valid[owner] & (push_job[owner] == DmaJobW'(j));
       drop_hit = head_drop[owner] & (head_job[owner] == DmaJobW'(j));
       rd_hit = rd_free_valid & ~rd_free_fetch & (rd_free_job == DmaJobW'(j));

@@ -7,7 +7,8 @@ module scn_dma_fetch
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = NumCtx
+    parameter  int unsigned NUM_CTX   = NumCtx,
+    localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -33,26 +34,28 @@ module scn_dma_fetch
   // --------------------------------------------------------------------------
   // Fetch intake
   // --------------------------------------------------------------------------
-  logic                                         fetch_in_valid_q;
-  scn_fetch_req_t                               fetch_in_q;
-  logic                                         fetch_in_accept;
-  logic                                         fetch_in_load;
-  logic                                         fetch_in_drop;
-  logic           [NUM_CTX-1:0]                 fetch_valid_q;
-  logic           [NUM_CTX-1:0]                 fetch_checked_q;
-  logic           [NUM_CTX-1:0]                 fetch_window_ok_q;
-  logic           [NUM_CTX-1:0]                 fetch_out_q;
-  logic           [NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr_q;
-  logic           [NUM_CTX-1:0][BeatCountW-1:0] fetch_left_q;
-  logic           [NUM_CTX-1:0][BeatCountW-1:0] fetch_beats_q;
-  logic           [NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx_q;
-  logic           [NUM_CTX-1:0]                 fetch_done;
+  logic                                           fetch_in_valid_q;
+  scn_fetch_req_t                                 fetch_in_q;
+  logic                                           fetch_in_accept;
+  logic                                           fetch_in_load;
+  logic                                           fetch_in_drop;
+  logic           [CtxIndexW-1:0]                 fetch_in_ctx;
+  logic           [  NUM_CTX-1:0]                 fetch_valid_q;
+  logic           [  NUM_CTX-1:0]                 fetch_checked_q;
+  logic           [  NUM_CTX-1:0]                 fetch_window_ok_q;
+  logic           [  NUM_CTX-1:0]                 fetch_out_q;
+  logic           [  NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr_q;
+  logic           [  NUM_CTX-1:0][BeatCountW-1:0] fetch_left_q;
+  logic           [  NUM_CTX-1:0][BeatCountW-1:0] fetch_beats_q;
+  logic           [  NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx_q;
+  logic           [  NUM_CTX-1:0]                 fetch_done;
 
   assign cmd_dma_fetch_ready = intake_enable & ~fetch_in_valid_q;
   assign fetch_in_accept = cmd_dma_fetch_valid & cmd_dma_fetch_ready;
-  assign fetch_in_drop = fetch_in_valid_q & fault_all_stop[fetch_in_q.ctx];
-  assign fetch_in_load       = fetch_in_valid_q & ~fault_all_stop[fetch_in_q.ctx] &
-                               ~fetch_valid_q[fetch_in_q.ctx];
+  assign fetch_in_ctx = fetch_in_q.ctx[CtxIndexW-1:0];
+  assign fetch_in_drop = fetch_in_valid_q & fault_all_stop[fetch_in_ctx];
+  assign fetch_in_load = fetch_in_valid_q & ~fault_all_stop[fetch_in_ctx] &
+                         ~fetch_valid_q[fetch_in_ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,7 +7,8 @@ module scn_dma_issue
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = NumCtx
+    parameter  int unsigned NUM_CTX   = NumCtx,
+    localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -94,18 +95,18 @@ module scn_dma_issue
   // --------------------------------------------------------------------------
   // Issue arbitration
   // --------------------------------------------------------------------------
-  logic               ar_free;
-  logic [NUM_CTX-1:0] fetch_eligible;
-  logic [NUM_CTX-1:0] burst_eligible;
-  logic [NUM_CTX-1:0] fetch_grant;
-  logic [   CtxW-1:0] fetch_grant_index;
-  logic               fetch_grant_valid;
-  logic [NUM_CTX-1:0] burst_grant;
-  logic [   CtxW-1:0] burst_grant_index;
-  logic               burst_grant_valid;
-  logic               issue_fetch;
-  logic               issue_burst;
-  logic               arvalid_q;
+  logic                 ar_free;
+  logic [  NUM_CTX-1:0] fetch_eligible;
+  logic [  NUM_CTX-1:0] burst_eligible;
+  logic [  NUM_CTX-1:0] fetch_grant;
+  logic [CtxIndexW-1:0] fetch_grant_index;
+  logic                 fetch_grant_valid;
+  logic [  NUM_CTX-1:0] burst_grant;
+  logic [CtxIndexW-1:0] burst_grant_index;
+  logic                 burst_grant_valid;
+  logic                 issue_fetch;
+  logic                 issue_burst;
+  logic                 arvalid_q;
 
   assign ar_free = ~arvalid_q | m_axi_arready;
 
@@ -156,14 +157,14 @@ module scn_dma_issue
   // Issued burst
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_dma_burst_t                             grant_burst;
+  scn_dma_burst_t                               grant_burst;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_ctx_cfg_t                               grant_cfg;
+  scn_ctx_cfg_t                                 grant_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [   CtxW-1:0]               grant_ctx;
-  logic           [NUM_CTX-1:0][ReadTagW-1:0] last_rd_tag_q;
-  logic                                       grant_fetch_last;
+  logic           [CtxIndexW-1:0]               grant_ctx;
+  logic           [  NUM_CTX-1:0][ReadTagW-1:0] last_rd_tag_q;
+  logic                                         grant_fetch_last;
 
   assign grant_ctx        = issue_fetch ? fetch_grant_index : burst_grant_index;
   assign grant_burst      = head[burst_grant_index];
@@ -176,7 +177,7 @@ module scn_dma_issue
 
   always_comb begin
     rd_alloc_entry           = '0;
-    rd_alloc_entry.ctx       = grant_ctx;
+    rd_alloc_entry.ctx       = CtxW'(grant_ctx);
     rd_alloc_entry.high_prio = ctx_high[grant_ctx];
     rd_alloc_entry.low_class = ctx_low[grant_ctx];
     if (issue_fetch) begin
@@ -203,7 +204,7 @@ module scn_dma_issue
 
   always_comb begin
     wr_issue              = '0;
-    wr_issue.ctx          = grant_ctx;
+    wr_issue.ctx          = CtxW'(grant_ctx);
     wr_issue.high_prio    = ctx_high[grant_ctx];
     wr_issue.low_class    = ctx_low[grant_ctx];
     wr_issue.stream_id    = grant_cfg.stream_id;

@@ -7,14 +7,16 @@ module scn_dma_rd
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter  int unsigned NUM_CTX  = NumCtx,
-    parameter  int unsigned RD_TAGS  = NumReadTags,
-    localparam int unsigned NUM_JOBS = NUM_CTX * JobsPerCtx
+    parameter  int unsigned NUM_CTX   = NumCtx,
+    parameter  int unsigned RD_TAGS   = NumReadTags,
+    localparam int unsigned NUM_JOBS  = NUM_CTX * JobsPerCtx,
+    localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
+    localparam int unsigned TagIndexW = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            alloc_valid,
-    input  logic           [  ReadTagW-1:0] alloc_tag,
+    input  logic           [ TagIndexW-1:0] alloc_tag,
     input  scn_dma_rtag_t                   alloc_entry,
     input  logic           [   NUM_CTX-1:0] stop,
     input  logic                            m_axi_rvalid,
@@ -107,8 +109,8 @@ module scn_dma_rd
   logic          [SpadWordBits-1:0] carry_tag_q;
   logic          [SpadWordBits-1:0] carry_prev_q;
   logic          [SpadWordBits-1:0] seam_tag_q;
-  logic          [    ReadTagW-1:0] in_tag;
-  logic          [    ReadTagW-1:0] in_prev;
+  logic          [   TagIndexW-1:0] in_tag;
+  logic          [   TagIndexW-1:0] in_prev;
   logic          [SpadWordBits-1:0] carry_new;
   logic          [SpadWordBits-1:0] seam_new;
   logic                             carry_update;
@@ -118,8 +120,9 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   // Beat decode
   // --------------------------------------------------------------------------
-  logic          [    ReadTagW-1:0] tag;
-  logic          [    ReadTagW-1:0] prev;
+  logic          [   TagIndexW-1:0] tag;
+  logic          [   TagIndexW-1:0] prev;
+  logic          [   CtxIndexW-1:0] entry_ctx;
   logic          [  BeatCountW-1:0] beat_index;
   logic                             first_beat;
   logic                             last_beat;
@@ -154,13 +157,14 @@ module scn_dma_rd
   logic          [   SpadAddrW-1:0] beat_spad;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign tag            = beat.id;
-  assign prev           = entry.prev_tag;
+  assign tag            = beat.id[TagIndexW-1:0];
+  assign prev           = entry.prev_tag[TagIndexW-1:0];
+  assign entry_ctx      = entry.ctx[CtxIndexW-1:0];
   assign beat_index     = beat_count_q[tag];
   assign first_beat     = (beat_index == '0);
   assign last_beat      = (beat_index == entry.beats - BeatCountW'(1));
   assign beat_error     = beat.resp[1];
-  assign discard        = stop[entry.ctx] | error_q[tag] | beat_error | entry.fetch;
+  assign discard        = stop[entry_ctx] | error_q[tag] | beat_error | entry.fetch;
   assign rot            = entry.beat_base[3:0];
   assign lo_byte        = first_beat ? BeatEndW'(entry.first_offset) : '0;
   assign hi_byte        = last_beat ? entry.last_end : BeatEndW'(64);
@@ -220,7 +224,7 @@ module scn_dma_rd
   logic fault_needed;
   logic beat_fire;
 
-  assign fault_needed = beat_error & ~error_q[tag] & ~stop[entry.ctx];
+  assign fault_needed = beat_error & ~error_q[tag] & ~stop[entry_ctx];
   assign beat_take    = emit_free & (~fault_needed | fault_ready);
   assign carry_update = beat_fire & carry_write;
   assign seam_update  = beat_fire & head_park;
@@ -229,8 +233,8 @@ module scn_dma_rd
   assign beat_fire    = beat_valid & beat_take;
 
   // Lookup registers
-  assign in_tag       = in_beat.id;
-  assign in_prev      = tag_q[in_tag].prev_tag;
+  assign in_tag       = in_beat.id[TagIndexW-1:0];
+  assign in_prev      = tag_q[in_tag].prev_tag[TagIndexW-1:0];
   assign in_take      = ~beat_valid | beat_fire;
   assign lookup_load  = in_valid & in_take;
 
@@ -255,13 +259,14 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   // Tag state updates
   // --------------------------------------------------------------------------
-  logic [ReadTagW-1:0] free_tag;
-  logic                free_any;
-  logic [ RD_TAGS-1:0] free_ready;
+  logic [TagIndexW-1:0] free_tag;
+  logic                 free_any;
+  logic [  RD_TAGS-1:0] free_ready;
 
   always_comb begin
     for (int t = 0; t < int'(RD_TAGS); t++) begin
-      free_ready[t] = tag_valid_q[t] & beats_done_q[t] & (~seam_pending_q[t] | stop[tag_q[t].ctx]);
+      free_ready[t] = tag_valid_q[t] & beats_done_q[t] &
+                      (~seam_pending_q[t] | stop[tag_q[t].ctx[CtxIndexW-1:0]]);
     end
   end
 
@@ -269,7 +274,7 @@ module scn_dma_rd
     free_tag = '0;
     for (int t = int'(RD_TAGS) - 1; t >= 0; t--) begin
       if (free_ready[t]) begin
-        free_tag = ReadTagW'(t);
+        free_tag = TagIndexW'(t);
       end
     end
   end
@@ -374,7 +379,7 @@ module scn_dma_rd
       fetch_valid_q      <= 1'b0;
       read_bytes_valid_q <= 1'b0;
     end else begin
-      fetch_valid_q      <= beat_fire & entry.fetch & ~stop[entry.ctx];
+      fetch_valid_q      <= beat_fire & entry.fetch & ~stop[entry_ctx];
       read_bytes_valid_q <= beat_fire;
     end
   end
@@ -425,7 +430,7 @@ module scn_dma_rd
     ctx_busy = '0;
     for (int t = 0; t < int'(RD_TAGS); t++) begin
       if (tag_valid_q[t]) begin
-        ctx_busy[tag_q[t].ctx] = 1'b1;
+        ctx_busy[tag_q[t].ctx[CtxIndexW-1:0]] = 1'b1;
       end
     end
     for (int j = 0; j < int'(NUM_JOBS); j++) begin

@@ -7,31 +7,32 @@ module scn_dma_rd_chk
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter int unsigned RD_TAGS = NumReadTags
+    parameter  int unsigned RD_TAGS   = NumReadTags,
+    localparam int unsigned TagIndexW = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                beat_fire,
-    input logic [ReadTagW-1:0] tag,
-    input logic [ReadTagW-1:0] prev,
-    input logic                first_beat,
-    input logic                last_beat,
-    input logic                head_park,
-    input logic                head_resolve,
-    input logic                tail_park,
-    input logic                tail_resolve,
-    input logic                discard,
-    input logic                beat_last_flag,
-    input logic [ RD_TAGS-1:0] tag_valid_q,
-    input logic [ RD_TAGS-1:0] beats_done_q,
-    input logic [ RD_TAGS-1:0] seam_pending_q,
-    input logic [ RD_TAGS-1:0] lo_done_q,
-    input logic [ RD_TAGS-1:0] hi_done_q,
-    input logic                alloc_valid,
-    input logic [ReadTagW-1:0] alloc_tag,
-    input logic                emit_valid_q,
-    input logic                free_any,
-    input logic [ReadTagW-1:0] free_tag
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 beat_fire,
+    input logic [TagIndexW-1:0] tag,
+    input logic [TagIndexW-1:0] prev,
+    input logic                 first_beat,
+    input logic                 last_beat,
+    input logic                 head_park,
+    input logic                 head_resolve,
+    input logic                 tail_park,
+    input logic                 tail_resolve,
+    input logic                 discard,
+    input logic                 beat_last_flag,
+    input logic [  RD_TAGS-1:0] tag_valid_q,
+    input logic [  RD_TAGS-1:0] beats_done_q,
+    input logic [  RD_TAGS-1:0] seam_pending_q,
+    input logic [  RD_TAGS-1:0] lo_done_q,
+    input logic [  RD_TAGS-1:0] hi_done_q,
+    input logic                 alloc_valid,
+    input logic [TagIndexW-1:0] alloc_tag,
+    input logic                 emit_valid_q,
+    input logic                 free_any,
+    input logic [TagIndexW-1:0] free_tag
 );
 
   // Beats arrive only for live tags, and RLAST matches the burst length

@@ -7,11 +7,13 @@ module scn_dma_wr
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter int unsigned NUM_CTX    = NumCtx,
-    parameter int unsigned WR_TAGS    = NumWriteTags,
+    parameter  int unsigned NUM_CTX    = NumCtx,
+    parameter  int unsigned WR_TAGS    = NumWriteTags,
     // Response entries per lane, which a layout build may halve at some
     // cost in store rate
-    parameter int unsigned RESP_DEPTH = 8
+    parameter  int unsigned RESP_DEPTH = 8,
+    localparam int unsigned CtxIndexW  = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
+    localparam int unsigned TagIndexW  = (WR_TAGS > 1) ? $clog2(WR_TAGS) : 1
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -361,23 +363,25 @@ module scn_dma_wr
   // Address channel
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t       aw_slot;
+  slot_t                 aw_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        aw_candidate;
-  logic        aw_drop;
-  logic        aw_issue;
-  logic        aw_free;
-  logic  [1:0] aw_open_q;
-  logic        awvalid_q;
-  logic        w_last_fire;
-  logic        b_event;
+  logic  [CtxIndexW-1:0] aw_ctx;
+  logic                  aw_candidate;
+  logic                  aw_drop;
+  logic                  aw_issue;
+  logic                  aw_free;
+  logic  [          1:0] aw_open_q;
+  logic                  awvalid_q;
+  logic                  w_last_fire;
+  logic                  b_event;
 
   assign aw_slot = slot_q[aw_ptr_q];
   assign aw_candidate = slot_valid_q[aw_ptr_q] & slot_filled_q[aw_ptr_q] &
                         ~slot_aw_q[aw_ptr_q] & ~slot_drop_q[aw_ptr_q];
   assign aw_free = ~awvalid_q | m_axi_awready;
-  assign aw_drop = aw_candidate & stop[aw_slot.burst.ctx] & ~b_event;
-  assign aw_issue = aw_candidate & ~stop[aw_slot.burst.ctx] & aw_free & (aw_open_q <= 2'd1);
+  assign aw_ctx = aw_slot.burst.ctx[CtxIndexW-1:0];
+  assign aw_drop = aw_candidate & stop[aw_ctx] & ~b_event;
+  assign aw_issue = aw_candidate & ~stop[aw_ctx] & aw_free & (aw_open_q <= 2'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -610,7 +614,7 @@ module scn_dma_wr
       .issue       (issue),
       .stop        (stop),
       .drop_valid  (aw_drop),
-      .drop_tag    (aw_slot.burst.tag),
+      .drop_tag    (aw_slot.burst.tag[TagIndexW-1:0]),
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
       .m_axi_bid   (m_axi_bid),
@@ -659,7 +663,7 @@ module scn_dma_wr
     ctx_busy = tag_busy;
     for (int s = 0; s < int'(WrSlots); s++) begin
       if (slot_valid_q[s]) begin
-        ctx_busy[slot_q[s].burst.ctx] = 1'b1;
+        ctx_busy[slot_q[s].burst.ctx[CtxIndexW-1:0]] = 1'b1;
       end
     end
   end

@@ -7,8 +7,10 @@ module scn_dma_wr_resp
   import scn_pkg::*;
   import scn_dma_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = NumCtx,
-    parameter int unsigned WR_TAGS = NumWriteTags
+    parameter  int unsigned NUM_CTX   = NumCtx,
+    parameter  int unsigned WR_TAGS   = NumWriteTags,
+    localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
+    localparam int unsigned TagIndexW = (WR_TAGS > 1) ? $clog2(WR_TAGS) : 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -20,7 +22,7 @@ module scn_dma_wr_resp
     input  logic           [  NUM_CTX-1:0] stop,
     // Burst dropped before its AW
     input  logic                           drop_valid,
-    input  logic           [WriteTagW-1:0] drop_tag,
+    input  logic           [TagIndexW-1:0] drop_tag,
     // AXI4 write response
     input  logic                           m_axi_bvalid,
     output logic                           m_axi_bready,
@@ -45,15 +47,17 @@ module scn_dma_wr_resp
   // --------------------------------------------------------------------------
   // Tag table
   // --------------------------------------------------------------------------
-  scn_dma_wtag_t               wtag_q         [WR_TAGS];
-  logic          [WR_TAGS-1:0] wtag_valid_q;
-  logic                        b_take;
-  logic          [ MemIdW+1:0] b_in;
-  logic          [ MemIdW+1:0] b_out;
-  logic          [        1:0] b_resp;
-  logic                        b_fault_needed;
+  scn_dma_wtag_t                 wtag_q         [WR_TAGS];
+  logic          [  WR_TAGS-1:0] wtag_valid_q;
+  logic                          b_take;
+  logic          [   MemIdW+1:0] b_in;
+  logic          [   MemIdW+1:0] b_out;
+  logic          [          1:0] b_resp;
+  logic                          b_fault_needed;
+  logic          [TagIndexW-1:0] resp_index;
+  logic          [TagIndexW-1:0] issue_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  scn_dma_wtag_t               drop_entry;
+  scn_dma_wtag_t                 drop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign b_in = {m_axi_bid, m_axi_bresp};
@@ -73,9 +77,11 @@ module scn_dma_wr_resp
 
   assign resp_tag       = WriteTagW'(b_out[MemIdW+1:2]);
   assign b_resp         = b_out[1:0];
-  assign resp_entry     = wtag_q[resp_tag];
+  assign resp_index     = resp_tag[TagIndexW-1:0];
+  assign issue_index    = issue.tag[TagIndexW-1:0];
+  assign resp_entry     = wtag_q[resp_index];
   assign drop_entry     = wtag_q[drop_tag];
-  assign b_fault_needed = b_resp[1] & ~stop[resp_entry.ctx];
+  assign b_fault_needed = b_resp[1] & ~stop[resp_entry.ctx[CtxIndexW-1:0]];
   assign b_take         = ~b_fault_needed | fault_ready;
   assign resp_event     = resp_valid & b_take;
 
@@ -84,20 +90,20 @@ module scn_dma_wr_resp
       wtag_valid_q <= '0;
     end else begin
       if (resp_event) begin
-        wtag_valid_q[resp_tag] <= 1'b0;
+        wtag_valid_q[resp_index] <= 1'b0;
       end
       if (drop_valid) begin
         wtag_valid_q[drop_tag] <= 1'b0;
       end
       if (issue_valid) begin
-        wtag_valid_q[issue.tag] <= 1'b1;
+        wtag_valid_q[issue_index] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      wtag_q[issue.tag] <= '{
+      wtag_q[issue_index] <= '{
           ctx: issue.ctx,
           low_class: issue.low_class,
           job: issue.job,
@@ -126,7 +132,7 @@ module scn_dma_wr_resp
     ctx_busy = '0;
     for (int t = 0; t < int'(WR_TAGS); t++) begin
       if (wtag_valid_q[t]) begin
-        ctx_busy[wtag_q[t].ctx] = 1'b1;
+        ctx_busy[wtag_q[t].ctx[CtxIndexW-1:0]] = 1'b1;
       end
     end
   end
