@@ -520,6 +520,13 @@ its write path, so the whole engine at its layout parameters is the engine
 that is laid out. The unit test ``dma_layout`` runs the engine at these
 parameters (verification document, section 2.6).
 
+The context and tag fields of the engine's records keep their full widths
+at every size. An array sized by ``NUM_CTX``, ``RD_TAGS`` or ``WR_TAGS`` is
+indexed with the low bits of such a field, through the index widths
+``CtxIndexW`` and ``TagIndexW``. At the shipped size these equal the field
+widths, and every tag is allocated below ``RD_TAGS`` or ``WR_TAGS`` and
+every context is below ``NUM_CTX``, so the dropped bits are zero.
+
 The lane ready of the scratchpad is one pairwise order over the lanes. A
 lane's ready is its valid less any same-bank request that goes ahead of it,
 and the ages, rotation positions and scrub state come from registers. A

@@ -160,11 +160,6 @@ following table.
        once by another compute job of its context have not been reviewed, and
        the case generator cannot build the second (design review record,
        section 3, and test plan, section 2.9).
-   * - DMA lint at two contexts
-     - The DMA engine at the two contexts of its layout builds draws index
-       truncation warnings from Verilator ``-Wall``, because its context and
-       tag fields keep their full-size width, and ``make lint`` checks only the
-       shipped size (verification document, section 5).
    * - Vector unit test reset
      - The vector unit tests (``vector``, ``vector_layout``,
        ``vector_lanes12``, ``vector_lanes16`` and ``vector_lanes24``) never

@@ -570,14 +570,17 @@ its file list. The only shipped build is ``scn_npu_top`` with
 with the default settings on every SystemVerilog file under ``rtl/``, then
 Verilator ``--lint-only -Wall`` and slang on each build. A slang warning
 counts as a failure. Verilator waivers are kept in ``rtl/lint_waivers.vlt``,
-each under a comment that gives its reason. The target counts three results:
-the format check, Verilator and slang.
+each under a comment that gives its reason.
 
-Only the shipped size is linted. At the two contexts of the DMA layout
-builds, Verilator ``-Wall`` reports 71 index truncation warnings in
-``scn_dma_rd``, ``scn_dma_issue``, ``scn_dma_wr_resp``, ``scn_dma_done``,
-``scn_dma_wr`` and ``scn_dma_fetch``, where context and tag fields keep
-their full-size width.
+The DMA engine is also linted at the parameters of its layout build
+(``NUM_CTX`` 2, ``RD_TAGS`` 4, ``WR_TAGS`` 2, ``RESP_DEPTH`` 4), which
+``make lint`` reads from the ``PARAMS`` table of ``scripts/flow.sh``, because
+its index widths follow the context and tag counts. It is read from
+``rtl/common/common.f`` and ``rtl/dma/dma.f`` with the same Verilator flags
+and with slang. The other layout builds and the bound checkers are not
+linted at reduced sizes, and the DMA checkers give 6 truncation and 5
+unused-signal warnings there. The target counts five results: the format
+check, and Verilator and slang of each of the two builds.
 
 ``make elab`` reads each build into Yosys with ``read_slang``, runs
 ``hierarchy -check`` and ``proc``, and then checks the items in the following
