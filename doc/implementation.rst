@@ -1633,7 +1633,15 @@ timed with the PE group as an abstract (section 1).
 ``make synth`` (``scripts/flow.sh synth``) synthesizes ``scn_npu_top`` at
 full size with the PE group taken as its abstract, cut from the repaired
 placement of the shipped group of eight PEs (section 6.4). The run of the
-following tables was made on the RTL of this revision. The Yosys steps were run by
+following tables was made on the RTL of this revision before two
+rewrites that change no logic at the shipped size: the wave sequencer of the
+stager reads its position fields from its registered decode record, and the
+DMA engine indexes its reduced arrays with the low bits of its context and
+tag fields (section 4.5). Yosys proved the new wave sequencer equivalent to
+the old at both sizes (81,158 and 19,462 ``$equiv`` cells with
+``equiv_simple -seq 2`` and ``equiv_induct``) and each changed DMA module at
+the shipped size, ``scn_dma`` itself excepted, whose only change is a slice
+that keeps every bit there. The Yosys steps were run by
 ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh synth`` beside unit layouts
 and simulation builds, and the command was run again alone for its timing
 step, which found the abstract and the netlist up to date. The steps are
