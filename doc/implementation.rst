@@ -956,11 +956,11 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 40.2 min, 13.47 GB
      - clean (2)
    * - ``scn_quant_lane``
-     - 1,520, 180.8 um², 34.7%
-     - 746.3, 1,259.4
-     - 101.7, 20.2
-     - 5.3 min, 1.37 GB
-     - clean (3)
+     - 1,658, 199.8 um², 33.8%
+     - 875.7, 1,320.8
+     - 49.7, 24.0
+     - 5.3 min, 1.44 GB
+     - clean (12)
    * - ``scn_vec_fmul``
      - 6,564, 831.5 um², 33.2%
      - 306.8, 1,053.6
@@ -1059,10 +1059,7 @@ the total). The hold slack of 6.8 ps at the fast corner lies below the
 
 (3) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision before the abstract cuts of section 6.4, which change only
-builds that take abstracts. The layout of ``scn_quant_lane`` predates the
-lane's registered stage enable (section 5), which took the lane from 1,296
-to 1,453 cells after synthesis, so it does not count as a clean layout of
-this revision.
+builds that take abstracts.
 
 (4) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 of this revision.
@@ -1091,6 +1088,9 @@ the final database.
 on the stager with its registered boundaries, beside four other layouts
 and the check run. Its earlier clean layout (14,164 cells) was made before
 that change.
+
+(12) ``BUILD=build/la NUM_CORES=2 scripts/flow.sh pnr scn_quant_lane`` on
+this revision, with the lane's registered stage enable (section 5).
 
 (11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``,
 ``BUILD=build/synd NUM_CORES=3 scripts/flow.sh pnr scn_vec_reduce`` and
