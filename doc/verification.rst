@@ -1430,42 +1430,32 @@ Unit                   Layout size       Control outputs
                                          ``quant_stg_save_ack_valid``, ``quant_fault_busy``
 ====================== ================= ============================================
 
-The results are listed in the following table. The nine units other than
-the vector unit were measured with ``/usr/bin/time -v scripts/gls.sh reset``
-(2 min 38 s, with a peak of 3.0 GB in the Icarus build of
-``scn_quantizer``) on netlists made with ``WHOLE=1 BUILD=build/syn
-scripts/flow.sh unit <unit>`` and named with ``GLS_BUILDS``, and they were
-not run again on this revision. Four of the netlists of the table predate a
-change of their unit's RTL, as its notes say, and ``scripts/gls.sh`` would
-now refuse them (section 11.1). The cells are the flow's counts
-(``scn_cells``) of that command.
+The results are listed in the following table. The netlists were made on
+this revision with ``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh
+unit <unit>`` and named with ``GLS_BUILDS``, and ``/usr/bin/time -v
+scripts/gls.sh reset`` checked all ten in 5 min 32 s, with a peak of 9.7 GB
+in the Icarus compiler of ``scn_vector``, beside placement steps of other
+builds. The cells are the flow's counts (``scn_cells``) of that command.
 
-====================== ========= ====== ==========================================
-Unit                   Cells     Result Note
-====================== ========= ====== ==========================================
+====================== ========= ======
+Unit                   Cells     Result
+====================== ========= ======
 ``scn_fault_ctr``      14,305    pass
 ``scn_ctx_sched``      33,010    pass
 ``scn_host_if``        29,332    pass
 ``scn_cmd_proc``       129,253   pass
-``scn_dma``            122,118   pass   netlist before ``RESP_DEPTH`` reached the
-                                        write path
+``scn_dma``            110,012   pass
 ``scn_spad``           28,057    pass
-``scn_operand_stager`` 164,779   pass
-``scn_mac_array``      259,786   pass   netlist before the RAM write register of
-                                        the drain buffer
-``scn_vector``         1,065,958 pass   run alone, netlist before the attention
-                                        epilogue split (below)
-``scn_quantizer``      324,151   pass   netlist before the registered stage enable
-====================== ========= ====== ==========================================
+``scn_operand_stager`` 167,168   pass
+``scn_mac_array``      261,727   pass
+``scn_vector``         1,070,362 pass
+``scn_quantizer``      314,380   pass
+====================== ========= ======
 
-The vector unit's netlist is a whole synthesis at ``LANES 8``
-(implementation document, section 6.3), which took 9 min 56 s with a peak of
-5.0 GB (Yosys 6 min 48 s, 0.8 GB). Its reset check
-(``GLS_RESET_UNITS=scn_vector scripts/gls.sh reset``) passed in 2 min 27 s,
-with a peak of 9.7 GB in the Icarus compiler. A copy of the testbench in
-which ``rst_n`` is never asserted fails on the ``scn_dma`` netlist, and on
-the vector unit's netlist, with every control output unknown in 17 of 17
-cycles, so the check can fail.
+A copy of the testbench in which ``rst_n`` is never asserted fails on the
+``scn_dma`` netlist, and on the vector unit's netlist, with every control
+output unknown in 17 of 17 cycles, so the check can fail. That copy was run
+on earlier netlists of both units.
 
 11.3 Top-level case
 -------------------
@@ -1502,16 +1492,12 @@ and is dropped without a message. With the command processor netlisted, the
 probe of ``scn_cmd_tile_gen`` (descriptor RAM wait cycles) and the checkers
 bound inside the unit are therefore not run.
 
-The run is listed in the following table. It was made on the tree before
-the last changes of the operand stager, the vector unit and the testbench's
-power-up reset, and it was not repeated on this revision. The RTL of the six
-netlisted units has not changed since, except that ``scn_dma`` now passes
-``RESP_DEPTH`` to its write path. Their netlists were made with
-``BUILD=build/syn scripts/flow.sh unit <unit>`` for the fault unit,
-scheduler and host interface and with ``FULL_SIZE=1 BUILD=build/syn_full
-NUM_CORES=1 scripts/flow.sh unit <unit>`` for the others. ``make gls`` is a
-failure of the known-issues list, and this run is its best measured
-top-level figure.
+The run is listed in the following table. It was made on this revision,
+with the netlists of ``WHOLE=1 BUILD=build/syn scripts/flow.sh unit <unit>``
+for the fault unit, scheduler and host interface, whose layout size is the
+shipped size, and of ``FULL_SIZE=1 BUILD=build/syn_full NUM_CORES=1
+scripts/flow.sh unit <unit>`` for the others. No layout or synthesis ran
+beside it, only the placement steps of two abstract cuts (under 1 GB).
 
 .. list-table::
    :header-rows: 1
@@ -1521,17 +1507,18 @@ top-level figure.
      - Outcome
      - Command
    * - ``scn_host_if``, ``scn_cmd_proc``, ``scn_ctx_sched``, ``scn_dma``,
-       ``scn_spad``, ``scn_fault_ctr`` (944,703 cells)
+       ``scn_spad``, ``scn_fault_ctr`` (945,245 cells)
      - pass, 206 memory lines compared with no mismatch, interrupt at cycle
-       1,012, 10 min 28 s for build and run, 6.8 GB in the largest process
-       (the Verilator pass), simulation 14.8 s for 3 us
+       1,012, 13 min 19 s for build and run, 6.8 GB in the largest process
+       (the Verilator pass)
      - ``JOBS=6 TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-       scripts/gls.sh top``
+       /usr/bin/time -v scripts/gls.sh top``
 
-Of the 944,703 cells, ``scn_cmd_proc`` has 227,513, ``scn_dma`` 253,649 and
-``scn_spad`` 386,894 at full size. The summed resident memory of every
-Verilator and compiler process reached 13.8 GB during the C++ compiles, so
-the build fits the machine only when no other large run is beside it.
+Of the 945,245 cells, ``scn_cmd_proc`` has 227,513, ``scn_dma`` 254,191 and
+``scn_spad`` 386,894 at full size. In an earlier run of the same build the
+summed resident memory of every Verilator and compiler process reached
+13.8 GB during the C++ compiles, so the build fits the machine only when no
+other large run is beside it.
 Verilator reports ``UNOPTFLAT`` warnings on the netlists, because it orders
 whole vectors and a vector of a netlist can feed its own other bits. The
 Yosys ``check`` pass at the end of each synthesis reported no combinational
