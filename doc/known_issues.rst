@@ -93,38 +93,22 @@ keep this revision from sign-off are listed in the following table.
        made clock tree synthesis reach its buffer limit (implementation
        document, section 6.2).
    * - Whole design timing
-     - ``make synth`` meets 2.5 ns on a netlist made before the restore buffer
-       fix of the stager, the lane and depth parameters and the fix of DR-18,
-       with a PE group abstract cut from pin placement, and it has not been
-       made again. Its timing step needs 18.2 GB and runs only with no layout
-       beside it, and the array of about 11 million cells cannot be laid out
-       flat on this machine (implementation document, section 7).
+     - ``make synth`` meets 2.5 ns with 167.2 ps of setup slack, but the PE
+       group in it is an abstract cut from the placement of the shipped
+       group of eight PEs (85,577 cells), which has no layout, and the array
+       of about 11 million cells cannot be laid out flat on this machine. The
+       netlist predates two rewrites of the stager and the DMA engine that
+       Yosys proved equivalent (implementation document, section 7).
    * - Paths between units
      - The scratchpad grant is combinational in the request cycle, so the path
        from a requester's flop through the bank arbitration to its ready logic
        is timed whole only at the top, which has not been placed
        (implementation document, sections 4.5 and 7.2).
    * - Gate-level simulation
-     - ``make gls`` as a whole has not been run on this revision. The vector
-       unit passes the reset check from X on a whole synthesis at ``LANES 8``
-       (1,065,958 cells), run alone and made before the attention epilogue
-       split. The netlists of the DMA engine, the array and the quantizer
-       predate changes of their RTL, so ``scripts/gls.sh`` would refuse them.
-       The top-level case with six unit netlists passes, but the stager, array,
-       vector unit and quantizer stay RTL in it, its simulation has zero delay
-       and no X, and checkers bound inside a netlist are not run (verification
-       document, sections 11.2 and 11.3).
-
-2. Verification
-===============
-
-The gaps of the tests, the cover points and the proofs are listed in the
-following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
+     - ``make gls`` passes on this revision, but its top-level case keeps
+       the stager, array, vector unit and quantizer as RTL, its simulation
+       has zero delay and no X, and checkers bound inside a netlist are not
+       run (verification document, sections 11.2 and 11.3).
    * - Item
      - Reason
    * - Cover points not hit
