@@ -1547,23 +1547,19 @@ not folded (section 2.5). It stays outside CI, because a second top build
 would run beside the test stage, which is already the longest path of a CI
 run.
 
-The last complete run is given in the following table. It was measured
-with ``/usr/bin/time -v make pe-chk JOBS=2`` on a machine shared with two
-layout runs, on the tree before the stager, quantizer and attention
-changes of this revision, which leave the PE and span path unchanged. A run
-on this revision was ended by the out-of-memory killer in its C++ build
-beside five layouts. The symbol table of the generated model holds the 1,024, 1,024
-and 128 checker instances.
+The run on this revision is given in the following table. It was measured
+with ``JOBS=4 /usr/bin/time -v make pe-chk`` beside the placement steps of
+two abstract cuts. The symbol table of the generated model holds the
+checker instances.
 
 ========================== ========================================================
 Measure                    Figure
 ========================== ========================================================
 Result                     ``gemm_single_tile_store`` passed, no assertion failed
-Wall time, build and case  11 min 40 s
-CPU time                   707 s user, 19 s system
-Peak memory                2.6 GB resident in the largest process (the Verilator
-                           pass)
-Case alone                 3 us simulated in 1.7 s of wall time
+Wall time, build and case  6 min 51 s
+CPU time                   818 s user, 22 s system
+Peak memory                1.9 GB resident in the largest process
+Case alone                 3 us simulated in 3.8 s of wall time
 ========================== ========================================================
 
 No other case runs with the PE checkers bound at the top level.
