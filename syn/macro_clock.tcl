@@ -122,16 +122,15 @@ proc scn_macro_clock::tap {macro clock_iterm} {
 # ----------------------------------------------------------------------------
 # Macro clock buffers
 # ----------------------------------------------------------------------------
-# Lower left corner of a buffer outside the halo on the macro edge nearest
-# the pin, on the site grid of the core
+# Lower left corner of a buffer one site outside the macro edge nearest the
+# pin, on the site grid of the core. Detailed placement then moves it to the
+# nearest legal site.
 proc scn_macro_clock::spot {macro pin master} {
   set block [ord::get_db_block]
-  set dbu [$block getDbUnitsPerMicron]
   set core [$block getCoreArea]
   set site [[lindex [$block getRows] 0] getSite]
-  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-  set halo_x [expr {round($halo_x * $dbu) + [$site getWidth]}]
-  set halo_y [expr {round($halo_y * $dbu) + [$site getHeight]}]
+  set halo_x [$site getWidth]
+  set halo_y [$site getHeight]
   set width [$master getWidth]
   set height [$master getHeight]
 
