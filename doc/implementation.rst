@@ -144,7 +144,7 @@ False path            --       from ``rst_n`` of ``scn_npu_top``
 Setup corner          WC       SS libraries, 0.63 V
 Hold corner           BC       FF libraries
 Hold repair margin    25 ps    after clock tree synthesis (10 ps for
-                               ``scn_host_if``, section 6)
+                               some builds, section 6)
 ===================== ======== =====================================
 
 The false path is the only timing exception. The top's ``rst_n`` asserts
@@ -696,21 +696,25 @@ Unit builds have thousands of pins on small cores, so the core is kept at
 given their own settings in ``UNIT_VARS`` of ``scripts/flow.sh``, which are
 listed in the following table.
 
-================= ======================== =========================================
-Build             Setting                  Reason
-================= ======================== =========================================
-``scn_ctx_sched`` ``PRE_IO_PLACEMENT_TCL`` its layouts kept two M5 spacing
-                  (``syn/clock_pin.tcl``)  violations between ``clk`` and the
-                                           signal pins beside it (section 6.2)
-``scn_fault_ctr`` ``CORE_UTILIZATION=20``  its clean layout was made at 20%
-``scn_host_if``   ``HOLD_SLACK_MARGIN=10`` at 25 ps the hold repair after clock tree
-                                           synthesis reached its buffer limit
-                                           (RSZ-0060) with every hold path at 4.5 ps
-                                           or more
-``scn_stg_slots`` ``CORE_UTILIZATION=15``  8,472 pins, and at 30% the die edge holds
-                                           6,412 pin positions (PPL-0024)
-``scn_vector``    ``SCN_SHARE=0``          section 3.2
-================= ======================== =========================================
+================= ============================ =========================================
+Build             Setting                      Reason
+================= ============================ =========================================
+``scn_ctx_sched`` ``PRE_IO_PLACEMENT_TCL``     its layouts kept two M5 spacing
+                  (``syn/clock_pin.tcl``)      violations between ``clk`` and the
+                                               signal pins beside it (section 6.2)
+``scn_fault_ctr`` ``CORE_UTILIZATION=20``      its clean layout was made at 20%
+``scn_host_if``   ``HOLD_SLACK_MARGIN=10``     at 25 ps the hold repair after clock tree
+                                               synthesis reached its buffer limit
+                                               (RSZ-0060) with every hold path at 4.5 ps
+                                               or more
+``scn_stg_slots`` ``CORE_UTILIZATION=15``      8,472 pins, and at 30% the die edge holds
+                                               6,412 pin positions (PPL-0024)
+``scn_vector``    ``SCN_SHARE=0``              section 3.2
+``scn_mac_drain`` ``POST_CTS_TCL``             the macro clocks are taken from the
+                  (``syn/macro_clock.tcl``),   register tree (section 8.1), and
+                  ``SKIP_CTS_REPAIR_TIMING``   hold is repaired to 10 ps
+                  and ``HOLD_SLACK_MARGIN``
+================= ============================ =========================================
 
 The scheduler places its clock pin with ``syn/clock_pin.tcl`` before pin
 placement. The pin sits on M5 at the track nearest the middle of the lower
@@ -1133,19 +1137,22 @@ Build                      Hold buffers  Hold slack    Second attempt at 10 ps
 ``scn_vec_attn_load``      5,457         -9.5          not run
 ========================== ============= ============= =====================================
 
-``scn_mac_drain`` has no routed layout after three attempts. In the best,
-clock tree synthesis met setup and closed hold to its 25 ps margin with
-9,611 buffers, but after global routing one macro write-data pin
-(``u_row_ram``, ``wd_in[46]``) stayed at -175.4 ps of hold through more than
-1,300 repair iterations, and the run was ended unrouted after 2 h 3 min.
-With the RAM write register of section 8.1 (``BUILD=build/syne NUM_CORES=4
-scripts/flow.sh pnr scn_mac_drain``) the hold repair of clock tree
-synthesis reached its buffer limit (RSZ-0060) after 10,336 buffers with
--137.6 ps left at the write-data pins of a macro. The macro library asks
-for 50 ps of hold on its write data, and with the 50 ps of clock
-uncertainty a path from the register without logic needs more than 100 ps
-of delay on each of 2,048 bits, besides the skew between the register and
-the macro clock, which was not analysed.
+The first three layouts of ``scn_mac_drain`` failed on hold at the macro
+write-data pins. Clock tree synthesis built the eight macro clock pins a
+tree of their own, which stopped after one level, and each of its two
+buffers drove four 25 fF clock pins over 364 um of unbuffered wire on
+average. The macro clock then arrived 88 ps after the write register at the
+fast corner, on top of the 40 ps by which a register-to-macro path misses
+the 50 ps macro hold time and 50 ps uncertainty under an ideal clock.
+``syn/macro_clock.tcl`` now feeds each macro clock pin from a buffer of its
+own, driven from the register tree at the last buffer common to the clocks
+of the macro's writers. This leaves 825 of 2,096 macro input pins negative
+before repair (1,814 before), worst -45.9 ps (-273.8 ps before).
+``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_mac_drain`` repaired
+hold to 10 ps with 5,415 buffers after clock tree synthesis and 254 after
+global routing, with 713.6 ps of setup slack. Detailed routing reached
+15.5 GB in its first iteration and was ended twice beside other builds, once
+by the out-of-memory killer at 16.4 GB, so the build has no routed layout.
 
 Thirteen of the 47 builds of ``make pnr`` have a clean layout of this
 revision. ``scn_mac_drain`` failed three times, ``scn_quant_lane`` has a
@@ -1820,3 +1827,11 @@ their 64 words and cover about 12,450 um², and the write register takes
 would take about 9,550 um² before their load and read multiplexers, and
 with those multiplexers the unit would pass the 50,000 cells of a layout
 build.
+
+The macro clock pins are fed by buffers beside them, each driven from the
+last register clock buffer common to the flops that drive that macro
+(``syn/macro_clock.tcl``, section 6.2), so the macro clock leaves the tree
+ahead of its writers. The read side allows this, because the macro output
+arrives 218 ps after its clock. The script treats every block instance on
+the clock net as a macro, so it is set only for ``scn_mac_drain`` and not for
+builds that take abstracts.

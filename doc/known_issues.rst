@@ -78,11 +78,15 @@ keep this revision from sign-off are listed in the following table.
        logic under an ideal clock. Hold is repaired after clock tree synthesis,
        so only a layout shows the final hold (implementation document, sections
        2, 4 and 6.2).
-   * - Drain write register placement
-     - Only their single load keeps the 2,053 flops of the drain buffer's RAM
-       write register near the eight macros, and no constraint places them
-       there, so the hold repair may need about 2,048 more buffers on the write
-       data (implementation document, section 8.1).
+   * - Drain buffer layout
+     - ``scn_mac_drain`` closes hold after clock tree synthesis and global
+       routing with its macro clocks taken from the register tree
+       (``syn/macro_clock.tcl``), but its detailed routing needs more than
+       16 GB and was ended twice in its first iteration, so the build has no
+       routed layout. The script repeats the repair step of the flow's clock
+       tree script and would drift from it if the flow changes, and the
+       register tree keeps about 280 ps of skew (implementation document,
+       sections 6.2 and 8.1).
    * - Clock pin script
      - ``syn/clock_pin.tcl`` assumes a regular M5 track grid and the lower die
        edge, and only its pin placement has been run (implementation document,
