@@ -709,6 +709,8 @@ Build             Setting                      Reason
                                                or more
 ``scn_stg_slots`` ``CORE_UTILIZATION=15``      8,472 pins, and at 30% the die edge holds
                                                6,412 pin positions (PPL-0024)
+six builds        ``HOLD_SLACK_MARGIN=10``     as ``scn_host_if``, for the builds of
+                                               the hold table of section 6.2
 ``scn_vector``    ``SCN_SHARE=0``              section 3.2
 ``scn_mac_drain`` ``POST_CTS_TCL``             the macro clocks are taken from the
                   (``syn/macro_clock.tcl``),   register tree (section 8.1), and
