@@ -166,15 +166,18 @@ orfs() {
     "$@"
 }
 
-# An abstract is cut after global placement and the design repair that
-# follows it. Its Liberty models carry the setup, hold and clock-to-output
-# arcs of each corner. A model cut right after pin placement timed every
-# high-fanout net unbuffered with placement wire loads: the pipeline
-# advance into scn_quant_prescale took 10,785.7 ps of setup there. The cut
+# An abstract is cut after global placement, the design repair that
+# follows it and a clock tree without timing repair. Its Liberty models
+# carry the setup, hold and clock-to-output arcs of each corner. A model cut
+# right after pin placement timed every high-fanout net unbuffered with
+# placement wire loads: the pipeline advance into scn_quant_prescale took
+# 10,785.7 ps of setup there. A model cut before the clock tree gave its
+# clock pin the unbuffered clock net as load (3,271.4 fF on scn_dma_rd), and
+# the clock tree of scn_dma reached that pin about 9 ns late. The cut
 # places without the timing- and routability-driven passes, which on
 # scn_quant_prescale and its 34 macros had not converged after 9 minutes,
-# and it removes both placements afterwards, so that a layout run places
-# the build again with the flow's own settings. A build with a finished
+# and it removes its placements and clock tree afterwards, so that a layout
+# run places the build again with the flow's own settings. A build with a finished
 # layout of its present netlist is cut from that layout instead, so that its
 # models carry the routed clock tree and wires. The flow's do- steps always
 # run, so an abstract newer than its netlist and than the abstracts that it
@@ -205,8 +208,10 @@ abstract() {
   orfs "$top" do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop || return 1
   orfs "$top" do-3_3_place_gp do-3_4_place_resized \
     GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 || return 1
-  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=3_4_place_resized || return 1
-  rm -f "$base/3_3_place_gp.odb" "$base/3_4_place_resized.odb"
+  orfs "$top" do-3_5_place_dp do-3_place do-3_place.sdc do-4_1_cts \
+    SKIP_CTS_REPAIR_TIMING=1 || return 1
+  orfs "$top" do-generate_abstract ABSTRACT_SOURCE=4_1_cts || return 1
+  rm -f "$base"/3_[3-5]_*.odb "$base"/3_place.{odb,sdc} "$base"/4_1_cts.odb "$base"/4_cts.sdc
   ls "$base/$top.lef" "$base/${top}_WC.lib" "$base/${top}_BC.lib"
 }
 
