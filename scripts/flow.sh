@@ -171,18 +171,19 @@ orfs() {
 # carry the setup, hold and clock-to-output arcs of each corner. A model cut
 # right after pin placement timed every high-fanout net unbuffered with
 # placement wire loads: the pipeline advance into scn_quant_prescale took
-# 10,785.7 ps of setup there. A model cut before the clock tree gave its
-# clock pin the unbuffered clock net as load (3,271.4 fF on scn_dma_rd), and
-# the clock tree of scn_dma reached that pin about 9 ns late. The cut
-# places without the timing- and routability-driven passes, which on
+# 10,785.7 ps of setup there. A model cut before its clock tree gave its
+# clock pin the whole clock net as load (3,271.4 fF on scn_dma_rd), and the
+# clock tree of scn_dma reached that pin 12.7 ns after the clock port. The
+# cut places without the timing- and routability-driven passes, which on
 # scn_quant_prescale and its 34 macros had not converged after 9 minutes,
 # and it removes its placements and clock tree afterwards, so that a layout
-# run places the build again with the flow's own settings. A build with a finished
-# layout of its present netlist is cut from that layout instead, so that its
-# models carry the routed clock tree and wires. The flow's do- steps always
-# run, so an abstract newer than its netlist and than the abstracts that it
-# takes is kept as it is. An abstract that takes abstracts must also be newer
-# than syn/pdn.tcl, because its supply pins come from that grid.
+# run places the build again with the flow's own settings. A build with a
+# finished layout of its present netlist is cut from that layout instead, so
+# that its models carry the routed clock tree and wires. The flow's do-
+# steps always run, so an abstract newer than its netlist and than the
+# abstracts that it takes is kept as it is. An abstract that takes abstracts
+# must also be newer than syn/pdn.tcl, because its supply pins come from
+# that grid.
 abstract() {
   local top=$1 home=${WORK_BASE:-$BUILD} base sub file fresh=1 final=0
   base=$home/$1/results/asap7/$1/base
