@@ -1447,18 +1447,27 @@ synthesis.
 
 An abstract is cut by ``scripts/flow.sh macro <build>``. The command
 synthesizes the build and runs the floorplan, pin placement, global
-placement and design repair steps, and the flow's ``generate_abstract``
-step then writes the LEF view and the WC and BC Liberty models from the
-repaired placement. The cut places the build without the timing- and
+placement, design repair, detailed placement and clock tree steps, the last
+without timing repair, and the flow's ``generate_abstract`` step then writes
+the LEF view and the WC and BC Liberty models from the clock tree database
+with propagated clocks. A model cut before the clock tree carries the whole
+clock net of the build as the load of its clock pin. The ``scn_dma_rd``
+model cut from the repaired placement gave ``clk`` 3,271.4 fF and the
+``scn_dma_wr`` model 2,736.4 fF, and the models cut after the clock tree
+give 2.2 fF and 4.4 fF with an insertion delay of 212 to 247 ps and 239 to
+282 ps at the slow corner. The cut places the build without the timing- and
 routability-driven passes, because with them the global placement of
 ``scn_quant_prescale`` around its 34 macros had not finished after 9
-minutes, and it removes the placement afterwards, so that a layout of the
-build places it again with the flow's own settings. A build with a
+minutes, and it removes the placement and clock tree afterwards, so that a
+layout of the build places it again with the flow's own settings. A build with a
 finished layout that is newer than its netlist is cut from that layout
 instead (``ABSTRACT_SOURCE=6_final``), so that its Liberty models carry the
 routed clock tree and the extracted wires. An abstract that is newer than
 its netlist, than its finished layout and than the abstracts that it takes
-is kept by the next command.
+is kept by the next command, so an abstract cut by an earlier
+``scripts/flow.sh`` is kept too, and its LEF and Liberty files must be
+removed to cut it again with the clock tree. Only ``scn_dma_rd`` and
+``scn_dma_wr`` have been cut with it.
 
 A build that takes abstracts has its macros placed in rows centred in the
 core by ``syn/macro_place.tcl``, and the flow's macro placer finds none left
@@ -1477,8 +1486,8 @@ Build                    Cut Time (s)
 ``scn_cmd_geom``         (r) 231
 ``scn_cmd_decode``       (r) 622
 ``scn_cmd_tile_gen``     (r) 314
-``scn_dma_rd``           (r) 303
-``scn_dma_wr``           (r) 398
+``scn_dma_rd``           (c) 502
+``scn_dma_wr``           (c) 464
 ``scn_stg_wave``         (r) 399
 ``scn_stg_conv_rows``    (r) 233
 ``scn_stg_scale_gather`` (r) 138
@@ -1492,7 +1501,12 @@ Build                    Cut Time (s)
 ``scn_quant_wb``         (r) 236
 ======================== === ========
 
-(r) Cut from the repaired placement by the present ``scripts/flow.sh``,
+(c) Cut with the clock tree by ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh
+macro <build>``, with synthesis already done, at a peak of 0.86 GB and
+0.93 GB.
+
+(r) Cut from the repaired placement by the ``scripts/flow.sh`` before the
+clock tree step was added to the cut,
 with ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh macro <build>`` or with
 ``unit`` on a build that takes the abstract, which cuts it first. (t) Cut
 from the repaired placement with the timing- and routability-driven passes
@@ -1588,31 +1602,38 @@ with the grid that left the abstracts out. That check reported both
 abstracts (PSM-0039) and their M6 pins as floating shapes. The cut of
 ``scn_quant_prescale`` took 12.3 minutes of step time.
 
-``scn_dma`` was placed and globally routed by the flow's ``grt`` target
-with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``. Its
-first clock tree run with repair found 2,640 endpoints failing setup by up
-to 9,071.6 ps (port ``dma_spad_wr_req[410]``) and 4,935 failing hold, and
-it was stopped during the hold repair. Global routing derated the layers as
-listed in the following table (GRT-0053). The flow reduces every layer by
-25%, so the straps and obstructions took 7.3 points of M6 and 7.5 points
-of M7.
+With abstracts cut from the repaired placement, ``scn_dma`` had 524.1 ps
+of negative setup slack after placement with an ideal clock and 5,471.1 ps
+after a clock tree without timing repair (port ``dma_spad_wr_req[410]``).
+The clock tree could drive the clock pin of each abstract only through one
+wire with its whole load, as listed in the following table, and it then
+delayed the registers of ``scn_dma`` to about 8.8 ns to balance them. The
+figures are from ``report_checks -format full_clock_expanded`` at the slow
+corner on the database of the flow's ``do-4_1_cts`` step with
+``SKIP_CTS_REPAIR_TIMING=1``.
 
-===== =========== ============ ============ ===========
-Layer Direction   Original     Derated      Reduction
-===== =========== ============ ============ ===========
-M2    Horizontal  7,715,619    5,550,926    28.06%
-M3    Vertical    9,423,202    6,998,214    25.73%
-M4    Horizontal  7,218,391    5,360,144    25.74%
-M5    Vertical    6,962,669    5,164,504    25.83%
-M6    Horizontal  4,847,518    3,283,279    32.27%
-M7    Vertical    5,181,302    3,497,314    32.50%
-===== =========== ============ ============ ===========
+============== ========= ========= ========= ============
+Clock pin      Load (fF) Slew (ps) Wire (ps) Arrival (ps)
+============== ========= ========= ========= ============
+``u_rd/clk``   3,299.1   39,009.1  12,308.3  12,708.7
+``u_wr/clk``   2,760.2   15,709.5  4,955.4   5,314.9
+============== ========= ========= ========= ============
 
-The router had not removed its overflow after 17 of its 30 extra
-iterations and was stopped, so no overflow figure exists. Global placement
-had estimated a weighted routing congestion of 1.21 with 27% of its tiles
-overflowed (GPL-0047 and GPL-0042). The route was not repeated without the
-M7 straps, so their share of the overflow is not known.
+1,398 endpoints failed setup, 1,221 of them launched by ``u_rd``, and 1,781
+failed hold, the worst by 10,761.9 ps at the fast corner into ``u_rd``. An
+earlier run with timing repair had ended at -9,071.6 ps on the same port.
+The abstracts are now cut after their own clock tree (section 6.4). With
+them, ``scn_dma`` was placed and passed its clock tree step with 373.8 ps of
+negative setup slack and no hold violation, and ``u_rd/clk`` and
+``u_wr/clk`` took the clock at 494.4 ps and 409.8 ps. The failing path runs
+from the input ``fault_all_stop`` through ``scn_dma_rd`` (``stop`` to
+``fault_pending``, 337 ps inside the abstract) and ``scn_dma_wr``
+(``fault_ready`` to ``free``, 305 ps) into ``u_done``, because the bus error
+handshake passes through both sub-modules without a flop. Global routing
+again ran its extra iterations to remove overflow, and the run of
+``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_dma`` was stopped after
+13 of them, 40 minutes into the build. Global placement had estimated a
+weighted routing congestion of 1.22 with 17.9% of its tiles overflowed.
 
 7. Whole design
 ===============

@@ -49,11 +49,12 @@ keep this revision from sign-off are listed in the following table.
        so ``scn_vector``, whose DWCONV path nests four deep, would stop in its
        power grid step (derived from the layer count, not run).
    * - ``scn_dma`` layout timing
-     - With its abstracts, the first clock tree run with repair found 2,640
-       endpoints failing setup by up to 9,071.6 ps (port
-       ``dma_spad_wr_req[410]``) and 4,935 failing hold, against 419.4 ps of
-       setup slack after synthesis, and its global routing had not removed its
-       overflow after 17 of 30 extra iterations. Neither cause has been traced
+     - A path from the input ``fault_all_stop`` through ``scn_dma_rd``
+       (``stop`` to ``fault_pending``) and ``scn_dma_wr`` (``fault_ready``
+       to ``free``) into the completion logic misses setup by 373.8 ps after
+       the clock tree, because both sub-modules pass the bus error
+       handshake through without a flop. Global routing of ``scn_dma`` does
+       not remove its overflow, and its layout has not finished
        (implementation document, section 6.5).
    * - Vector unit size
      - ``scn_vector`` has 1,638,383 cells and 177,439 flops against at most
