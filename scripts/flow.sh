@@ -10,6 +10,7 @@
 # scripts/flow.sh pnr [<top> ...]       units to routed, DRC and timing
 # scripts/flow.sh canon <top>           front-end output of a unit only
 # scripts/flow.sh pins <top>            one unit to floorplan and pin placement
+# scripts/flow.sh grid <top>            power grid check of a unit floorplan
 # scripts/flow.sh report <top>          checks of a finished layout again
 
 set -euo pipefail
@@ -47,7 +48,6 @@ declare -A PARAMS=(
   [scn_mac_array]="ROWS 4 COLS 4 GROUP 2"
   [scn_vector]="LANES 8"
   [scn_vec_job]="LANES 8 RD_LANES 2"
-  [scn_vec_dwconv]="LANES 8 RD_LANES 2"
   [scn_vec_dwconv_mac]="LANES 8 RD_LANES 2"
   [scn_vec_dwconv_read]="RD_LANES 2"
   [scn_vec_fadd]="AHEAD 1"
@@ -73,8 +73,11 @@ declare -A UNIT_ABSTRACTS=(
   # The multiplier abstract is cut without AHEAD and the add abstract with
   # it, so a vector build names one only where every instance agrees
   [scn_vector]="scn_vec_job scn_vec_func scn_vec_norm scn_vec_attn scn_vec_convert scn_vec_add"
-  [scn_vec_job]="scn_vec_dwconv"
-  [scn_vec_dwconv]="scn_vec_dwconv_mac scn_vec_dwconv_read"
+  # The DWCONV sequencer is built inside the job, which takes the multiply
+  # and read builds itself. As a build of its own, scn_vec_dwconv nested the
+  # multiplier four deep below scn_vector, and the grid of syn/pdn.tcl has
+  # no strap layer past M9 for the fourth level.
+  [scn_vec_job]="scn_vec_dwconv_mac scn_vec_dwconv_read"
   [scn_vec_dwconv_mac]="scn_vec_fmul"
   [scn_vec_func]="scn_vec_gelu"
   [scn_vec_gelu]="scn_vec_exp scn_vec_recip"
@@ -124,9 +127,9 @@ PNR_UNITS=(
   scn_cmd_tile_gen scn_cmd_proc scn_dma_rd scn_dma_wr scn_dma scn_spad
   scn_stg_wave scn_stg_conv_rows scn_stg_scale_gather scn_stg_walkers
   scn_stg_slots scn_operand_stager scn_pe_group scn_mac_drain scn_mac_array
-  scn_vec_fmul scn_vec_dwconv_mac scn_vec_dwconv_read scn_vec_dwconv
-  scn_vec_job scn_vec_exp scn_vec_recip scn_vec_rsqrt scn_vec_gelu
-  scn_vec_func scn_vec_reduce scn_vec_softmax scn_vec_layernorm
+  scn_vec_fmul scn_vec_dwconv_mac scn_vec_dwconv_read scn_vec_job
+  scn_vec_exp scn_vec_recip scn_vec_rsqrt scn_vec_gelu scn_vec_func
+  scn_vec_reduce scn_vec_softmax scn_vec_layernorm
   scn_vec_out_buffer scn_vec_fadd scn_vec_norm scn_vec_attn_load
   scn_vec_attn_lane scn_vec_attn_row scn_vec_attn scn_vec_convert scn_vec_add
   scn_vector scn_quant_prescale scn_quant_lane scn_quant_wb
@@ -272,6 +275,15 @@ case "${1:-}" in
     orfs "$2" synth do-floorplan do-3_1_place_gp_skip_io do-3_2_place_iop \
       >"$BUILD/$2.pins.log" 2>&1
     ;;
+  grid)
+    if ! SCN_STAGE=2_floorplan orfs "$2" run RUN_SCRIPT="$ROOT/syn/layout_timing.tcl" \
+      RUN_LOG_NAME_STEM=floorplan_grid >"$BUILD/$2.grid.log" 2>&1; then
+      echo "$2: grid check failed, see $BUILD/$2.grid.log"
+      exit 1
+    fi
+    grep -E '^scn_power' "$BUILD/$2.grid.log"
+    [ "$(grep -cE '^scn_power_(grid|shapes) +V(DD|SS) 0$' "$BUILD/$2.grid.log")" = 4 ]
+    ;;
   pnr)
     shift
     units=("$@")
@@ -293,7 +305,7 @@ case "${1:-}" in
     exit $status
     ;;
   *)
-    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pins <top> | report <top> | pnr [<top> ...]" >&2
+    echo "usage: $0 synth | unit <top> | macro <top> | canon <top> | pins <top> | grid <top> | report <top> | pnr [<top> ...]" >&2
     exit 2
     ;;
 esac
