@@ -38,6 +38,8 @@ Command                         Result
 ``scripts/flow.sh pnr <top>``   The named builds only
 ``scripts/flow.sh pins <top>``  Synthesis, floorplan and pin placement of one build
                                 (section 6)
+``scripts/flow.sh grid <top>``  Power grid check of the floorplan of one build
+                                (section 6.5)
 =============================== ======================================================
 
 The command takes the settings of the following table from its
@@ -1212,20 +1214,13 @@ at the slow corner after synthesis with ideal clocks, in picoseconds.
      - 3,366
      - 1,091.3
      - (a)
-   * - ``scn_vec_dwconv``
-     - ``LANES 8``, ``RD_LANES 2``
-     - ``scn_vec_dwconv_mac``, ``scn_vec_dwconv_read``
-     - 8,419
-     - 898
-     - --
-     - (c)
    * - ``scn_vec_job``
      - ``LANES 8``, ``RD_LANES 2``
-     - ``scn_vec_dwconv``
-     - 14,449
-     - 1,713
+     - ``scn_vec_dwconv_mac``, ``scn_vec_dwconv_read``
+     - 22,462
+     - 2,611
      - --
-     - (c)
+     - (b)
    * - ``scn_vec_exp``
      - shipped
      - --
@@ -1365,7 +1360,7 @@ The figures come from three kinds of run, all with ``NUM_CORES=1``:
   of ``scripts/flow.sh unit`` on a parent build made of the build to cut its
   abstract (``scn_vec_gelu`` for the exponential and reciprocal,
   ``scn_vec_layernorm`` for the reciprocal square root and the sum tree,
-  ``scn_vec_dwconv`` for the multiplier and ``scn_vec_dwconv_mac``). Its
+  ``scn_vec_job`` for the multiplier, ``scn_vec_dwconv_mac`` and itself). Its
   flops are flip-flops only, and the cut has no timing step.
 - (c) ``WHOLE=1 SCN_SHARE=0 SCN_BLACKBOXES="<abstracts>" BUILD=build/synbb
   scripts/flow.sh unit <build>``, in which Yosys takes each abstract of the
@@ -1415,21 +1410,30 @@ entry module's ready output depends on its release input, and the
 scratchpad request and ready paths pass through to the ports of the
 epilogue.
 
-The abstracts of ``scn_vec_attn_lane`` and ``scn_vec_attn_row``, which take
-abstracts themselves, were cut without error by ``BUILD=build/syn
-NUM_CORES=1 scripts/flow.sh unit scn_vec_attn`` (section 6.4). They are the
-only vector builds holding abstracts whose own abstract has been cut. The
-cut of ``scn_vec_dwconv_mac`` in ``BUILD=build/syn NUM_CORES=1
-scripts/flow.sh unit scn_vec_dwconv`` stopped in the power grid step of the
-floorplan, because the grid of each of its eight ``scn_vec_fmul`` abstracts
-held no shapes (PDN-0232) and the grid failed (PDN-0233). The abstracts of
-``scn_vec_dwconv``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
-``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_norm`` and
-``scn_vec_attn`` have not been cut. ``scn_vector`` has therefore not been
-built with its abstracts, and no layout of a vector build that takes
-abstracts has been run. ``scn_vector`` elaborates with slang at ``LANES 8``
-and 16 without a warning, and every build of the table was read by the
-flow's slang frontend at its entry.
+The DWCONV sequencer (``scn_vec_dwconv`` with ``scn_vec_dwconv_seq``) is
+synthesized inside ``scn_vec_job``, which takes ``scn_vec_dwconv_mac`` and
+``scn_vec_dwconv_read`` as abstracts below its DWCONV instance. The flow
+leaves the source of an abstract out of the build, so every instance of the
+module at any depth becomes the Liberty cell. As a build of its own,
+``scn_vec_dwconv`` put the multiplier four abstracts below ``scn_vector``,
+one more than the strap layers of section 6.5 allow.
+
+Every vector abstract was cut without error by ``BUILD=build/syn
+NUM_CORES=2 scripts/flow.sh macro <build>`` on ``scn_vec_dwconv_mac``,
+``scn_vec_job``, ``scn_vec_func``, ``scn_vec_norm`` and ``scn_vec_attn``, each
+of which cuts its children first, with every cut under 1.3 GB. They were cut
+from the repaired placement, before the clock tree step of section 6.4
+joined the cut. The power grid step of ``scn_vec_dwconv_mac``, which stopped
+with PDN-0232 and PDN-0233 before the straps of section 6.5, now connects
+all eight multipliers. ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit
+scn_vector`` with its abstracts gave 43,092 cells, 8,152 flops (macros
+counted), one RAM macro, -1,130.5 ps of setup slack and -51.9 ps of hold.
+The worst path runs from the ``scn_vec_job`` abstract into
+``job_norm_row_valid`` of the ``scn_vec_norm`` abstract (required 863.2 ps,
+arrival 1,993.7 ps), ``job_norm_row`` misses by up to 55.5 ps and
+``vec_attn_row_ready`` of the epilogue by 163.1 ps. Each side meets its port
+budget alone, but a path through two abstracts does not, and no layout of a
+vector build that takes abstracts has been run.
 
 A SOFTMAX or LAYERNORM row is normalized over its COLS columns, with the
 columns past ``LANES`` entering as +0.0, and those columns leave the unit
@@ -1549,6 +1553,7 @@ M6       Straps                       0.288   0.096   5.4     every build
 M7       Straps, abstract pins to M7  0.288   0.096   10.8    builds with abstracts
 M8       Straps, abstract pins to M8  0.32    0.08    10.8    builds whose abstracts
                                                               take abstracts
+M9       Straps, abstract pins to M9  0.32    0.08    10.8    ``scn_vector``
 ======== ============================ ======= ======= ======= ==========================
 
 Each strap layer above M6 connects to the layer below it over the whole
@@ -1574,6 +1579,14 @@ taken as terminals (``-floorplanning``). Standard cells sit on the
 followpin rails, and every rail shape must connect. A check of every cell of
 the placed ``scn_dma`` (27,442 cells) took about 13 minutes and over
 6.6 GB, and it found no unconnected instance.
+
+``scripts/flow.sh grid <build>`` runs ``syn/layout_timing.tcl`` on the
+floorplan database through the flow's ``run`` target and fails unless both
+nets have no unconnected instance and no floating shape.
+``scn_vec_dwconv_mac``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
+``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_norm``,
+``scn_vec_attn_lane``, ``scn_vec_attn_row`` and ``scn_vec_attn`` each gave 0
+on VDD and VSS. The figures of ``scn_vector`` are given below.
 
 The grid was checked on four floorplans, listed in the following table.
 Figures are given for VDD and VSS.

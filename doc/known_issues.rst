@@ -31,23 +31,26 @@ keep this revision from sign-off are listed in the following table.
        and ``scn_vec_out_buffer`` have a clean layout. The
        four attention builds and every other vector build have not been laid
        out to the end (implementation document, sections 6.2 and 6.3).
-   * - Abstracts not cut
-     - Of the vector builds that hold abstracts, only the attention lane and
-       row have had their own abstracts cut. The cut of the DWCONV multiply
-       build fails in the power grid step (PDN-0233), the others have not been
-       tried, and the PE group has no abstract from the repaired placement.
-       ``scn_vector`` and ``scn_mac_array`` have therefore not been built with
-       the abstracts of this revision, and ``scn_vector`` has not been
-       synthesized at ``LANES 8`` since the attention epilogue split
-       (implementation document, sections 6.3 and 6.4).
+   * - Abstracts cut before the clock tree step
+     - Every vector abstract is cut, but before the clock tree step joined
+       the cut (implementation document, section 6.4), so their clock pins
+       carry the whole clock net of each build as load, as the DMA
+       abstracts did. Only ``scn_dma_rd`` and ``scn_dma_wr`` have been cut
+       again. The abstract of the shipped PE group in ``make synth`` is cut
+       from placement, because that group of 85,577 cells has no layout.
    * - Layouts with abstracts
      - A build with abstracts connects their supply pins through straps on
-       the layer above them, checked on the floorplans of ``scn_dma``,
-       ``scn_quant_prescale`` and ``scn_quantizer``, but no build that takes
-       abstracts has been routed (implementation document, section 6.5).
-       Abstracts nest three deep at most, because M9 is the last strap layer,
-       so ``scn_vector``, whose DWCONV path nests four deep, would stop in its
-       power grid step (derived from the layer count, not run).
+       the layer above them, and ``scripts/flow.sh grid`` found no
+       unconnected instance or floating shape on ten vector floorplans, but
+       no build that takes abstracts has been routed, and the grid check of
+       the ``scn_vector`` floorplan is given in the implementation document,
+       section 6.5.
+   * - ``scn_vector`` timing with abstracts
+     - With its abstracts, ``scn_vector`` misses 2.5 ns by 1,130.5 ps on the
+       path from the tile reader build into the row valid of the
+       normalization build, and by 163.1 ps on the attention epilogue's row
+       ready, because these signals cross two layout sub-modules in one
+       cycle (implementation document, section 6.3).
    * - ``scn_dma`` layout timing
      - A path from the input ``fault_all_stop`` through ``scn_dma_rd``
        (``stop`` to ``fault_pending``) and ``scn_dma_wr`` (``fault_ready``
