@@ -1136,9 +1136,9 @@ Build                      Hold buffers  Hold slack    Second attempt at 10 ps
 ``scn_vec_reduce``         2,936         8.0           clean, see the table above
 ``scn_vec_out_buffer``     3,389         18.2          clean, see the table above
 ``scn_vec_dwconv_read``    3,506         -4.9          clean, see the table above
-``scn_stg_slots``          3,626         0.0           passed clock tree synthesis, routing ended unfinished
+``scn_stg_slots``          3,626         0.0           routed, 2 DRC violations, see below
 ``scn_quant_wb``           4,166         2.8           clean, see the table above
-``scn_vec_attn_load``      5,457         -9.5          not run
+``scn_vec_attn_load``      5,457         -9.5          stopped in detailed routing
 ========================== ============= ============= =====================================
 
 The first three layouts of ``scn_mac_drain`` failed on hold at the macro
@@ -1158,10 +1158,19 @@ global routing, with 713.6 ps of setup slack. Detailed routing reached
 15.5 GB in its first iteration and was ended twice beside other builds, once
 by the out-of-memory killer at 16.4 GB, so the build has no routed layout.
 
-Thirteen of the 47 builds of ``make pnr`` have a clean layout of this
-revision. ``scn_mac_drain`` failed three times, ``scn_quant_lane`` has a
-clean layout of earlier RTL, and the other 32 have not been laid out to the
-end.
+The second attempt of ``scn_stg_slots`` (``BUILD=build/syni NUM_CORES=3
+scripts/flow.sh pnr scn_stg_slots``, detailed routing run again from its
+global routing) routed every net with 708.6 ps of setup slack and 0.9 ps of
+hold at the fast corner, in 55.4 min of flow steps and 8.11 GB, but kept two
+M5 spacing violations at the lower die edge between ``clk`` and the signal
+pins beside it, as ``scn_ctx_sched`` did. The build now places its clock pin
+with ``syn/clock_pin.tcl`` as the scheduler does, and that setting has not
+been laid out. The second attempt of ``scn_vec_attn_load`` was stopped in its
+first detailed routing iteration with 4,169 violations.
+
+Seventeen of the 46 builds of ``make pnr`` have a clean layout of this
+revision. The other 29 have either failed their attempts
+(``scn_mac_drain``, ``scn_stg_slots``) or not been laid out to the end.
 
 6.3 Vector unit builds
 ----------------------

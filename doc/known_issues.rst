@@ -18,19 +18,20 @@ keep this revision from sign-off are listed in the following table.
    * - Item
      - Reason
    * - Unit layouts not clean
-     - ``make pnr`` fails, because only 13 of its 47 builds have a clean
-       layout of this revision. ``scn_mac_drain`` failed three times on hold
-       at its macro write-data pins, the last time with the RAM write
-       register (-137.6 ps, hold repair at its buffer limit). The layout of
-       ``scn_quant_lane`` predates a change of its RTL, several builds need a hold margin of 10 ps instead of
-       25 ps, and the other builds have not been laid out to the end
-       (implementation document, section 6.2).
+     - ``make pnr`` fails, because only 17 of its 46 builds have a clean
+       layout of this revision. ``scn_stg_slots`` kept two M5 spacing
+       violations between ``clk`` and its neighbouring pins in its second
+       attempt, ``scn_mac_drain`` has no routed layout (row below), and the
+       other builds have not been laid out to the end (implementation
+       document, section 6.2).
    * - Vector builds not laid out
-     - Of the vector builds, only ``scn_vec_fmul``, ``scn_vec_fadd``, ``scn_vec_add``,
-       ``scn_vec_convert``, ``scn_vec_exp``, ``scn_vec_recip``, ``scn_vec_rsqrt``
-       and ``scn_vec_out_buffer`` have a clean layout. The
-       four attention builds and every other vector build have not been laid
-       out to the end (implementation document, sections 6.2 and 6.3).
+     - Of the vector builds, ``scn_vec_fmul``, ``scn_vec_fadd``,
+       ``scn_vec_add``, ``scn_vec_convert``, ``scn_vec_exp``,
+       ``scn_vec_recip``, ``scn_vec_rsqrt``, ``scn_vec_out_buffer``,
+       ``scn_vec_dwconv_read`` and ``scn_vec_reduce`` have a clean layout.
+       The attention builds and every vector build that takes abstracts have
+       not been laid out to the end (implementation document, sections 6.2
+       and 6.3).
    * - Abstracts cut before the clock tree step
      - Every vector abstract is cut, but before the clock tree step joined
        the cut (implementation document, section 6.4), so their clock pins
@@ -95,11 +96,12 @@ keep this revision from sign-off are listed in the following table.
      - ``syn/clock_pin.tcl`` assumes a regular M5 track grid and the lower die
        edge, and only its pin placement has been run (implementation document,
        section 6).
-   * - Host interface hold margin
-     - The clean layout of ``scn_host_if`` has 6.8 ps of hold slack at the fast
-       corner, because its hold repair runs to 10 ps where a margin of 25 ps
-       made clock tree synthesis reach its buffer limit (implementation
-       document, section 6.2).
+   * - Hold margin of 10 ps
+     - The clean layouts of ``scn_host_if``, ``scn_vec_dwconv_read``,
+       ``scn_vec_reduce`` and ``scn_quant_wb`` have 6.8 to 8.0 ps of hold
+       slack at the fast corner, because their hold repair runs to 10 ps
+       where a margin of 25 ps made clock tree synthesis reach its buffer
+       limit (implementation document, section 6.2).
    * - Whole design timing
      - ``make synth`` meets 2.5 ns with 167.2 ps of setup slack, but the PE
        group in it is an abstract cut from the placement of the shipped

@@ -103,7 +103,8 @@ declare -A UNIT_ABSTRACTS=(
 # 6,412 positions (PPL-0024), so it is laid out at 15%. The scheduler places
 # its clock pin alone with syn/clock_pin.tcl, because both of its layouts
 # kept two M5 spacing violations between clk and the signal pins on the
-# tracks beside it. The drain buffer takes the clocks of its eight RAM macros
+# tracks beside it, and the slot build does the same after its second layout
+# ended that way. The drain buffer takes the clocks of its eight RAM macros
 # from the register tree with syn/macro_clock.tcl after clock tree synthesis,
 # which then runs the timing repair in place of the flow, and repairs hold to
 # 10 ps (implementation document, section 6.2).
@@ -115,7 +116,7 @@ declare -A UNIT_VARS=(
   [scn_vec_reduce]="HOLD_SLACK_MARGIN=10"
   [scn_vec_out_buffer]="HOLD_SLACK_MARGIN=10"
   [scn_vec_dwconv_read]="HOLD_SLACK_MARGIN=10"
-  [scn_stg_slots]="CORE_UTILIZATION=15 HOLD_SLACK_MARGIN=10"
+  [scn_stg_slots]="CORE_UTILIZATION=15 HOLD_SLACK_MARGIN=10 PRE_IO_PLACEMENT_TCL=$ROOT/syn/clock_pin.tcl"
   [scn_quant_wb]="HOLD_SLACK_MARGIN=10"
   [scn_vec_attn_load]="HOLD_SLACK_MARGIN=10"
   [scn_mac_drain]="SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$ROOT/syn/macro_clock.tcl HOLD_SLACK_MARGIN=10"

@@ -147,7 +147,7 @@ build stays under 50,000 cells.
 | `scn_operand_stager` | `Rows 8`, `Cols 4`, `KnDepth 4` | `scn_stg_wave`, `scn_stg_walkers`, `scn_stg_conv_rows`, `scn_stg_scale_gather`, `scn_stg_slots` | `scn_stg_wave`, 44,485 |
 | `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2` | `scn_pe_group`, and the drain buffer `scn_mac_drain` alone at its shipped size | `scn_mac_drain`, 45,024 |
 | `scn_quantizer` | shipped | `scn_quant_prescale`, `scn_quant_lane`, `scn_quant_wb`, `scn_vec_fmul` | `scn_quantizer`, 41,732 |
-| `scn_vector` | `LANES 8` | 21 builds of its tile reader, function units, row pipelines and attention epilogue (`scn_vec_attn_load`, `scn_vec_attn_lane`, `scn_vec_attn_row`, `scn_vec_attn`), and `scn_vec_fmul` | `scn_vec_layernorm`, 48,331 |
+| `scn_vector` | `LANES 8` | 20 builds of its tile reader, function units, row pipelines and attention epilogue (`scn_vec_attn_load`, `scn_vec_attn_lane`, `scn_vec_attn_row`, `scn_vec_attn`), and `scn_vec_fmul` | `scn_vec_layernorm`, 48,331 |
 
 ## Measured results
 
@@ -165,21 +165,22 @@ listed in the following table with the command that measured each.
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 90% | 99.3% and 96.1% | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | 125 of 136 hit, 10 waived, 1 known failing | `make coverage` |
-| Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 230.5 ps on a netlist that predates the stager restore fix, the lane and depth parameters and the fix of DR-18 | `make synth` |
-| Unit layouts at 2.5 ns | every build clean at both corners | 13 of 47 builds clean: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`; `scn_mac_drain` failed three times (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
-| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` run alone. The netlists of `scn_dma`, `scn_operand_stager`, `scn_mac_array`, `scn_quantizer` and `scn_vector` predate changes of their RTL, and `make gls` as a whole was not run on this revision (missed) | `scripts/gls.sh reset`, `GLS_RESET_UNITS=scn_vector scripts/gls.sh reset` |
-| Top-level case on six full-size unit netlists (944,703 cells) | pass | pass, 10 min 28 s and 6.8 GB, on an earlier tree whose `scn_dma` netlist predates the response depth passed to its write path | `scripts/gls.sh top` |
-| Top-level case with the PE checkers bound | pass | pass, 11 min 40 s, on the tree before the stager, quantizer and attention changes of this revision (a run on this revision was ended by the out-of-memory killer beside the layouts) | `make pe-chk` |
+| Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 167.2 ps, 3,705,580 cells, on the RTL before two rewrites proved equivalent by Yosys | `make synth` |
+| Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
+| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` (1,070,362 cells) | `scripts/gls.sh reset` |
+| Top-level case on six full-size unit netlists (945,245 cells) | pass | pass, 13 min 19 s and 6.8 GB in the largest process | `scripts/gls.sh top` |
+| Top-level case with the PE checkers bound | pass | pass, 6 min 51 s | `make pe-chk` |
 
 ## Release
 
-This revision is not release 1.0. `make pnr` fails, because only 13 of
-its 47 builds have a clean layout and no build that takes abstracts has been
-routed. `make gls` has not been run as a whole on
-this revision, and five of its unit netlists predate changes of their RTL.
-`make synth` and `make pe-chk` were last run on RTL older than this
-revision. The vector unit is past its cell and flop targets. The known issues give the reasons and the
-other open items.
+This revision is not release 1.0. `make check`, `make synth`, `make gls`
+and `make pe-chk` pass, but `make pnr` fails: 17 of its 46 builds have a
+clean layout, `scn_stg_slots` and `scn_mac_drain` missed after their
+attempts, and no build that takes abstracts has been routed. With their
+abstracts, `scn_vector` misses 2.5 ns on paths between its layout builds
+and `scn_dma` on its bus error handshake. The vector unit is past its cell
+and flop targets. The known issues give the reasons and the other open
+items.
 
 ## Packages
 
