@@ -1595,7 +1595,9 @@ nets have no unconnected instance and no floating shape.
 ``scn_vec_dwconv_mac``, ``scn_vec_job``, ``scn_vec_gelu``, ``scn_vec_func``,
 ``scn_vec_softmax``, ``scn_vec_layernorm``, ``scn_vec_norm``,
 ``scn_vec_attn_lane``, ``scn_vec_attn_row`` and ``scn_vec_attn`` each gave 0
-on VDD and VSS. The figures of ``scn_vector`` are given below.
+on VDD and VSS, and so did ``scn_vector``, whose abstracts nest three deep,
+in a check of 12 min 4 s with a peak of 7.74 GB
+(``BUILD=build/syn NUM_CORES=2 scripts/flow.sh grid scn_vector``).
 
 The grid was checked on four floorplans, listed in the following table.
 Figures are given for VDD and VSS.

@@ -42,10 +42,9 @@ keep this revision from sign-off are listed in the following table.
    * - Layouts with abstracts
      - A build with abstracts connects their supply pins through straps on
        the layer above them, and ``scripts/flow.sh grid`` found no
-       unconnected instance or floating shape on ten vector floorplans, but
-       no build that takes abstracts has been routed, and the grid check of
-       the ``scn_vector`` floorplan is given in the implementation document,
-       section 6.5.
+       unconnected instance or floating shape on eleven vector floorplans,
+       ``scn_vector`` included, but no build that takes abstracts has been
+       routed (implementation document, section 6.5).
    * - ``scn_vector`` timing with abstracts
      - With its abstracts, ``scn_vector`` misses 2.5 ns by 1,130.5 ps on the
        path from the tile reader build into the row valid of the
