@@ -829,21 +829,21 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 43 min 28 s of wall
-time beside five unit layout runs, which stretched the formal and
-elaboration stages to about 28 minutes each.
+``HOME``, gave the results of the following table. It took 13 min 4 s of wall
+time beside one power grid check, and only documents changed after it.
 
 ============ ================================================================ ============
 Stage        Result                                                           Counted
 ============ ================================================================ ============
-lint         format, Verilator and slang of ``scn_npu_top`` pass              3 passed
+lint         format, Verilator and slang of ``scn_npu_top`` and of the DMA    5 passed
+             engine at its layout parameters pass
 elab         ``scn_npu_top`` and ``scn_pe_group`` pass                        2 passed
 formal       the six proofs of section 8.1 pass                               6 passed
-test         25 unit tests, 4 model tests and 124 top-level cases pass        153 passed
+test         31 unit tests, 4 model tests and 127 top-level cases pass        162 passed
 coverage     lines and branches pass, cover points with one known failing     2 passed
              point (section 10.3)
 mutants      28 killed, M013 equivalent, M038 waived                          30 passed
-``check``    summed                                                           196 passed,
+``check``    summed                                                           207 passed,
                                                                               0 failed
 ============ ================================================================ ============
 
@@ -1296,12 +1296,12 @@ the unit tests alone.
 Measure                               Figure                         Command
 ===================================== ============================== ==================
 Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
-Branches of ``rtl/``, unit tests      96.1%                          ``make coverage``
-Cover points of the top-level cases   125 of 136 hit, 10 waived,     ``make coverage``
+Branches of ``rtl/``, unit tests      95.2%                          ``make coverage``
+Cover points of the top-level cases   126 of 137 hit, 10 waived,     ``make coverage``
                                       1 known failing
 ===================================== ============================== ==================
 
-The 136 points are the 114 of ``tb_cover`` and the 22 ``cover property``
+The 137 points are the 115 of ``tb_cover`` and the 22 ``cover property``
 lines of the RTL checkers in the top build. The point that is not hit is
 named in the test plan (section 2.7) and listed in ``dv/known_failing.txt``.
 The line and branch coverage of top-level cases (``COVERAGE_CASES``) was not
