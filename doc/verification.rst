@@ -436,8 +436,10 @@ follow the rule of the implementation document (section 6.3) for the
 columns past ``LANES``, and every column is compared. Besides the layout
 size, both testbenches run at 12, 16 and 24 lanes, each as a test of its own
 with the runs of ``vector_layout`` or ``vector_dwconv_layout``. The top
-module of each test fails when the tile reader (``u_job``) is not at its lane
-count with one read lane per four lanes. The top module of each DWCONV test
+module of each test sets the lane count of ``tb_vector_sized`` or
+``tb_vector_dwconv_sized`` (``dv/unit/vector/`` and ``dv/unit/vector_dwconv/``),
+which fails when the tile reader (``u_job``) is not at that count with one
+read lane per four lanes. The top module of each DWCONV test
 also binds a probe (``dv/unit/vector_dwconv/tb_vec_dwconv_params.sv``) to
 every instance of ``scn_vec_dwconv``, ``scn_vec_dwconv_mac`` and
 ``scn_vec_dwconv_read``, which records ``LANES`` and ``RD_LANES`` as

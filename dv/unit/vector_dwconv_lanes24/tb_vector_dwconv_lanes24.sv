@@ -3,35 +3,12 @@
 // DWCONV testbench at 24 lanes
 // ============================================================================
 
-// Six read lanes, between the layout and shipped counts. The unit hands its tile reader one read lane per four lanes, and the
-// tile reader hands its DWCONV path every read lane.
+// Six read lanes, between the layout and shipped counts.
 module tb_vector_dwconv_lanes24;
 
-  localparam int unsigned Lanes = 24;
-  localparam int unsigned ReadLanes = 6;
-
-  tb_vector_dwconv #(
-      .LANES   (Lanes),
+  tb_vector_dwconv_sized #(
+      .Lanes   (24),
       .TestName("vector_dwconv_lanes24")
-  ) u_tb ();
-
-  initial begin
-    string difference;
-    if (u_tb.u_dut.u_job.LANES != Lanes || u_tb.u_dut.u_job.RD_LANES != ReadLanes) begin
-      $display("TEST vector_dwconv_lanes24 FAIL: tile reader at %0d lanes and %0d read lanes",
-               u_tb.u_dut.u_job.LANES, u_tb.u_dut.u_job.RD_LANES);
-      $fatal(1);
-    end
-
-    // The parameter probes record themselves at time 0
-    #1;
-    difference = tb_vec_dwconv_params_pkg::check(Lanes, ReadLanes);
-    if (difference != "") begin
-      $display("TEST vector_dwconv_lanes24 FAIL: %s", difference);
-      $fatal(1);
-    end
-    $display("vector_dwconv_lanes24: %0d DWCONV instances at %0d lanes and %0d read lanes",
-             tb_vec_dwconv_params_pkg::entries.size(), Lanes, ReadLanes);
-  end
+  ) u_sized ();
 
 endmodule
