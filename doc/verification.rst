@@ -1299,7 +1299,7 @@ the unit tests alone.
 Measure                               Figure                         Command
 ===================================== ============================== ==================
 Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
-Branches of ``rtl/``, unit tests      95.2%                          ``make coverage``
+Branches of ``rtl/``, unit tests      95.3%                          ``make coverage``
 Cover points of the top-level cases   126 of 137 hit, 10 waived,     ``make coverage``
                                       1 known failing
 ===================================== ============================== ==================

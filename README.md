@@ -163,7 +163,7 @@ listed in the following table with the command that measured each.
 | CI checks | no failure | 207 passed, 0 failed, 1 known failing cover point: lint 5, elaboration 2, formal 6, 162 tests (31 unit, 4 model, 127 top-level), coverage 2 and 30 mutant rows, in 12 min 44 s | `make check` (`.ci/run`) |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
-| Line and branch coverage of `rtl/` | 90% | 99.3% and 95.2% | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.3% and 95.3% | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | 126 of 137 hit, 10 waived, 1 known failing | `make coverage` |
 | Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 167.2 ps, 3,705,580 cells, on the RTL before two rewrites proved equivalent by Yosys | `make synth` |
 | Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
