@@ -27,6 +27,24 @@ record() {
   fi
 }
 
+# lint_top <label> <log stem> <top> <verilator and slang arguments>: slang
+# warnings count as failures
+lint_top() {
+  local label=$1 stem=$2 top=$3 log
+  shift 3
+  log="$LOG_DIR/$stem.verilator.log"
+  verilator --lint-only -Wall "$WAIVERS" "$@" --top-module "$top" >"$log" 2>&1
+  record $? "verilator $label" "$log"
+
+  log="$LOG_DIR/$stem.slang.log"
+  if slang "$@" --top "$top" >"$log" 2>&1 &&
+    grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
+    record 0 "slang $label" "$log"
+  else
+    record 1 "slang $label" "$log"
+  fi
+}
+
 # ----------------------------------------------------------------------------
 # Verible format
 # ----------------------------------------------------------------------------
@@ -59,22 +77,13 @@ fi
 
 while read -r top filelist _; do
   case "$top" in '' | '#'*) continue ;; esac
-  log="$LOG_DIR/$top.verilator.log"
   if [ -f "$filelist" ]; then
-    verilator --lint-only -Wall "$WAIVERS" -f "$filelist" --top-module "$top" >"$log" 2>&1
-    record $? "verilator $top" "$log"
+    lint_top "$top" "$top" "$top" -f "$filelist"
   else
-    echo "missing file list $filelist" >"$log"
-    record 1 "verilator $top" "$log"
-  fi
-
-  # slang warnings count as failures
-  log="$LOG_DIR/$top.slang.log"
-  if [ -f "$filelist" ] && slang -f "$filelist" --top "$top" >"$log" 2>&1 &&
-    grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
-    record 0 "slang $top" "$log"
-  else
-    record 1 "slang $top" "$log"
+    for tool in verilator slang; do
+      echo "missing file list $filelist" >"$LOG_DIR/$top.$tool.log"
+      record 1 "$tool $top" "$LOG_DIR/$top.$tool.log"
+    done
   fi
 done <"$BUILDS"
 
@@ -91,7 +100,6 @@ LAYOUT_BUILDS=(
 
 for build in "${LAYOUT_BUILDS[@]}"; do
   read -r top lists <<<"$build"
-  log="$LOG_DIR/$top.layout.verilator.log"
   pairs=$(sed -n "/^declare -A PARAMS=(/,/^)/s/^ *\[$top\]=\"\(.*\)\"$/\1/p" scripts/flow.sh)
   file_args=()
   for list in $lists; do file_args+=(-f "$list"); done
@@ -101,22 +109,13 @@ for build in "${LAYOUT_BUILDS[@]}"; do
     param_args+=("-G${words[i]}=${words[i + 1]}")
   done
   if [ ${#param_args[@]} -eq 0 ] || [ $((${#words[@]} % 2)) -ne 0 ]; then
+    log="$LOG_DIR/$top.layout.verilator.log"
     echo "no name and value pairs of $top in the PARAMS table of scripts/flow.sh" >"$log"
     record 1 "verilator $top at ${pairs:-no parameters}" "$log"
     continue
   fi
 
-  verilator --lint-only -Wall "$WAIVERS" "${file_args[@]}" --top-module "$top" \
-    "${param_args[@]}" >"$log" 2>&1
-  record $? "verilator $top at $pairs" "$log"
-
-  log="$LOG_DIR/$top.layout.slang.log"
-  if slang "${file_args[@]}" --top "$top" "${param_args[@]}" >"$log" 2>&1 &&
-    grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
-    record 0 "slang $top at $pairs" "$log"
-  else
-    record 1 "slang $top at $pairs" "$log"
-  fi
+  lint_top "$top at $pairs" "$top.layout" "$top" "${file_args[@]}" "${param_args[@]}"
 done
 
 echo "$passed passed, $failed failed"
