@@ -592,10 +592,15 @@ module tb_vector
   task automatic check_latency();
     string differences = "";
     for (int kind = 0; kind < LatencyKinds; kind++) begin
-      if (idle_rows[kind][0] + idle_rows[kind][1] == 0) begin
+      // The exact latency needs a row after a row of the kind's own path
+      if (idle_rows[kind][KindOnAttention[kind]] == 0) begin
         differences = {
           differences,
-          $sformatf("; no %s row entered an idle unit without a read", LatencyName[kind])
+          $sformatf(
+              "; no %s row entered an idle unit without a read after %s rows",
+              LatencyName[kind],
+              PathName[KindOnAttention[kind]]
+          )
         };
       end
       for (int path = 0; path < 2; path++) begin
