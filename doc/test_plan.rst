@@ -1241,7 +1241,7 @@ that read nothing: plain and GELU blocks without column scale or bias, S
 blocks of the first key tile, and PV and LAST blocks sent from row 31 with
 ``m_valid`` of at most 8. Each kind therefore enters an idle unit after a
 block of its own path and after one of the other, and the test fails when a
-kind has no such row.
+kind has no such row after a row of its own path.
 
 5. Not covered
 ==============
