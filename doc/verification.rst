@@ -831,7 +831,7 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 12 min 44 s of
+``HOME``, gave the results of the following table. It took 11 min 20 s of
 wall time with nothing else on the machine, and only documents changed after
 it.
 
