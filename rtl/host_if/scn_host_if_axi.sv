@@ -74,11 +74,13 @@ module scn_host_if_axi
   assign b_accept  = b_valid_q & s_axil_bready;
 
   logic rd_busy_q;
+  logic read_first_q;
 
-  // A write waits for the data of a read sampled before it
+  // A write waits for the data of a read sampled before it, and for a read
+  // that was waiting when the write completed
   assign settle_done   = (settle_q == '0);
   assign write_waiting = aw_full_q & w_full_q & ~b_valid_q;
-  assign write_exec    = write_waiting & settle_done & ~rd_busy_q;
+  assign write_exec    = write_waiting & settle_done & ~rd_busy_q & ~read_first_q;
 
   // Both slots stay full until the response is taken, so one write at a time
   assign aw_full_d     = (aw_full_q & ~b_accept) | aw_accept;
@@ -168,13 +170,18 @@ module scn_host_if_axi
   logic                 r_accept;
   logic                 read_sample;
 
+  logic                 read_waiting;
+  logic                 write_complete_d;
+  logic                 read_first_set;
+
   assign ar_accept   = s_axil_arvalid & ar_ready_q;
   assign r_accept    = r_valid_q & s_axil_rready;
   assign ar_full_d   = (ar_full_q & ~r_accept) | ar_accept;
 
-  // A complete write that is not yet executed goes first, so a read and a
-  // write accepted in the same cycle return the written value.
-  assign read_sample = ar_full_q & ~rd_busy_q & ~r_valid_q & settle_done & ~write_waiting;
+  // A write complete by the cycle of the read's address goes first, so a
+  // read and a write accepted in the same cycle return the written value.
+  // A write that completes while the read waits goes after it.
+  assign read_sample = read_waiting & settle_done & (read_first_q | ~write_waiting);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,6 +198,24 @@ module scn_host_if_axi
       ar_addr_q <= '0;
     end else if (ar_accept) begin
       ar_addr_q <= s_axil_araddr;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Read and write order
+  // ----------------------------------------------------------------------------
+
+  // A read goes first when no write was complete by the cycle of its address,
+  // or once the write that was has been applied
+  assign write_complete_d = aw_full_d & w_full_d & ~(b_valid_q & ~b_accept) & ~write_exec;
+  assign read_waiting     = ar_full_q & ~rd_busy_q & ~r_valid_q;
+  assign read_first_set   = (ar_accept & ~write_complete_d) | (read_waiting & write_exec);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_first_q <= 1'b0;
+    end else if (read_first_set | read_sample) begin
+      read_first_q <= read_first_set;
     end
   end
 

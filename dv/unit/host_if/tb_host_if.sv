@@ -40,6 +40,7 @@ module tb_host_if;
   // port, for registers of the host interface and for those of the fault unit
   localparam int unsigned LocalReadCycles = 3;
   localparam int unsigned FaultReadCycles = 6;
+  localparam int unsigned StreamReadCycles = 16;
 
   localparam bit [1:0] Okay = 2'b00;
   localparam bit [1:0] SlvErr = 2'b10;
@@ -200,6 +201,7 @@ module tb_host_if;
   int unsigned        cov_slverr_ring;
   int unsigned        cov_decerr;
   int unsigned        cov_same_cycle;
+  int unsigned        cov_overlap;
   int unsigned        cov_irq_race;
   int unsigned        cov_reset_mid;
   int unsigned        cov_first_cycle;
@@ -948,6 +950,108 @@ module tb_host_if;
     check_outputs();
   endtask
 
+  // A write complete by the cycle of a read's address goes before the read,
+  // and a write that completes while the read waits goes after it. W1 is
+  // presented w1_lead cycles before the AR and W2 w2_lag cycles after it.
+  task automatic overlap_order(input int unsigned w1_lead, input int unsigned w2_lag);
+    bit [31:0] data_first;
+    bit [31:0] data_second;
+    bit [31:0] expected_r;
+    bit [ 1:0] expected_rr;
+    bit [31:0] data_r;
+    bit [ 1:0] resp_r;
+    bit [ 1:0] resp_b;
+    bit        aborted_r;
+    bit        aborted_w;
+    data_first  = $urandom;
+    data_second = $urandom;
+    void'(model_write(MgrHpWindow, data_first, 4'hF));
+    model_read(MgrHpWindow, expected_r, expected_rr);
+    void'(model_write(MgrHpWindow, data_second, 4'hF));
+    @(negedge clk);
+    if (!(awready && wready && arready)) fail("host port not idle before overlap access");
+    fork
+      begin
+        axi_write(MgrHpWindow, data_first, 4'hF, resp_b, aborted_w);
+        if (aborted_w || resp_b != Okay) fail("overlap first write failed");
+      end
+      begin
+        send_ar(MgrHpWindow, w1_lead, aborted_r);
+        if (aborted_r) fail("overlap read aborted");
+        fork
+          take_r(data_r, resp_r, aborted_r);
+          begin
+            wait (!awvalid && !wvalid && awready);
+            send_aw(MgrHpWindow, w2_lag - 1, aborted_w);
+          end
+          send_w(data_second, 4'hF, w2_lag - 1, aborted_w);
+        join
+        take_b(resp_b, aborted_w);
+        if (aborted_w || resp_b != Okay) fail("overlap second write failed");
+      end
+    join
+    if (data_r != expected_r || resp_r != expected_rr) begin
+      fail($sformatf(
+           "W1 %0d cycles before the read, W2 %0d after it: read %h, expected %h",
+           w1_lead,
+           w2_lag,
+           data_r,
+           expected_r
+           ));
+    end
+    cov_overlap++;
+    settle();
+    check_outputs();
+  endtask
+
+  // A read that waits behind one write is answered while writes keep coming
+  task automatic write_stream_read(input int unsigned writes);
+    bit [31:0] data;
+    bit [31:0] expected_r;
+    bit [ 1:0] expected_rr;
+    bit [31:0] data_r;
+    bit [ 1:0] resp_r;
+    bit [ 1:0] resp_b;
+    bit        aborted_r;
+    bit        aborted_w;
+    bit        read_done;
+    data = $urandom;
+    void'(model_write(MgrHpWindow, data, 4'hF));
+    model_read(MgrHpWindow, expected_r, expected_rr);
+    read_done = 1'b0;
+    @(negedge clk);
+    fork
+      begin
+        axi_write(MgrHpWindow, data, 4'hF, resp_b, aborted_w);
+        for (int i = 0; i < writes; i++) begin
+          data = $urandom;
+          void'(model_write(MgrHpWindow, data, 4'hF));
+          axi_write(MgrHpWindow, data, 4'hF, resp_b, aborted_w);
+          if (aborted_w || resp_b != Okay) fail("stream write failed");
+        end
+      end
+      begin
+        send_ar(MgrHpWindow, 0, aborted_r);
+        take_r(data_r, resp_r, aborted_r);
+        if (aborted_r) fail("stream read aborted");
+        read_done = 1'b1;
+        if (r_cycle - ar_cycle > longint'(StreamReadCycles)) begin
+          fail($sformatf(
+               "read behind a write stream answered after %0d cycles, bound %0d",
+               r_cycle - ar_cycle,
+               StreamReadCycles
+               ));
+        end
+      end
+    join
+    if (data_r != expected_r || resp_r != expected_rr) begin
+      fail($sformatf(
+           "read behind a write stream: %h, expected the first write %h", data_r, expected_r));
+    end
+    settle();
+    check_outputs();
+  endtask
+
   // W1C of an interrupt bit in the cycle that sets it. The set wins.
   task automatic irq_race(input int c, input bit fault_bit);
     bit [1:0] resp;
@@ -1286,6 +1390,10 @@ module tb_host_if;
     check_outputs();
     sweep_access_types();
     directed_isolation();
+    for (int lead = 0; lead < 4; lead++) begin
+      for (int lag = 1; lag <= 4; lag++) overlap_order(lead, lag);
+    end
+    write_stream_read(80);
 
     // Random traffic
     for (int i = 0; i < RandomOps; i++) begin
@@ -1327,6 +1435,7 @@ module tb_host_if;
     if (cov_slverr_ring == 0) fail("no ring register SLVERR");
     if (cov_decerr == 0) fail("no DECERR");
     if (cov_same_cycle == 0) fail("no same-cycle access");
+    if (cov_overlap != 16) fail("overlapping write and read spacings not all run");
     if (cov_irq_race == 0) fail("no interrupt race");
     if (cov_reset_mid == 0) fail("no reset in mid-traffic");
     if (cov_doorbell == 0) fail("no doorbell");
