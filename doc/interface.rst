@@ -167,7 +167,9 @@ Each context has one level-sensitive interrupt line. ``irq[c]`` is high while
 ``rst_n`` is asserted asynchronously. Its release is synchronized inside the
 block over two clock edges. While ``rst_n`` is low or its release is being
 synchronized, every AXI valid and ready output is low and every interrupt line
-is low, so no port accepts or offers a transfer. After the release every
+is low, so no port accepts or offers a transfer. ``rst_n`` is asserted only
+together with the reset of the AXI interfaces on both ports. Bursts in
+flight are abandoned. After the release every
 register holds its reset value, every context is disabled, and the first AXI
 transfer in the first cycle after the synchronized release is accepted
 normally. The scratchpad contents are not cleared by ``rst_n``. Enabling a
@@ -249,7 +251,7 @@ Offset  Register         Access Reset        Fields
 ======= ================ ====== ============ ================================================
 
 A write of ``LP_READ_TAGS`` above 30 stores 30, and ``LP_WRITE_TAGS`` above 16
-stores 16. A ``QUANTUM`` of zero is treated as one.
+stores 16. A ``QUANTUM`` of zero is treated as one and reads back as zero.
 
 Each context ``c`` has a block of isolation registers at 0x100 + c × 0x80. The
 following table lists them, with offsets inside the block.
@@ -275,7 +277,8 @@ Offset  Register           Access Reset        Fields
 
 A window covers the bytes from ``base`` (low 12 bits zero) to ``limit`` with
 its low 12 bits set to 0xFFF, both included. A window whose limit is below
-its base covers nothing. A WEIGHT of zero is treated as one.
+its base covers nothing. A WEIGHT of zero is treated as one and reads back as
+zero.
 
 ``GRANULE_MASK``, ``STREAM_ID``, ``HIGH_PRIO`` and the window registers are
 the isolation registers. A write to any of them while the context is enabled
@@ -307,6 +310,8 @@ following table lists the registers.
 Offset  Register           Access Reset        Fields
 ======= ================== ====== ============ ==============================================
 0x000   ``DOORBELL``       WO     --           [12:0] new tail pointer
+                                               Bytes without their strobe keep the value of
+                                               ``TAIL``.
 0x004   ``TAIL``           RO     0x0000_0000  [12:0] tail pointer
 0x008   ``HEAD``           RO     0x0000_0000  [12:0] fetch pointer
 0x00C   ``RETIRE``         RO     0x0000_0000  [12:0] retire pointer
@@ -355,8 +360,10 @@ while ``TAIL`` differs from ``RETIRE``.
 ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``SAVE_BASE`` are
 writable only while the context is DISABLED, or ACTIVE with ``TAIL``,
 ``HEAD`` and ``RETIRE`` equal and BUSY clear. Otherwise a write gets SLVERR and
-changes nothing. An accepted write to a ring register sets ``TAIL``, ``HEAD``
-and ``RETIRE`` to zero. A ``RING_SIZE`` outside 4 to 12 is stored clamped into
+changes nothing. The ring registers are ``RING_BASE_LO``, ``RING_BASE_HI``
+and ``RING_SIZE``. An accepted write to a ring register sets ``TAIL``,
+``HEAD`` and ``RETIRE`` to zero. An accepted ``SAVE_BASE`` write leaves
+``TAIL``, ``HEAD`` and ``RETIRE`` unchanged. A ``RING_SIZE`` outside 4 to 12 is stored clamped into
 that range. ``SAVE_BASE`` must lie inside the context's partition when a
 preemption saves accumulators. A save area outside the partition makes the
 save a partition fault.
@@ -434,6 +441,9 @@ Bits    Field             Meaning
 [23:16] reserved          must be zero
 [31:24] ``SUBOP``         operation of a VECTOR descriptor, zero otherwise
 ======= ================= ====================================================
+
+A non-zero ``SUBOP`` outside VECTOR is a RESERVED fault. Words 1 to 15 of a
+NOP are ignored.
 
 Each context has sixteen events, which are 4-bit counting semaphores cleared
 by a context reset. A signal increments the event when its descriptor
@@ -559,7 +569,8 @@ Word   Bits     Field                   Meaning
 
 Word 14 holds ``COL_SCALE_ADDR`` for INT8 jobs and ``TENSOR_SCALE_A`` for
 scale mode 2, and word 15 is reserved unless the scale mode is 2. Bits of
-words 1 to 13 that the table does not name are reserved. Scale and bias
+words 1 to 13 that the table does not name are reserved. Bits [31:20] of
+word 14 are reserved when ``COL_SCALE_EN`` is set. Scale and bias
 fields of a job that does not use them are ignored and not checked.
 
 6.5 CONV
@@ -967,7 +978,10 @@ A_SCALE_PITCH × 16 + m``. For output format 5 (blocks of 16), the scale of row
 ``m`` in column block ``h`` (16 columns) is at ``OUT_SCALE_ADDR + h ×
 A_SCALE_PITCH × 16 + m``. Each tile writes the 32 scales of one column block as
 two whole 16-byte words, also for rows past M, whose scales are written as
-zero. The scale pitch must therefore be at least M rounded up to 32.
+zero. For output format 5, each tile writes both of its 16-column blocks,
+the second as zeros where it lies past N. VECTOR and ATTN tiles write their
+output scales in the same way, with zeros for rows past their row count. The
+scale pitch must therefore be at least M rounded up to 32.
 
 A K range of one tile holds at most 512 elements and at most 256 array
 cycles, so E2M1 tiles take 512 elements and INT8 and FP8 tiles take 256.
@@ -994,7 +1008,8 @@ Detail       Code    Check
 OPCODE       1       opcode is 0 to 6, and the SUBOP of a VECTOR descriptor is 1 to 4
 RESERVED     2       every reserved bit is zero
 DIMENSION    3       ROW_BYTES, ROWS, PLANES, M, N, K are non-zero
-FORMAT       4       the format pair, scale mode and output format are supported (section 7.2)
+FORMAT       4       the format pair, scale mode and output format are supported (section 7.2),
+                     and ``COL_SCALE_EN`` is set only on INT8 inputs
 ALIGN        5       scratchpad addresses and strides are multiples of 16
 EVENT        6       (not reachable, event indices are 4 bits)
 PARTITION    7       every scratchpad byte that the descriptor may touch is in the partition
@@ -1009,7 +1024,8 @@ the range touches to be in the context's mask and the range to end below
 1 MiB. For a DMA descriptor the range starts at SPAD_ADDR and ends at
 ``SPAD_ADDR + (PLANES−1) × SPAD_PLANE_STRIDE + (ROWS−1) × SPAD_ROW_STRIDE +
 ceil16(ROW_BYTES) − 1``. For a GEMM the ranges are the rows of A, B and C with
-their pitches (C including the padding of its last tile row and column), the
+their pitches (C from row 0 to row M − 1, each row padded to whole runs of 32
+lanes), the
 scale runs of A, B and C with their padded runs of 32 bytes per block, and
 the bias and column-scale vectors of ``ceil(N/32) × 128`` bytes where they
 are used.
@@ -1041,8 +1057,10 @@ Code  Cause        Source                                               Unit ``F
 3     MALFORMED    a descriptor check failed or a doorbell overran the  2    detail code (section 6.9)
                    ring
 4     WATCHDOG     the context's watchdog expired (section 6.11)        3    zero
-5     SLVERR       a memory response SLVERR                             4    burst address
-6     DECERR       a memory response DECERR                             4    burst address
+5     SLVERR       a memory response SLVERR                             4    first byte of the burst
+                                                                             that the descriptor uses
+6     DECERR       a memory response DECERR                             4    first byte of the burst
+                                                                             that the descriptor uses
 ===== ============ ==================================================== ==== ==========================
 
 The unit codes are 2 for the command processor, 3 for the scheduler, 4 for
@@ -1223,7 +1241,9 @@ outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
 limit or token bucket), and none of it completes. A context whose only
 outstanding work is an event wait counts only when nothing else of it is in
 flight. When the count reaches ``WDOG_LIMIT`` the context takes a watchdog
-fault.
+fault. The count returns to zero when work of the context completes or a
+tile of it commits, holds while the context waits for a grant, and runs also
+while ``WDOG_LIMIT`` is zero.
 
 The expiry is the first cycle in which the count is at or above a non-zero
 ``WDOG_LIMIT``. A limit lowered below the count therefore expires as soon as
@@ -1285,7 +1305,10 @@ contexts together, descriptor fetches included, hold at most
 tag from its address until its last beat or later, and a write from its
 address until its response or later, so the low-priority reads and writes
 open on the memory port never exceed these numbers. Two read tags are kept
-for high-priority contexts alone.
+for high-priority contexts alone. A write burst is decided, and takes its
+tag, when it enters one of the four write buffers, before its data is read,
+so up to four write addresses after a new ``LP_WRITE_TAGS`` takes effect may
+follow the old value.
 
 6.13 Epilogue timing
 --------------------
