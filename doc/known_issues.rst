@@ -108,6 +108,17 @@ keep this revision from sign-off are listed in the following table.
        of about 11 million cells cannot be laid out flat on this machine. The
        netlist predates two rewrites of the stager and the DMA engine that
        Yosys proved equivalent (implementation document, section 7).
+   * - Hold between units
+     - Every unit build takes 125 ps as the minimum delay of each input and
+       each output (implementation document, section 2), so the two sides of
+       a path between units assume 250 ps between them. A flop-to-flop path
+       between units with no logic has only the clock-to-output delay of its
+       launching flop, 30 to 47 ps for ``DFFHQNx1`` in the fast library. No
+       unit build therefore pads such a path, and the top, where every path
+       between units lies, is not taken through clock tree synthesis and hold
+       repair, so hold between units is not checked. Minimum delays that add
+       up to no more than a real path (for example 30 ps on inputs and none
+       on outputs) would need every unit laid out again.
    * - Paths between units
      - The scratchpad grant is combinational in the request cycle, so the path
        from a requester's flop through the bank arbitration to its ready logic
