@@ -475,6 +475,7 @@ module scn_npu_top
       .rst_n                  (rst_sync_n),
       .host_all_ctx_cfg       (host_all_ctx_cfg),
       .cmd_spad_retire_idx    (cmd_sched_retire_idx),
+      .fault_all_stop         (fault_all_stop),
       .stg_spad_req_valid     (stg_spad_req_valid),
       .stg_spad_req           (stg_spad_req),
       .spad_stg_req_ready     (spad_stg_req_ready),

@@ -17,6 +17,7 @@ module scn_spad_formal_chk
     input logic clk,
     input logic rst_n,
     input scn_ctx_cfg_t [NumCtx-1:0] host_all_ctx_cfg,
+    input logic [NumCtx-1:0] fault_all_stop,
     input logic [STG_LANES+WB_LANES+VEC_LANES+DMA_RD_LANES+DMA_WR_LANES-1:0] lane_valid,
     input scn_spad_req_t [STG_LANES+WB_LANES+VEC_LANES+DMA_RD_LANES+DMA_WR_LANES-1:0] lane_req,
     input logic [STG_LANES+WB_LANES+VEC_LANES+DMA_RD_LANES+DMA_WR_LANES-1:0] lane_ready,
@@ -69,6 +70,7 @@ module scn_spad_formal_chk
   logic [NumLanes-1:0][BankW-1:0] lane_bank;
   logic [NumLanes-1:0][ RowW-1:0] lane_row;
   logic [NumLanes-1:0]            lane_pass;
+  logic [NumLanes-1:0]            lane_perform;
   logic [NumLanes-1:0]            lane_take;
   logic [NumLanes-1:0]            lane_write;
 
@@ -83,6 +85,10 @@ module scn_spad_formal_chk
     assign lane_pass[lane] = host_all_ctx_cfg[lane_req[lane].ctx].granule_mask[granule];
     assign lane_take[lane] = lane_valid[lane] && lane_ready[lane];
     assign lane_write[lane] = ((lane >= WbBase) && (lane < VecBase)) || (lane >= DmaWrBase);
+
+    // Writes of a stopped context are dropped
+    assign lane_perform[lane] = lane_pass[lane] &&
+        !(lane_write[lane] && fault_all_stop[lane_req[lane].ctx]);
   end
 
   // ----------------------------------------------------------------------------
@@ -109,7 +115,7 @@ module scn_spad_formal_chk
       expect_row_s0   = '0;
       expect_wdata_s0 = '0;
       for (int lane = 0; lane < int'(NumLanes); lane++) begin
-        hit_s0[lane] = lane_take[lane] && lane_pass[lane] && (lane_bank[lane] == BankW'(bank));
+        hit_s0[lane] = lane_take[lane] && lane_perform[lane] && (lane_bank[lane] == BankW'(bank));
         if (hit_s0[lane]) begin
           expect_write_s0 = lane_write[lane];
           expect_row_s0   = lane_row[lane];
@@ -193,6 +199,7 @@ bind scn_spad scn_spad_formal_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .host_all_ctx_cfg(host_all_ctx_cfg),
+    .fault_all_stop(fault_all_stop),
     .lane_valid({
       dma_spad_wr_req_valid,
       dma_spad_rd_req_valid,

@@ -232,8 +232,11 @@ module scn_quant_wb
 
   assign active_stale = active_q.info.epoch != fault_all_epoch[active_q.info.ctx];
   assign skid_stale = skid_q.info.epoch != fault_all_epoch[skid_q.info.ctx];
-  assign active_retire = active_valid_q
-                      && (((active_pend_q & ~spad_wb_req_ready) == '0) || active_stale);
+
+  // A row that turns stale while it waits keeps its requests until they are
+  // granted, because a lane request is never withdrawn. The scratchpad
+  // drops the writes of the stopped context.
+  assign active_retire = active_valid_q && ((active_pend_q & ~spad_wb_req_ready) == '0);
 
   // Rows enter only while the skid entry is empty. The stages of the
   // quantizer advance on registered copies of that condition, which each
@@ -267,7 +270,7 @@ module scn_quant_wb
         active_valid_q <= skid_valid_q || take_s27;
         active_pend_q  <= (skid_valid_q || take_s27) ? active_pend_next : '0;
       end else begin
-        active_pend_q <= active_stale ? '0 : (active_pend_q & ~spad_wb_req_ready);
+        active_pend_q <= active_pend_q & ~spad_wb_req_ready;
       end
       skid_valid_q <= skid_valid_next;
     end

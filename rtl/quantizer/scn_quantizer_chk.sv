@@ -16,7 +16,6 @@ module scn_quantizer_chk
     input logic          [WbWrLanes-1:0]      wb_spad_req_valid,
     input scn_spad_req_t [WbWrLanes-1:0]      wb_spad_req,
     input logic          [WbWrLanes-1:0]      spad_wb_req_ready,
-    input logic                               active_stale,
     input logic                               quant_cmd_blk_done_valid,
     input logic                               quant_stg_save_ack_valid,
     input scn_blk_info_t                      active_info,
@@ -73,8 +72,7 @@ module scn_quantizer_chk
 
     a_hold_until_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wb_spad_req_valid[lane] && !spad_wb_req_ready[lane] && !active_stale
-        |=> wb_spad_req_valid[lane] && $stable(
+        wb_spad_req_valid[lane] && !spad_wb_req_ready[lane] |=> wb_spad_req_valid[lane] && $stable(
         wb_spad_req[lane]
     ))
     else $error("%m: write request dropped before its grant");
@@ -93,7 +91,6 @@ bind scn_quantizer scn_quantizer_chk u_scn_quantizer_chk (
     .wb_spad_req_valid       (wb_spad_req_valid),
     .wb_spad_req             (wb_spad_req),
     .spad_wb_req_ready       (spad_wb_req_ready),
-    .active_stale            (u_wb.active_stale),
     .quant_cmd_blk_done_valid(quant_cmd_blk_done_valid),
     .quant_stg_save_ack_valid(quant_stg_save_ack_valid),
     .active_info             (u_wb.active_q.info),

@@ -18,9 +18,10 @@ module scn_spad
     input logic clk,
     input logic rst_n,
 
-    // Configuration
+    // Configuration and context state
     input scn_ctx_cfg_t [NumCtx-1:0]               host_all_ctx_cfg,
     input logic         [NumCtx-1:0][RingIdxW-1:0] cmd_spad_retire_idx,
+    input logic         [NumCtx-1:0]               fault_all_stop,
 
     // Stager read lanes
     input  logic          [STG_LANES-1:0]                   stg_spad_req_valid,
@@ -152,6 +153,8 @@ module scn_spad
   logic [NumLanes-1:0][SpadWordAddrW-1:0] lane_word_addr_s0;
   logic [NumLanes-1:0]                    lane_pass_s0;
   logic [NumLanes-1:0]                    lane_fail_s0;
+  logic [NumLanes-1:0]                    lane_stop_s0;
+  logic [NumLanes-1:0]                    lane_perform_s0;
   logic [NumLanes-1:0]                    lane_high_s0;
   logic [NumLanes-1:0]                    lane_write_s0;
   logic [NumLanes-1:0][ SpadWordBits-1:0] lane_wdata_s0;
@@ -170,6 +173,12 @@ module scn_spad
     assign lane_fail_s0[lane] = lane_ready_s0[lane] & ~lane_pass_s0[lane];
     assign lane_high_s0[lane] = lane_req_s0[lane].high_prio;
     assign lane_write_s0[lane] = lane_is_write(lane);
+    assign lane_stop_s0[lane] = fault_all_stop[lane_ctx_s0[lane]];
+
+    // A write of a stopped context takes its grant without a RAM access.
+    // Requesters hold a request until its grant even after its context is
+    // reset, so the writes they drain are dropped here.
+    assign lane_perform_s0[lane] = lane_pass_s0[lane] & ~(lane_write_s0[lane] & lane_stop_s0[lane]);
 
     // Only write lanes feed the bank data mux
     assign lane_wdata_s0[lane] = lane_is_write(lane) ? lane_req_s0[lane].wdata : '0;
@@ -221,7 +230,7 @@ module scn_spad
         .clk                (clk),
         .rst_n              (rst_n),
         .arb_bank_grant_s0  (bank_grant_s0[bank]),
-        .lane_bank_pass_s0  (lane_pass_s0),
+        .lane_bank_pass_s0  (lane_perform_s0),
         .lane_bank_write_s0 (lane_write_s0),
         .lane_bank_row_s0   (lane_row_s0),
         .lane_bank_wdata_s0 (lane_wdata_s0),

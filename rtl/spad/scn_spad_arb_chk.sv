@@ -42,6 +42,21 @@ module scn_spad_arb_chk
   else $error("%m: lane ready differs from its bank grant");
 
   // ----------------------------------------------------------------------------
+  // Age belongs to the request on the lane
+  // ----------------------------------------------------------------------------
+
+  // Age and rotation position are registered from the request of the cycle
+  // before, so they are only right while that request is still presented
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    a_aged_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_aged_q[lane] |-> lane_arb_valid_s0[lane] && $stable(
+        lane_arb_bank_s0[lane]
+    ))
+    else $error("%m: aged lane changed its request");
+  end
+
+  // ----------------------------------------------------------------------------
   // Per-bank order
   // ----------------------------------------------------------------------------
 

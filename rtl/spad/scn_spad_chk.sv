@@ -16,6 +16,7 @@ module scn_spad_chk
     input scn_spad_req_t [   NUM_LANES-1:0] lane_req_s0,
     input logic          [   NUM_LANES-1:0] lane_ready_s0,
     input logic          [   NUM_LANES-1:0] lane_write_s0,
+    input logic          [   NUM_LANES-1:0] lane_stop_s0,
     input logic          [NUM_RD_LANES-1:0] read_lane_grant_s0,
     input logic          [NUM_RD_LANES-1:0] rd_valid_s4_q,
     input logic                             spad_fault_valid,
@@ -64,6 +65,11 @@ module scn_spad_chk
     assert property (@(posedge clk) disable iff (!rst_n) wait_cycles_q <= AGE_LIMIT + NUM_LANES)
     else $error("%m: request waited past the arbitration bound");
   end
+
+  // A write granted to a stopped context, which the banks drop
+  c_stopped_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (lane_valid_s0 & lane_ready_s0 & lane_write_s0 & lane_stop_s0) != '0);
 
   a_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_ready_s0 & ~lane_valid_s0) == '0)
@@ -173,6 +179,7 @@ bind scn_spad scn_spad_chk #(
     .lane_req_s0           (lane_req_s0),
     .lane_ready_s0         (lane_ready_s0),
     .lane_write_s0         (lane_write_s0),
+    .lane_stop_s0          (lane_stop_s0),
     .read_lane_grant_s0    ({spad_dma_rd_req_ready, spad_vec_req_ready, spad_stg_req_ready}),
     .rd_valid_s4_q         (rd_valid_s4_q),
     .spad_fault_valid      (spad_fault_valid),
