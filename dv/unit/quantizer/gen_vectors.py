@@ -17,6 +17,13 @@
     D <ctx> <job>                              expected block completion
     S <ctx>                                    expected save acknowledge
     X <lo> <hi>                                word range an aborted phase may write
+    C <ctx> <epoch> <writes>                   new epoch of a context, set once that
+                                               many of its words are written and
+                                               one of its requests waits
+    O <word_addr> <data>                       write that may be missing, of the
+                                               context whose epoch changes
+    d <ctx> <job>, s <ctx>                     completion or acknowledge that may
+                                               be missing, of that context
     Z                                          phase end
     Q                                          end of file
 
@@ -188,12 +195,16 @@ class Writer:
     def __init__(self, handle):
         self.handle = handle
         self.expect_lines = []
+        self.optional = False
 
     def line(self, text):
+        if self.optional and text[:2] in ("D ", "S "):
+            text = text[0].lower() + text[1:]
         self.handle.write(text + "\n")
 
     def word(self, word_addr, data):
-        self.expect_lines.append(f"W {word_addr:x} {int.from_bytes(data, 'little'):032x}")
+        kind = "O" if self.optional else "W"
+        self.expect_lines.append(f"{kind} {word_addr:x} {int.from_bytes(data, 'little'):032x}")
 
     def flush_expect(self):
         for text in self.expect_lines:
@@ -348,20 +359,29 @@ def attention_block(rng, writer, region, ctx, epoch, stale, job, checked):
     return scratch + SCRATCH_BYTES + 16 * rng.randrange(4)
 
 
-def phase(rng, writer, region, blocks, abort, ready_percent, formats, attn_share=4):
+def phase(rng, writer, region, blocks, abort, ready_percent, formats, attn_share=4,
+          reset_ctx=None):
     epochs = [rng.randrange(16) for _ in range(8)]
     abort_cycles = rng.randrange(40, 400) if abort else 0
     writer.line(f"P {int(abort)} {ready_percent:x} {abort_cycles:x}")
     for ctx, epoch in enumerate(epochs):
         writer.line(f"E {ctx:x} {epoch:x}")
+    # The context whose epoch changes opens the phase with a save block, so
+    # the change finds it with words left to write
+    if reset_ctx is not None:
+        writer.line(f"C {reset_ctx:x} {(epochs[reset_ctx] + 1) % 16:x} {rng.randrange(8, 200):x}")
+        others = [ctx for ctx in range(8) if ctx != reset_ctx]
+        contexts = [reset_ctx] + [rng.choice((reset_ctx, rng.choice(others)))
+                                  for _ in range(blocks - 1)]
     start = region
     job = rng.randrange(1 << 12)
-    for _ in range(blocks):
-        ctx = rng.randrange(8)
-        stale = rng.randrange(6) == 0
+    for index in range(blocks):
+        ctx = rng.randrange(8) if reset_ctx is None else contexts[index]
+        writer.optional = ctx == reset_ctx
+        stale = rng.randrange(6) == 0 and not writer.optional
         epoch = (epochs[ctx] + 1) % 16 if stale else epochs[ctx]
         job = (job + 1) % (1 << 12)
-        pick = rng.randrange(12)
+        pick = 0 if (writer.optional and index == 0) else rng.randrange(12)
         if pick < 4:
             region = save_block(rng, writer, region, ctx, epoch, stale, not abort)
         elif pick < 4 + attn_share:
@@ -369,6 +389,7 @@ def phase(rng, writer, region, blocks, abort, ready_percent, formats, attn_share
         else:
             region = epilogue_block(rng, writer, region, ctx, epoch, stale, job,
                                     rng.choice(formats), not abort)
+    writer.optional = False
     if abort:
         writer.line(f"X {start // 16:x} {region // 16:x}")
     writer.flush_expect()
@@ -395,6 +416,10 @@ def main():
         region = phase(rng, writer, region, 10, False, 25, TESTED_FORMATS)
         phase(rng, writer, ABORT_BASE, 6, True, 70, TESTED_FORMATS)
         region = phase(rng, writer, region, 10, False, 80, TESTED_FORMATS)
+        # A context reset while its rows wait for their banks
+        for ready_percent in (20, 45, 70):
+            region = phase(rng, writer, region, 10, False, ready_percent, TESTED_FORMATS,
+                           reset_ctx=rng.randrange(8))
         assert region < ABORT_BASE
         writer.line("Q")
 

@@ -85,14 +85,44 @@ module tb_quantizer;
   int unsigned                      total_dones;
   int unsigned                      value_writes;
 
+  // Epoch change of one context in mid-phase
+  logic         [ SpadWordBits-1:0] optional_mem    [logic [SpadWordAddrW-1:0]];
+  bit                               optional_seen   [logic [SpadWordAddrW-1:0]];
+  logic         [  CtxW+JobIdW-1:0] optional_done_q [$];
+  int unsigned                      optional_acks;
+  bit                               change_phase;
+  bit                               change_armed;
+  bit                               change_pending;
+  bit                               change_active;
+  logic         [         CtxW-1:0] change_ctx;
+  logic         [       EpochW-1:0] change_epoch;
+  int unsigned                      change_after;
+  int unsigned                      change_writes;
+  int unsigned                      changes_met;
+  int unsigned                      stall_cycles;
+
   // ----------------------------------------------------------------------------
   // Scratchpad lanes and monitors
   // ----------------------------------------------------------------------------
 
+  // The epoch changes while a request of the context waits, and every lane
+  // is then refused for two cycles, as under bank contention
   always @(negedge clk) begin
-    for (int lane = 0; lane < WbWrLanes; lane++) begin
-      spad_wb_req_ready[lane] <= ($urandom_range(99) < ready_percent);
+    if (rst_n && change_armed && change_writes >= change_after) begin
+      for (int lane = 0; lane < WbWrLanes; lane++) begin
+        if (change_armed && wb_spad_req_valid[lane] && wb_spad_req[lane].ctx == change_ctx) begin
+          fault_all_epoch[change_ctx] = change_epoch;
+          change_armed = 0;
+          change_pending = 1;
+          stall_cycles = 2;
+          changes_met++;
+        end
+      end
     end
+    for (int lane = 0; lane < WbWrLanes; lane++) begin
+      spad_wb_req_ready[lane] <= (stall_cycles == 0) && ($urandom_range(99) < ready_percent);
+    end
+    if (stall_cycles > 0) stall_cycles--;
   end
 
   // The reset flops settle at the first edge in reset, so checking starts
@@ -112,9 +142,19 @@ module tb_quantizer;
           automatic logic [SpadWordAddrW-1:0] addr = wb_spad_req[lane].word_addr;
           if (!wb_spad_req[lane].write) fail("write lane issued a read");
           total_writes++;
+          if (change_armed && wb_spad_req[lane].ctx == change_ctx) change_writes++;
           if (abort_phase || in_reset_window) begin
             if (addr < abort_lo || addr >= abort_hi) begin
               fail($sformatf("aborted phase wrote word %h outside its region", addr));
+            end
+          end else if (optional_mem.exists(addr)) begin
+            if (optional_seen.exists(addr)) begin
+              fail($sformatf("word %h written twice", addr));
+            end
+            optional_seen[addr] = 1;
+            if (wb_spad_req[lane].wdata !== optional_mem[addr]) begin
+              fail($sformatf(
+                   "word %h got %h expected %h", addr, wb_spad_req[lane].wdata, optional_mem[addr]));
             end
           end else if (!expect_mem.exists(addr)) begin
             fail($sformatf("unexpected write to word %h", addr));
@@ -131,7 +171,17 @@ module tb_quantizer;
           end
         end
       end
-      if (quant_cmd_blk_done_valid && !abort_phase && !in_reset_window) begin
+      if (quant_cmd_blk_done_valid && change_phase && quant_cmd_blk_done.ctx == change_ctx) begin
+        if (change_active) fail("block completed after its epoch changed");
+        if (optional_done_q.size() == 0
+            || {quant_cmd_blk_done.ctx, quant_cmd_blk_done.job_id} !== optional_done_q[0]) begin
+          fail($sformatf(
+               "block completion %h/%h out of order", quant_cmd_blk_done.ctx, quant_cmd_blk_done.job_id
+               ));
+        end
+        void'(optional_done_q.pop_front());
+        total_dones++;
+      end else if (quant_cmd_blk_done_valid && !abort_phase && !in_reset_window) begin
         if (done_q.size() == 0) fail("unexpected block completion");
         if ({quant_cmd_blk_done.ctx, quant_cmd_blk_done.job_id} !== done_q[0]) begin
           fail($sformatf(
@@ -144,7 +194,12 @@ module tb_quantizer;
         void'(done_q.pop_front());
         total_dones++;
       end
-      if (quant_stg_save_ack_valid && !abort_phase && !in_reset_window) begin
+      if (quant_stg_save_ack_valid && change_phase && quant_stg_save_ack_ctx == change_ctx) begin
+        if (change_active) fail("save acknowledged after its epoch changed");
+        if (optional_acks == 0) fail("unexpected save acknowledge");
+        optional_acks--;
+        total_dones++;
+      end else if (quant_stg_save_ack_valid && !abort_phase && !in_reset_window) begin
         if (ack_q.size() == 0) fail("unexpected save acknowledge");
         if (quant_stg_save_ack_ctx !== ack_q[0]) fail("save acknowledge of the wrong context");
         void'(ack_q.pop_front());
@@ -153,7 +208,8 @@ module tb_quantizer;
     end
   end
 
-  // Lane requests hold until granted, because no epoch changes in a phase
+  // Lane requests hold until granted, also across an epoch change. Once the
+  // change has been seen, no request of the context starts.
   logic          [WbWrLanes-1:0] last_valid;
   logic          [WbWrLanes-1:0] last_ready;
   scn_spad_req_t [WbWrLanes-1:0] last_req;
@@ -165,7 +221,15 @@ module tb_quantizer;
             && (!wb_spad_req_valid[lane] || wb_spad_req[lane] !== last_req[lane])) begin
           fail($sformatf("lane %0d dropped or changed a request before its grant", lane));
         end
+        if (change_active && wb_spad_req_valid[lane] && wb_spad_req[lane].ctx == change_ctx
+            && !(last_valid[lane] && !last_ready[lane])) begin
+          fail($sformatf("lane %0d issued a stale row after its epoch changed", lane));
+        end
       end
+    end
+    if (change_pending) begin
+      change_pending = 0;
+      change_active <= 1'b1;
     end
     last_valid <= rst_n ? wb_spad_req_valid : '0;
     last_ready <= spad_wb_req_ready;
@@ -246,6 +310,17 @@ module tb_quantizer;
     total_writes         = 0;
     total_dones          = 0;
     value_writes         = 0;
+    change_phase         = 0;
+    change_armed         = 0;
+    change_pending       = 0;
+    change_active        = 0;
+    change_ctx           = '0;
+    change_epoch         = '0;
+    change_after         = 0;
+    change_writes        = 0;
+    changes_met          = 0;
+    stall_cycles         = 0;
+    optional_acks        = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", path)) fail("no +vectors file given");
     file = $fopen(path, "r");
@@ -267,6 +342,34 @@ module tb_quantizer;
           expect_mem.delete();
           write_count.delete();
           values_expected.delete();
+          optional_mem.delete();
+          optional_seen.delete();
+          optional_done_q.delete();
+          optional_acks  = 0;
+          change_phase   = 0;
+          change_armed   = 0;
+          change_active <= 1'b0;
+        end
+        "C": begin
+          void'($fscanf(file, "%h %h %h", value[0], value[1], value[2]));
+          change_phase  = 1;
+          change_armed  = 1;
+          change_ctx    = CtxW'(value[0]);
+          change_epoch  = EpochW'(value[1]);
+          change_after  = value[2];
+          change_writes = 0;
+        end
+        "O": begin
+          void'($fscanf(file, "%h %h", value[0], data));
+          optional_mem[SpadWordAddrW'(value[0])] = data;
+        end
+        "d": begin
+          void'($fscanf(file, "%h %h", value[0], value[1]));
+          optional_done_q.push_back({CtxW'(value[0]), JobIdW'(value[1])});
+        end
+        "s": begin
+          void'($fscanf(file, "%h", value[0]));
+          optional_acks++;
         end
         "E": begin
           void'($fscanf(file, "%h %h", value[0], value[1]));
@@ -374,6 +477,7 @@ module tb_quantizer;
             join
             repeat (20) @(posedge clk);
             if (write_count.num() != expect_mem.num()) fail("writes missing at phase end");
+            if (change_armed) fail($sformatf("phase %0d ended before its epoch change", phases));
           end
         end
         default: fail($sformatf("bad line kind %s", kind));
@@ -382,8 +486,10 @@ module tb_quantizer;
     if (phases < 8 || total_writes == 0 || total_dones == 0 || value_writes == 0) begin
       fail("too little traffic ran");
     end
+    if (changes_met < 3) fail("an epoch change never met a waiting request");
     $display("quantizer: %0d phases, %0d rows, %0d writes (%0d row values), %0d completions", phases,
              rows_total, total_writes, value_writes, total_dones);
+    $display("quantizer: %0d epoch changes met a waiting request", changes_met);
     $display("TEST quantizer PASS");
     $finish;
   end
