@@ -40,6 +40,7 @@ module tb_spad;
     int           due;
     logic         known;
     logic [127:0] data;
+    bit           after_drop;
   } expect_t;
 
   function automatic bit lane_is_write(int lane);
@@ -62,6 +63,7 @@ module tb_spad;
   logic rst_n;
 
   scn_ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  logic [NumCtx-1:0] ctx_stop;
   logic [NumLanes-1:0] lane_valid;
   scn_spad_req_t [NumLanes-1:0] lane_req;
   logic [NumLanes-1:0] lane_ready;
@@ -96,6 +98,7 @@ module tb_spad;
       .rst_n                  (rst_n),
       .host_all_ctx_cfg       (ctx_cfg),
       .cmd_spad_retire_idx    (retire_idx),
+      .fault_all_stop         (ctx_stop),
       .stg_spad_req_valid     (lane_valid[0+:StgRdLanes]),
       .stg_spad_req           (lane_req[0+:StgRdLanes]),
       .spad_stg_req_ready     (stg_ready),
@@ -165,6 +168,9 @@ module tb_spad;
   int fail_requests;
   int high_overtakes;
   int aged_grants;
+  int dropped_writes;
+  int dropped_compared;
+  bit dropped_words[int];
   int errors;
   int hot_bank_lanes[HotLanes];
   int seed;
@@ -290,6 +296,7 @@ module tb_spad;
         reads_checked++;
         if (head.known) begin
           data_compared++;
+          if (head.after_drop) dropped_compared++;
           if (lane_rdata[lane] !== head.data) begin
             fail($sformatf("lane %0d read %h expected %h", lane, lane_rdata[lane], head.data));
           end
@@ -368,16 +375,24 @@ module tb_spad;
         if (!pass) begin
           fail_requests++;
           fail_words[c].push_back('{word, cycle});
-          if (!lane_is_write(lane)) read_queue[lane].push_back('{cycle + SpadRdLatency, 1'b1, '0});
+          if (!lane_is_write(lane)) begin
+            read_queue[lane].push_back('{cycle + SpadRdLatency, 1'b1, '0, 0});
+          end
+        end else if (lane_is_write(lane) && ctx_stop[c]) begin
+          // A write of a stopped context is granted and dropped
+          dropped_writes++;
+          dropped_words[word] = 1;
         end else if (lane_is_write(lane)) begin
           mem[word] = lane_req[lane].wdata;
           recent_writes[0].push_back(word);
+          dropped_words.delete(word);
           writes_done++;
         end else begin
           expect_t entry;
-          entry.due   = cycle + SpadRdLatency;
-          entry.known = mem.exists(word);
-          entry.data  = entry.known ? mem[word] : '0;
+          entry.due        = cycle + SpadRdLatency;
+          entry.known      = mem.exists(word);
+          entry.data       = entry.known ? mem[word] : '0;
+          entry.after_drop = dropped_words.exists(word);
           read_queue[lane].push_back(entry);
         end
       end
@@ -496,6 +511,17 @@ module tb_spad;
     ctx_blocked[c] = 0;
   endtask
 
+  // Contexts stop and restart under traffic, while their requesters keep
+  // presenting the writes they hold
+  task automatic run_stops(input mode_e new_mode, input int cycles);
+    mode = new_mode;
+    for (int step = 0; step < cycles / 50; step++) begin
+      ctx_stop <= NumCtx'($urandom) & NumCtx'($urandom);
+      repeat (50) @(posedge clk);
+    end
+    ctx_stop <= '0;
+  endtask
+
   initial begin
     int phase_max;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -511,6 +537,9 @@ module tb_spad;
     scrub_mask = '0;
     mode = MODE_IDLE;
     ctx_cfg = '0;
+    ctx_stop = '0;
+    dropped_writes = 0;
+    dropped_compared = 0;
     for (int c = 0; c < NumCtx; c++) begin
       ctx_cfg[c].enable = 1'b1;
       ctx_cfg[c].granule_mask = NumGranules'(32'hF << (GranulesPerCtx * c));
@@ -553,6 +582,14 @@ module tb_spad;
     if (scrub_cycles <= ScrubRows + 4) fail("hot-bank scrub met no contention");
     drain();
     run_scrub(2, '0, MODE_IDLE, 8);
+
+    // Stopped contexts under traffic and on the hot bank
+    run_stops(MODE_RANDOM, 3000);
+    run_stops(MODE_HOT, 2000);
+    drain();
+    $display("stopped contexts: %0d writes dropped, %0d reads of their words compared",
+             dropped_writes, dropped_compared);
+    if (dropped_writes == 0 || dropped_compared == 0) fail("no dropped write was checked");
     run_mode(MODE_RANDOM, 3000);
 
     // Reset in mid-traffic, then traffic from the first cycle
