@@ -314,7 +314,9 @@ taken from the input ``cmd_spad_retire_idx[c]`` (``RingIdxW``, driven by
 scratchpad also takes a scrub request from the fault unit
 (``fault_spad_scrub_valid``, ``fault_spad_scrub_ctx``,
 ``fault_spad_scrub_mask``) and answers with the pulse
-``spad_fault_scrub_done``.
+``spad_fault_scrub_done``. A write of a context whose ``fault_all_stop`` is
+asserted is granted but not performed, so work that a unit drains after a
+reset or fault never changes the partition.
 
 2.7 Compute path
 ----------------
@@ -447,7 +449,9 @@ requests the same bank and the bank's scrub has not aged ahead of it. Request
 ages and rotation positions are registered, so only the bank bits, the valid
 and the high-priority flag of the cycle pass through logic to the ready. An
 aged request has been held for eight cycles, so its rotation position is
-looked up one cycle ahead from the bank of its request. The granule check is
+looked up one cycle ahead from the bank of its request. No requester
+withdraws or changes a waiting request, also when its context is reset, so
+these registers always describe the request on the lane. The granule check is
 off this path, because a failing request is arbitrated like any other and
 only its bank access is suppressed. The bank grants follow from the readies
 and load each bank's request register, so the RAM is read or written in the

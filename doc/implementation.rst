@@ -538,6 +538,26 @@ request cycle, so the path from a requester's flop through the bank
 arbitration to that requester's ready logic crosses units and is timed whole
 only at the top (section 7.2).
 
+Every requester holds a lane request, unchanged, until its ready. This also
+applies to a request whose context is reset or faults while it waits. The
+write-back keeps the words of a row whose epoch has changed on their lanes
+until each is granted, and drops only the stale rows that have not yet
+reached its issue stage. The scratchpad takes ``fault_all_stop`` and performs
+no bank access for a granted write of a stopped context, so the writes that
+the write-back and the DMA load lanes drain after a reset or fault leave the
+partition unchanged. The stop and the epoch of a context change on the same
+clock edge, so every old-epoch write granted from then on is dropped. The
+stop is selected by the lane's context like its granule mask and gates only
+the bank access, which keeps it off the ready path.
+
+The age and rotation registers of the arbiter are loaded from the request of
+the cycle before and apply to the request of the next cycle. They are right
+only because a waiting request is still the same request one cycle later.
+``scn_hs_chk`` on every lane and ``a_aged_request_held`` of
+``scn_spad_arb_chk`` check this. A request that was replaced while it waited
+would otherwise inherit the age of the request before it and could pass
+high-priority requests of its new bank without having waited.
+
 The layout build of the scratchpad takes two banks of 256 words (one
 ``fakeram7_256x256`` each) and half the lanes of each requester: six
 stager, four write-back, four vector, two DMA read and two DMA write lanes.

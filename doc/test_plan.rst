@@ -1177,8 +1177,9 @@ Test                             Checks                                         
                                                                                   section 2.6)
 ``spad``                         Read data against a reference memory, granule    full contention on every lane,
                                  checks and fault reports, the bank arbitration   nine lanes on one bank, a scrub
-                                 rule and wait bound, scrub completion, the SVA   against them that only its age
-                                 twin of the partition proof                      serves, a high-priority overtake
+                                 rule and wait bound, scrub completion, dropped   against them that only its age
+                                 writes of stopped contexts, the SVA twin of the  serves, a high-priority overtake,
+                                 partition proof                                  contexts stopped under traffic
 ``operand_stager``               Wavefront of every A and B word and scale        CONV and PV tile kinds, cancels of
                                  against the interface layouts, skew, chain       the pending tile, restores after
                                  exchange, saves and restores, owner, reads       saves, full rate in the GEMM and
@@ -1221,8 +1222,9 @@ Test                             Checks                                         
                                  ties of the final rounding in both directions
 ``quantizer``                    Packed words of every output format and the      at least eight phases, aborted
                                  write-back against the reference model, block    phases that reset in mid-traffic,
-                                 completions, save acknowledges, requests held    every word written once
-                                 until their grant
+                                 completions, save acknowledges, requests held    every word written once, an epoch
+                                 until their grant, also across an epoch change   change while a row waits for its
+                                                                                  banks
 ``top_models``                   The host model against a small register slave    address-first and data-first
                                  and the memory model against a random AXI4       writes, reordered and interleaved
                                  master with a scoreboard                         reads, reordered write responses,

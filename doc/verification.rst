@@ -917,10 +917,11 @@ Proof                     Properties and assumptions
 ``scn_spad_partition``    At most one passing request is taken per bank and cycle. Every RAM access
                           of a bank is the row, direction and write data of a request taken in the
                           cycle before whose granule bit was set in the mask of its context at
-                          arbitration, or a zero write of the scrub into a granule of the scrub mask.
-                          Every such request reaches its RAM. A failing read returns zero four
-                          cycles later. Masks may change in any cycle. A scrub request waits for the
-                          done pulse of the previous one.
+                          arbitration and which is not a write of a stopped context, or a zero write
+                          of the scrub into a granule of the scrub mask. Every such request reaches
+                          its RAM. A failing read returns zero four cycles later. Masks and stops
+                          may change in any cycle. A scrub request waits for the done pulse of the
+                          previous one.
 ``scn_dma_window``        Every burst entering the walker queue has ``window_ok`` set exactly when
                           the AXI burst it becomes (whole beats from the aligned start) lies in a
                           window with the permission of its direction. Every burst stays in one
