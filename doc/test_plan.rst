@@ -211,6 +211,23 @@ Command                                         Action
                                                 cycles of the other contexts' tiles, ``METRIC
                                                 ready_wait``, fails above the limit or when the
                                                 context never waited
+``BUSY_SAMPLE name ctx ...``                     Reads ``BUSY`` of each context from the manager
+                                                page as HI, LO and HI, kept as name with the
+                                                cycles before and after the reads
+``BUSY_TRACE name period n ctx ...``            n samples ``name_0`` to ``name_<n-1>``, one
+                                                every period cycles
+``BUSY_SHARE from to tol ctx weight ...``       Shares of the busy cycles between two samples,
+                                                every context backlogged between them, ``METRIC
+                                                busy_share``, fails beyond tol points or when
+                                                the counts together grew faster than the cycles
+``BUSY_DELTA from to ctx min max``              Busy cycles of the context between two samples,
+                                                ``METRIC busy_delta``, fails outside the range
+``BUSY_GAP name ctx max``                       Longest run of a trace in which the context's
+                                                ``BUSY`` did not move, from the end of a sample
+                                                to the start of a later one, ``METRIC
+                                                busy_gap``, fails above max
+``WB_WAIT ctx cycles timeout``                  Waits until a write-back row of the context has
+                                                waited the cycles in a row for its bank
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -413,6 +430,35 @@ Case                                      Shows                                 
                                           rewritten to 3:1, the 100,000-cycle window
                                           from the eighth cycle after the last write
                                           response within 3 points of the new shares
+``sched_hp_budget_window``                ``HP_WINDOW`` 4,000 and ``HP_BUDGET`` 1,000 of --         ``METRIC busy_gap``,
+                                          a high-priority context beside a low-priority             ``busy_delta``
+                                          one, ``BUSY`` of both read every 500 cycles
+                                          for 8,000 cycles, the low context never
+                                          without array cycles for longer than the bound
+                                          below
+``sched_hp_budget_cut``                   ``HP_BUDGET`` of a high-priority context that  --         ``METRIC busy_gap``
+                                          holds the array cut from 50,000 to 1,000 in
+                                          mid-window, the low context served within the
+                                          bound below plus the 8 settling cycles
+``sched_hp_window_cut``                   ``HP_WINDOW`` cut from 100,000 to 4,000 after  --         ``METRIC busy_delta``
+                                          the high context spent its budget of 1,000, at
+                                          least two budgets of ``BUSY`` in the 12,000
+                                          cycles from the eighth cycle after the write
+``sched_credit_cut_quantum``              Two high-priority contexts at weights 2 and 1  --         kept credit cut after a
+                                          and a low one at ``QUANTUM`` 181, WEIGHT of               lower quantum
+                                          the second raised to 4, then ``QUANTUM`` cut
+                                          to 105 about 1,200 cycles later, no checker
+                                          fires
+``reset_ctx_wb_wait``                     Four contexts of 32x64x256 MXFP4 GEMMs, one    --         fault containment,
+                                          reset through ``CONTROL`` 20 times, each once             write-back row dropped
+                                          a write-back row of it has waited two cycles              at a reset
+                                          for its bank, the others' outputs exact
+``share_busy_1124``                       Weights 1:1:2:4 with E4M3 x E5M2 K=1024, MXFP4 --         ``METRIC busy_share``
+                                          K=2048, INT8 K=960 and E2M1 with E4M3 scales
+                                          K=1536 tiles, ``BUSY`` read through the
+                                          manager page, two 100,000-cycle windows from
+                                          8,000 cycles after the doorbells within 3
+                                          points
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
@@ -427,6 +473,33 @@ required 100,000 cycles with the required 3 points, and a 20,000-cycle
 window before the change is held to 10 points of the old weights to show
 that the change was a real one. Tiles of one 128-cycle K range per output
 block keep both quanta above one tile and avoid saves.
+
+The high-priority budget cases read ``BUSY`` through the host port, so their
+figures are the counts that software sees. A backlogged low-priority context
+beside one high-priority context can go without array cycles for at most
+one turn of the high context at the low level (two quanta and one tile of
+charged cycles), then its ``HP_BUDGET`` and the tile that crosses it at the
+start of the next window (interface specification, section 6.11). The limit
+of ``BUSY_GAP`` adds to this 187 cycles for a restore at its base cost, the
+32 idle cycles of the scheduler bound and 37 cycles for bank and fetch waits,
+which gives 2,280 cycles for 256-cycle tiles at ``QUANTUM`` 256 and weight 1.
+A run counts only from the end of one sample to the start of the next, so
+the check can miss a gap but never reports one that did not happen.
+``sched_hp_window_cut`` relies on the rule that a ready high-priority context
+wins until it has been assigned ``HP_BUDGET`` cycles in its window, and from
+any cycle after the new value is used, 12,000 cycles hold two whole windows
+of 4,000.
+
+``share_busy_1124`` measures the fair-share target on ``BUSY``, which counts
+the cycles in which the array is assigned to a context, restore waits and
+bubbles included. ``share_weighted_1124`` measures it on the tile timeline,
+that is on the array cycles that the scheduler charges. Memory latency does
+not reach the array in either case, because the operands stay resident.
+
+``reset_ctx_wb_wait`` places each reset by the write-back wait counter of
+``tb_epi_probe`` (``wb_spad_req`` valid without ``spad_wb_req_ready``), so that
+it meets a row that waits for its bank in every run. The outputs of the
+batches that a reset cuts are free.
 
 The bucket check keeps, cycle by cycle from the stream's first burst, the
 largest content that the bucket can hold: it starts at the largest depth set

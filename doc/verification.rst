@@ -90,7 +90,10 @@ expected value. Shares of array cycles come from the tile timeline, in which
 a tile occupies the array from its commit for the array cycles that the
 model gives it (interface specification, section 6.8), cut at the next
 commit. Bytes per window come from the address handshakes on the memory
-port, and the counters of the design are compared with these counts.
+port, and the counters of the design are compared with these counts. The
+busy-share and budget checks (``BUSY_SHARE``, ``BUSY_DELTA`` and
+``BUSY_GAP``) read ``BUSY`` through the host port and hold it to the weights
+and bounds of the specification, never to another count of the design.
 
 ``rst_n`` is driven high at time zero and low 0.1 ns later, so that every
 asynchronous reset sees a falling edge. The output of the top's reset

@@ -1243,6 +1243,196 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
+  // Busy counter samples
+  // --------------------------------------------------------------------------
+  // A sample keeps the cycle before its HI, LO, HI reads start and the cycle
+  // after they end, because the counter may be sampled at any point between
+  typedef struct {
+    longint unsigned value;
+    longint unsigned first;
+    longint unsigned last;
+  } busy_sample_t;
+
+  busy_sample_t busy_samples[string][int unsigned];
+
+  task automatic sample_busy(input string name, input int unsigned ctxs[$]);
+    foreach (ctxs[i]) begin
+      busy_sample_t sample;
+      sample.first = cycle;
+      read_counter(HostAddrW'(32'h800 + ctxs[i] * 32'h20), sample.value);
+      sample.last = cycle;
+      busy_samples[name][ctxs[i]] = sample;
+      $display("BUSY %s context %0d %0d at cycles %0d to %0d", name, ctxs[i], sample.value,
+               sample.first, sample.last);
+    end
+  endtask
+
+  // Samples name_0 to name_<count-1>, one every period cycles
+  task automatic trace_busy(input string name, input longint unsigned period,
+                            input int unsigned count, input int unsigned ctxs[$]);
+    for (int unsigned index = 0; index < count; index++) begin
+      longint unsigned start;
+      start = cycle;
+      sample_busy($sformatf("%s_%0d", name, index), ctxs);
+      if (index + 1 < count) begin
+        if (cycle - start > period) begin
+          fail($sformatf("line %0d: busy samples of %s took %0d cycles, more than the period",
+                         line_number, name, cycle - start));
+        end
+        while (cycle < start + period) @(posedge clk);
+      end
+    end
+  endtask
+
+  function automatic busy_sample_t busy_sample(input string name, input int unsigned ctx);
+    if (!busy_samples.exists(name) || !busy_samples[name].exists(ctx)) begin
+      fail($sformatf("line %0d: no busy sample %s of context %0d", line_number, name, ctx));
+    end
+    return busy_samples[name][ctx];
+  endfunction
+
+  // A context is backlogged over the samples when its first tile committed
+  // before the earlier one and its last model tile not before the later one
+  function automatic void require_backlog(input int unsigned ctx, input busy_sample_t from,
+                                          input busy_sample_t to);
+    longint unsigned end_of_backlog;
+    end_of_backlog = tb_tile_pkg::tile_commit_cycle(ctx, tb_tile_pkg::tiles[ctx].size() - 1);
+    if (tb_tile_pkg::commits[ctx] == 0 || tb_tile_pkg::first_commit[ctx] > from.first) begin
+      fail($sformatf("line %0d: context %0d had not started by cycle %0d", line_number, ctx,
+                     from.first));
+    end
+    if (end_of_backlog != 0 && end_of_backlog < to.last) begin
+      fail($sformatf("line %0d: context %0d ran out of tiles at %0d, before cycle %0d",
+                     line_number, ctx, end_of_backlog, to.last));
+    end
+  endfunction
+
+  // Shares of the busy counts between two samples against the weights, and
+  // the rule that all busy counts together grow by at most one per cycle
+  task automatic check_busy_share(input string from, input string to, input real tolerance,
+                                  input int unsigned ctxs[$], input int unsigned weights[$]);
+    longint unsigned delta[$];
+    longint unsigned total;
+    longint unsigned span;
+    int unsigned weight_sum;
+    real worst;
+    total = 0;
+    weight_sum = 0;
+    span = 0;
+    foreach (ctxs[i]) begin
+      busy_sample_t low;
+      busy_sample_t high;
+      low  = busy_sample(from, ctxs[i]);
+      high = busy_sample(to, ctxs[i]);
+      require_backlog(ctxs[i], low, high);
+      if (high.value < low.value) begin
+        fail($sformatf("line %0d: busy count of context %0d fell from %0d to %0d", line_number,
+                       ctxs[i], low.value, high.value));
+      end
+      delta.push_back(high.value - low.value);
+      total += delta[i];
+      if (high.last - low.first > span) span = high.last - low.first;
+      weight_sum += weights[i];
+    end
+    if (total == 0) fail($sformatf("line %0d: no busy cycles from %s to %s", line_number, from, to));
+    if (total > span) begin
+      defer_fail($sformatf("line %0d: busy counts grew by %0d in %0d cycles from %s to %s",
+                           line_number, total, span, from, to));
+    end
+    worst = 0.0;
+    foreach (ctxs[i]) begin
+      real share;
+      real target;
+      share  = 100.0 * real'(delta[i]) / real'(total);
+      target = 100.0 * real'(weights[i]) / real'(weight_sum);
+      $display("METRIC busy_share %s to %s context %0d weight %0d %0d cycles %0.2f%% (target %0.2f%%)",
+               from, to, ctxs[i], weights[i], delta[i], share, target);
+      if (share - target > worst) worst = share - target;
+      if (target - share > worst) worst = target - share;
+    end
+    $display("METRIC busy_share %s to %s worst deviation %0.2f points (allowed %0.2f), %0d busy of %0d cycles",
+             from, to, worst, tolerance, total, span);
+    if (worst > tolerance) begin
+      defer_fail($sformatf("busy shares from %s to %s off by %0.2f points, allowed %0.2f", from, to,
+                           worst, tolerance));
+    end
+  endtask
+
+  // Busy cycles of one context between two samples against a range
+  task automatic check_busy_delta(input string from, input string to, input int unsigned ctx,
+                                  input longint unsigned least, input longint unsigned most);
+    busy_sample_t low;
+    busy_sample_t high;
+    longint unsigned delta;
+    low   = busy_sample(from, ctx);
+    high  = busy_sample(to, ctx);
+    delta = high.value >= low.value ? high.value - low.value : 0;
+    $display("METRIC busy_delta context %0d %0d cycles from %s to %s, %0d cycles apart (range %0d to %0d)",
+             ctx, delta, from, to, high.first - low.last, least, most);
+    if (delta < least || delta > most) begin
+      defer_fail($sformatf("line %0d: context %0d busy for %0d cycles from %s to %s, outside %0d to %0d",
+                           line_number, ctx, delta, from, to, least, most));
+    end
+  endtask
+
+  // Longest run of a trace in which the context's busy count did not move,
+  // taken from the end of one sample to the start of a later one, so the
+  // context was surely not assigned the array for that long
+  task automatic check_busy_gap(input string name, input int unsigned ctx,
+                                input longint unsigned limit);
+    longint unsigned worst;
+    longint unsigned worst_at;
+    int unsigned count;
+    worst    = 0;
+    worst_at = 0;
+    count    = 0;
+    while (busy_samples.exists($sformatf("%s_%0d", name, count))) count++;
+    if (count < 2) fail($sformatf("line %0d: trace %s has %0d samples", line_number, name, count));
+    for (int unsigned i = 0; i < count; i++) begin
+      busy_sample_t low;
+      low = busy_sample($sformatf("%s_%0d", name, i), ctx);
+      for (int unsigned j = i + 1; j < count; j++) begin
+        busy_sample_t high;
+        high = busy_sample($sformatf("%s_%0d", name, j), ctx);
+        if (high.value != low.value) break;
+        if (high.first - low.last > worst) begin
+          worst    = high.first - low.last;
+          worst_at = low.last;
+        end
+      end
+    end
+    $display("METRIC busy_gap context %0d %0d cycles without array cycles from cycle %0d (limit %0d, %0d samples)",
+             ctx, worst, worst_at, limit, count);
+    if (worst > limit) begin
+      defer_fail($sformatf("line %0d: context %0d was assigned no array cycle for %0d cycles from cycle %0d, limit %0d",
+                           line_number, ctx, worst, worst_at, limit));
+    end
+  endtask
+
+  // Waits until a write-back row of the context has waited for its bank for
+  // the given consecutive cycles
+  task automatic wait_wb_wait(input int unsigned ctx, input int unsigned cycles,
+                              input longint unsigned timeout);
+    longint unsigned start;
+    longint unsigned seen;
+    int unsigned run;
+    start = cycle;
+    seen  = tb_epi_pkg::wb_wait[ctx];
+    run   = 0;
+    while (run < cycles) begin
+      @(posedge clk);
+      if (tb_epi_pkg::wb_wait[ctx] != seen) run++;
+      else run = 0;
+      seen = tb_epi_pkg::wb_wait[ctx];
+      if (cycle - start > timeout) begin
+        fail($sformatf("line %0d: no write-back row of context %0d waited %0d cycles within %0d",
+                       line_number, ctx, cycles, timeout));
+      end
+    end
+    $display("WB_WAIT context %0d row waiting %0d cycles at cycle %0d", ctx, run, cycle);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Script
   // --------------------------------------------------------------------------
   // $sscanf returns -1 when a line has fewer fields than the format, so the
@@ -2024,6 +2214,50 @@ module tb_top;
             fail("bad IDLE_READY line");
           end
           check_idle_ready(marks[response], later == "now" ? cycle : marks[later], first);
+        end
+        "BUSY_SAMPLE": begin
+          string fields[$];
+          int unsigned ctx_list[$];
+          split_fields(text, fields);
+          if (fields.size() < 3) fail("bad BUSY_SAMPLE line");
+          for (int i = 2; i < fields.size(); i++) ctx_list.push_back(fields[i].atoi());
+          sample_busy(fields[1], ctx_list);
+        end
+        "BUSY_TRACE": begin
+          string fields[$];
+          int unsigned ctx_list[$];
+          split_fields(text, fields);
+          if (fields.size() < 5) fail("bad BUSY_TRACE line");
+          for (int i = 4; i < fields.size(); i++) ctx_list.push_back(fields[i].atoi());
+          trace_busy(fields[1], fields[2].atoi(), fields[3].atoi(), ctx_list);
+        end
+        "BUSY_SHARE": begin
+          string fields[$];
+          int unsigned ctx_list[$];
+          int unsigned weight_list[$];
+          split_fields(text, fields);
+          if (fields.size() < 6 || fields.size() % 2 == 1) fail("bad BUSY_SHARE line");
+          for (int i = 4; i < fields.size(); i += 2) begin
+            ctx_list.push_back(fields[i].atoi());
+            weight_list.push_back(fields[i+1].atoi());
+          end
+          check_busy_share(fields[1], fields[2], real'(fields[3].atoi()), ctx_list, weight_list);
+        end
+        "BUSY_DELTA": begin
+          string later;
+          count = $sscanf(text, "%s %s %s %d %d %d", word, response, later, first, second, third);
+          if (count != 6) fail("bad BUSY_DELTA line");
+          check_busy_delta(response, later, first, second, third);
+        end
+        "BUSY_GAP": begin
+          count = $sscanf(text, "%s %s %d %d", word, response, first, second);
+          if (count != 4) fail("bad BUSY_GAP line");
+          check_busy_gap(response, first, second);
+        end
+        "WB_WAIT": begin
+          count = $sscanf(text, "%s %d %d %d", word, first, second, third);
+          if (count != 4) fail("bad WB_WAIT line");
+          wait_wb_wait(first, second, third);
         end
         "END":   ended = 1'b1;
         default: fail($sformatf("line %0d: unknown command %s", line_number, command));

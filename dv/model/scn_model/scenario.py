@@ -669,6 +669,20 @@ class Scenario:
         indices = [i for i, item in enumerate(tiles) if item[0] == position]
         return indices[tile]
 
+    def busy_gap_hp(self, trace, low_ctx, high_ctx, budget, settle=0):
+        """Longest run without array cycles that a backlogged low-priority
+        context may see beside one high-priority context (interface
+        specification, section 6.11). The high context's turn at the low
+        level charges at most two quanta and one tile, then a new window
+        gives it HP_BUDGET assigned cycles and the tile that crosses the
+        budget. The restore base of 187 cycles, the 32-cycle idle bound and
+        37 cycles for bank and fetch waits cover the uncharged cycles."""
+        quantum = max(1, int(str(self.spec.get("quantum", 256)), 0))
+        weight = max(1, self.ctx_spec(high_ctx).get("weight", 1))
+        longest = max((cycles for _, cycles, _, _ in context_tiles(self.builds[high_ctx])), default=0)
+        limit = settle + 2 * weight * quantum + longest + budget + longest + 187 + 32 + 37
+        self.script.add("BUSY_GAP", trace, low_ctx, limit)
+
     # ------------------------------------------------------------------------
     # Steps
     # ------------------------------------------------------------------------
@@ -836,6 +850,20 @@ class Scenario:
             s.add("VEC_BUSY", args[0])
         elif op == "attn_order":
             s.add("ATTN_ORDER", args[0], args[1])
+        elif op == "busy_sample":
+            s.add("BUSY_SAMPLE", args[0], *args[1])
+        elif op == "busy_trace":
+            name, period, count, ctxs = args
+            s.add("BUSY_TRACE", name, period, count, *ctxs)
+        elif op == "busy_share":
+            start, stop, tolerance, pairs = args
+            s.add("BUSY_SHARE", start, stop, tolerance, *[v for pair in pairs for v in pair])
+        elif op == "busy_delta":
+            s.add("BUSY_DELTA", *args)
+        elif op == "busy_gap_hp":
+            self.busy_gap_hp(*args)
+        elif op == "wb_wait":
+            s.add("WB_WAIT", args[0], args[1], args[2] if len(args) > 2 else 100_000)
         elif op == "raw":
             s.add(*str(args[0]).split())
         else:
