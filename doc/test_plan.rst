@@ -442,21 +442,23 @@ Case                                      Shows                                 
                                           bound below plus the 8 settling cycles
 ``sched_hp_window_cut``                   ``HP_WINDOW`` cut from 100,000 to 4,000 after  --         ``METRIC busy_delta``
                                           the high context spent its budget of 1,000, at
-                                          least two budgets of ``BUSY`` in the 12,000
-                                          cycles from the eighth cycle after the write
+                                          least two budgets of ``BUSY`` for it and two
+                                          tiles for the low context in the 12,000 cycles
+                                          from the eighth cycle after the write
 ``sched_credit_cut_quantum``              Two high-priority contexts at weights 2 and 1  --         kept credit cut after a
                                           and a low one at ``QUANTUM`` 181, WEIGHT of               lower quantum
                                           the second raised to 4, then ``QUANTUM`` cut
                                           to 105 about 1,200 cycles later, no checker
                                           fires
-``reset_ctx_wb_wait``                     Four contexts of 32x64x256 MXFP4 GEMMs, one    --         fault containment,
-                                          reset through ``CONTROL`` 20 times, each once             write-back row dropped
-                                          a write-back row of it has waited two cycles              at a reset
-                                          for its bank, the others' outputs exact
+``reset_ctx_wb_wait``                     Four contexts of 32-row MXFP4 and INT8 GEMMs,  --         fault containment,
+                                          one reset through ``CONTROL`` 20 times, each              write-back row dropped
+                                          once a write-back row of it has waited one to             at a reset
+                                          five cycles for its bank, the others' outputs
+                                          exact
 ``share_busy_1124``                       Weights 1:1:2:4 with E4M3 x E5M2 K=1024, MXFP4 --         ``METRIC busy_share``
                                           K=2048, INT8 K=960 and E2M1 with E4M3 scales
                                           K=1536 tiles, ``BUSY`` read through the
-                                          manager page, two 100,000-cycle windows from
+                                          manager page, three 100,000-cycle windows from
                                           8,000 cycles after the doorbells within 3
                                           points
 ========================================= ============================================== ========== ===========================
