@@ -211,7 +211,7 @@ Command                                         Action
                                                 cycles of the other contexts' tiles, ``METRIC
                                                 ready_wait``, fails above the limit or when the
                                                 context never waited
-``BUSY_SAMPLE name ctx ...``                     Reads ``BUSY`` of each context from the manager
+``BUSY_SAMPLE name ctx ...``                    Reads ``BUSY`` of each context from the manager
                                                 page as HI, LO and HI, kept as name with the
                                                 cycles before and after the reads
 ``BUSY_TRACE name period n ctx ...``            n samples ``name_0`` to ``name_<n-1>``, one
@@ -224,8 +224,9 @@ Command                                         Action
                                                 ``METRIC busy_delta``, fails outside the range
 ``BUSY_GAP name ctx max``                       Longest run of a trace in which the context's
                                                 ``BUSY`` did not move, from the end of a sample
-                                                to the start of a later one, ``METRIC
-                                                busy_gap``, fails above max
+                                                or its first ready tile to the start of a later
+                                                sample, ``METRIC busy_gap``, fails above max or
+                                                when it had no tile ready
 ``WB_WAIT ctx cycles timeout``                  Waits until a write-back row of the context has
                                                 waited the cycles in a row for its bank
 ``END``                                         Waits until every burst on the memory port has
@@ -478,15 +479,19 @@ block keep both quanta above one tile and avoid saves.
 
 The high-priority budget cases read ``BUSY`` through the host port, so their
 figures are the counts that software sees. A backlogged low-priority context
-beside one high-priority context can go without array cycles for at most
-one turn of the high context at the low level (two quanta and one tile of
-charged cycles), then its ``HP_BUDGET`` and the tile that crosses it at the
-start of the next window (interface specification, section 6.11). The limit
-of ``BUSY_GAP`` adds to this 187 cycles for a restore at its base cost, the
-32 idle cycles of the scheduler bound and 37 cycles for bank and fetch waits,
-which gives 2,280 cycles for 256-cycle tiles at ``QUANTUM`` 256 and weight 1.
-A run counts only from the end of one sample to the start of the next, so
-the check can miss a gap but never reports one that did not happen.
+beside one high-priority context can go without array cycles while the high
+context spends its ``HP_BUDGET`` and the tile that crosses it at the start
+of a window (interface specification, section 6.11). Just before that, the
+high context may hold one turn at the low level (two quanta and one tile of
+charged cycles), or, when it became ready late in the window before, a
+budget and a tile that ran out at that window's end. The limit of
+``BUSY_GAP`` is the larger of the two plus one budget and one tile, and 187
+cycles for a restore at its base cost, the 32 idle cycles of the scheduler
+bound and 37 cycles for bank and fetch waits. That gives 2,768 cycles for
+``HP_BUDGET`` 1,000 and 256-cycle tiles at ``QUANTUM`` 256 and weight 1.
+A run counts only from the end of one sample to the start of a later one,
+and not before the context first has a tile ready at the scheduler, so the
+check can miss a gap but never reports one that did not happen.
 ``sched_hp_window_cut`` relies on the rule that a ready high-priority context
 wins until it has been assigned ``HP_BUDGET`` cycles in its window, and from
 any cycle after the new value is used, 12,000 cycles hold two whole windows

@@ -1375,34 +1375,53 @@ module tb_top;
     end
   endtask
 
+  // First cycle in which the context had a tile ready at the scheduler, or
+  // 0 when it never had one
+  function automatic longint unsigned first_ready_cycle(input int unsigned ctx);
+    foreach (tb_tile_pkg::sched_trace[i]) begin
+      if (tb_tile_pkg::sched_trace[i][ctx]) return tb_tile_pkg::sched_base + i;
+    end
+    return 0;
+  endfunction
+
   // Longest run of a trace in which the context's busy count did not move,
   // taken from the end of one sample to the start of a later one, so the
-  // context was surely not assigned the array for that long
+  // context was surely not assigned the array for that long. A run starts
+  // no earlier than the context's first ready tile, because its operand
+  // loads are not the scheduler's delay.
   task automatic check_busy_gap(input string name, input int unsigned ctx,
                                 input longint unsigned limit);
     longint unsigned worst;
     longint unsigned worst_at;
+    longint unsigned ready_at;
     int unsigned count;
     worst    = 0;
     worst_at = 0;
     count    = 0;
+    ready_at = first_ready_cycle(ctx);
     while (busy_samples.exists($sformatf("%s_%0d", name, count))) count++;
     if (count < 2) fail($sformatf("line %0d: trace %s has %0d samples", line_number, name, count));
+    if (ready_at == 0 || ready_at > busy_sample($sformatf("%s_%0d", name, count - 1), ctx).first) begin
+      fail($sformatf("line %0d: context %0d had no tile ready during trace %s", line_number, ctx,
+                     name));
+    end
     for (int unsigned i = 0; i < count; i++) begin
       busy_sample_t low;
-      low = busy_sample($sformatf("%s_%0d", name, i), ctx);
+      longint unsigned start;
+      low   = busy_sample($sformatf("%s_%0d", name, i), ctx);
+      start = low.last > ready_at ? low.last : ready_at;
       for (int unsigned j = i + 1; j < count; j++) begin
         busy_sample_t high;
         high = busy_sample($sformatf("%s_%0d", name, j), ctx);
         if (high.value != low.value) break;
-        if (high.first - low.last > worst) begin
-          worst    = high.first - low.last;
-          worst_at = low.last;
+        if (high.first > start && high.first - start > worst) begin
+          worst    = high.first - start;
+          worst_at = start;
         end
       end
     end
-    $display("METRIC busy_gap context %0d %0d cycles without array cycles from cycle %0d (limit %0d, %0d samples)",
-             ctx, worst, worst_at, limit, count);
+    $display("METRIC busy_gap context %0d %0d cycles without array cycles from cycle %0d (limit %0d, %0d samples, first ready at %0d)",
+             ctx, worst, worst_at, limit, count, ready_at);
     if (worst > limit) begin
       defer_fail($sformatf("line %0d: context %0d was assigned no array cycle for %0d cycles from cycle %0d, limit %0d",
                            line_number, ctx, worst, worst_at, limit));

@@ -672,15 +672,19 @@ class Scenario:
     def busy_gap_hp(self, trace, low_ctx, high_ctx, budget, settle=0):
         """Longest run without array cycles that a backlogged low-priority
         context may see beside one high-priority context (interface
-        specification, section 6.11). The high context's turn at the low
-        level charges at most two quanta and one tile, then a new window
-        gives it HP_BUDGET assigned cycles and the tile that crosses the
-        budget. The restore base of 187 cycles, the 32-cycle idle bound and
-        37 cycles for bank and fetch waits cover the uncharged cycles."""
+        specification, section 6.11). A new window gives the high context
+        HP_BUDGET assigned cycles and the tile that crosses the budget. What
+        comes just before it is the larger of the high context's turn at the
+        low level (two quanta and one tile of charged cycles) and a budget
+        that ran out at the end of the window before, as when the context
+        became ready late in that window. The restore base of 187 cycles, the
+        32-cycle idle bound and 37 cycles for bank and fetch waits cover the
+        uncharged cycles."""
         quantum = max(1, int(str(self.spec.get("quantum", 256)), 0))
         weight = max(1, self.ctx_spec(high_ctx).get("weight", 1))
         longest = max((cycles for _, cycles, _, _ in context_tiles(self.builds[high_ctx])), default=0)
-        limit = settle + 2 * weight * quantum + longest + budget + longest + 187 + 32 + 37
+        before = max(2 * weight * quantum + longest, budget + longest)
+        limit = settle + before + budget + longest + 187 + 32 + 37
         self.script.add("BUSY_GAP", trace, low_ctx, limit)
 
     # ------------------------------------------------------------------------
