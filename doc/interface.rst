@@ -1157,11 +1157,20 @@ quanta and one tile of charged cycles. The formal proof states the wait in
 cycles for its sizes (verification document, section 8.2).
 
 The array is assigned to a context while its tile streams or, with no tile
-streaming, while its tile waits in the stager to start. A high-priority
-context that has been assigned the array for ``HP_BUDGET`` cycles in the
-current window of ``HP_WINDOW`` cycles competes at the low level, with its
-credit, until the next window starts, so a backlogged low-priority context
-always receives array cycles.
+streaming, while its tile waits in the stager to start. Budget windows follow
+one another from the first cycle after ``rst_n``, and a window ends with its
+``HP_WINDOW``-th cycle. A high-priority context that has been assigned the
+array for ``HP_BUDGET`` cycles or more in the current window competes at the
+low level, with its credit, until the next window starts, so a backlogged
+low-priority context always receives array cycles. The context competes at
+the low level from the cycle after the assigned cycle that reaches its
+budget, and a context reset starts its count again at zero. A ``HP_WINDOW``
+of 0 turns the budget off.
+
+Both registers apply to the window that is running when they change. A window
+that has already lasted the new ``HP_WINDOW`` cycles ends at once, and a
+context whose count has already reached the new ``HP_BUDGET`` competes at the
+low level at once. Both take effect within the settings rule (section 8.1).
 
 A context's partial accumulators are saved to its 4 KiB save area at
 ``SAVE_BASE`` when another context takes the array in the middle of an output

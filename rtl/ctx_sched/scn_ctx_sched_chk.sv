@@ -164,17 +164,25 @@ module scn_ctx_sched_chk
   else $error("%m: scheduler idle past its bound while a context could be granted");
 
   // A context off the turn keeps at most one quantum from the second cycle
-  // after it hands on the turn. A refund lifts it for one cycle.
+  // after it hands on the turn. A refund lifts it for one cycle. The cut
+  // uses the quantum of the cycle before, so after a lower WEIGHT or QUANTUM
+  // the credit may stand at the old quantum for one cycle.
   for (genvar c = 0; c < NumCtx; c++) begin : g_kept
-    logic holder_q;
+    logic                holder_q;
+    logic [WeightW+15:0] quantum_prev_q;
+    logic [WeightW+15:0] quantum_kept;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        holder_q <= 1'b0;
+        holder_q       <= 1'b0;
+        quantum_prev_q <= '0;
       end else begin
-        holder_q <= ctx_holder[c];
+        holder_q       <= ctx_holder[c];
+        quantum_prev_q <= quantum_q[c];
       end
     end
+
+    assign quantum_kept = (quantum_prev_q > quantum_q[c]) ? quantum_prev_q : quantum_q[c];
 
     a_kept_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,7 +191,7 @@ module scn_ctx_sched_chk
     ) |-> $signed(
         credit_q[c]
     ) <= $signed(
-        {4'd0, quantum_q[c]}
+        {4'd0, quantum_kept}
     ))
     else $error("%m: credit off the turn above one quantum");
   end

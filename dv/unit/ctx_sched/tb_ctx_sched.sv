@@ -903,6 +903,101 @@ module tb_ctx_sched #(
     if (cancels != 0) fail("kept credit: cancel with no high-priority context");
   endtask
 
+  // Two low-priority contexts of weights 2 and 1 with 64-cycle tiles. Ctx 0
+  // hands on its turn after two tiles and keeps their credit, and QUANTUM is
+  // then lowered to 16 while it waits. Its kept credit is cut to the new
+  // quantum, so its next turn starts with two new quanta and takes one tile.
+  task automatic quantum_cut_run();
+    localparam int Length = 64;
+    localparam int NewQuantum = 16;
+    int base;
+    int expected;
+    all_idle();
+    glb_cfg.quantum = 16'(Quantum);
+    configure_ctx(0, 1'b1, 1'b0, 2, Infinite, Length, Length);
+    configure_ctx(1, 1'b1, 1'b0, 1, Infinite, Length, Length);
+    do_reset();
+    first_turn_open = 0;
+    clear_stats();
+
+    while (grants[0] < 2) @(posedge clk);
+    withhold[0] = 1;
+    base = grants[1];
+    while (grants[1] == base) @(posedge clk);
+    repeat (20) @(posedge clk);
+    glb_cfg.quantum = 16'(NewQuantum);
+    repeat (20) @(posedge clk);
+    grant_run_ctx.delete();
+    grant_run_len.delete();
+    grant_runs_on = 1;
+    withhold[0]   = 0;
+    while (grant_run_ctx.size() < 4) @(posedge clk);
+    grant_runs_on = 0;
+    expected = turn_grants(2 * 2 * NewQuantum, Length);
+    for (int i = 0; i < 3; i++) begin
+      if (grant_run_ctx[i] == 0 && grant_run_len[i] != expected) begin
+        fail($sformatf(
+             "quantum cut: ctx 0 took %0d tiles in a turn after QUANTUM %0d, expected %0d",
+             grant_run_len[i],
+             NewQuantum,
+             expected
+             ));
+      end
+    end
+    repeat (5000) @(posedge clk);
+    if (commits[0] == 0 || commits[1] == 0) fail("quantum cut: a context ran no tile");
+    $display("quantum cut: %0d and %0d tiles after QUANTUM %0d", commits[0], commits[1],
+             NewQuantum);
+    glb_cfg.quantum = 16'(Quantum);
+    all_idle();
+  endtask
+
+  // HP_WINDOW and HP_BUDGET written while a window runs. The window has
+  // already lasted longer than the new HP_WINDOW, so it ends at once, and
+  // the high-priority context has used more than the new HP_BUDGET, so it
+  // competes at the low level. From the eighth cycle after the write both
+  // contexts share each 4,000-cycle window after the first 1,000 cycles of
+  // the high-priority context.
+  task automatic hp_window_write_run();
+    localparam int Window = 4000;
+    localparam int Budget = 1000;
+    localparam int Span = 2 * Window;
+    longint low_floor;
+    longint high_ceiling;
+    all_idle();
+    glb_cfg.quantum   = 16'(Quantum);
+    glb_cfg.hp_window = 32'd100000;
+    configure_ctx(4, 1'b1, 1'b1, 1, Infinite, 64, TileMax);
+    ctx_cfg[4].hp_budget = 32'd50000;
+    configure_ctx(0, 1'b1, 1'b0, 1, Infinite, 64, TileMax);
+    do_reset();
+    first_turn_open = 0;
+    repeat (6000) @(posedge clk);
+    clear_stats();
+    if (commits[0] != 0) fail("hp window write: low level granted inside the old budget");
+    glb_cfg.hp_window = 32'(Window);
+    ctx_cfg[4].hp_budget = 32'(Budget);
+    repeat (8) @(posedge clk);
+    clear_stats();
+    repeat (Span) @(posedge clk);
+    // Per window the high level takes its budget and at most one tile more,
+    // and the rest is shared 1:1 within two quanta and two tiles
+    low_floor = 2 * ((Window - Budget - (TileMax + RestoreMax)) / 2 - Quantum -
+                     2 * (TileMax + RestoreMax));
+    high_ceiling = Span - low_floor;
+    $display("hp window write: ctx 4 charged %0d and ctx 0 %0d of %0d cycles", period_charge[4],
+             period_charge[0], Span);
+    if (period_charge[0] < low_floor)
+      fail($sformatf(
+           "hp window write: low context charged %0d, at least %0d", period_charge[0], low_floor));
+    if (period_charge[4] > high_ceiling)
+      fail($sformatf(
+           "hp window write: high context charged %0d, at most %0d", period_charge[4], high_ceiling
+           ));
+    glb_cfg.hp_window = 32'd100000;
+    all_idle();
+  endtask
+
   // ----------------------------------------------------------------------------
   // Sequence
   // ----------------------------------------------------------------------------
@@ -950,6 +1045,12 @@ module tb_ctx_sched #(
 
       // Turn passes from a holder without a ready tile, which keeps its credit
       kept_credit_run();
+
+      // QUANTUM lowered while a context off its turn keeps credit
+      quantum_cut_run();
+
+      // Budget registers written while a window runs
+      hp_window_write_run();
 
       // Reset in mid-traffic, work offered in the first cycle after it
       glb_cfg.quantum = 16'(Quantum);
