@@ -461,8 +461,12 @@ Unit              Inputs Outputs Pins
 needs a reduced size and neither was synthesized at one.
 
 The levels of the scheduler take their inputs from registers, and its
-credit is a register of its own. Both refunds of a dropped tile are formed
-from registers, and the owner input only selects one.
+credit is a register of its own. Both refunds of a dropped tile and the
+charge of an assigned cycle past the reservation are formed from registers,
+and the owner input only selects one of them ahead of the credit add. The
+high-priority budget compares its window and assigned-cycle counts with the
+registers in every cycle and registers the result, so the grant reads a
+flop for each context's level.
 
 4.4 Command processor
 ---------------------

@@ -1068,13 +1068,20 @@ The array is granted one tile at a time. A ready high-priority context wins
 over low-priority ones. Within a priority level, contexts share array cycles
 by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. The
 scheduler is work-conserving, and the turn never waits for a context that has
-no tile to offer while another context of its level has one. Each tile is
-charged its array cycles (section 6.8) exactly once, when it enters the
-stager, and a tile that is dropped before it starts is credited back. The
-credit of a context is the quanta it has received less the cycles charged.
-Cycles in which a tile waits in the stager to start (for its restore, the
-shadow chain or its operands) and stream bubbles are not charged, so the
-shares follow the cycles in which tiles stream.
+no tile to offer while another context of its level has one.
+
+A context is charged every cycle in which the array is assigned to it, the
+cycles that ``BUSY`` counts, so the shares follow ``BUSY``. Restore waits,
+shadow chain and operand waits and stream bubbles are charged like streaming
+cycles. Part of the charge is taken in advance. Each tile is charged its array
+cycles (section 6.8) when it enters the stager, and the cycles assigned to
+the context after that pay off the advance before anything else. An assigned
+cycle with no advance left is charged in that cycle. A tile that is dropped
+before it starts is credited back with the advance that is left, at most its
+own array cycles. The credit of a context is the quanta it has received less
+the cycles charged, which are its assigned cycles plus its advance not yet
+paid off. The overhead of a tile is the number of its assigned cycles beyond
+its array cycles.
 
 The scheduler decides from three conditions of each context, given in the
 following table. A context is eligible while it is enabled, not stopped by a
@@ -1098,8 +1105,8 @@ active      is ready, or has a tile granted and not yet committed or
 Each level has at most one context that holds its turn. The holder is
 granted a tile in a cycle in which it is ready, its credit is above zero,
 its level wins, the stager's slot is free and no granted tile is on its way
-to the slot. The tiles of one turn therefore exceed the credit at its start
-by less than one tile. The holder keeps the turn while it is active, belongs
+to the slot. The charges of one turn therefore exceed the credit at its start
+by less than one tile and the overhead of its last two tiles. The holder keeps the turn while it is active, belongs
 to the level and has credit above zero. The scheduler sees the credit of the
 current cycle and the activity and level of the cycle before. At the end of
 the cycle in which it sees one of the three fail, the turn passes to the next
@@ -1152,8 +1159,9 @@ while a context stays ready, at most
 ================================================== ==========
 
 A context that stays ready therefore waits at most one turn of every other
-context of its level while its level wins, and a turn lasts at most two
-quanta and one tile of charged cycles. The formal proof states the wait in
+context of its level while its level wins. A turn is assigned the array for
+at most two quanta, one tile and the overhead of its last two tiles. The
+formal proof states the wait in
 cycles for its sizes (verification document, section 8.2).
 
 The array is assigned to a context while its tile streams or, with no tile

@@ -6,8 +6,8 @@
 module scn_ctx_sched_formal_chk
   import scn_pkg::*;
 #(
-    // Seven turns of two quanta at weight 15 plus one tile and the stager
-    // round trip each, at the default QUANTUM of 256
+    // Seven turns of two quanta at weight 15 plus one tile, the overhead of
+    // two tiles and the stager round trip each, at the default QUANTUM of 256
     parameter int unsigned WAIT_BOUND = (NumCtx - 1) * (2 * 15 * 256 + 2 * TileCyclesMax + 64),
     parameter int unsigned WaitW      = 20
 ) (

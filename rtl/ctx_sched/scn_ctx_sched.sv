@@ -217,17 +217,21 @@ module scn_ctx_sched
   // Reserved tile cycles
   // ----------------------------------------------------------------------------
 
-  // A tile's array cycles are reserved when the stager takes it and paid off
-  // one per cycle in which the array is assigned to the context. Cycles past
-  // the reservation (restore waits, bubbles) are not charged, so each tile
-  // costs exactly its array cycles. A context holds at most one uncommitted
-  // tile and one streaming tile, so the reservation stays below two tiles.
+  // A tile's array cycles are charged ahead when the stager takes it, and
+  // the reservation is paid off one per cycle in which the array is
+  // assigned to the context. An assigned cycle with nothing reserved
+  // (restore wait, bubble) is charged as it occurs, so the credit is charged
+  // exactly the assigned cycles plus the reservation. A context holds at
+  // most one uncommitted tile and one streaming tile, so the reservation
+  // stays below two tiles.
   logic [NumCtx-1:0][   ReserveW-1:0] reserve_q;
   logic [NumCtx-1:0][TileCyclesW-1:0] sent_cycles_q;
   logic [NumCtx-1:0]                  ctx_pay;
+  logic [NumCtx-1:0]                  ctx_over;
   logic [NumCtx-1:0]                  ctx_sent;
   logic [NumCtx-1:0]                  ctx_dropped;
   logic [NumCtx-1:0][   ReserveW-1:0] refund;
+  logic [NumCtx-1:0][    CreditW-1:0] drop_charge;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
     logic [ReserveW-1:0] after_pay;
@@ -235,10 +239,13 @@ module scn_ctx_sched
     logic [ReserveW-1:0] reserve_less;
     logic [ReserveW-1:0] refund_unpaid;
     logic [ReserveW-1:0] refund_paid;
+    logic                reserve_empty;
 
     assign ctx_sent[c] = cmd_sched_tile_valid && (cmd_sched_tile_ctx == CtxW'(c));
     assign ctx_dropped[c] = stg_all_cancel_valid && (stg_all_cancel_ctx == CtxW'(c));
-    assign ctx_pay[c] = ctx_charge[c] && (reserve_q[c] != '0);
+    assign reserve_empty = reserve_q[c] == '0;
+    assign ctx_pay[c] = ctx_charge[c] && !reserve_empty;
+    assign ctx_over[c] = ctx_charge[c] && reserve_empty;
     assign after_pay = reserve_q[c] - ReserveW'(ctx_pay[c]);
 
     // The dropped tile is the newest, so its unpaid part is what is left of
@@ -250,6 +257,11 @@ module scn_ctx_sched
     assign refund_paid = (reserve_less > ReserveW'(sent_cycles_q[c])) ?
         ReserveW'(sent_cycles_q[c]) : reserve_less;
     assign refund[c] = ctx_pay[c] ? refund_paid : refund_unpaid;
+
+    // Credit change of a drop. With nothing reserved the refund is zero and
+    // the assigned cycle costs one, so the owner input selects last here too.
+    assign drop_charge[c] = !ctx_charge[c] ? CreditW'(refund_unpaid) :
+        (reserve_empty ? '1 : CreditW'(refund_paid));
 
     always_comb begin
       if (ctx_sent[c]) begin
@@ -354,18 +366,19 @@ module scn_ctx_sched
 
     // Tile costs and refunds come from unit inputs late in the cycle. A cost
     // is subtracted as its complement and a carry into the credit add, so
-    // no negation sits ahead of the adder.
+    // no negation sits ahead of the adder. An assigned cycle past the
+    // reservation takes away the carry, or adds all ones.
     always_comb begin
       if (ctx_sent[c]) begin
         charge = ~CreditW'(cmd_sched_tile_cycles);
       end else if (ctx_dropped[c]) begin
-        charge = CreditW'(refund[c]);
+        charge = drop_charge[c];
       end else begin
-        charge = '0;
+        charge = {CreditW{ctx_over[c]}};
       end
     end
 
-    assign charge_carry = CreditW'(ctx_sent[c]);
+    assign charge_carry = CreditW'(ctx_sent[c] && !ctx_over[c]);
 
     assign skip = high_skip_ctx[c] | low_skip_ctx[c];
     assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;

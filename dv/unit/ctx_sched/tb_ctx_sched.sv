@@ -163,6 +163,16 @@ module tb_ctx_sched #(
   int hp_used[NumCtx];
   int window_phase;
 
+  // Charge model: tile cycles ahead, then assigned cycles past them
+  int model_reserve[NumCtx];
+  int model_sent[NumCtx];
+  longint model_charged[NumCtx];
+  longint model_charged_seen[NumCtx];
+
+  // Restore wait of a switch, in cycles
+  int restore_min;
+  int restore_max;
+
   // Statistics
   longint window_charge[2][NumCtx];
   longint window_total[2];
@@ -187,11 +197,11 @@ module tb_ctx_sched #(
   longint rule_charge[NumCtx];
   longint rule_worst;
 
-  // First turn after reset, in array cycles of the tiles taken by the stager
+  // First turn after reset, in charged cycles: at the end of the turn and
+  // before its last grant
   bit first_turn_open;
   int first_turn_ctx;
-  longint first_turn_cost;
-  int first_turn_last;
+  longint first_turn_last;
   int first_turn_checked;
 
   // Runs of consecutive grants to one context, for the kept-credit case
@@ -251,6 +261,10 @@ module tb_ctx_sched #(
       ready_delay[c] = 0;
       hp_used[c] = 0;
       last_commit_cycle[c] = -1;
+      model_reserve[c] = 0;
+      model_sent[c] = 0;
+      model_charged[c] = 0;
+      model_charged_seen[c] = 0;
     end
     prev_ready = '0;
     prev_stop = '0;
@@ -385,11 +399,12 @@ module tb_ctx_sched #(
     next_pending_ctx = pending_ctx;
     next_owner_ctx = owner_ctx;
 
-    // Array cycles of this cycle. The budget counts every cycle in which the
-    // array is assigned, restore waits included, and the shares count the
-    // cycles in which a tile streams.
+    update_charges();
+
+    // Array cycles of this cycle. The budget and the shares count every
+    // cycle in which the array is assigned, restore waits included.
     if (owner_valid) hp_used[owner_ctx]++;
-    if (owner_valid && array_left <= stream_len) begin
+    if (owner_valid) begin
       if (rule_check) rule_charge[owner_ctx]++;
       if (fair_check) begin
         for (int a = 0; a < 2; a++) begin
@@ -424,7 +439,7 @@ module tb_ctx_sched #(
       int c;
       int restore;
       c = int'(pending_ctx);
-      restore = (c != last_owner) ? $urandom_range(0, RestoreMax) : 0;
+      restore = (c != last_owner) ? $urandom_range(restore_min, restore_max) : 0;
       next_array_left = pend_len + restore;
       stream_len = pend_len;
       next_owner_ctx = CtxW'(c);
@@ -485,10 +500,6 @@ module tb_ctx_sched #(
       pend_need = $urandom_range(1, 6);
       deliver_pending = 0;
       next_cost_valid = 1;
-      if (first_turn_open && deliver_ctx == first_turn_ctx) begin
-        first_turn_cost += pend_len;
-        first_turn_last = pend_len;
-      end
     end
 
     // Command processor readiness and watchdog inputs
@@ -531,6 +542,37 @@ module tb_ctx_sched #(
       dma_wait[c] <= dma_wait_req[c];
       wd_count[c] <= (wd_mode[c] == WD_ALWAYS);
       clear_req[c] = 0;
+    end
+  endtask
+
+  // Charges of the inputs that the DUT takes at this edge, by the rule of
+  // the interface specification: a tile's array cycles when it enters the
+  // stager, every assigned cycle once they are used up, and a refund of
+  // what is left of the newest tile when it is dropped
+  task automatic update_charges();
+    for (int c = 0; c < NumCtx; c++) begin
+      int after_pay;
+      model_charged_seen[c] = model_charged[c];
+      after_pay = model_reserve[c];
+      if (owner_valid && int'(owner_ctx) == c) begin
+        if (model_reserve[c] > 0) after_pay--;
+        else model_charged[c]++;
+      end
+      if (clear[c]) begin
+        model_reserve[c] = 0;
+        model_charged[c] = 0;
+      end else if (cost_valid && int'(cost_ctx) == c) begin
+        model_reserve[c] = after_pay + int'(cost_cycles);
+        model_sent[c] = int'(cost_cycles);
+        model_charged[c] += longint'(cost_cycles);
+      end else if (cancel_valid && int'(cancel_ctx) == c) begin
+        int refund;
+        refund = (after_pay > model_sent[c]) ? model_sent[c] : after_pay;
+        model_reserve[c] = after_pay - refund;
+        model_charged[c] -= longint'(refund);
+      end else begin
+        model_reserve[c] = after_pay;
+      end
     end
   endtask
 
@@ -632,34 +674,37 @@ module tb_ctx_sched #(
   endtask
 
   // The first turn after reset goes to the lowest ready context of its level
-  // and takes tiles until their array cycles reach its quantum, unless it
-  // runs out of work. Between low-priority contexts it takes no tile after
-  // that.
+  // and takes tiles until its charges reach its quantum, unless it runs out
+  // of work. Between low-priority contexts it takes no tile after that. A
+  // grant seen here was decided on the charges before the last update.
   task automatic check_first_turn(input int c);
     longint quantum;
     if (!first_turn_open) return;
     if (first_turn_ctx < 0) begin
-      first_turn_ctx = c;
+      first_turn_ctx  = c;
+      first_turn_last = model_charged_seen[c];
       for (int o = 0; o < NumCtx; o++) begin
         if (o < c && prev_ready[o] && ctx_cfg[o].high_prio == ctx_cfg[c].high_prio)
           fail($sformatf("first turn went to ctx %0d ahead of ready ctx %0d", c, o));
       end
-    end else if (c != first_turn_ctx) begin
+    end else if (c == first_turn_ctx) begin
+      first_turn_last = model_charged_seen[c];
+    end else begin
       quantum = longint'(weight_of(first_turn_ctx)) * longint'(glb_cfg.quantum);
-      if (first_turn_cost < quantum && tiles_left[first_turn_ctx] != 0) begin
+      if (model_charged[first_turn_ctx] < quantum && tiles_left[first_turn_ctx] != 0) begin
         fail($sformatf(
              "first turn of ctx %0d ended after %0d of %0d cycles",
              first_turn_ctx,
-             first_turn_cost,
+             model_charged[first_turn_ctx],
              quantum
              ));
       end
       if (!ctx_cfg[first_turn_ctx].high_prio && !ctx_cfg[c].high_prio &&
-          first_turn_cost - longint'(first_turn_last) >= quantum) begin
+          first_turn_last >= quantum) begin
         fail($sformatf(
              "first turn of ctx %0d took a tile after %0d of %0d cycles",
              first_turn_ctx,
-             first_turn_cost - longint'(first_turn_last),
+             first_turn_last,
              quantum
              ));
       end
@@ -688,7 +733,6 @@ module tb_ctx_sched #(
     while (rst_n) @(posedge clk);
     first_turn_open = 1;
     first_turn_ctx  = -1;
-    first_turn_cost = 0;
     first_turn_last = 0;
     while (!rst_n) @(posedge clk);
   endtask
@@ -719,7 +763,7 @@ module tb_ctx_sched #(
     end
     for (int c = 0; c < NumCtx; c++) rule_charge[c] = 0;
     rule_worst = 0;
-    rule_bound = 2 * quantum + 4 * (TileMax + RestoreMax);
+    rule_bound = 2 * quantum + 4 * (TileMax + restore_max);
     worst_deviation = 0.0;
     fair_check = 1;
     stats_on = 1;
@@ -728,8 +772,10 @@ module tb_ctx_sched #(
     repeat (cycles + 8) @(posedge clk);
     fair_check = 0;
     rule_check = 0;
-    $display("fairness 1:1:2:4, QUANTUM %0d, %s: %0d windows, worst deviation %.2f points",
-             quantum, shape, window_count[0] + window_count[1] - 2, worst_deviation);
+    $display(
+        "fairness 1:1:2:4, QUANTUM %0d, %s, restores of %0d to %0d cycles: %0d windows, worst deviation %.2f points",
+        quantum, shape, restore_min, restore_max, window_count[0] + window_count[1] - 2,
+        worst_deviation);
     $display("  rule gap %0d of %0d cycles, utilization %.1f%%", rule_worst, rule_bound,
              100.0 * real'(period_total) / real'(cycles));
     if (window_count[0] < cycles / FairWindow) fail("fairness run too short");
@@ -784,6 +830,9 @@ module tb_ctx_sched #(
     int base;
     q0 = 2 * Quantum;
     q1 = Quantum;
+    // Without restore waits the charges are the tiles' array cycles
+    restore_min = 0;
+    restore_max = 0;
     all_idle();
     glb_cfg.quantum = 16'(Quantum);
     configure_ctx(0, 1'b1, 1'b0, 2, Infinite, Length, Length);
@@ -901,6 +950,7 @@ module tb_ctx_sched #(
            ));
     end
     if (cancels != 0) fail("kept credit: cancel with no high-priority context");
+    restore_max = RestoreMax;
   endtask
 
   // Two low-priority contexts of weights 2 and 1 with 64-cycle tiles. Ctx 0
@@ -1017,6 +1067,8 @@ module tb_ctx_sched #(
     run_check = 0;
     grant_runs_on = 0;
     worst_deviation = 0.0;
+    restore_min = 0;
+    restore_max = RestoreMax;
     ctx_cfg = '0;
     glb_cfg = '0;
     glb_cfg.quantum = 16'(Quantum);
@@ -1041,7 +1093,15 @@ module tb_ctx_sched #(
       fair_run(64, 700000, 1'b1);
       fair_run(16, 700000, 1'b0);
       fair_run(1, 700000, 1'b1);
-      if (first_turn_checked != 5) fail("first turn not checked after every reset");
+
+      // Restore waits of a few short tiles on every switch, which the shares
+      // of assigned cycles include
+      restore_min = 120;
+      restore_max = 180;
+      fair_run(Quantum, 500000, 1'b1);
+      restore_min = 0;
+      restore_max = RestoreMax;
+      if (first_turn_checked != 6) fail("first turn not checked after every reset");
 
       // Turn passes from a holder without a ready tile, which keeps its credit
       kept_credit_run();
@@ -1178,6 +1238,7 @@ module tb_ctx_sched #(
       configure_ctx(1, 1'b1, 1'b0, 4, Infinite, 8, 8);
       do_reset();
       clear_stats();
+      stats_on = 1;
       run_ctx = -1;
       run_length = 0;
       for (int c = 0; c < NumCtx; c++) run_longest[c] = 0;
@@ -1195,22 +1256,25 @@ module tb_ctx_sched #(
              run_longest[0]
              ));
       end
-      // Each round adds 120 cycles to ctx 0 against its 128-cycle tile, so
-      // it passes one round in 16 and never two in a row. Ctx 1 takes four
-      // 8-cycle tiles per turn, so it runs at most eight tiles in a row.
+      // Each round adds 120 cycles to ctx 0 against its 128-cycle tile and a
+      // restore wait of at most 24 cycles, so its debt grows by at most 32 a
+      // round, and it passes a round only at a debt of one quantum, never two
+      // in a row. Ctx 1 takes at most four 8-cycle tiles per turn, so it runs
+      // at most eight tiles in a row.
       if (short_run_other_longest > 8) begin
         fail($sformatf(
              "short quantum: ctx 0 passed whole rounds, ctx 1 ran %0d tiles in a row",
              short_run_other_longest
              ));
       end
-      // Service per weight unit within two tiles of ctx 0 over the run
-      if ((commits[0] * 128) * 4 < (commits[1] * 8) * 15 - 2 * 15 * 128 ||
-          (commits[0] * 128) * 4 > (commits[1] * 8) * 15 + 2 * 15 * 128) begin
+      // Assigned cycles per weight unit within two tiles of ctx 0, restore
+      // waits included, over the run
+      if (period_charge[0] * 4 < period_charge[1] * 15 - 2 * 15 * (128 + RestoreMax) ||
+          period_charge[0] * 4 > period_charge[1] * 15 + 2 * 15 * (128 + RestoreMax)) begin
         fail($sformatf(
-             "short quantum: ctx 0 ran %0d cycles against %0d of ctx 1 at weights 15:4",
-             commits[0] * 128,
-             commits[1] * 8
+             "short quantum: ctx 0 assigned %0d cycles against %0d of ctx 1 at weights 15:4",
+             period_charge[0],
+             period_charge[1]
              ));
       end
       // The first turns after this reset are checked too
