@@ -1086,13 +1086,20 @@ The array is granted one tile at a time. A ready high-priority context wins
 over low-priority ones. Within a priority level, contexts share array cycles
 by deficit round-robin with a quantum of ``WEIGHT × QUANTUM`` cycles. The
 scheduler is work-conserving, and the turn never waits for a context that has
-no tile to offer while another context of its level has one. Each tile is
-charged its array cycles (section 6.8) exactly once, when it enters the
-stager, and a tile that is dropped before it starts is credited back. The
-credit of a context is the quanta it has received less the cycles charged.
-Cycles in which a tile waits in the stager to start (for its restore, the
-shadow chain or its operands) and stream bubbles are not charged, so the
-shares follow the cycles in which tiles stream.
+no tile to offer while another context of its level has one.
+
+A context is charged every cycle in which the array is assigned to it, the
+cycles that ``BUSY`` counts, so the shares follow ``BUSY``. Restore waits,
+shadow chain and operand waits and stream bubbles are charged like streaming
+cycles. Part of the charge is taken in advance. Each tile is charged its array
+cycles (section 6.8) when it enters the stager, and the cycles assigned to
+the context after that pay off the advance before anything else. An assigned
+cycle with no advance left is charged in that cycle. A tile that is dropped
+before it starts is credited back with the advance that is left, at most its
+own array cycles. The credit of a context is the quanta it has received less
+the cycles charged, which are its assigned cycles plus its advance not yet
+paid off. The overhead of a tile is the number of its assigned cycles beyond
+its array cycles.
 
 The scheduler decides from three conditions of each context, given in the
 following table. A context is eligible while it is enabled, not stopped by a
@@ -1116,8 +1123,8 @@ active      is ready, or has a tile granted and not yet committed or
 Each level has at most one context that holds its turn. The holder is
 granted a tile in a cycle in which it is ready, its credit is above zero,
 its level wins, the stager's slot is free and no granted tile is on its way
-to the slot. The tiles of one turn therefore exceed the credit at its start
-by less than one tile. The holder keeps the turn while it is active, belongs
+to the slot. The charges of one turn therefore exceed the credit at its start
+by less than one tile and the overhead of its last two tiles. The holder keeps the turn while it is active, belongs
 to the level and has credit above zero. The scheduler sees the credit of the
 current cycle and the activity and level of the cycle before. At the end of
 the cycle in which it sees one of the three fail, the turn passes to the next
@@ -1170,16 +1177,26 @@ while a context stays ready, at most
 ================================================== ==========
 
 A context that stays ready therefore waits at most one turn of every other
-context of its level while its level wins, and a turn lasts at most two
-quanta and one tile of charged cycles. The formal proof states the wait in
+context of its level while its level wins. A turn is assigned the array for
+at most two quanta, one tile and the overhead of its last two tiles. The
+formal proof states the wait in
 cycles for its sizes (verification document, section 8.2).
 
 The array is assigned to a context while its tile streams or, with no tile
-streaming, while its tile waits in the stager to start. A high-priority
-context that has been assigned the array for ``HP_BUDGET`` cycles in the
-current window of ``HP_WINDOW`` cycles competes at the low level, with its
-credit, until the next window starts, so a backlogged low-priority context
-always receives array cycles.
+streaming, while its tile waits in the stager to start. Budget windows follow
+one another from the first cycle after ``rst_n``, and a window ends with its
+``HP_WINDOW``-th cycle. A high-priority context that has been assigned the
+array for ``HP_BUDGET`` cycles or more in the current window competes at the
+low level, with its credit, until the next window starts, so a backlogged
+low-priority context always receives array cycles. The context competes at
+the low level from the cycle after the assigned cycle that reaches its
+budget, and a context reset starts its count again at zero. A ``HP_WINDOW``
+of 0 turns the budget off.
+
+Both registers apply to the window that is running when they change. A window
+that has already lasted the new ``HP_WINDOW`` cycles ends at once, and a
+context whose count has already reached the new ``HP_BUDGET`` competes at the
+low level at once. Both take effect within the settings rule (section 8.1).
 
 A context's partial accumulators are saved to its 4 KiB save area at
 ``SAVE_BASE`` when another context takes the array in the middle of an output
