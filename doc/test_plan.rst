@@ -211,6 +211,23 @@ Command                                         Action
                                                 cycles of the other contexts' tiles, ``METRIC
                                                 ready_wait``, fails above the limit or when the
                                                 context never waited
+``STREAM_DONE ctx user cycles``                 Waits for ``irq[ctx]``, and after the cycles fails
+                                                with the bytes, open bursts and last burst of the
+                                                watched stream
+``TIMED_W at addr data [count]``                Queues writes of the next timed group, AW and W
+                                                raised in the given cycle of the group, one after
+                                                another with the data counting up
+``TIMED_R at addr``                             Queues a read of the next timed group
+``TIMED_RUN cycles``                            Runs the timed group with ``bready`` and ``rready``
+                                                high and checks every read against the host port
+                                                rules (section 2.3), fails after the cycles
+``TIMED_CHECKED min``                           Fails when a timed read broke the host port rules
+                                                or fewer than min were checked, ``METRIC
+                                                host_order``
+``TBKT_EVERY user rate depth``                  Bytes issued over every interval from one burst of
+                                                the stream to a later one against the bucket bound
+                                                of interface specification section 6.12 (``METRIC
+                                                tbkt_every``)
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -413,6 +430,15 @@ Case                                      Shows                                 
                                           rewritten to 3:1, the 100,000-cycle window
                                           from the eighth cycle after the last write
                                           response within 3 points of the new shares
+``host_order_overlap``                    A write of ``HP_WINDOW`` done 0 to 3 cycles    --         ``METRIC host_order``
+                                          before a read's AR and a second write 1 to 4
+                                          cycles after it, all 16 spacings, each read
+                                          equal to the first write and a later read to
+                                          the second
+``host_order_write_stream``               A write, a read and then 80 writes back to     --         ``METRIC host_order``
+                                          back, to ``HP_BUDGET`` of context 3 and to
+                                          ``HP_WINDOW``, the read answered within its
+                                          bound with the first write's value
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
@@ -441,6 +467,19 @@ floor check takes windows from the eighth cycle after a write to the last
 burst before a mark and requires at least ``T × TB_RATE / 256 − TB_DEPTH −
 1,024`` bytes in each, as interface specification section 6.12 gives for a
 stream that waits for tokens only.
+
+The host order check applies interface specification section 2.2 to the
+handshakes that the port shows. A write is done in the cycle in which the
+later of its AW and W is accepted. A read must return the value of the last
+write to its address that was done in or before the cycle of its AR
+handshake, because a write done while the read waits is applied after it is
+sampled. The read may be sampled once no such write waits, the response of
+the last of them rose three cycles earlier and the previous read response
+has been taken, so ``rvalid`` must rise within 3 cycles of the latest of the
+AR handshake, that response plus 3 and the previous read response plus 1. A
+read offered while no other read is outstanding must be accepted in the
+cycle it arrives, as a read that arrives with a write is. The timed reads
+are of plain registers, sampled 1 cycle after AR.
 
 The isolation cases measure the standalone latency first, in the same run with
 the other contexts idle, from the doorbell of the GEMM and store to the rise

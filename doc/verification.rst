@@ -26,7 +26,10 @@ Component              Behavior
 ====================== ===============================================================
 ``tb_host``            AXI4-Lite master. Address and data phases start after
                        independent random delays, so either may come first, and
-                       every ready it drives is delayed at random.
+                       every ready it drives is delayed at random. A timed group
+                       raises each AW, W and AR in a chosen cycle instead, with
+                       ``bready`` and ``rready`` held high, and records the
+                       cycle of every handshake.
 ``tb_mem``             Sparse AXI4 memory. Responses of different IDs return in any
                        order and read beats of different bursts interleave, while
                        each ID keeps its own order. Error ranges return SLVERR or
@@ -113,10 +116,12 @@ Profile          Ready     Read latency   Write latency  Beat gaps   Interleave
 ``random``       75 %      5 to 60        5 to 60        20 %        yes
 ``backpressure`` 30 %      20 to 150      20 to 150      50 %        yes
 ``fixed200``     always    200            200            none        no
+``fixed60``      always    60             60             none        no
+``fast12``       always    2 to 12        2 to 12        none        yes
 ================ ========= ============== ============== =========== ============
 
-With ``fixed200`` a burst keeps the read channel until its last beat, so 32
-outstanding 16-beat reads return one beat per cycle.
+With ``fixed200`` and ``fixed60`` a burst keeps the read channel until its
+last beat, so 32 outstanding 16-beat reads return one beat per cycle.
 
 ``tb_axi_chk`` checks the memory port rules in the following table. Each
 fails the case with a ``TEST <case> FAIL`` line.

@@ -128,4 +128,152 @@ module tb_host #(
     rready = 1'b0;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Timed accesses
+  // --------------------------------------------------------------------------
+  // A timed group raises each valid in a chosen cycle counted from the start
+  // of the group and holds bready and rready high, so that writes and reads
+  // overlap at exact spacings. Cycles of a group are counted in edges from
+  // its start, and every handshake is recorded in the cycle it completes.
+  typedef struct {
+    bit                 is_read;
+    longint unsigned    at;
+    logic [AddrW-1:0]   addr;
+    logic [DataW-1:0]   data;
+    longint unsigned    raised;
+    longint unsigned    addr_cycle;
+    longint unsigned    data_cycle;
+    longint unsigned    resp_cycle;
+    logic [1:0]         resp;
+  } timed_access_t;
+
+  localparam longint unsigned NotYet = '1;
+
+  timed_access_t timed[$];
+
+  function automatic void timed_add(input bit is_read, input longint unsigned at,
+                                    input logic [AddrW-1:0] addr, input logic [DataW-1:0] data);
+    timed_access_t access;
+    access.is_read    = is_read;
+    access.at         = at;
+    access.addr       = addr;
+    access.data       = data;
+    access.raised     = NotYet;
+    access.addr_cycle = NotYet;
+    access.data_cycle = NotYet;
+    access.resp_cycle = NotYet;
+    access.resp       = '0;
+    timed.push_back(access);
+  endfunction
+
+  // Address channels of the group: AW for writes, AR for reads
+  task automatic timed_address(input bit is_read, input int unsigned slots[$],
+                               input longint unsigned limit);
+    int unsigned next;
+    bit hit;
+    next = 0;
+    for (longint unsigned k = 0; next < slots.size() && k < limit; k++) begin
+      if (timed[slots[next]].raised == NotYet && timed[slots[next]].at <= k) begin
+        timed[slots[next]].raised = k;
+        if (is_read) begin
+          arvalid = 1'b1;
+          araddr  = timed[slots[next]].addr;
+          arprot  = '0;
+        end else begin
+          awvalid = 1'b1;
+          awaddr  = timed[slots[next]].addr;
+          awprot  = '0;
+        end
+      end
+      @(posedge clk);
+      hit = is_read ? arvalid && arready : awvalid && awready;
+      #0.1;
+      if (hit) begin
+        timed[slots[next]].addr_cycle = k;
+        next++;
+        if (is_read) arvalid = 1'b0;
+        else awvalid = 1'b0;
+      end
+    end
+    if (is_read) arvalid = 1'b0;
+    else awvalid = 1'b0;
+  endtask
+
+  task automatic timed_data(input int unsigned slots[$], input longint unsigned limit);
+    int unsigned next;
+    bit raised;
+    bit hit;
+    next   = 0;
+    raised = 1'b0;
+    for (longint unsigned k = 0; next < slots.size() && k < limit; k++) begin
+      if (!raised && timed[slots[next]].at <= k) begin
+        raised = 1'b1;
+        wvalid = 1'b1;
+        wdata  = timed[slots[next]].data;
+        wstrb  = '1;
+      end
+      @(posedge clk);
+      hit = wvalid && wready;
+      #0.1;
+      if (hit) begin
+        timed[slots[next]].data_cycle = k;
+        next++;
+        raised = 1'b0;
+        wvalid = 1'b0;
+      end
+    end
+    wvalid = 1'b0;
+  endtask
+
+  // Responses return in order, B for writes and R for reads
+  task automatic timed_response(input bit is_read, input int unsigned slots[$],
+                                input longint unsigned limit);
+    int unsigned next;
+    bit hit;
+    logic [1:0] resp;
+    logic [DataW-1:0] data;
+    next = 0;
+    if (is_read) rready = 1'b1;
+    else bready = 1'b1;
+    for (longint unsigned k = 0; next < slots.size() && k < limit; k++) begin
+      @(posedge clk);
+      hit  = is_read ? rvalid && rready : bvalid && bready;
+      resp = is_read ? rresp : bresp;
+      data = rdata;
+      #0.1;
+      if (hit) begin
+        timed[slots[next]].resp_cycle = k;
+        timed[slots[next]].resp       = resp;
+        if (is_read) timed[slots[next]].data = data;
+        next++;
+      end
+    end
+    if (is_read) rready = 1'b0;
+    else bready = 1'b0;
+  endtask
+
+  // Runs the queued group from the next edge; returns 0 when some access
+  // did not complete within the limit
+  task automatic timed_run(input longint unsigned limit, output bit complete);
+    int unsigned writes[$];
+    int unsigned reads[$];
+    foreach (timed[i]) begin
+      if (timed[i].is_read) reads.push_back(i);
+      else writes.push_back(i);
+    end
+    @(posedge clk);
+    #0.1;
+    fork
+      timed_address(1'b0, writes, limit);
+      timed_data(writes, limit);
+      timed_response(1'b0, writes, limit);
+      timed_address(1'b1, reads, limit);
+      timed_response(1'b1, reads, limit);
+    join
+    complete = 1'b1;
+    foreach (timed[i]) begin
+      if (timed[i].resp_cycle == NotYet) complete = 1'b0;
+    end
+  endtask
+
 endmodule

@@ -124,6 +124,24 @@ module tb_mem
         gap_pct = 0;
         interleave = 1'b0;
       end
+      "fixed60": begin
+        ready_pct = 100;
+        read_lat_min = 60;
+        read_lat_max = 60;
+        write_lat_min = 60;
+        write_lat_max = 60;
+        gap_pct = 0;
+        interleave = 1'b0;
+      end
+      "fast12": begin
+        ready_pct = 100;
+        read_lat_min = 2;
+        read_lat_max = 12;
+        write_lat_min = 2;
+        write_lat_max = 12;
+        gap_pct = 0;
+        interleave = 1'b1;
+      end
       default: return 1'b0;
     endcase
     profile = name;

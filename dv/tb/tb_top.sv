@@ -798,6 +798,61 @@ module tb_top;
     if (checked < 2) fail($sformatf("stream %h gave only %0d full windows", user, checked));
   endtask
 
+  // Bytes issued over every interval that starts and ends at a burst of the
+  // stream, against the upper bound of the bucket. The interval of T cycles
+  // runs from the first burst's cycle to the last one's, both included.
+  task automatic check_bucket_every(input int unsigned user, input int unsigned rate_8_8,
+                                    input longint unsigned depth);
+    int unsigned count;
+    int unsigned intervals;
+    real worst_margin;
+    longint unsigned worst_low;
+    longint unsigned worst_high;
+    longint unsigned worst_bytes;
+    if (!u_stream_mon.issues.exists(user) || u_stream_mon.issues[user].size() < 2) begin
+      fail($sformatf("stream %h issued no bursts while watched", user));
+    end
+    if (rate_8_8 == 0) fail($sformatf("stream %h has no bucket rate to check", user));
+    count        = u_stream_mon.issues[user].size();
+    intervals    = 0;
+    worst_margin = 0.0;
+    worst_low    = 0;
+    worst_high   = 0;
+    worst_bytes  = 0;
+    for (int unsigned low = 0; low < count; low++) begin
+      longint unsigned bytes;
+      if (low > 0 && u_stream_mon.issues[user][low-1].cycle == u_stream_mon.issues[user][low].cycle) begin
+        continue;
+      end
+      bytes = 0;
+      for (int unsigned high = low; high < count; high++) begin
+        longint unsigned span;
+        real bound;
+        bytes += u_stream_mon.issues[user][high].bytes;
+        if (high + 1 < count &&
+            u_stream_mon.issues[user][high+1].cycle == u_stream_mon.issues[user][high].cycle) begin
+          continue;
+        end
+        span  = u_stream_mon.issues[user][high].cycle - u_stream_mon.issues[user][low].cycle + 1;
+        bound = real'(depth) + real'(span) * real'(rate_8_8) / 256.0 + 1024.0;
+        intervals++;
+        if (intervals == 1 || real'(bytes) - bound > worst_margin) begin
+          worst_margin = real'(bytes) - bound;
+          worst_low    = u_stream_mon.issues[user][low].cycle;
+          worst_high   = u_stream_mon.issues[user][high].cycle;
+          worst_bytes  = bytes;
+        end
+      end
+    end
+    $display("METRIC tbkt_every stream %h %0d intervals, worst %0d bytes from cycle %0d to %0d, %0.1f bytes over the bound",
+             user, intervals, worst_bytes, worst_low, worst_high, worst_margin);
+    if (worst_margin > 0.0) begin
+      fail($sformatf("stream %h issued %0d bytes in the %0d cycles from %0d to %0d, %0.1f above TB_DEPTH + T x TB_RATE / 256 + 1,024 (interface specification, section 6.12)",
+                     user, worst_bytes, worst_high - worst_low + 1, worst_low, worst_high,
+                     worst_margin));
+    end
+  endtask
+
   // Bucket settings of a watched stream, each taking effect at a write response
   typedef struct {
     longint unsigned response;
@@ -1240,6 +1295,149 @@ module tb_top;
                  "line %0d: scheduler idle for %0d cycles from cycle %0d with a tile ready before its grant, limit %0d",
                  line_number, worst, worst_at, limit));
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stream progress
+  // --------------------------------------------------------------------------
+  // Waits for a context's interrupt and, when it does not come, reports how
+  // far the context's watched stream got, so that a hang shows apart from a
+  // slow stream
+  task automatic wait_stream_done(input int unsigned ctx, input int unsigned user,
+                                  input longint unsigned limit);
+    longint unsigned stop;
+    longint unsigned last;
+    longint unsigned read_bytes;
+    longint unsigned write_bytes;
+    if (!u_stream_mon.watched.exists(user)) fail($sformatf("stream %h is not watched", user));
+    stop = cycle + limit;
+    while (irq[ctx] !== 1'b1) begin
+      if (cycle >= stop) begin
+        last = u_stream_mon.issues.exists(user) && u_stream_mon.issues[user].size() > 0 ?
+            u_stream_mon.issues[user][$].cycle : 0;
+        read_bytes  = u_stream_mon.read_issued.exists(user) ? u_stream_mon.read_issued[user] : 0;
+        write_bytes = u_stream_mon.write_issued.exists(user) ? u_stream_mon.write_issued[user] : 0;
+        fail($sformatf("line %0d: irq %0d not raised within %0d cycles, stream %h stopped after %0d read and %0d write bytes, last burst at cycle %0d, %0d bursts of it and %0d low-priority reads open",
+                       line_number, ctx, limit, user, read_bytes, write_bytes, last,
+                       u_stream_mon.open_of(user), u_stream_mon.lp_reads_open));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Host port order
+  // --------------------------------------------------------------------------
+  // A timed group is checked against the host port rules. A write that
+  // completes (AW and W both accepted) in or before the cycle of a read's
+  // address handshake is applied before the read, and a later one after it.
+  // The read is sampled when no such write waits, its response rose three
+  // cycles before and the previous read response has been taken, and
+  // rvalid follows two cycles after sampling.
+  localparam longint unsigned HostRvalidCycles = 3;
+  localparam longint unsigned HostResponseGap = 3;
+  localparam longint unsigned TimedNotYet = '1;
+
+  int unsigned host_order_reads = 0;
+  int unsigned host_order_broken = 0;
+  string       host_order_first = "";
+
+  task automatic check_timed_group(input longint unsigned limit);
+    bit complete;
+    longint unsigned previous_taken;
+    bit has_previous;
+    u_host.timed_run(limit, complete);
+    if (!complete) begin
+      fail($sformatf("line %0d: timed host group did not complete in %0d cycles", line_number,
+                     limit));
+    end
+    has_previous   = 1'b0;
+    previous_taken = 0;
+    foreach (u_host.timed[i]) begin
+      longint unsigned arrival;
+      longint unsigned accepted;
+      longint unsigned ready_from;
+      longint unsigned rvalid_bound;
+      longint unsigned before_done;
+      longint unsigned before_response;
+      longint unsigned after_done;
+      logic [31:0] expected;
+      bit found;
+      string problem;
+      if (u_host.timed[i].resp !== RespOkay) begin
+        fail($sformatf("line %0d: timed %s of %h got %s", line_number,
+                       u_host.timed[i].is_read ? "read" : "write", u_host.timed[i].addr,
+                       resp_name(u_host.timed[i].resp)));
+      end
+      if (!u_host.timed[i].is_read) continue;
+      arrival  = u_host.timed[i].raised;
+      accepted = u_host.timed[i].addr_cycle;
+
+      // Writes on either side of the address handshake
+      found           = 1'b0;
+      expected        = '0;
+      before_done     = 0;
+      before_response = 0;
+      after_done      = TimedNotYet;
+      foreach (u_host.timed[j]) begin
+        longint unsigned done;
+        if (u_host.timed[j].is_read) continue;
+        done = u_host.timed[j].addr_cycle > u_host.timed[j].data_cycle ?
+            u_host.timed[j].addr_cycle : u_host.timed[j].data_cycle;
+        if (done <= accepted) begin
+          if (u_host.timed[j].resp_cycle > before_response) begin
+            before_response = u_host.timed[j].resp_cycle;
+          end
+          if (u_host.timed[j].addr == u_host.timed[i].addr && (!found || done >= before_done)) begin
+            found       = 1'b1;
+            expected    = u_host.timed[j].data;
+            before_done = done;
+          end
+        end else if (u_host.timed[j].addr == u_host.timed[i].addr && done < after_done) begin
+          after_done = done;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("line %0d: no timed write of %h completed before its read, accepted in cycle %0d",
+                       line_number, u_host.timed[i].addr, accepted));
+      end
+
+      // Latest sampling cycle the rules allow
+      ready_from = accepted;
+      if (before_response + HostResponseGap > ready_from) begin
+        ready_from = before_response + HostResponseGap;
+      end
+      if (has_previous && previous_taken + 1 > ready_from) ready_from = previous_taken + 1;
+      rvalid_bound = ready_from + HostRvalidCycles;
+
+      $display("HOST_ORDER read %h raised %0d accepted %0d, write before done %0d, next write done %0s, rvalid %0d (bound %0d), %h (expected %h)",
+               u_host.timed[i].addr, arrival, accepted, before_done,
+               after_done == TimedNotYet ? "none" : $sformatf("%0d", after_done),
+               u_host.timed[i].resp_cycle, rvalid_bound, u_host.timed[i].data, expected);
+      host_order_reads++;
+      problem = "";
+      if ((!has_previous || previous_taken < arrival) && accepted != arrival) begin
+        problem = $sformatf("read of %h arrived in cycle %0d with no read outstanding and was accepted in cycle %0d",
+                            u_host.timed[i].addr, arrival, accepted);
+      end else if (u_host.timed[i].data !== expected) begin
+        problem = $sformatf("read of %h accepted in cycle %0d returned %h, expected %h of the write done in cycle %0d (writes done later apply after the read)",
+                            u_host.timed[i].addr, accepted, u_host.timed[i].data, expected,
+                            before_done);
+      end else if (u_host.timed[i].resp_cycle > rvalid_bound) begin
+        problem = $sformatf("read of %h accepted in cycle %0d answered in cycle %0d, bound %0d from the write response in cycle %0d",
+                            u_host.timed[i].addr, accepted, u_host.timed[i].resp_cycle,
+                            rvalid_bound, before_response);
+      end
+      if (problem != "") begin
+        problem = $sformatf("line %0d: %s", line_number, problem);
+        $display("PROBLEM %s", problem);
+        if (host_order_broken == 0) host_order_first = problem;
+        host_order_broken++;
+      end
+      has_previous   = 1'b1;
+      previous_taken = u_host.timed[i].resp_cycle;
+    end
+    u_host.timed.delete();
   endtask
 
   // --------------------------------------------------------------------------
@@ -1726,6 +1924,11 @@ module tb_top;
           if (count != 5) fail("bad TBKT line");
           check_bucket(first, second, third, fourth);
         end
+        "TBKT_EVERY": begin
+          count = $sscanf(text, "%s %h %h %d", word, first, second, third);
+          if (count != 4) fail("bad TBKT_EVERY line");
+          check_bucket_every(first, second, third);
+        end
         "PRIO_HIGH": begin
           count = $sscanf(text, "%s %h", word, first);
           u_stream_mon.high_prio[int'(first)] = 1'b1;
@@ -2024,6 +2227,47 @@ module tb_top;
             fail("bad IDLE_READY line");
           end
           check_idle_ready(marks[response], later == "now" ? cycle : marks[later], first);
+        end
+        "TIMED_W": begin
+          if (count_fields(text) == 5) begin
+            count = $sscanf(text, "%s %d %h %h %d", word, first, second, third, fourth);
+          end else begin
+            count  = $sscanf(text, "%s %d %h %h", word, first, second, third);
+            fourth = 1;
+          end
+          if (count < 4) fail("bad TIMED_W line");
+          for (longint unsigned index = 0; index < fourth; index++) begin
+            u_host.timed_add(1'b0, first, HostAddrW'(second), 32'(third + index));
+          end
+        end
+        "TIMED_R": begin
+          count = $sscanf(text, "%s %d %h", word, first, second);
+          if (count != 3) fail("bad TIMED_R line");
+          u_host.timed_add(1'b1, first, HostAddrW'(second), '0);
+        end
+        "TIMED_RUN": begin
+          count = $sscanf(text, "%s %d", word, first);
+          if (count != 2) fail("bad TIMED_RUN line");
+          check_timed_group(first);
+        end
+        "TIMED_CHECKED": begin
+          count = $sscanf(text, "%s %d", word, first);
+          if (count != 2) fail("bad TIMED_CHECKED line");
+          $display("METRIC host_order %0d reads checked, %0d broke the order rules",
+                   host_order_reads, host_order_broken);
+          if (host_order_broken != 0) begin
+            fail($sformatf("%0d of %0d timed reads broke the host port order (interface specification, section 2.2), first: %s",
+                           host_order_broken, host_order_reads, host_order_first));
+          end
+          if (host_order_reads < first) begin
+            fail($sformatf("only %0d timed reads were checked, the case needs %0d", host_order_reads,
+                           first));
+          end
+        end
+        "STREAM_DONE": begin
+          count = $sscanf(text, "%s %d %h %d", word, first, second, third);
+          if (count != 4) fail("bad STREAM_DONE line");
+          wait_stream_done(first, second, third);
         end
         "END":   ended = 1'b1;
         default: fail($sformatf("line %0d: unknown command %s", line_number, command));

@@ -376,6 +376,18 @@ def store_job(build, job):
                         g["out_pitch"] * 16, 0, fence=True, irq=job.get("irq", False)))
 
 
+def slot_store_job(build, job):
+    """A DMA_STORE of one row from the scratchpad slot of an earlier load,
+    optionally to an address past a 4 KiB boundary."""
+    row_bytes = job["row_bytes"]
+    offset = job.get("dst_offset", 0)
+    mem = build.out.take(row_bytes + offset) + offset
+    build.outputs.append((mem, row_bytes))
+    spad = build.slots[job["spad_slot"]]
+    build.emit(desc.dma(desc.OP_DMA_STORE, mem, spad, row_bytes, 1, 1, row_bytes, 0,
+                        desc.ceil16(row_bytes), 0, irq=job.get("irq", False)))
+
+
 def stuck_job(build, job):
     """A DMA_STORE that waits on an event that nothing signals."""
     build.has_stuck = True
@@ -396,6 +408,8 @@ def add_job(g_mod, build, job):
         stuck_job(build, job)
     elif kind == "store":
         store_job(build, job)
+    elif kind == "slot_store":
+        slot_store_job(build, job)
     else:
         build.add_job(job)
     if getattr(build, "has_stuck", False) and build.event > NEVER_EVENT:
@@ -670,6 +684,45 @@ class Scenario:
         return indices[tile]
 
     # ------------------------------------------------------------------------
+    # Host port order
+    # ------------------------------------------------------------------------
+    @staticmethod
+    def register_addr(name):
+        """A manager register by name, a context's isolation register as
+        [ctx, name], or a hex address."""
+        if isinstance(name, list):
+            return reg.ctx_block(name[0]) + getattr(reg, name[1].upper())
+        if str(name).startswith("0x"):
+            return int(name, 0)
+        return getattr(reg, str(name).upper())
+
+    def host_order(self, register, first, second, lead, lag):
+        """A write that completes `lead` cycles before a read's address, a
+        second write `lag` cycles after it, and a read well after both."""
+        s = self.script
+        addr = self.register_addr(register)
+        address_cycle = 4
+        s.add("TIMED_W", address_cycle - lead, f"{addr:04x}", f"{int(str(first), 0):08x}")
+        s.add("TIMED_R", address_cycle, f"{addr:04x}")
+        s.add("TIMED_W", address_cycle + lag, f"{addr:04x}", f"{int(str(second), 0):08x}")
+        s.add("TIMED_R", address_cycle + lag + 40, f"{addr:04x}")
+        s.add("TIMED_RUN", 2000)
+        s.add("WAIT", 8)
+
+    def host_stream(self, register, first, writes):
+        """A write, a read, then writes back to back with rising data, and a
+        read after the last of them is offered."""
+        s = self.script
+        addr = self.register_addr(register)
+        value = int(str(first), 0)
+        s.add("TIMED_W", 0, f"{addr:04x}", f"{value:08x}")
+        s.add("TIMED_R", 1, f"{addr:04x}")
+        s.add("TIMED_W", 2, f"{addr:04x}", f"{value + 1:08x}", writes)
+        s.add("TIMED_R", writes + 42, f"{addr:04x}")
+        s.add("TIMED_RUN", 20 * writes + 2000)
+        s.add("WAIT", 8)
+
+    # ------------------------------------------------------------------------
     # Steps
     # ------------------------------------------------------------------------
     def step(self, item):
@@ -836,6 +889,18 @@ class Scenario:
             s.add("VEC_BUSY", args[0])
         elif op == "attn_order":
             s.add("ATTN_ORDER", args[0], args[1])
+        elif op == "host_order":
+            self.host_order(*args)
+        elif op == "host_stream":
+            self.host_stream(*args)
+        elif op == "stream_done":
+            s.add("STREAM_DONE", args[0], user(args[0]), args[1])
+        elif op == "timed_checked":
+            s.add("TIMED_CHECKED", args[0])
+        elif op == "tbkt_every":
+            ctx_spec = self.ctx_spec(args[0])
+            s.add("TBKT_EVERY", user(args[0]), f"{int(str(ctx_spec['tb_rate']), 0):x}",
+                  int(str(ctx_spec.get("tb_depth", 0x4000)), 0))
         elif op == "raw":
             s.add(*str(args[0]).split())
         else:
