@@ -439,6 +439,13 @@ Case                                      Shows                                 
                                           back, to ``HP_BUDGET`` of context 3 and to
                                           ``HP_WINDOW``, the read answered within its
                                           bound with the first write's value
+``lp_tags_unaligned_load``                ``LP_READ_TAGS`` 1 with an idle high-priority  --         ``METRIC lp_tags``
+                                          context, a low-priority load of 2,000 bytes
+                                          from 5 bytes past a 64-byte boundary at 60
+                                          cycles of read latency completes and is
+                                          stored back
+``lp_tags_unaligned_contexts``            The same load in three low-priority contexts   --         ``METRIC lp_tags``
+                                          at ``LP_READ_TAGS`` 2
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
