@@ -446,6 +446,12 @@ Case                                      Shows                                 
                                           stored back
 ``lp_tags_unaligned_contexts``            The same load in three low-priority contexts   --         ``METRIC lp_tags``
                                           at ``LP_READ_TAGS`` 2
+``tbkt_store_then_load``                  ``TB_RATE`` 5,899 and ``TB_DEPTH`` 3,205, a    --         ``METRIC tbkt_every``,
+                                          16,000-byte store from a full bucket and then             ``bucket_bound``
+                                          a 16,000-byte load at 2 to 12 cycles of
+                                          latency, within the bucket bound over every
+                                          interval and never issued while the bucket
+                                          is negative
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
@@ -487,6 +493,12 @@ AR handshake, that response plus 3 and the previous read response plus 1. A
 read offered while no other read is outstanding must be accepted in the
 cycle it arrives, as a read that arrives with a write is. The timed reads
 are of plain registers, sampled 1 cycle after AR.
+
+The interval bucket check (``TBKT_EVERY``) takes every pair of bursts of
+the stream, reads and writes together, and compares the bytes from the
+first one's address cycle to the second one's, both included, with
+``TB_DEPTH + T × TB_RATE / 256 + 1,024``. It needs settings that stay
+constant while the stream runs.
 
 The isolation cases measure the standalone latency first, in the same run with
 the other contexts idle, from the doorbell of the GEMM and store to the rise
