@@ -131,20 +131,18 @@ module tb_host #(
   // --------------------------------------------------------------------------
   // Timed accesses
   // --------------------------------------------------------------------------
-  // A timed group raises each valid in a chosen cycle counted from the start
-  // of the group and holds bready and rready high, so that writes and reads
-  // overlap at exact spacings. Cycles of a group are counted in edges from
-  // its start, and every handshake is recorded in the cycle it completes.
+  // Cycles of a timed group are counted in edges from its start. Every valid
+  // is raised in its chosen cycle, and bready and rready stay high throughout.
   typedef struct {
-    bit                 is_read;
-    longint unsigned    at;
-    logic [AddrW-1:0]   addr;
-    logic [DataW-1:0]   data;
-    longint unsigned    raised;
-    longint unsigned    addr_cycle;
-    longint unsigned    data_cycle;
-    longint unsigned    resp_cycle;
-    logic [1:0]         resp;
+    bit               is_read;
+    longint unsigned  at;
+    logic [AddrW-1:0] addr;
+    logic [DataW-1:0] data;
+    longint unsigned  raised;
+    longint unsigned  addr_cycle;
+    longint unsigned  data_cycle;
+    longint unsigned  resp_cycle;
+    logic [1:0]       resp;
   } timed_access_t;
 
   localparam longint unsigned NotYet = '1;
@@ -256,7 +254,7 @@ module tb_host #(
   // did not complete within the limit
   task automatic timed_run(input longint unsigned limit, output bit complete);
     int unsigned writes[$];
-    int unsigned reads[$];
+    int unsigned reads [$];
     foreach (timed[i]) begin
       if (timed[i].is_read) reads.push_back(i);
       else writes.push_back(i);

@@ -798,9 +798,8 @@ module tb_top;
     if (checked < 2) fail($sformatf("stream %h gave only %0d full windows", user, checked));
   endtask
 
-  // Bytes issued over every interval that starts and ends at a burst of the
-  // stream, against the upper bound of the bucket. The interval of T cycles
-  // runs from the first burst's cycle to the last one's, both included.
+  // Bytes over every span from one burst of a stream to a later one, both
+  // cycles included, against the upper bound of the bucket
   task automatic check_bucket_every(input int unsigned user, input int unsigned rate_8_8,
                                     input longint unsigned depth);
     int unsigned count;
@@ -1300,9 +1299,8 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Stream progress
   // --------------------------------------------------------------------------
-  // Waits for a context's interrupt and, when it does not come, reports how
-  // far the context's watched stream got, so that a hang shows apart from a
-  // slow stream
+  // Interrupt wait that reports how far the stream got, so that a hang
+  // shows apart from a slow stream
   task automatic wait_stream_done(input int unsigned ctx, input int unsigned user,
                                   input longint unsigned limit);
     longint unsigned stop;
@@ -1328,12 +1326,8 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Host port order
   // --------------------------------------------------------------------------
-  // A timed group is checked against the host port rules. A write that
-  // completes (AW and W both accepted) in or before the cycle of a read's
-  // address handshake is applied before the read, and a later one after it.
-  // The read is sampled when no such write waits, its response rose three
-  // cycles before and the previous read response has been taken, and
-  // rvalid follows two cycles after sampling.
+  // A write done (AW and W accepted) by the cycle of a read's AR is applied
+  // before the read, and one done later is applied after it
   localparam longint unsigned HostRvalidCycles = 3;
   localparam longint unsigned HostResponseGap = 3;
   localparam longint unsigned TimedNotYet = '1;
@@ -1402,7 +1396,7 @@ module tb_top;
                        line_number, u_host.timed[i].addr, accepted));
       end
 
-      // Latest sampling cycle the rules allow
+      // Last cycle the read may wait to
       ready_from = accepted;
       if (before_response + HostResponseGap > ready_from) begin
         ready_from = before_response + HostResponseGap;
