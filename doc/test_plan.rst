@@ -229,6 +229,23 @@ Command                                         Action
                                                 when it had no tile ready
 ``WB_WAIT ctx cycles timeout``                  Waits until a write-back row of the context has
                                                 waited the cycles in a row for its bank
+``STREAM_DONE ctx user cycles``                 Waits for ``irq[ctx]``, and after the cycles fails
+                                                with the bytes, open bursts and last burst of the
+                                                watched stream
+``TIMED_W at addr data [count]``                Queues writes of the next timed group, AW and W
+                                                raised in the given cycle of the group, one after
+                                                another with the data counting up
+``TIMED_R at addr``                             Queues a read of the next timed group
+``TIMED_RUN cycles``                            Runs the timed group with ``bready`` and ``rready``
+                                                high and checks every read against the host port
+                                                rules (section 2.3), fails after the cycles
+``TIMED_CHECKED min``                           Fails when a timed read broke the host port rules
+                                                or fewer than min were checked, ``METRIC
+                                                host_order``
+``TBKT_EVERY user rate depth``                  Bytes issued over every interval from one burst of
+                                                the stream to a later one against the bucket bound
+                                                of interface specification section 6.12 (``METRIC
+                                                tbkt_every``)
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -462,6 +479,28 @@ Case                                      Shows                                 
                                           manager page, three 100,000-cycle windows from
                                           8,000 cycles after the doorbells within 3
                                           points
+``host_order_overlap``                    A write of ``HP_WINDOW`` done 0 to 3 cycles    --         ``METRIC host_order``
+                                          before a read's AR and a second write 1 to 4
+                                          cycles after it, all 16 spacings, each read
+                                          equal to the first write and a later read to
+                                          the second
+``host_order_write_stream``               A write, a read and then 80 writes back to     --         ``METRIC host_order``
+                                          back, to ``HP_BUDGET`` of context 3 and to
+                                          ``HP_WINDOW``, the read answered within its
+                                          bound with the first write's value
+``lp_tags_unaligned_load``                ``LP_READ_TAGS`` 1 with an idle high-priority  --         ``METRIC lp_tags``
+                                          context, a low-priority load of 2,000 bytes
+                                          from 5 bytes past a 64-byte boundary at 60
+                                          cycles of read latency completes and is
+                                          stored back
+``lp_tags_unaligned_contexts``            The same load in three low-priority contexts   --         ``METRIC lp_tags``
+                                          at ``LP_READ_TAGS`` 2
+``tbkt_store_then_load``                  ``TB_RATE`` 5,899 and ``TB_DEPTH`` 3,205, a    --         ``METRIC tbkt_every``,
+                                          16,000-byte store from a full bucket and then             ``bucket_bound``
+                                          a 16,000-byte load at 2 to 12 cycles of
+                                          latency, within the bucket bound over every
+                                          interval and never issued while the bucket
+                                          is negative
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
@@ -521,6 +560,25 @@ floor check takes windows from the eighth cycle after a write to the last
 burst before a mark and requires at least ``T × TB_RATE / 256 − TB_DEPTH −
 1,024`` bytes in each, as interface specification section 6.12 gives for a
 stream that waits for tokens only.
+
+The host order check applies interface specification section 2.2 to the
+handshakes that the port shows. A write is done in the cycle in which the
+later of its AW and W is accepted. A read must return the value of the last
+write to its address that was done in or before the cycle of its AR
+handshake, because a write done while the read waits is applied after it is
+sampled. The read may be sampled once no such write waits, the response of
+the last of them rose three cycles earlier and the previous read response
+has been taken, so ``rvalid`` must rise within 3 cycles of the latest of the
+AR handshake, that response plus 3 and the previous read response plus 1. A
+read offered while no other read is outstanding must be accepted in the
+cycle it arrives, as a read that arrives with a write is. The timed reads
+are of plain registers, sampled 1 cycle after AR.
+
+The interval bucket check (``TBKT_EVERY``) takes every pair of bursts of
+the stream, reads and writes together, and compares the bytes from the
+first one's address cycle to the second one's, both included, with
+``TB_DEPTH + T × TB_RATE / 256 + 1,024``. It needs settings that stay
+constant while the stream runs.
 
 The isolation cases measure the standalone latency first, in the same run with
 the other contexts idle, from the doorbell of the GEMM and store to the rise
