@@ -56,6 +56,7 @@ module scn_dma_rd_formal_top
   logic           [        NumReadTags-1:0] tag_valid;
   logic                                     free_valid;
   scn_dma_free_t                            free;
+  logic                                     low_done_valid;
   logic           [             NumCtx-1:0] ctx_busy;
   logic           [NumCtx * JobsPerCtx-1:0] job_words_busy;
 
@@ -87,6 +88,7 @@ module scn_dma_rd_formal_top
       .tag_valid            (tag_valid),
       .free_valid           (free_valid),
       .free                 (free),
+      .low_done_valid       (low_done_valid),
       .ctx_busy             (ctx_busy),
       .job_words_busy       (job_words_busy)
   );

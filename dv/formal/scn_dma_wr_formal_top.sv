@@ -100,6 +100,9 @@ module scn_dma_wr_formal_top
   logic                                                free_valid;
   scn_dma_free_t                                       free;
   logic           [      NumCtx-1:0]                   ctx_busy;
+  logic                                                charge_valid;
+  logic           [        CtxW-1:0]                   charge_ctx;
+  logic           [  BeatCountW-1:0]                   charge_beats;
 
   scn_dma_wr u_dut (
       .clk                    (clk),
@@ -108,6 +111,12 @@ module scn_dma_wr_formal_top
       .issue                  (issue),
       .slot_free              (slot_free),
       .stop                   (stop),
+      // Unlimited contexts, so no write address waits for tokens
+      .token_negative         ('0),
+      .token_unlimited        ('1),
+      .charge_valid           (charge_valid),
+      .charge_ctx             (charge_ctx),
+      .charge_beats           (charge_beats),
       .dma_spad_rd_req_valid  (dma_spad_rd_req_valid),
       .dma_spad_rd_req        (dma_spad_rd_req),
       .spad_dma_rd_req_ready  (spad_dma_rd_req_ready),

@@ -254,7 +254,10 @@ module scn_dma
   // Descriptor fetches
   // --------------------------------------------------------------------------
   logic                                        rd_free_valid;
+  // The low-class count of reads follows the last beat instead
+  /* verilator lint_off UNUSEDSIGNAL */
   scn_dma_free_t                               rd_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [NUM_CTX-1:0]                 halted;
   logic          [NUM_CTX-1:0]                 fetch_pending;
   logic          [NUM_CTX-1:0]                 fetch_window_ok;
@@ -299,6 +302,7 @@ module scn_dma
   logic          [WriteTagW-1:0] wr_alloc_tag;
   logic          [ RdCountW-1:0] rd_used_q;
   logic          [ RdCountW-1:0] rd_low_used_q;
+  logic                          rd_low_done;
   logic          [ WrCountW-1:0] wr_used_q;
   logic          [ WrCountW-1:0] wr_low_used_q;
   logic                          rd_ok_high;
@@ -338,8 +342,7 @@ module scn_dma
       wr_low_used_q <= '0;
     end else begin
       rd_used_q <= rd_used_q + RdCountW'(rd_alloc) - RdCountW'(rd_free_valid);
-      rd_low_used_q <= rd_low_used_q + RdCountW'(rd_alloc & rd_alloc_low) -
-                       RdCountW'(rd_free_valid & rd_free.low_class);
+      rd_low_used_q <= rd_low_used_q + RdCountW'(rd_alloc & rd_alloc_low) - RdCountW'(rd_low_done);
       wr_used_q <= wr_used_q + WrCountW'(wr_alloc) - WrCountW'(wr_free_valid);
       wr_low_used_q <= wr_low_used_q + WrCountW'(wr_alloc & wr_alloc_low) -
                        WrCountW'(wr_free_valid & wr_free.low_class);
@@ -358,12 +361,17 @@ module scn_dma
   // --------------------------------------------------------------------------
   // Burst issue
   // --------------------------------------------------------------------------
-  logic           [NUM_CTX-1:0] fetch_ready;
-  logic           [NUM_CTX-1:0] burst_ready;
-  logic           [NUM_CTX-1:0] burst_issue;
-  logic                         wr_slot_free;
-  scn_dma_rtag_t                rd_alloc_entry;
-  scn_dma_store_t               wr_issue;
+  logic           [   NUM_CTX-1:0] fetch_ready;
+  logic           [   NUM_CTX-1:0] burst_ready;
+  logic           [   NUM_CTX-1:0] burst_issue;
+  logic                            wr_slot_free;
+  logic                            wr_charge_valid;
+  logic           [      CtxW-1:0] wr_charge_ctx;
+  logic           [BeatCountW-1:0] wr_charge_beats;
+  logic           [   NUM_CTX-1:0] token_negative;
+  logic           [   NUM_CTX-1:0] token_unlimited;
+  scn_dma_rtag_t                   rd_alloc_entry;
+  scn_dma_store_t                  wr_issue;
 
   scn_dma_issue #(
       .NUM_CTX(NUM_CTX)
@@ -389,6 +397,11 @@ module scn_dma
       .wr_slot_free    (wr_slot_free),
       .rd_alloc_tag    (rd_alloc_tag),
       .wr_alloc_tag    (wr_alloc_tag),
+      .wr_charge_valid (wr_charge_valid),
+      .wr_charge_ctx   (wr_charge_ctx),
+      .wr_charge_beats (wr_charge_beats),
+      .token_negative  (token_negative),
+      .token_unlimited (token_unlimited),
       .fetch_ready     (fetch_ready),
       .burst_ready     (burst_ready),
       .fetch_issue     (fetch_issue),
@@ -520,6 +533,7 @@ module scn_dma
       .tag_valid            (rd_tag_valid),
       .free_valid           (rd_free_valid),
       .free                 (rd_free),
+      .low_done_valid       (rd_low_done),
       .ctx_busy             (rd_busy),
       .job_words_busy       (job_words_busy)
   );
@@ -535,6 +549,11 @@ module scn_dma
       .issue                  (wr_issue),
       .slot_free              (wr_slot_free),
       .stop                   (fault_all_stop),
+      .token_negative         (token_negative),
+      .token_unlimited        (token_unlimited),
+      .charge_valid           (wr_charge_valid),
+      .charge_ctx             (wr_charge_ctx),
+      .charge_beats           (wr_charge_beats),
       .dma_spad_rd_req_valid  (dma_spad_rd_req_valid),
       .dma_spad_rd_req        (dma_spad_rd_req),
       .spad_dma_rd_req_ready  (spad_dma_rd_req_ready),

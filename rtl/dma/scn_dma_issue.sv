@@ -10,47 +10,53 @@ module scn_dma_issue
     parameter  int unsigned NUM_CTX   = NumCtx,
     localparam int unsigned CtxIndexW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  scn_ctx_cfg_t   [  NUM_CTX-1:0]                 host_all_ctx_cfg,
-    input  logic           [  NUM_CTX-1:0]                 fault_all_stop,
-    input  logic           [  NUM_CTX-1:0]                 fault_all_clear,
-    input  logic           [  NUM_CTX-1:0]                 halted,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  scn_ctx_cfg_t   [   NUM_CTX-1:0]                 host_all_ctx_cfg,
+    input  logic           [   NUM_CTX-1:0]                 fault_all_stop,
+    input  logic           [   NUM_CTX-1:0]                 fault_all_clear,
+    input  logic           [   NUM_CTX-1:0]                 halted,
     // Descriptor fetches and walker heads
-    input  logic           [  NUM_CTX-1:0]                 fetch_pending,
-    input  logic           [  NUM_CTX-1:0]                 fetch_window_ok,
-    input  logic           [  NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr,
-    input  logic           [  NUM_CTX-1:0][BeatCountW-1:0] fetch_beats,
-    input  logic           [  NUM_CTX-1:0]                 fetch_last,
-    input  logic           [  NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx,
-    input  logic           [  NUM_CTX-1:0]                 head_valid,
-    input  scn_dma_burst_t [  NUM_CTX-1:0]                 head,
+    input  logic           [   NUM_CTX-1:0]                 fetch_pending,
+    input  logic           [   NUM_CTX-1:0]                 fetch_window_ok,
+    input  logic           [   NUM_CTX-1:0][  MemAddrW-1:0] fetch_addr,
+    input  logic           [   NUM_CTX-1:0][BeatCountW-1:0] fetch_beats,
+    input  logic           [   NUM_CTX-1:0]                 fetch_last,
+    input  logic           [   NUM_CTX-1:0][  RingIdxW-1:0] fetch_desc_idx,
+    input  logic           [   NUM_CTX-1:0]                 head_valid,
+    input  scn_dma_burst_t [   NUM_CTX-1:0]                 head,
     // Tag room
-    input  logic                                           rd_ok_high,
-    input  logic                                           rd_ok_low,
-    input  logic                                           wr_ok_high,
-    input  logic                                           wr_ok_low,
-    input  logic                                           wr_slot_free,
-    input  logic           [ ReadTagW-1:0]                 rd_alloc_tag,
-    input  logic           [WriteTagW-1:0]                 wr_alloc_tag,
+    input  logic                                            rd_ok_high,
+    input  logic                                            rd_ok_low,
+    input  logic                                            wr_ok_high,
+    input  logic                                            wr_ok_low,
+    input  logic                                            wr_slot_free,
+    input  logic           [  ReadTagW-1:0]                 rd_alloc_tag,
+    input  logic           [ WriteTagW-1:0]                 wr_alloc_tag,
+    // Write addresses issued by the store path
+    input  logic                                            wr_charge_valid,
+    input  logic           [      CtxW-1:0]                 wr_charge_ctx,
+    input  logic           [BeatCountW-1:0]                 wr_charge_beats,
+    output logic           [   NUM_CTX-1:0]                 token_negative,
+    output logic           [   NUM_CTX-1:0]                 token_unlimited,
     // Issue decisions
-    output logic           [  NUM_CTX-1:0]                 fetch_ready,
-    output logic           [  NUM_CTX-1:0]                 burst_ready,
-    output logic           [  NUM_CTX-1:0]                 fetch_issue,
-    output logic           [  NUM_CTX-1:0]                 burst_issue,
-    output logic                                           rd_alloc,
-    output logic                                           rd_alloc_low,
-    output scn_dma_rtag_t                                  rd_alloc_entry,
-    output logic                                           wr_alloc,
-    output logic                                           wr_alloc_low,
-    output scn_dma_store_t                                 wr_issue,
+    output logic           [   NUM_CTX-1:0]                 fetch_ready,
+    output logic           [   NUM_CTX-1:0]                 burst_ready,
+    output logic           [   NUM_CTX-1:0]                 fetch_issue,
+    output logic           [   NUM_CTX-1:0]                 burst_issue,
+    output logic                                            rd_alloc,
+    output logic                                            rd_alloc_low,
+    output scn_dma_rtag_t                                   rd_alloc_entry,
+    output logic                                            wr_alloc,
+    output logic                                            wr_alloc_low,
+    output scn_dma_store_t                                  wr_issue,
     // AXI4 read address
-    output logic                                           m_axi_arvalid,
-    input  logic                                           m_axi_arready,
-    output logic           [   MemIdW-1:0]                 m_axi_arid,
-    output logic           [ MemAddrW-1:0]                 m_axi_araddr,
-    output logic           [  MemLenW-1:0]                 m_axi_arlen,
-    output logic           [ MemUserW-1:0]                 m_axi_aruser
+    output logic                                            m_axi_arvalid,
+    input  logic                                            m_axi_arready,
+    output logic           [    MemIdW-1:0]                 m_axi_arid,
+    output logic           [  MemAddrW-1:0]                 m_axi_araddr,
+    output logic           [   MemLenW-1:0]                 m_axi_arlen,
+    output logic           [  MemUserW-1:0]                 m_axi_aruser
 );
 
   // --------------------------------------------------------------------------
@@ -77,18 +83,35 @@ module scn_dma_issue
   // --------------------------------------------------------------------------
   // Token buckets
   // --------------------------------------------------------------------------
-  logic [NUM_CTX-1:0] token_ok;
+  // Reads are charged when their address is registered. A store is charged
+  // when the store path issues its write address, which it reports from a
+  // register one cycle later.
+  logic [NUM_CTX-1:0] read_token_ok;
+  logic [NUM_CTX-1:0] store_token_ok;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_bucket
+    logic read_charge;
+    logic store_take;
+
+    assign read_charge = fetch_issue[c] | (burst_issue[c] & ~head[c].store);
+    assign store_take  = burst_issue[c] & head[c].store;
+
     scn_dma_tbkt u_tbkt (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .clear       (fault_all_clear[c]),
-        .rate        (host_all_ctx_cfg[c].tb_rate),
-        .depth       (host_all_ctx_cfg[c].tb_depth),
-        .charge_valid(burst_issue[c] | fetch_issue[c]),
-        .charge_beats(fetch_issue[c] ? fetch_beats[c] : head[c].beats),
-        .ok          (token_ok[c])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .clear             (fault_all_clear[c]),
+        .rate              (host_all_ctx_cfg[c].tb_rate),
+        .depth             (host_all_ctx_cfg[c].tb_depth),
+        .charge_valid      (read_charge),
+        .charge_beats      (fetch_issue[c] ? fetch_beats[c] : head[c].beats),
+        .store_valid       (store_take),
+        .store_beats       (head[c].beats),
+        .write_charge_valid(wr_charge_valid & (wr_charge_ctx == CtxW'(c))),
+        .write_charge_beats(wr_charge_beats),
+        .read_ok           (read_token_ok[c]),
+        .store_ok          (store_token_ok[c]),
+        .negative          (token_negative[c]),
+        .unlimited         (token_unlimited[c])
     );
   end
 
@@ -113,13 +136,14 @@ module scn_dma_issue
   always_comb begin
     for (int c = 0; c < int'(NUM_CTX); c++) begin
       fetch_ready[c] = fetch_pending[c] & fetch_window_ok[c] & ~fault_all_stop[c] & ~halted[c];
-      fetch_eligible[c] = fetch_ready[c] & token_ok[c] & ar_free &
+      fetch_eligible[c] = fetch_ready[c] & read_token_ok[c] & ar_free &
                           (ctx_low[c] ? rd_ok_low : rd_ok_high);
       burst_ready[c] = head_valid[c] & head[c].window_ok & ~fault_all_stop[c] & ~halted[c];
-      burst_eligible[c] = burst_ready[c] & token_ok[c] &
+      burst_eligible[c] = burst_ready[c] &
                           (head[c].store ?
-                           (wr_slot_free & (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
-                           (ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
+                           (store_token_ok[c] & wr_slot_free &
+                            (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
+                           (read_token_ok[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
     end
   end
 

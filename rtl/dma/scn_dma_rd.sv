@@ -42,6 +42,7 @@ module scn_dma_rd
     output logic           [   RD_TAGS-1:0] tag_valid,
     output logic                            free_valid,
     output scn_dma_free_t                   free,
+    output logic                            low_done_valid,
     output logic           [   NUM_CTX-1:0] ctx_busy,
     output logic           [  NUM_JOBS-1:0] job_words_busy
 );
@@ -373,14 +374,20 @@ module scn_dma_rd
   // --------------------------------------------------------------------------
   logic fetch_valid_q;
   logic read_bytes_valid_q;
+  logic low_done_valid_q;
 
+  // A low-class read leaves the cap with its last beat, also when its tag
+  // stays behind for a tail seam, because the next burst of the row may
+  // itself wait for a low-class slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid_q      <= 1'b0;
       read_bytes_valid_q <= 1'b0;
+      low_done_valid_q   <= 1'b0;
     end else begin
       fetch_valid_q      <= beat_fire & entry.fetch & ~stop[entry_ctx];
       read_bytes_valid_q <= beat_fire;
+      low_done_valid_q   <= beat_fire & last_beat & entry.low_class;
     end
   end
 
@@ -448,6 +455,7 @@ module scn_dma_rd
   assign free.job            = tag_q[free_tag].job;
   assign dma_cmd_fetch_valid = fetch_valid_q;
   assign read_bytes_valid    = read_bytes_valid_q;
+  assign low_done_valid      = low_done_valid_q;
   assign error_valid         = beat_fire & beat_error & ~entry.fetch;
   assign error_job           = entry.job;
 

@@ -21,6 +21,12 @@ module scn_dma_wr
     input  scn_dma_store_t                                    issue,
     output logic                                              slot_free,
     input  logic           [   NUM_CTX-1:0]                   stop,
+    // Token buckets, straight from their registers
+    input  logic           [   NUM_CTX-1:0]                   token_negative,
+    input  logic           [   NUM_CTX-1:0]                   token_unlimited,
+    output logic                                              charge_valid,
+    output logic           [      CtxW-1:0]                   charge_ctx,
+    output logic           [BeatCountW-1:0]                   charge_beats,
     output logic           [DmaRdLanes-1:0]                   dma_spad_rd_req_valid,
     output scn_spad_req_t  [DmaRdLanes-1:0]                   dma_spad_rd_req,
     input  logic           [DmaRdLanes-1:0]                   spad_dma_rd_req_ready,
@@ -363,17 +369,24 @@ module scn_dma_wr
   // Address channel
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                 aw_slot;
+  slot_t                                 aw_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [CtxIndexW-1:0] aw_ctx;
-  logic                  aw_candidate;
-  logic                  aw_drop;
-  logic                  aw_issue;
-  logic                  aw_free;
-  logic  [          1:0] aw_open_q;
-  logic                  awvalid_q;
-  logic                  w_last_fire;
-  logic                  b_event;
+  logic  [ CtxIndexW-1:0]                aw_ctx;
+  logic                                  aw_candidate;
+  logic                                  aw_drop;
+  logic                                  aw_issue;
+  logic                                  aw_free;
+  logic  [           1:0]                aw_open_q;
+  logic                                  awvalid_q;
+  logic                                  w_last_fire;
+  logic                                  b_event;
+  logic  [           1:0]                aw_recent_valid_q;
+  logic  [           1:0][CtxIndexW-1:0] aw_recent_ctx_q;
+  logic                                  aw_recent_hit;
+  logic                                  aw_token_ok;
+  logic                                  charge_valid_q;
+  logic  [      CtxW-1:0]                charge_ctx_q;
+  logic  [BeatCountW-1:0]                charge_beats_q;
 
   assign aw_slot = slot_q[aw_ptr_q];
   assign aw_candidate = slot_valid_q[aw_ptr_q] & slot_filled_q[aw_ptr_q] &
@@ -381,7 +394,36 @@ module scn_dma_wr
   assign aw_free = ~awvalid_q | m_axi_awready;
   assign aw_ctx = aw_slot.burst.ctx[CtxIndexW-1:0];
   assign aw_drop = aw_candidate & stop[aw_ctx] & ~b_event;
-  assign aw_issue = aw_candidate & ~stop[aw_ctx] & aw_free & (aw_open_q <= 2'd1);
+  assign aw_issue = aw_candidate & ~stop[aw_ctx] & aw_free & (aw_open_q <= 2'd1) & aw_token_ok;
+
+  // A write address of a limited context needs a bucket that is not
+  // negative. Its charge reaches the bucket register three cycles later, so
+  // the next two cycles issue no address of the same context.
+  assign aw_recent_hit = (aw_recent_valid_q[0] & (aw_recent_ctx_q[0] == aw_ctx)) |
+                         (aw_recent_valid_q[1] & (aw_recent_ctx_q[1] == aw_ctx));
+  assign aw_token_ok = token_unlimited[aw_ctx] | (~token_negative[aw_ctx] & ~aw_recent_hit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_recent_valid_q <= '0;
+      charge_valid_q    <= 1'b0;
+    end else begin
+      aw_recent_valid_q <= {aw_recent_valid_q[0], aw_issue};
+      charge_valid_q    <= aw_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    aw_recent_ctx_q <= {aw_recent_ctx_q[0], aw_ctx};
+    if (aw_issue) begin
+      charge_ctx_q   <= aw_slot.burst.ctx;
+      charge_beats_q <= aw_slot.burst.beats;
+    end
+  end
+
+  assign charge_valid = charge_valid_q;
+  assign charge_ctx   = charge_ctx_q;
+  assign charge_beats = charge_beats_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

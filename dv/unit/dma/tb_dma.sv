@@ -897,7 +897,11 @@ module tb_dma
   // Loads write every scratchpad word once, and the load area is reused only
   // after everything before it has completed
   task automatic batch_end();
-    wait_idle(WatchdogCycles);
+    batch_end_within(WatchdogCycles);
+  endtask
+
+  task automatic batch_end_within(input int limit);
+    wait_idle(limit);
     check_single_writes();
     for (int w = 0; w < SpadBytes / 16; w++) spad_writes[w] = 0;
     for (int c = 0; c < NUM_CTX; c++) spad_load_alloc[c] = 0;
@@ -1246,6 +1250,117 @@ module tb_dma
     host_all_ctx_cfg[0].tb_rate = '0;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Bucket at the port
+  // --------------------------------------------------------------------------
+  // The bucket of one watched context, charged in the first cycle of each of
+  // its AR and AW, and every address of the context in order
+  bit watch_on = 0;
+  int watch_ctx = 0;
+  longint watch_content;
+  longint watch_depth;
+  longint watch_rate;
+  longint unsigned watch_cycle[$];
+  int unsigned watch_bytes[$];
+  bit ar_held = 0;
+  bit aw_held = 0;
+
+  task automatic watch_bucket(input int c, input int rate, input int depth);
+    host_all_ctx_cfg[c].tb_rate  = 16'(rate);
+    host_all_ctx_cfg[c].tb_depth = 24'(depth);
+    @(posedge clk);
+    watch_ctx     = c;
+    watch_rate    = rate;
+    watch_depth   = longint'(depth) * 256;
+    watch_content = watch_depth;
+    watch_cycle.delete();
+    watch_bytes.delete();
+    watch_on = 1;
+  endtask
+
+  task automatic watch_charge(input string kind, input int bytes);
+    if (watch_content < 0) begin
+      fail($sformatf("%s of %0d bytes while the bucket of context %0d holds %0.1f bytes", kind,
+                     bytes, watch_ctx, real'(watch_content) / 256.0));
+    end
+    watch_content -= longint'(bytes) * 256;
+    watch_cycle.push_back(cycle);
+    watch_bytes.push_back(bytes);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held = 0;
+      aw_held = 0;
+    end else begin
+      if (watch_on) begin
+        watch_content += watch_rate;
+        if (watch_content > watch_depth) watch_content = watch_depth;
+        if (m_axi_arvalid && !ar_held && ctx_of_user(m_axi_aruser) == watch_ctx) begin
+          watch_charge("AR", 64 * (int'(m_axi_arlen) + 1));
+        end
+        if (m_axi_awvalid && !aw_held && ctx_of_user(m_axi_awuser) == watch_ctx) begin
+          watch_charge("AW", 64 * (int'(m_axi_awlen) + 1));
+        end
+      end
+      ar_held = m_axi_arvalid && !m_axi_arready;
+      aw_held = m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  // Every interval from one address to a later one, both included
+  task automatic check_watch_bound();
+    longint worst;
+    worst = -(64'sd1 << 40);
+    for (int i = 0; i < watch_cycle.size(); i++) begin
+      longint unsigned bytes;
+      bytes = 0;
+      for (int k = i; k < watch_cycle.size(); k++) begin
+        longint unsigned span;
+        longint limit;
+        bytes += watch_bytes[k];
+        span  = watch_cycle[k] - watch_cycle[i] + 1;
+        limit = (watch_depth + longint'(span) * watch_rate) / 256 + 1024;
+        if (longint'(bytes) - limit > worst) worst = longint'(bytes) - limit;
+        if (longint'(bytes) > limit) begin
+          fail($sformatf("context %0d issued %0d bytes in %0d cycles from cycle %0d, bound %0d",
+                         watch_ctx, bytes, span, watch_cycle[i], limit));
+        end
+      end
+    end
+    $display("bucket rate %0d depth %0d: %0d addresses, worst interval %0d bytes under the bound",
+             watch_rate, watch_depth / 256, watch_cycle.size(), -worst);
+    if (watch_cycle.size() < 20) fail("too few addresses under the bucket");
+  endtask
+
+  // A limited context stores and then loads, so its write addresses and the
+  // first read addresses after them meet in the bucket, beside an unlimited
+  // context that shares the write buffers
+  task automatic scenario_tbkt_mix();
+    scn_dma_cmd_t j;
+    int rates[3] = '{5899, 16'h0800, 16'h1800};
+    int depths[3] = '{3205, 2048, 4096};
+    rd_lat_min = 2;
+    rd_lat_max = 12;
+    wr_lat_min = 2;
+    wr_lat_max = 12;
+    for (int round = 0; round < 3; round++) begin
+      watch_bucket(0, rates[round], depths[round]);
+      make_job(0, 1, 16000, 1, 1, j, 16000);
+      submit(j, 0);
+      make_job(0, 0, 16000, 1, 1, j, 16000);
+      submit(j, 0);
+      for (int i = 0; i < 6; i++) begin
+        make_job(1, chance(70), 3000, 2, 1, j);
+        submit(j, 0);
+      end
+      batch_end();
+      watch_on = 0;
+      check_watch_bound();
+    end
+    host_all_ctx_cfg[0].tb_rate = '0;
+  endtask
+
   task automatic scenario_lpcap();
     scn_dma_cmd_t j;
     // Context 0 is high priority; 1 to 3 are low and limited to 6 reads and 2
@@ -1271,6 +1386,33 @@ module tb_dma
     host_all_ctx_cfg[0].high_prio  = 1'b0;
     host_all_glb_cfg.lp_read_tags  = LpReadTagsReset;
     host_all_glb_cfg.lp_write_tags = LpWriteTagsReset;
+  endtask
+
+  // Loads 5 bytes past a 64-byte boundary leave a tail seam at every 1 KiB
+  // cut, and the burst before each cut must not hold a low-class read slot
+  // until the next burst's first beat. One low context under a cap of one
+  // read, then every low context under a cap of one read each.
+  task automatic scenario_lpseam();
+    scn_dma_cmd_t j;
+    host_all_ctx_cfg[0].high_prio = 1'b1;
+    rd_lat_min = 60;
+    rd_lat_max = 60;
+    for (int round = 0; round < 2; round++) begin
+      int unsigned low_ctx;
+      low_ctx = (round == 0) ? 1 : LowCtx;
+      host_all_glb_cfg.lp_read_tags = 6'(low_ctx);
+      for (int c = 1; c <= int'(low_ctx); c++) begin
+        for (int i = 0; i < 3; i++) begin
+          make_job(c, 0, 2000, 1, 1, j, 2000);
+          j.mem_addr[5:0] = 6'd5;
+          submit(j, 0);
+        end
+      end
+      batch_end_within(20000);
+    end
+    $display("low class peak: %0d reads", rd_out_low_max);
+    host_all_ctx_cfg[0].high_prio = 1'b0;
+    host_all_glb_cfg.lp_read_tags = LpReadTagsReset;
   endtask
 
   task automatic scenario_reset();
@@ -1364,6 +1506,8 @@ module tb_dma
       "tbkt":   scenario_tbkt();
       "lpcap":  scenario_lpcap();
       "reset":  scenario_reset();
+      "lpseam": scenario_lpseam();
+      "tbkt_mix": scenario_tbkt_mix();
       "all": begin
         scenario_basic();
         scenario_tbkt();
