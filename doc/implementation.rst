@@ -516,6 +516,28 @@ ring index of a descriptor fetch is registered in the window check stage,
 which every fetch burst passes before it can issue or fault. Bus errors are
 reported through one register of ``scn_dma``.
 
+A token bucket (``scn_dma_tbkt``) is charged for a read in the cycle that
+loads its address register, and for a store when ``scn_dma_wr`` reports the
+write address from a register one cycle after issuing it. The sign bit and
+zero-rate flag of each bucket go to the write address stage straight from
+their registers. A write address of a limited context waits for a bucket
+that is not negative, and comes at the earliest three cycles after the
+previous write address of its context, when that charge has reached the
+bucket. Each bucket also counts the beats of its context's stores that hold
+a write buffer and have no write address yet, and a store takes a buffer
+only while the bucket less those beats is not negative. In steady operation
+a write address therefore never waits for tokens, so a limited context
+cannot hold the in-order write buffers of other contexts. A lowered
+``TB_DEPTH`` can still make one wait.
+
+The low-priority read count of ``scn_dma`` is released by the last beat of
+each read, which ``scn_dma_rd`` reports from a register. The read tag itself
+stays allocated while its last scratchpad word waits for the next burst of
+the row (a tail seam), because that word is kept in the tag's carry slot.
+Tail seams whose next burst has not issued hold at most one tag per context,
+so the low class always finds a tag below its limit of ``RD_TAGS`` − 2 while
+``RD_TAGS`` exceeds ``NUM_CTX`` + 1, which the checker of ``scn_dma`` requires.
+
 ``RESP_DEPTH`` (eight response entries per write lane in the block) is
 halved in the builds of ``scn_dma_wr`` and ``scn_dma``, which passes it to
 its write path, so the whole engine at its layout parameters is the engine

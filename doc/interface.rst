@@ -1280,12 +1280,14 @@ a context whose bursts wait for nothing but tokens issues at least
 ``T × TB_RATE / 256 − TB_DEPTH − 1,024`` bytes.
 
 While any high-priority context is enabled, the bursts of all low-priority
-contexts together, descriptor fetches included, hold at most
-``LP_READ_TAGS`` read tags and ``LP_WRITE_TAGS`` write tags. A read holds its
-tag from its address until its last beat or later, and a write from its
-address until its response or later, so the low-priority reads and writes
-open on the memory port never exceed these numbers. Two read tags are kept
-for high-priority contexts alone.
+contexts together, descriptor fetches included, have at most
+``LP_READ_TAGS`` reads and ``LP_WRITE_TAGS`` writes open. A read counts from
+its address until its last beat or later, and a write from its address until
+its response or later, so the low-priority reads and writes open on the
+memory port never exceed these numbers. A read whose last scratchpad word
+is completed by the next burst of its row keeps its tag until that burst's
+first beat, but no longer counts against ``LP_READ_TAGS``. Two read tags are
+kept for high-priority contexts alone.
 
 6.13 Epilogue timing
 --------------------
