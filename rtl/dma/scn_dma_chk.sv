@@ -281,21 +281,24 @@ module scn_dma_chk
   assign ar_bucket_negative = model_bucket_q[ar_ctx][TokenW-1];
   assign aw_bucket_negative = model_bucket_q[aw_ctx][TokenW-1];
 
+  // The rate and depth reach the bucket one cycle late, as in the engine
+  logic [NUM_CTX-1:0][TokenW-1:0] model_rate_q;
+  logic [NUM_CTX-1:0][TokenW-1:0] model_depth_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_unlimited_q      <= '1;
       model_unlimited_prev_q <= '1;
       model_bucket_q         <= '0;
+      model_rate_q           <= '0;
+      model_depth_q          <= '0;
     end else begin
       for (int c = 0; c < int'(NUM_CTX); c++) begin
         logic signed [TokenW-1:0] depth_fixed;
-        logic signed [TokenW-1:0] filled;
         logic signed [TokenW-1:0] cost;
+        logic signed [TokenW-1:0] filled;
         depth_fixed = TokenW'({host_all_ctx_cfg[c].tb_depth, FracW'(0)});
-        filled = model_bucket_q[c] + TokenW'(host_all_ctx_cfg[c].tb_rate);
-        if (filled > depth_fixed) begin
-          filled = depth_fixed;
-        end
+        filled = $signed(model_bucket_q[c]) + $signed(model_rate_q[c]);
         cost = '0;
         if (ar_first && (ar_ctx == CtxW'(c)) && ~model_unlimited_prev_q[c]) begin
           cost = cost + TokenW'({m_axi_arlen[BeatCountW-1:0] + BeatCountW'(1), 14'd0});
@@ -305,8 +308,12 @@ module scn_dma_chk
         end
         model_unlimited_q[c] <= (host_all_ctx_cfg[c].tb_rate == '0);
         model_unlimited_prev_q[c] <= model_unlimited_q[c];
+        model_rate_q[c] <= TokenW'(host_all_ctx_cfg[c].tb_rate);
+        model_depth_q[c] <= depth_fixed;
         if (fault_all_clear[c] | model_unlimited_q[c]) begin
           model_bucket_q[c] <= depth_fixed;
+        end else if (filled > $signed(model_depth_q[c])) begin
+          model_bucket_q[c] <= model_depth_q[c] - cost;
         end else begin
           model_bucket_q[c] <= filled - cost;
         end
@@ -324,8 +331,9 @@ module scn_dma_chk
       aw_first && aw_limited |-> !aw_bucket_negative);
 
   c_aw_bucket_low :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      aw_first && aw_limited && (model_bucket_q[aw_ctx] < TokenW'(256 * 1024)));
+  cover property (@(posedge clk) disable iff (!rst_n) aw_first && aw_limited && ($signed(
+      model_bucket_q[aw_ctx]
+  ) < TokenW'(256 * 1024)));
 
   // --------------------------------------------------------------------------
   // Completion and faults
