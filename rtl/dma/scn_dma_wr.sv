@@ -414,7 +414,12 @@ module scn_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    aw_recent_ctx_q <= {aw_recent_ctx_q[0], aw_ctx};
+    if (aw_issue) begin
+      aw_recent_ctx_q[0] <= aw_ctx;
+    end
+    if (aw_recent_valid_q[0]) begin
+      aw_recent_ctx_q[1] <= aw_recent_ctx_q[0];
+    end
     if (aw_issue) begin
       charge_ctx_q   <= aw_slot.burst.ctx;
       charge_beats_q <= aw_slot.burst.beats;
