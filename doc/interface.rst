@@ -1216,7 +1216,7 @@ chain guard before the incoming tile's first wavefront. The outgoing tile
 ends ``T`` cycles after its first wavefront, and the incoming tile's first
 wavefront follows its end by at most
 
-``C = max(0, 15 + W / 2 + L + R + G + D + B + F − T)``
+``C = max(0, 15 + W / 2 + L + R + G + D + B + F + S − T)``
 
 with the terms of the following table. At the shipped sizes and with no
 waits, ``C = 187 − T`` for an outgoing tile of ``T`` < 187 array cycles, so a
@@ -1238,6 +1238,9 @@ Term   Meaning                                                  Value
 ``B``  cycles in which a restore read waits for its bank        measured
 ``F``  cycles in which the tile path's descriptor read waits    measured
        for a landing descriptor fetch beat
+``S``  cycles by which the restore start waits for the          measured
+       write-back of the incoming context's own save, from the
+       cycle in which the incoming tile enters the stager
 ====== ======================================================== ========
 
 The grant is late when the incoming context receives the turn only after
@@ -1248,10 +1251,12 @@ when the slot frees, ``D`` is at most the idle bound of the table above.
 wavefront to the incoming tile's first wavefront.
 A cycle in which both restore lanes wait counts once. Fetch beats have no
 ready, so a landing beat always takes the descriptor RAM from the tile path.
-Each counted cycle delays the first wavefront by at most one cycle. The
-bound assumes that the incoming context's save has been written back, that
-the chain meets no other traffic and that the tile's operands are in the
-stager when its restore is loaded.
+Each counted cycle delays the first wavefront by at most one cycle. A
+restore never starts before the save of its own context has been written
+back (section 8.6), so a context that is granted soon after its own save
+waits for it, which ``S`` counts. The bound assumes that the chain meets no
+other traffic and that the tile's operands are in the stager when its
+restore is loaded.
 
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
