@@ -796,9 +796,13 @@ class Scenario:
                 bound += 2 * max(1, other.get("weight", 1)) * quantum + 2 * longest
             s.add("READY_WAIT", ctx, mark, later, bound)
         elif op == "kept_credit":
-            # A turn that starts with at most one quantum charges less than
-            # one quantum and one tile. A turn above that used credit kept
-            # from an earlier turn (interface specification, section 6.11).
+            # A turn that starts with at most one quantum grants its last
+            # tile while less than a quantum is charged, and every earlier
+            # tile of the turn has been charged at least its array cycles by
+            # then. Its tiles therefore hold fewer array cycles than one
+            # quantum and one tile, whatever their overhead, and a turn above
+            # that used credit kept from an earlier turn (interface
+            # specification, section 6.11).
             ctx, mark, later, turns = args[:4]
             quantum = max(1, int(str(self.spec.get("quantum", 256)), 0))
             weight = max(1, self.ctx_spec(ctx).get("weight", 1))
