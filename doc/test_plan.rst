@@ -364,10 +364,11 @@ Case                                      Shows                                 
 ``wdog_stuck_event``                      Watchdog fault no earlier than its limit       DR-7       watchdog expiry
 ``wdog_starved_weight1_dr7``              Weight 1 with a 20,000-cycle limit waits over  DR-7       no watchdog while
                                           20,000 cycles behind seven weight-15 contexts             waiting for a grant
-``share_weighted_1124``                   Weights 1:1:2:4 with MXFP4 K=2048, INT8 K=512, DR-10      ``METRIC share``
-                                          MXFP4 K=480 and MXFP4 K=1024 tiles, every
-                                          100,000-cycle window after the first within
-                                          3 points
+``share_weighted_1124``                   Weights 1:1:2:4 with MXFP4 K=2048, INT8 K=512, DR-10      ``METRIC busy_share``
+                                          MXFP4 K=480 and MXFP4 K=1024 tiles, ``BUSY``
+                                          read through the manager page at the
+                                          doorbells and every 100,000 cycles after,
+                                          every window after the first within 3 points
 ``iso_hp_mxfp8_64``                       High-priority 64x64x512 MXFP8 GEMM and store   DR-5,      ``METRIC start_delay``,
                                           while seven low-priority contexts saturate the DR-9       ``iso_completion``
                                           array and the port after fetching across their
@@ -421,16 +422,18 @@ Case                                      Shows                                 
                                           scheduler run with a tile ready within 32
                                           cycles of its grant, every wait of the short
                                           context within one turn of the other
-``sched_kept_credit_slow_loads``          INT8 GEMMs of six 64-cycle tiles whose         --         ``METRIC kept_credit``,
-                                          operands are loaded at 200 cycles of latency              ``sched_idle_ready``,
-                                          behind the store of the GEMM before, beside               ``ready_wait``
-                                          256-cycle MXFP8 tiles with resident operands
-                                          at ``QUANTUM`` 256, five turns of the short
-                                          context above one quantum and one tile
-``share_weight_change``                   Weights 1:3 of two backlogged contexts         --         ``METRIC share_from``
-                                          rewritten to 3:1, the 100,000-cycle window
-                                          from the eighth cycle after the last write
-                                          response within 3 points of the new shares
+``sched_kept_credit_slow_loads``          Rounds of four one-tile INT8 GEMMs and one of  --         ``METRIC kept_credit``,
+                                          six 64-cycle tiles, each loaded at 200 cycles             ``sched_idle_ready``,
+                                          of latency behind the store of the GEMM                   ``ready_wait``,
+                                          before, beside 256-cycle MXFP8 tiles of a                 ``busy_delta``
+                                          weight-2 context with resident operands at
+                                          ``QUANTUM`` 256, every six-tile GEMM in a turn
+                                          above one quantum and one tile
+``share_weight_change``                   Weights 1:3 of two backlogged contexts         --         ``METRIC busy_share``
+                                          rewritten to 3:1, ``BUSY`` over the
+                                          100,000-cycle window from the eighth cycle
+                                          after the last write response within 3
+                                          points of the new shares
 ``sched_hp_budget_window``                ``HP_WINDOW`` 4,000 and ``HP_BUDGET`` 1,000 of --         ``METRIC busy_gap``,
                                           a high-priority context beside a low-priority             ``busy_delta``
                                           one, ``BUSY`` of both read every 500 cycles
@@ -497,11 +500,15 @@ wins until it has been assigned ``HP_BUDGET`` cycles in its window, and from
 any cycle after the new value is used, 12,000 cycles hold two whole windows
 of 4,000.
 
-``share_busy_1124`` measures the fair-share target on ``BUSY``, which counts
+The sharing cases measure the fair-share target on ``BUSY``, which counts
 the cycles in which the array is assigned to a context, restore waits and
-bubbles included. ``share_weighted_1124`` measures it on the tile timeline,
-that is on the array cycles that the scheduler charges. Memory latency does
-not reach the array in either case, because the operands stay resident.
+bubbles included, and which the scheduler charges. ``BUSY`` of every context
+is read through the manager page at the start of every window, and every
+context must still have a tile left when a checked window ends.
+``share_weighted_1124`` starts its windows at the doorbells and leaves out
+the first, and its stimulus lasts for two more. ``share_busy_1124`` starts them 8,000
+cycles after the doorbells and checks three. Memory latency does not reach
+the array in either case, because the operands stay resident.
 
 ``reset_ctx_wb_wait`` places each reset by the write-back wait counter of
 ``tb_epi_probe`` (``wb_spad_req`` valid without ``spad_wb_req_ready``), so that
@@ -576,17 +583,33 @@ weight 1 with 256-cycle tiles.
 
 ``sched_kept_credit_slow_loads`` checks the credit that a holder keeps when
 it hands on the turn with work left (interface specification, section
-6.11). Its context 0 runs ten INT8 GEMMs of six 64-cycle tiles at weight 1
-and ``QUANTUM`` 256. The store of each GEMM waits for the GEMM at the head
-of the DMA queue, so the loads of the next GEMM start only after it, and
-the next GEMM waits in the compute queue, so the context keeps its work
-while it has no tile ready. By the rules of the specification the first
-GEMM takes a turn of four tiles and one of two, the context hands on the
-turn with 128 cycles of credit, and the next GEMM runs in one turn that
-starts with 384 cycles and charges all six tiles. The pattern repeats, so
-five of the ten GEMMs run in one turn. A turn that starts with at most one
-quantum charges less than one quantum and one tile (319 cycles here), so
-``KEPT_CREDIT`` requires five turns of context 0 above 319 charged cycles.
+6.11). Its context 0 runs at weight 1 and ``QUANTUM`` 256. It has four
+rounds, each of four INT8 GEMMs of one 64-cycle tile followed by one INT8
+GEMM of six such tiles. The store of each GEMM waits for the GEMM at the
+head of the DMA queue, so the loads of the next GEMM start only after it,
+and the next GEMM waits in the compute queue, so the context keeps its work
+while it has no tile ready. Every GEMM therefore ends a turn.
+
+A turn that starts with at most one quantum holds at most 319 array cycles
+(one quantum and one tile, less one), whatever the overhead of its tiles.
+Its last tile is granted while less than a quantum is charged, and by then
+every earlier tile of the turn has entered the stager and been charged at
+least its array cycles, so the earlier tiles hold fewer than 256 array
+cycles. A six-tile GEMM (384 array cycles) therefore needs two such turns.
+
+With credit kept, each one-tile GEMM adds one quantum less its charged
+cycles to the credit. The last turn of a six-tile GEMM leaves a debt of less
+than one tile and the overhead of two tiles. Four one-tile GEMMs then lift
+the credit to the one quantum that a holder can keep whenever the overhead
+of each tile is below 74 cycles. The next six-tile GEMM starts a turn with
+two quanta and is granted its fifth tile while its first four have been
+charged less than 512 cycles, which holds while their overhead is below 256
+cycles in all. ``KEPT_CREDIT`` therefore requires four turns of
+context 0 above 319 array cycles. Context 1 runs at weight 2, so that its
+debt never reaches its quantum and it never passes a turn, which would join
+two turns of context 0 on the tile timeline. ``BUSY`` of context 1 must grow
+in the 2,000 cycles after context 0 ends, to show that it was still
+backlogged.
 
 The utilization case loads the first A panel, the first B panel and both scale
 tensors with one 3-D DMA_LOAD, then each further B panel ahead of the first

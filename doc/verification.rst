@@ -1067,27 +1067,27 @@ Test                                Rule checked
                                     32 cycles, and every wait of the short context stays within one
                                     turn of the other (test plan, section 2.3).
 ``sched_kept_credit_slow_loads``    A holder that hands on the turn with work left keeps its credit,
-                                    so five of ten GEMMs of context 0 run in turns above 319 charged
-                                    cycles (test plan, section 2.3).
+                                    so each of the four six-tile GEMMs of context 0 runs in a turn
+                                    above 319 array cycles (test plan, section 2.3).
 =================================== ==================================================================
 
 The unit tests measure shares and the round-robin rule on the cycles in which
-tiles stream, as the top-level cases do, and the budget on the cycles in which
-the array is assigned. Busy counters count assigned cycles.
+tiles stream, and the budget on the cycles in which the array is assigned.
+The top-level sharing cases measure shares on ``BUSY``, which counts assigned
+cycles.
 
-Two figures of earlier trees remain the best measured for items of the
-known-issues list, and no later run has measured them. The first shows that
-``sched_kept_credit_slow_loads`` tells the two credit rules apart. It passes
-on this revision with 5 of 15 turns of context 0 above 319 charged cycles
-(section 9). On a copy of the tree at the revision before the scheduler
-became work-conserving, with the testbench, model, cases and scripts of the
-later tree copied over it, the case failed with 0 of 20 such turns
-(``JOBS=2 scripts/run_tests.sh sched_kept_credit_slow_loads``). The idle
-bound does not separate the rules, because the earlier scheduler also handed
-on the turn within a few cycles of a holder running out of ready tiles (8
-cycles in ``sched_work_conserving``, where this revision gives 4).
+``sched_kept_credit_slow_loads`` tells the two credit rules apart by the
+derivation of the test plan (section 2.3). A scheduler that drops the credit
+of a holder that hands on the turn with work left starts every turn with at
+most one quantum, so no turn of context 0 holds more than 319 array cycles
+and the case finds none of the four such turns that it needs. No tree with
+that rule has been run against the present stimulus. The idle bound does
+not separate the rules, because the scheduler before the work-conserving
+change also handed on the turn within a few cycles of a holder running out
+of ready tiles (8 cycles in ``sched_work_conserving`` on that tree).
 
-The second concerns the waits that the credit does not charge. In
+One figure of an earlier tree remains the best measured for an item of the
+known-issues list, and no later run has measured it. It concerns the waits that the credit does not charge. In
 ``preempt_alternate_short_dr2``, measured before the scheduler became
 work-conserving with ``WAIT_TILE`` lines added to a copy of its host script,
 context 1 committed 15 of its 24 tiles before context 0 committed its first,
@@ -1107,6 +1107,10 @@ The targets of the requirements are measured by top-level cases of
 when the figure misses the requirement. The figures are formed by the
 testbench from the ports and from the tile commits that it observes at the
 stager's boundary, never from a counter of the design (section 1.1). The
+fair-sharing figure is the exception. The requirement states it in array
+busy cycles, so it is formed from ``BUSY`` read through the host port, which
+``counters_read_while_counting`` checks against the stager's owner signals
+(test plan, section 2.3). The
 requirements' targets are given in the following table with their cases and
 the figures of this revision.
 
@@ -1117,10 +1121,10 @@ Utilization         at least 80% of peak array     ``utilization_mxfp4_256``    
                     cycles from doorbell to
                     interrupt, 256×256×2048 MXFP4,
                     200-cycle read latency
-Fair sharing        weights 1:1:2:4, each share    ``share_weighted_1124``      0.08 points worst over 2 windows (weight 1
-                    within 3 points in every                                    at 12.47% to 12.52%, weight 2 at 24.93% to
-                    100,000-cycle window after the                              25.02%, weight 4 at 49.99% to 50.08%)
-                    first
+Fair sharing        weights 1:1:2:4, each share    ``share_weighted_1124``      0.26 points worst over 2 windows of
+                    of array busy cycles within 3                               ``BUSY`` (weight 1 at 12.35% to 12.59%,
+                    points in every 100,000-cycle                               weight 2 at 24.74% to 24.98%, weight 4 at
+                    window after the first                                      50.22% to 50.23%)
 Isolation start     high-priority 64×64×512 MXFP8  ``iso_hp_mxfp8_64``,         422 cycles in the first two cases, and
                     job on the array within 1,000  ``iso_hp_mxfp4_64``,         397, 488 and 342 cycles in the three loaded
                     cycles of its doorbell         ``iso_hp_mxfp8_64_lp_attn``  runs of the third
@@ -1148,11 +1152,11 @@ Token bucket rate        within the bounds of         ``tbkt_rate_window``      
                          section 6.12
 Low-priority tags open   at most 14 reads and 4       ``tbkt_lp_tag_caps``               14 reads and 4 writes
                          writes
-Idle scheduler run with  32 cycles                    ``sched_work_conserving``,         4 cycles over 122 runs, 8 cycles
-a tile ready                                          ``sched_kept_credit_slow_loads``   over 196 runs
-Ready wait of a context  1,024 array cycles of the    ``sched_work_conserving``,         759 and 755 cycles
-                         other context                ``sched_kept_credit_slow_loads``
-Kept credit              5 turns above 319 charged    ``sched_kept_credit_slow_loads``   5 of 15 turns, largest 384
+Idle scheduler run with  32 cycles                    ``sched_work_conserving``,         5 cycles over 122 runs, 8 cycles
+a tile ready                                          ``sched_kept_credit_slow_loads``   over 221 runs
+Ready wait of a context  one turn of the other        ``sched_work_conserving``,         758 of 1,024 and 1,010 of 1,536
+                         context and one tile         ``sched_kept_credit_slow_loads``   array cycles
+Kept credit              4 turns above 319 array      ``sched_kept_credit_slow_loads``   4 of 20 turns, largest 384
                          cycles
 Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       187 cycles worst over 7 restores
                          specification section 6.11                                      (bound 190), no late grant, no
@@ -1179,11 +1183,10 @@ Function units           1.05 ulp against float64     ``model_numerics`` with ``
 Every figure of the two tables was measured on this revision with ``SEED`` 1,
 the cases and the unit tests ``spad`` and ``ctx_sched`` with ``JOBS=2
 scripts/run_tests.sh <names>`` (the script behind ``make test``),
-``attn_order_pv_behind_s_rate``, ``sched_kept_credit_slow_loads`` and
-``vec_order_norm_switch_rate`` on the same top build with
-``scripts/run_tests.sh --top <case>``, and the function units with
-``python3 dv/model/tests/test_numerics.py --full``. The fault containment
-row is the pass of every ``fault_*`` case in the ``make check`` run of this
+``attn_order_pv_behind_s_rate`` and ``vec_order_norm_switch_rate`` on the
+same top build with ``scripts/run_tests.sh --top <case>``, and the function
+units with ``python3 dv/model/tests/test_numerics.py --full``. The fault
+containment row is the pass of every ``fault_*`` case in the ``make check`` run of this
 revision (section 7). The isolation cases also print the most low-priority
 reads and writes open over the whole run (32 and 16), which includes the
 time before the high-priority context is enabled, when no cap applies. The

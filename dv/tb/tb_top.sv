@@ -1314,11 +1314,14 @@ module tb_top;
     longint unsigned delta[$];
     longint unsigned total;
     longint unsigned span;
+    longint unsigned first;
+    longint unsigned last;
     int unsigned weight_sum;
     real worst;
     total = 0;
     weight_sum = 0;
-    span = 0;
+    first = '1;
+    last = 0;
     foreach (ctxs[i]) begin
       busy_sample_t low;
       busy_sample_t high;
@@ -1331,9 +1334,14 @@ module tb_top;
       end
       delta.push_back(high.value - low.value);
       total += delta[i];
-      if (high.last - low.first > span) span = high.last - low.first;
+      if (low.first < first) first = low.first;
+      if (high.last > last) last = high.last;
       weight_sum += weights[i];
     end
+    // The contexts are read one after another, so the sum is bounded by the
+    // cycles from the first read of the earlier sample to the last read of
+    // the later one, not by the span of any one context
+    span = last - first;
     if (total == 0) fail($sformatf("line %0d: no busy cycles from %s to %s", line_number, from, to));
     if (total > span) begin
       defer_fail($sformatf("line %0d: busy counts grew by %0d in %0d cycles from %s to %s",
