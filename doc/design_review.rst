@@ -9,8 +9,10 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported only faults that they could show with a failing case. The findings
 R2-1 to R2-6 come from a second review of the plan, DR-12 to DR-14 from the
-review of the span path that eight PEs of an array row share, and DR-18 from
-the review of the row order of the vector unit (section 3). Each finding gives
+review of the span path that eight PEs of an array row share, DR-18 from
+the review of the row order of the vector unit (section 3), and DR-19 to
+DR-26 from a review of the behaviour at the host and memory ports, the
+scheduler settings and the checkers against the interface specification. Each finding gives
 the failing case, its severity, the fix in the design and the test or run
 that covers it. Whether a named test passes is given by ``make test`` and
 the known-issues list, not by this record.
@@ -149,6 +151,47 @@ The following table lists every finding.
      - medium
      - A PV result waits three stages and then shares the delay line of the S exponentials, so every attention row leaves at stage 73 and a PV row enters right behind an S row of any context (microarchitecture document, section 3.3.3). Rows cannot overtake one another. A PV row takes its rescale factor and running sum from the scratch area, where the write-back of its S rows put them before its PV tile could run, so it shares no epilogue state with the rows ahead of it and never waits. The interface specification (section 6.13) gives the PV latency. The fix holds a 128-bit PV result for three stages (384 flops) and adds a 128-bit multiplexer.
      - Top-level case ``attn_order_pv_behind_s_rate`` (``CHAIN_WAIT`` 288 and ``EPI_RATE`` of PV and LAST at 8). ``attn_order_two_contexts`` runs the same interleaving and compares every output with the model. The checker asserts that attention rows leave in the order they started.
+
+   * - DR-19
+     - A write of ``HP_WINDOW`` completes in the cycle of a read's AR, and a second write completes three cycles later while the read waits. The read returns the second value. A read behind 80 back-to-back writes is answered only after the last of them, 409 cycles after its AR.
+     - medium
+     - A read accepted with no complete write ahead of it, or whose write has just been applied, is marked first, and no later write is applied before it is sampled (interface specification, section 2.2).
+     - Unit test ``host_if`` (16 spacings of a write before and after a read, a read behind 80 writes). Top-level cases ``host_order_overlap`` and ``host_order_write_stream``.
+   * - DR-20
+     - ``LP_READ_TAGS`` 1 and a low-priority load of 2,000 bytes from 5 bytes past a 64-byte boundary. The first burst keeps its tag until the next burst's first beat completes its last scratchpad word, and it is counted as open until then, so the next burst never issues and the load hangs.
+     - high
+     - A low-priority read counts against ``LP_READ_TAGS`` until its last beat, reported by ``scn_dma_rd`` from a register. A tag held for a seam still counts in the total, and elaboration requires more read tags than contexts plus one, so every context can hold one such tag (section 6.12).
+     - Unit tests ``dma`` and ``dma_layout`` (``lpseam``). Top-level cases ``lp_tags_unaligned_load`` and ``lp_tags_unaligned_contexts``. Checker assertion ``a_rd_low_port``.
+   * - DR-21
+     - A limited context runs a 16,000-byte store and then a 16,000-byte load. Stores are charged when they take a write buffer, about 20 cycles before their AW, so the load's first read issues while the bucket is about 350 bytes below zero and an interval carries 345 bytes more than the bound of section 6.12.
+     - medium
+     - A store is charged when its AW issues, and the AW waits while the bucket is negative. A store takes a buffer only while the bucket less the beats already buffered is not negative, and a read of a limited context waits while a store of it holds a buffer without its AW.
+     - Unit test ``dma`` (``tbkt_mix``). Top-level case ``tbkt_store_then_load``. Checker assertions ``a_ar_bucket`` and ``a_aw_bucket``.
+   * - DR-22
+     - ``HP_BUDGET`` 1,000 written after a high-priority context is enabled, ``HP_WINDOW`` 4,000. The budget is loaded only when a window starts, so the first window runs with the reset values and a low-priority context gets no array cycle for 8,000 cycles.
+     - medium
+     - The window position and each context's assigned cycles count up and are compared with the present ``HP_WINDOW`` and ``HP_BUDGET`` in every cycle, so a write applies to the running window and a lowered ``HP_WINDOW`` ends a longer window at once (section 6.11).
+     - Unit test ``ctx_sched``. Top-level cases ``sched_hp_budget_window``, ``sched_hp_budget_cut`` and ``sched_hp_window_cut``.
+   * - DR-23
+     - ``QUANTUM`` lowered from 181 to 105 while a context off its turn keeps credit above the new quantum. The scheduler cuts the credit one cycle later, but ``a_kept_credit`` compares it with the quantum of the same cycle and stops the simulation.
+     - low
+     - The assertion allows the larger of the present and the previous quantum, which is exactly one quantum once the cut has had its cycle.
+     - Unit test ``ctx_sched``. Top-level case ``sched_credit_cut_quantum``.
+   * - DR-24
+     - A context reset while a write-back row of that context waits for its bank. The write-back withdrew the row's requests and loaded the next row in the same cycle, against the lane rule of the scratchpad checker, and the arbiter's age of the withdrawn request passed to the next one.
+     - medium
+     - A lane request is never withdrawn. The write-back holds a stale row until its words are granted, and the scratchpad performs no access for a granted write of a stopped context, which also drops DMA load words of a reset context already queued.
+     - Unit tests ``quantizer`` (epoch change while a request waits) and ``spad`` (contexts stopped under traffic). Top-level case ``reset_ctx_wb_wait``. Checker assertion ``a_aged_request_held``.
+   * - DR-25
+     - Every unit build takes 125 ps as the minimum delay of each input and output, so a flop-to-flop path between two units with no logic is checked against 250 ps that it does not have.
+     - medium
+     - None. Hold between units is listed as unchecked in the known issues, because port minima that add up to a real path would need every unit laid out again.
+     - None.
+   * - DR-26
+     - Four backlogged contexts weighted 1:1:2:4 with mixed tiles. The scheduler charged only streaming cycles, while ``BUSY`` counts every assigned cycle, and each turn's restore wait was not charged, so the weight-4 context got up to 3.57 points less than its share of ``BUSY``.
+     - medium
+     - Every assigned cycle is charged to the deficit counter, and a restore that waits for its own context's save has the wait counted in the switch cost bound as the term ``S`` (section 6.11).
+     - Unit test ``ctx_sched``. Top-level cases ``share_busy_1124``, ``share_weighted_1124`` and ``share_weight_change`` (shares of ``BUSY``), and ``preempt_restore_cost_dr2``.
 
 3. Vector row order
 ===================
