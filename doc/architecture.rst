@@ -399,9 +399,10 @@ budget counter per high-priority context and a watchdog counter per context.
 The tile cost pulse arrives in the same cycle as the tile shows in the
 stager's pending slot, which is before the slot can free for the next grant.
 It takes the tile's array cycles off the credit and adds them to the
-reservation. Every cycle in which the array is assigned to the context and
-the reservation is not zero takes one cycle off the reservation, so assigned
-cycles past a tile's own (restore waits, bubbles) are not charged. A cancel
+reservation. Every cycle in which the array is assigned to the context
+takes one cycle off the reservation, or off the credit when the reservation
+is zero, so assigned cycles past a tile's own (restore waits, bubbles) are
+charged as they occur and the credit follows the busy cycles. A cancel
 gives back what is left of the dropped tile's cycles, which is the newest
 part of the reservation. The credit is a register of its own, so turns and
 grants compare it without a subtract, and one three-input add per context

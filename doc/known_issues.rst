@@ -205,15 +205,6 @@ are listed in the following table.
 
    * - Item
      - Reason
-   * - Scheduler waits not charged
-     - A context's credit is charged only the array cycles of its tiles. A
-       granted tile that waits in the stager for its operands or the shadow
-       chain holds the stager's one pending slot, so the array can idle for
-       most of a turn while no tile of another context starts ahead of it. In
-       ``preempt_alternate_short_dr2`` one turn held the array for about 450
-       cycles on a charge of 32, the best figure, taken before the scheduler
-       became work-conserving and not measured again (interface specification,
-       section 6.11, and verification document, section 8.4).
    * - Descriptor index of a partition fault
      - A partition fault reports the oldest unretired descriptor of its
        context, because no scratchpad request carries its descriptor. That

@@ -1091,19 +1091,6 @@ not separate the rules, because the scheduler before the work-conserving
 change also handed on the turn within a few cycles of a holder running out
 of ready tiles (8 cycles in ``sched_work_conserving`` on that tree).
 
-One figure of an earlier tree remains the best measured for an item of the
-known-issues list, and no later run has measured it. It concerns the waits that the credit does not charge. In
-``preempt_alternate_short_dr2``, measured before the scheduler became
-work-conserving with ``WAIT_TILE`` lines added to a copy of its host script,
-context 1 committed 15 of its 24 tiles before context 0 committed its first,
-because context 0 first loads its 64×2048 operands. Each 8-cycle tile of
-context 1 starts a new output block, and its tiles committed about 113 cycles
-apart even while it ran alone, so each waited about 105 cycles in the stager
-before it started, which the rule of interface specification section 6.11
-does not charge. A turn of context 1 therefore held the array for about 450
-cycles while it was charged 32. The share of busy cycles stays exact, but the
-wait of the other contexts grows with such waits.
-
 9. Targets
 ==========
 
