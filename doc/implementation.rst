@@ -850,17 +850,17 @@ hold at the fast corner, in picoseconds.
    * - ``scn_dma_rd``
      - ``NUM_CTX 2``, ``RD_TAGS 4``
      - --
-     - 47,820
-     - --
-     - 620.4
-     - --
+     - 46,276
+     - 7,272
+     - 514.1
+     - -12.9
    * - ``scn_dma_wr``
      - ``NUM_CTX 2``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - --
-     - 41,646
-     - 5,660
-     - 686.3
-     - --
+     - 41,841
+     - 5,665
+     - 701.3
+     - -13.4
    * - ``scn_dma``
      - ``NUM_CTX 2``, ``RD_TAGS 4``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - ``scn_dma_rd``, ``scn_dma_wr``

@@ -142,7 +142,7 @@ build stays under 50,000 cells.
 |---|---|---|---|
 | `scn_host_if`, `scn_ctx_sched`, `scn_fault_ctr` | shipped | none | `scn_ctx_sched`, 32,562 |
 | `scn_cmd_proc` | `NUM_CTX 2` | `scn_cmd_geom`, `scn_cmd_decode`, `scn_cmd_tile_gen` | `scn_cmd_decode`, 45,374 |
-| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, `RESP_DEPTH 4` | `scn_dma_rd`, `scn_dma_wr` | `scn_dma_rd`, 47,820 |
+| `scn_dma` | `NUM_CTX 2`, `RD_TAGS 4`, `WR_TAGS 2`, `RESP_DEPTH 4` | `scn_dma_rd`, `scn_dma_wr` | `scn_dma_rd`, 46,276 |
 | `scn_spad` | 2 banks of 256 words, lanes 6/4/4/2/2 | none | `scn_spad`, 28,057 |
 | `scn_operand_stager` | `Rows 8`, `Cols 4`, `KnDepth 4` | `scn_stg_wave`, `scn_stg_walkers`, `scn_stg_conv_rows`, `scn_stg_scale_gather`, `scn_stg_slots` | `scn_stg_wave`, 44,485 |
 | `scn_mac_array` | `ROWS 4`, `COLS 4`, `GROUP 2` | `scn_pe_group`, and the drain buffer `scn_mac_drain` alone at its shipped size | `scn_mac_drain`, 45,024 |
