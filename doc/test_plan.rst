@@ -108,11 +108,12 @@ Command                                         Action
 ``CHECK_SAVED ctx``                             The context is off the array in mid-block now
 ``RESTORE_COST ctx base``                       Every switch that restores the context, from the
                                                 end of the outgoing tile to the restoring commit,
-                                                against the base plus the late grant, bank waits
-                                                and fetch waits less the outgoing tile's array
-                                                cycles (interface specification, section 6.11),
-                                                ``METRIC restore_cost``, fails above the bound or
-                                                without a restore
+                                                against the base plus the late grant, bank waits,
+                                                fetch waits and save wait less the outgoing
+                                                tile's array cycles (interface specification,
+                                                section 6.11), ``METRIC restore_cost``, fails
+                                                above the bound, without a restore or when a
+                                                restore has no save acknowledge to measure from
 ``INFLIGHT_AT_IRQ ctx user min``                At least min other streams had bursts open when
                                                 ``irq[ctx]`` first rose
 ``OPEN_NOW user min``                           The stream has at least min bursts open now

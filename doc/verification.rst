@@ -54,9 +54,17 @@ Component              Behavior
                        after a tile that did not carry its block's final K range
                        counts as a save, and a commit past the end of the list
                        fails the case.
-``tb_restore_probe``   Bound to the stager's two restore lanes. Counts the cycles in
-                       which a restore read waits for its bank (``B`` of the
-                       restore cost, interface specification, section 6.11).
+``tb_restore_probe``   Bound to the stager's ``cmd_stg_tile_*``,
+                       ``quant_stg_save_ack_*``, its two restore lanes and
+                       ``stg_arr_restore_*``. Counts the cycles in which a restore
+                       read waits for its bank (``B`` of the restore cost,
+                       interface specification, section 6.11). The save wait
+                       ``S`` of a restore is the distance from its tile's latest
+                       entry into the stager to the later save acknowledge of
+                       its context, and zero when the acknowledge came first.
+                       Each restore also prints its path (grant, stager entry,
+                       save acknowledge, first restore read and row, commit)
+                       in cycles from the outgoing commit.
 ``tb_grant_probe``     Bound to ``sched_cmd_grant_*``. Records each context's last
                        grant, from which the late grant ``D`` of a restore is taken.
 ``tb_fetch_probe``     Bound to the tile generator's ``tile_ram_read_req`` and

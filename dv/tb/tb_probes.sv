@@ -40,18 +40,31 @@ module tb_reset_probe (
 
 endmodule
 
-// Cycles in which a restore read waits for its bank, at the stager's two
-// restore lanes (stg_spad_req_valid, spad_stg_req_ready)
+// Restore path at the stager: tiles taken (cmd_stg_tile_*), save
+// acknowledges (quant_stg_save_ack_*), the two restore lanes and their bank
+// waits (stg_spad_req_valid, spad_stg_req_ready) and restore rows into the
+// chain (stg_arr_restore_valid, arr_stg_restore_ready)
 module tb_restore_probe (
     input logic       clk,
     input logic       rst_n,
+    input logic       tile_valid,
+    input logic       tile_ready,
+    input logic [2:0] tile_ctx,
+    input logic       ack_valid,
+    input logic [2:0] ack_ctx,
     input logic [1:0] req_valid,
-    input logic [1:0] req_ready
+    input logic [1:0] req_ready,
+    input logic       row_valid,
+    input logic       row_ready
 );
 
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && (req_valid & ~req_ready) !== 2'b00) begin
-      tb_tile_pkg::restore_waits++;
+    if (rst_n === 1'b1) begin
+      if (tile_valid === 1'b1 && tile_ready === 1'b1) tb_tile_pkg::stager_take(int'(tile_ctx));
+      if (ack_valid === 1'b1) tb_tile_pkg::save_acknowledge(int'(ack_ctx));
+      if (req_valid !== 2'b00) tb_tile_pkg::restore_read();
+      if ((req_valid & ~req_ready) !== 2'b00) tb_tile_pkg::restore_waits++;
+      if (row_valid === 1'b1 && row_ready === 1'b1) tb_tile_pkg::restore_row();
     end
   end
 
@@ -140,10 +153,17 @@ module tb_bytes_probe (
 endmodule
 
 bind scn_operand_stager tb_restore_probe u_tb_restore_probe (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .req_valid(stg_spad_req_valid[RestoreLane+:2]),
-    .req_ready(spad_stg_req_ready[RestoreLane+:2])
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .tile_valid(cmd_stg_tile_valid),
+    .tile_ready(cmd_stg_tile_ready),
+    .tile_ctx  (cmd_stg_tile.blk.ctx),
+    .ack_valid (quant_stg_save_ack_valid),
+    .ack_ctx   (quant_stg_save_ack_ctx),
+    .req_valid (stg_spad_req_valid[RestoreLane+:2]),
+    .req_ready (spad_stg_req_ready[RestoreLane+:2]),
+    .row_valid (stg_arr_restore_valid),
+    .row_ready (arr_stg_restore_ready)
 );
 
 bind scn_operand_stager tb_tile_probe u_tb_tile_probe (

@@ -55,11 +55,22 @@ package tb_tile_pkg;
   longint unsigned restore_waited   [NumCtx] [$];
   longint unsigned restore_late     [NumCtx] [$];
   longint unsigned restore_fetched  [NumCtx] [$];
+  longint unsigned restore_held     [NumCtx] [$];
+  bit              restore_unacked  [NumCtx] [$];
   longint unsigned grant_cycle      [NumCtx];
   longint unsigned restore_waits = 0;
   longint unsigned waits_at_commit = 0;
   longint unsigned fetch_waits = 0;
   longint unsigned fetch_at_commit = 0;
+
+  // --------------------------------------------------------------------------
+  // Restore path at the stager
+  // --------------------------------------------------------------------------
+  longint unsigned stager_entry     [NumCtx];
+  longint unsigned save_ack_cycle   [NumCtx];
+  bit              save_acked       [NumCtx];
+  longint unsigned first_restore_read = 0;
+  longint unsigned first_restore_row  = 0;
 
   // --------------------------------------------------------------------------
   // Scheduler boundary, sampled every cycle
@@ -109,6 +120,8 @@ package tb_tile_pkg;
     sched_trace.delete();
     sched_base = 0;
     last_ctx = -1;
+    first_restore_read = 0;
+    first_restore_row = 0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       commit_cycles[ctx].delete();
       commit_tiles[ctx].delete();
@@ -117,6 +130,11 @@ package tb_tile_pkg;
       restore_waited[ctx].delete();
       restore_late[ctx].delete();
       restore_fetched[ctx].delete();
+      restore_held[ctx].delete();
+      restore_unacked[ctx].delete();
+      stager_entry[ctx] = 0;
+      save_ack_cycle[ctx] = 0;
+      save_acked[ctx] = 1'b0;
       grant_cycle[ctx]  = 0;
       tile_cursor[ctx]  = 0;
       commits[ctx]      = 0;
@@ -160,6 +178,11 @@ package tb_tile_pkg;
   // --------------------------------------------------------------------------
   // Probe callbacks
   // --------------------------------------------------------------------------
+  // Signed distance for the restore trace, -1 for an event not seen
+  function automatic longint since(input longint unsigned at, input longint unsigned from);
+    return at == 0 ? -1 : longint'(at) - longint'(from);
+  endfunction
+
   function automatic void tile_commit(input int unsigned ctx);
     int unsigned cycles;
     cycles = 0;
@@ -181,6 +204,7 @@ package tb_tile_pkg;
       saves[last_ctx]++;
       switched_out[last_ctx] = 1'b1;
       save_cycle[last_ctx] = now_cycle;
+      save_acked[last_ctx] = 1'b0;
       last_event.saved_ctx = last_ctx;
       last_event.saved_tile = last_tile[last_ctx];
     end
@@ -195,12 +219,24 @@ package tb_tile_pkg;
     end
     // Switch cost of a restore, from the end of the outgoing tile to this
     // commit. The grant of this tile is due in the cycle after the outgoing
-    // commit, and each cycle past that is counted as a late grant.
+    // commit, and each cycle past that is counted as a late grant. The save
+    // wait runs from the tile's latest entry into the stager to the
+    // acknowledge of the context's own save.
     if (switched_out[ctx] && open_block[ctx]) begin
       longint unsigned outgoing_start;
       longint unsigned outgoing_end;
+      bit              measured;
       outgoing_start = runs.size() == 0 ? now_cycle : runs[$].start;
       outgoing_end = runs.size() == 0 ? now_cycle : runs[$].start + runs[$].cycles;
+      measured = save_acked[ctx] && stager_entry[ctx] >= save_cycle[ctx];
+      restore_unacked[ctx].push_back(!measured);
+      restore_held[ctx].push_back(measured && save_ack_cycle[ctx] > stager_entry[ctx] ?
+                                  save_ack_cycle[ctx] - stager_entry[ctx] : 0);
+      $display("RESTORE context %0d commit at cycle %0d, from the outgoing commit: grant %0d, stager entry %0d, save acknowledge %0d, first restore read %0d, first restore row %0d, commit %0d",
+               ctx, now_cycle, since(grant_cycle[ctx], outgoing_start),
+               since(stager_entry[ctx], outgoing_start), since(save_ack_cycle[ctx], outgoing_start),
+               since(first_restore_read, outgoing_start), since(first_restore_row, outgoing_start),
+               since(now_cycle, outgoing_start));
       restore_gaps[ctx].push_back(now_cycle > outgoing_end ? now_cycle - outgoing_end : 0);
       restore_after[ctx].push_back(runs.size() == 0 ? 0 : runs[$].cycles);
       restore_waited[ctx].push_back(restore_waits - waits_at_commit);
@@ -245,6 +281,25 @@ package tb_tile_pkg;
 
   function automatic void tile_grant(input int unsigned ctx);
     grant_cycle[ctx] = now_cycle;
+  endfunction
+
+  function automatic void stager_take(input int unsigned ctx);
+    stager_entry[ctx]  = now_cycle;
+    first_restore_read = 0;
+    first_restore_row  = 0;
+  endfunction
+
+  function automatic void save_acknowledge(input int unsigned ctx);
+    save_ack_cycle[ctx] = now_cycle;
+    save_acked[ctx]     = 1'b1;
+  endfunction
+
+  function automatic void restore_read();
+    if (first_restore_read == 0) first_restore_read = now_cycle;
+  endfunction
+
+  function automatic void restore_row();
+    if (first_restore_row == 0) first_restore_row = now_cycle;
   endfunction
 
   function automatic void reset_done(input int unsigned ctx);

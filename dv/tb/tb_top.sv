@@ -1958,37 +1958,53 @@ module tb_top;
         "RESTORE_COST": begin
           longint unsigned worst;
           longint unsigned allowed;
+          longint unsigned over_bound;
           int              over;
+          int              unmeasured;
           count = $sscanf(text, "%s %d %d", word, first, second);
           if (count != 3) fail("bad RESTORE_COST line");
           if (tb_tile_pkg::restore_gaps[first].size() == 0) begin
             fail($sformatf("line %0d: context %0d had no restore to measure", line_number, first));
           end
           // The bound of each switch is the base plus the late grant cycles,
-          // bank waits and fetch waits, less the outgoing tile's array cycles
-          worst = 0;
-          over  = -1;
+          // bank waits, fetch waits and save waits, less the outgoing tile's
+          // array cycles
+          worst      = 0;
+          over_bound = 0;
+          over       = -1;
+          unmeasured = -1;
           foreach (tb_tile_pkg::restore_gaps[first][i]) begin
             allowed = second + tb_tile_pkg::restore_late[first][i]
                       + tb_tile_pkg::restore_waited[first][i]
-                      + tb_tile_pkg::restore_fetched[first][i];
+                      + tb_tile_pkg::restore_fetched[first][i]
+                      + tb_tile_pkg::restore_held[first][i];
             allowed = allowed > tb_tile_pkg::restore_after[first][i] ?
                 allowed - tb_tile_pkg::restore_after[first][i] : 0;
-            $display("METRIC restore_cost context %0d switch %0d %0d cycles after a %0d-cycle tile, grant %0d late, %0d bank waits, %0d fetch waits (bound %0d)",
+            $display("METRIC restore_cost context %0d switch %0d %0d cycles after a %0d-cycle tile, grant %0d late, %0d bank waits, %0d fetch waits, %0d save waits (bound %0d)",
                      first, i, tb_tile_pkg::restore_gaps[first][i],
                      tb_tile_pkg::restore_after[first][i], tb_tile_pkg::restore_late[first][i],
                      tb_tile_pkg::restore_waited[first][i],
-                     tb_tile_pkg::restore_fetched[first][i], allowed);
+                     tb_tile_pkg::restore_fetched[first][i],
+                     tb_tile_pkg::restore_held[first][i], allowed);
             if (tb_tile_pkg::restore_gaps[first][i] > worst) begin
               worst = tb_tile_pkg::restore_gaps[first][i];
             end
-            if (tb_tile_pkg::restore_gaps[first][i] > allowed && over < 0) over = i;
+            if (tb_tile_pkg::restore_gaps[first][i] > allowed && over < 0) begin
+              over       = i;
+              over_bound = allowed;
+            end
+            if (tb_tile_pkg::restore_unacked[first][i] && unmeasured < 0) unmeasured = i;
           end
           $display("METRIC restore_cost_worst context %0d %0d cycles over %0d restores", first,
                    worst, tb_tile_pkg::restore_gaps[first].size());
+          if (unmeasured >= 0) begin
+            fail($sformatf("line %0d: restore %0d of context %0d committed with no stager entry and save acknowledge after its save, so its save wait is unknown",
+                           line_number, unmeasured, first));
+          end
           if (over >= 0) begin
-            fail($sformatf("line %0d: restore %0d of context %0d cost %0d cycles, over its bound",
-                           line_number, over, first, tb_tile_pkg::restore_gaps[first][over]));
+            fail($sformatf("line %0d: restore %0d of context %0d cost %0d cycles, over its bound of %0d",
+                           line_number, over, first, tb_tile_pkg::restore_gaps[first][over],
+                           over_bound));
           end
         end
         "CHECK_SAVED": begin
