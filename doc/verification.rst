@@ -1167,9 +1167,11 @@ Ready wait of a context  1,024 array cycles of the    ``sched_work_conserving``,
                          other context                ``sched_kept_credit_slow_loads``
 Kept credit              5 turns above 319 charged    ``sched_kept_credit_slow_loads``   5 of 15 turns, largest 384
                          cycles
-Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       187 cycles worst over 7 restores
-                         specification section 6.11                                      (bound 190), no late grant, no
-                                                                                         fetch wait
+Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       219 cycles in each of 6 restores
+                         specification section 6.11                                      after 8-cycle tiles (bound 218
+                                                                                         with 39 save waits, no late
+                                                                                         grant, bank or fetch wait), known
+                                                                                         failing
 Epilogue rate of S, PV   8 cycles per row             ``attn_epilogue_rate_dr15``,       7.75 cycles per row in every class
 and LAST blocks                                       ``attn_order_pv_behind_s_rate``    of both cases
 Shadow chain hold        288 cycles                   ``attn_epilogue_rate_dr15``,       254, 254 and 274 cycles
