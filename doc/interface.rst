@@ -1240,7 +1240,8 @@ Term   Meaning                                                  Value
        for a landing descriptor fetch beat
 ``S``  cycles by which the restore start waits for the          measured
        write-back of the incoming context's own save, from the
-       cycle in which the incoming tile enters the stager
+       cycle in which the incoming tile enters the stager to the
+       cycle after the save's acknowledge
 ====== ======================================================== ========
 
 The grant is late when the incoming context receives the turn only after
@@ -1253,8 +1254,9 @@ A cycle in which both restore lanes wait counts once. Fetch beats have no
 ready, so a landing beat always takes the descriptor RAM from the tile path.
 Each counted cycle delays the first wavefront by at most one cycle. A
 restore never starts before the save of its own context has been written
-back (section 8.6), so a context that is granted soon after its own save
-waits for it, which ``S`` counts. The bound assumes that the chain meets no
+back (section 8.6), and at the earliest in the cycle after the write-back
+acknowledges the save's last word, so a context that is granted soon after
+its own save waits for it, which ``S`` counts. The bound assumes that the chain meets no
 other traffic and that the tile's operands are in the stager when its
 restore is loaded.
 

@@ -54,9 +54,17 @@ Component              Behavior
                        after a tile that did not carry its block's final K range
                        counts as a save, and a commit past the end of the list
                        fails the case.
-``tb_restore_probe``   Bound to the stager's two restore lanes. Counts the cycles in
-                       which a restore read waits for its bank (``B`` of the
-                       restore cost, interface specification, section 6.11).
+``tb_restore_probe``   Bound to the stager's ``cmd_stg_tile_*``,
+                       ``quant_stg_save_ack_*``, its two restore lanes and
+                       ``stg_arr_restore_*``. Counts the cycles in which a restore
+                       read waits for its bank (``B`` of the restore cost,
+                       interface specification, section 6.11). The save wait
+                       ``S`` of a restore is the distance from its tile's latest
+                       entry into the stager to the later save acknowledge of
+                       its context, and zero when the acknowledge came first.
+                       Each restore also prints its path (grant, stager entry,
+                       save acknowledge, first restore read and row, commit)
+                       in cycles from the outgoing commit.
 ``tb_grant_probe``     Bound to ``sched_cmd_grant_*``. Records each context's last
                        grant, from which the late grant ``D`` of a restore is taken.
 ``tb_fetch_probe``     Bound to the tile generator's ``tile_ram_read_req`` and
@@ -1150,9 +1158,11 @@ Ready wait of a context  one turn of the other        ``sched_work_conserving``,
                          context and one tile         ``sched_kept_credit_slow_loads``   array cycles
 Kept credit              4 turns above 319 array      ``sched_kept_credit_slow_loads``   4 of 20 turns, largest 384
                          cycles
-Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       187 cycles worst over 7 restores
-                         specification section 6.11                                      (bound 190), no late grant, no
-                                                                                         fetch wait
+Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       219 cycles in each of 6 restores
+                         specification section 6.11                                      after 8-cycle tiles (bound 218
+                                                                                         with 39 save waits, no late
+                                                                                         grant, bank or fetch wait), known
+                                                                                         failing
 Epilogue rate of S, PV   8 cycles per row             ``attn_epilogue_rate_dr15``,       7.75 cycles per row in every class
 and LAST blocks                                       ``attn_order_pv_behind_s_rate``    of both cases
 Shadow chain hold        288 cycles                   ``attn_epilogue_rate_dr15``,       254, 254 and 274 cycles
