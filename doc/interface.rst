@@ -1255,7 +1255,7 @@ ready, so a landing beat always takes the descriptor RAM from the tile path.
 Each counted cycle delays the first wavefront by at most one cycle. A
 restore never starts before the save of its own context has been written
 back (section 8.6), and at the earliest in the cycle after the write-back
-acknowledges the save's last word, so a context that is granted soon after
+has written the whole save, so a context that is granted soon after
 its own save waits for it, which ``S`` counts. The bound assumes that the chain meets no
 other traffic and that the tile's operands are in the stager when its
 restore is loaded.
