@@ -1252,13 +1252,12 @@ when the slot frees, ``D`` is at most the idle bound of the table above.
 wavefront to the incoming tile's first wavefront.
 A cycle in which both restore lanes wait counts once. Fetch beats have no
 ready, so a landing beat always takes the descriptor RAM from the tile path.
-Each counted cycle delays the first wavefront by at most one cycle. A
-restore never starts before the save of its own context has been written
-back (section 8.6), and at the earliest in the cycle after the write-back
-has written the whole save, so a context that is granted soon after
-its own save waits for it, which ``S`` counts. The bound assumes that the chain meets no
-other traffic and that the tile's operands are in the stager when its
-restore is loaded.
+Each counted cycle delays the first wavefront by at most one cycle. A restore
+never starts before the save of its own context has been written back (section
+8.6), and at the earliest in the cycle after the write-back has written the
+whole save, so a context that is granted soon after its own save waits for it,
+which ``S`` counts. The bound assumes that the chain meets no other traffic
+and that the tile's operands are in the stager when its restore is loaded.
 
 The watchdog of a context counts cycles in which the context has work
 outstanding, none of it waits for a grant (array turn, DMA arbitration, tag
