@@ -474,7 +474,7 @@ Case                                      Shows                                 
 ``reset_ctx_wb_wait``                     Four contexts of 32-row MXFP4 and INT8 GEMMs,  --         fault containment,
                                           one reset through ``CONTROL`` 20 times, each              write-back row dropped
                                           once a write-back row of it has waited one to             at a reset
-                                          five cycles for its bank, the others' outputs
+                                          four cycles for its bank, the others' outputs
                                           exact
 ``share_busy_1124``                       Weights 1:1:2:4 with E4M3 x E5M2 K=1024, MXFP4 --         ``METRIC busy_share``
                                           K=2048, INT8 K=960 and E2M1 with E4M3 scales
@@ -552,7 +552,12 @@ the array in either case, because the operands stay resident.
 ``reset_ctx_wb_wait`` places each reset by the write-back wait counter of
 ``tb_epi_probe`` (``wb_spad_req`` valid without ``spad_wb_req_ready``), so that
 it meets a row that waits for its bank in every run. The outputs of the
-batches that a reset cuts are free.
+batches that a reset cuts are free. Rows of the reset context wait at most
+four cycles under this load, and the reset write is taken one cycle after
+the trigger, so 13 of the 20 resets are placed after a wait of three cycles
+to land while the row still waits. After each trigger the case prints the
+whole wait of the row and the cycle in which the host port took the reset
+write.
 
 The bucket check keeps, cycle by cycle from the stream's first burst, the
 largest content that the bucket can hold: it starts at the largest depth set

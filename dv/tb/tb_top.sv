@@ -1511,6 +1511,28 @@ module tb_top;
       end
     end
     $display("WB_WAIT context %0d row waiting %0d cycles at cycle %0d", ctx, run, cycle);
+
+    // Follow the wait past the next host write, so that the log shows
+    // whether the write (the reset) was taken while the row still waited
+    fork
+      begin
+        automatic longint unsigned last = seen;
+        automatic int unsigned total = run;
+        automatic longint unsigned write_at = 0;
+        automatic longint unsigned end_at = 0;
+        for (int step = 0; step < 64 && (end_at == 0 || write_at == 0); step++) begin
+          @(posedge clk);
+          if (end_at == 0) begin
+            if (tb_epi_pkg::wb_wait[ctx] > last) total++;
+            else end_at = cycle;
+          end
+          last = tb_epi_pkg::wb_wait[ctx];
+          if (write_at == 0 && s_axil_awvalid === 1'b1 && s_axil_awready === 1'b1) write_at = cycle;
+        end
+        $display("WB_WAIT context %0d row waited %0d cycles until cycle %0d, host write taken at cycle %0d",
+                 ctx, total, end_at, write_at);
+      end
+    join_none
   endtask
 
   // --------------------------------------------------------------------------
