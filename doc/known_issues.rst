@@ -105,9 +105,10 @@ keep this revision from sign-off are listed in the following table.
      - ``make synth`` meets 2.5 ns with 167.2 ps of setup slack, but the PE
        group in it is an abstract cut from the placement of the shipped
        group of eight PEs (85,577 cells), which has no layout, and the array
-       of about 11 million cells cannot be laid out flat on this machine. The
-       netlist predates two rewrites of the stager and the DMA engine that
-       Yosys proved equivalent (implementation document, section 7).
+       of about 11 million cells cannot be laid out flat on this machine.
+       ``make synth`` was not run on this revision, so the netlist predates
+       the changes to the host interface, the scheduler, the DMA engine, the
+       scratchpad and the write-back (implementation document, section 7).
    * - Hold between units
      - Every unit build takes 125 ps as the minimum delay of each input and
        each output (implementation document, section 2), so the two sides of
@@ -125,10 +126,12 @@ keep this revision from sign-off are listed in the following table.
        is timed whole only at the top, which has not been placed
        (implementation document, sections 4.5 and 7.2).
    * - Gate-level simulation
-     - ``make gls`` passes on this revision, but its top-level case keeps
-       the stager, array, vector unit and quantizer as RTL, its simulation
-       has zero delay and no X, and checkers bound inside a netlist are not
-       run (verification document, sections 11.2 and 11.3).
+     - ``make gls`` was not run on this revision, whose host interface,
+       scheduler, DMA engine, scratchpad and write-back changed. Its
+       top-level case keeps the stager, array, vector unit and quantizer as
+       RTL, its simulation has zero delay and no X, and checkers bound inside
+       a netlist are not run (verification document, sections 11.2 and
+       11.3).
    * - Item
      - Reason
    * - Cover points not hit
