@@ -1112,11 +1112,11 @@ the total). The hold slack of 6.8 ps at the fast corner lies below the
 25 ps margin of the other builds.
 
 (3) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
-of this revision before the abstract cuts of section 6.4, which change only
-builds that take abstracts.
+whose RTL of these builds equals this revision's, before the abstract cuts
+of section 6.4, which change only builds that take abstracts.
 
 (4) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
-of this revision.
+whose RTL of these builds equals this revision's.
 
 (5) ``BUILD=build/syn2 NUM_CORES=4 scripts/flow.sh pnr scn_vec_exp`` on the
 clone of note (4).
@@ -1128,7 +1128,8 @@ violations on M5 at the lower die edge, between ``clk`` and the signal pins
 on the tracks beside it.
 
 (7) ``BUILD=build/synb NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
-of this revision made before the attention epilogue split and the
+whose RTL of these builds equals this revision's, made before the attention
+epilogue split and the
 registered quantizer enable, which do not touch these units, beside
 another layout and unit builds.
 
@@ -1144,7 +1145,7 @@ and the check run. Its earlier clean layout (14,164 cells) was made before
 that change.
 
 (12) ``BUILD=build/la NUM_CORES=2 scripts/flow.sh pnr scn_quant_lane`` on
-this revision, with the lane's registered stage enable (section 5).
+the lane RTL of this revision, with its registered stage enable (section 5).
 
 (11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``,
 ``BUILD=build/synd NUM_CORES=3 scripts/flow.sh pnr scn_vec_reduce`` and
@@ -1733,8 +1734,10 @@ timed with the PE group as an abstract (section 1).
 ``make synth`` (``scripts/flow.sh synth``) synthesizes ``scn_npu_top`` at
 full size with the PE group taken as its abstract, cut from the repaired
 placement of the shipped group of eight PEs (section 6.4). The run of the
-following tables was made on the RTL of this revision before two
-rewrites that change no logic at the shipped size: the wave sequencer of the
+following tables was made on the RTL before the changes of this revision to
+the host interface, the scheduler, the DMA engine, the scratchpad and the
+write-back, which it therefore does not time, and before two rewrites that
+change no logic at the shipped size: the wave sequencer of the
 stager reads its position fields from its registered decode record, and the
 DMA engine indexes its reduced arrays with the low bits of its context and
 tag fields (section 4.5). Yosys proved the new wave sequencer equivalent to

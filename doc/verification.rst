@@ -1443,7 +1443,8 @@ Unit                   Layout size       Control outputs
 ====================== ================= ============================================
 
 The results are listed in the following table. The netlists were made on
-this revision with ``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh
+the RTL before the changes of this revision to the host interface, the
+scheduler, the DMA engine, the scratchpad and the write-back, with ``WHOLE=1 BUILD=build/syn NUM_CORES=1 scripts/flow.sh
 unit <unit>`` and named with ``GLS_BUILDS``, and ``/usr/bin/time -v
 scripts/gls.sh reset`` checked all ten in 5 min 32 s, with a peak of 9.7 GB
 in the Icarus compiler of ``scn_vector``, beside placement steps of other
@@ -1504,8 +1505,9 @@ and is dropped without a message. With the command processor netlisted, the
 probe of ``scn_cmd_tile_gen`` (descriptor RAM wait cycles) and the checkers
 bound inside the unit are therefore not run.
 
-The run is listed in the following table. It was made on this revision,
-with the netlists of ``WHOLE=1 BUILD=build/syn scripts/flow.sh unit <unit>``
+The run is listed in the following table. It was made on the RTL before the
+changes of this revision to the host interface, the scheduler, the DMA
+engine, the scratchpad and the write-back, with the netlists of ``WHOLE=1 BUILD=build/syn scripts/flow.sh unit <unit>``
 for the fault unit, scheduler and host interface, whose layout size is the
 shipped size, and of ``FULL_SIZE=1 BUILD=build/syn_full NUM_CORES=1
 scripts/flow.sh unit <unit>`` for the others. No layout or synthesis ran
