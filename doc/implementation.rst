@@ -1004,10 +1004,10 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 2 h 8 min, 7.71 GB
      - clean (1)
    * - ``scn_host_if``
-     - 42,152, 4,782.8 um², 37.1%
-     - 492.9, 1,155.7
-     - 73.3, 6.8
-     - 40.2 min, 13.47 GB
+     - 42,322, 4,795.2 um², 37.4%
+     - 451.6, 1,151.6
+     - 68.3, 7.0
+     - 57.6 min, 13.55 GB
      - clean (2)
    * - ``scn_quant_lane``
      - 1,658, 199.8 um², 33.8%
@@ -1105,11 +1105,13 @@ clone with the fault unit, packages and constraints of this revision and the
 flow configuration before the sub-module abstracts, which do not touch this
 unit.
 
-(2) ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_host_if``, hold
-repaired to 10 ps. Detailed routing and the final steps were run again from
-its global routing with ``NUM_CORES=6`` in the same build folder (29 min of
-the total). The hold slack of 6.8 ps at the fast corner lies below the
-25 ps margin of the other builds.
+(2) ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_host_if``, hold
+repaired to 10 ps. Its first detailed routing was ended by the
+out-of-memory killer beside other builds, and detailed routing and the
+final steps were run again from its global routing with ``NUM_CORES=5`` in
+the same build folder. The wall time is that of the steps of the final
+database. The hold slack of 7.0 ps at the fast corner lies below the 25 ps
+margin of the other builds.
 
 (3) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 whose RTL of these builds equals this revision's, before the abstract cuts
