@@ -864,17 +864,17 @@ hold at the fast corner, in picoseconds.
    * - ``scn_dma``
      - ``NUM_CTX 2``, ``RD_TAGS 4``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - ``scn_dma_rd``, ``scn_dma_wr``
-     - 21,702
-     - 2,964
-     - 419.4
-     - -12.4
+     - 22,318
+     - 3,016
+     - 280.1
+     - -14.3
    * - ``scn_spad``
      - ``NUM_BANKS 2``, ``BANK_WORDS 256``, lanes 6/4/4/2/2
      - --
-     - 28,057
+     - 28,102
      - 2,619
-     - 457.3
-     - --
+     - 467.1
+     - -51.9
    * - ``scn_stg_wave``
      - ``Rows 8``, ``Cols 4``, ``KnDepth 4``
      - --

@@ -1562,18 +1562,18 @@ would run beside the test stage, which is already the longest path of a CI
 run.
 
 The run on this revision is given in the following table. It was measured
-with ``JOBS=4 /usr/bin/time -v make pe-chk`` beside the placement steps of
-two abstract cuts. The symbol table of the generated model holds the
+with ``JOBS=2 /usr/bin/time -v make pe-chk`` beside two unit layouts in
+detailed routing. The symbol table of the generated model holds the
 checker instances.
 
 ========================== ========================================================
 Measure                    Figure
 ========================== ========================================================
 Result                     ``gemm_single_tile_store`` passed, no assertion failed
-Wall time, build and case  6 min 51 s
-CPU time                   818 s user, 22 s system
-Peak memory                1.9 GB resident in the largest process
-Case alone                 3 us simulated in 3.8 s of wall time
+Wall time, build and case  9 min 20 s
+CPU time                   953 s user, 21 s system
+Peak memory                2.7 GB resident in the largest process
+Case alone                 3 us simulated in 3.2 s of wall time
 ========================== ========================================================
 
 No other case runs with the PE checkers bound at the top level.
