@@ -977,7 +977,10 @@ run with ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_spad`` and
 holds two ``fakeram7_256x256`` macros, with 1,396.7 ps of slack from
 register to register, and the quantizer holds the 12 ``fakeram7_64x256`` of
 its row delay. The operand stager misses 2.5 ns with its abstracts on a
-path that the whole unit meets (section 5).
+path that the whole unit meets (section 5). The rows of ``scn_dma_rd``,
+``scn_dma_wr``, ``scn_dma`` and ``scn_spad`` were measured on this revision
+with ``NUM_CORES=2 scripts/flow.sh unit <build>``, and the other rows on
+RTL of those builds that this revision does not change.
 
 6.2 Results
 -----------
