@@ -955,10 +955,10 @@ hold at the fast corner, in picoseconds.
    * - ``scn_quant_wb``
      - shipped
      - --
-     - 18,508
-     - --
-     - 654.1
-     - --
+     - 19,562
+     - 3,591
+     - 765.0
+     - -1.4
    * - ``scn_quantizer``
      - shipped
      - ``scn_quant_prescale``, 32 ``scn_quant_lane``, ``scn_quant_wb``
@@ -978,7 +978,8 @@ holds two ``fakeram7_256x256`` macros, with 1,396.7 ps of slack from
 register to register, and the quantizer holds the 12 ``fakeram7_64x256`` of
 its row delay. The operand stager misses 2.5 ns with its abstracts on a
 path that the whole unit meets (section 5). The rows of ``scn_dma_rd``,
-``scn_dma_wr``, ``scn_dma`` and ``scn_spad`` were measured on this revision
+``scn_dma_wr``, ``scn_dma``, ``scn_spad`` and ``scn_quant_wb`` were measured
+on this revision
 with ``NUM_CORES=2 scripts/flow.sh unit <build>``, and the other rows on
 RTL of those builds that this revision does not change.
 
