@@ -969,19 +969,19 @@ hold at the fast corner, in picoseconds.
 
 A build without abstracts was synthesized by ``BUILD=build/syn NUM_CORES=1
 scripts/flow.sh macro <build>``, which cuts its abstract (section 6.4), and
-timed by ``scripts/flow.sh unit <build>``. A unit with abstracts was run
-with ``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit <unit>``, which cuts
-its abstracts first, and ``syn/timing.tcl`` leaves the reset input of an
-abstract out as it leaves out the reset pins of flops. The scratchpad was
-run with ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_spad`` and
-holds two ``fakeram7_256x256`` macros, with 1,396.7 ps of slack from
-register to register, and the quantizer holds the 12 ``fakeram7_64x256`` of
-its row delay. The operand stager misses 2.5 ns with its abstracts on a
-path that the whole unit meets (section 5). The rows of ``scn_dma_rd``,
-``scn_dma_wr``, ``scn_dma``, ``scn_spad`` and ``scn_quant_wb`` were measured
-on this revision
-with ``NUM_CORES=2 scripts/flow.sh unit <build>``, and the other rows on
-RTL of those builds that this revision does not change.
+timed by ``scripts/flow.sh unit <build>``. A unit with abstracts was run with
+``BUILD=build/syn NUM_CORES=1 scripts/flow.sh unit <unit>``, which cuts its
+abstracts first, and ``syn/timing.tcl`` leaves the reset input of an abstract
+out as it leaves out the reset pins of flops. The scratchpad was run with
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_spad`` and holds two
+``fakeram7_256x256`` macros, with 1,396.7 ps of slack from register to
+register, and the quantizer holds the 12 ``fakeram7_64x256`` of its row delay.
+The operand stager misses 2.5 ns with its abstracts on a path that the whole
+unit meets (section 5). The rows of ``scn_dma_rd``, ``scn_dma_wr``,
+``scn_dma``, ``scn_spad`` and ``scn_quant_wb`` were measured on this revision
+with ``NUM_CORES=2 scripts/flow.sh unit <build>`` (``NUM_CORES=1`` for the
+write-back), and the other rows on RTL of those builds that this revision does
+not change.
 
 6.2 Results
 -----------
