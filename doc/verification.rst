@@ -702,9 +702,9 @@ and counted as passed. A third waived survivor counts as failed.
 
 The table holds 30 rows, three on each of the ten units of ``rtl/`` that
 have RTL of their own (the block accumulator belongs to ``mac_array``). Ids
-M001 to M003, M009, M015, M016, M018, M025, M027 and M035 left the table
-because their lines were removed from the RTL, and M031 to M040 were drawn
-over the same units in their place. The outcome of every row in the ``make
+M001 to M003, M009, M012, M015, M016, M018, M025, M027 and M035 left the
+table because their lines were removed from the RTL, and M031 to M041 were
+drawn over the same units in their place. The outcome of every row in the ``make
 check`` run of this revision (section 7) is given in the following table.
 
 ===== ================== ============================ ========================= ============== ==========
@@ -718,7 +718,7 @@ M008  ``spad``           ``scn_spad_bank.sv``         inverted ``if``           
 M040  ``spad``           ``scn_spad.sv``              inverted ``if``           spad           killed
 M010  ``ctx_sched``      ``scn_ctx_sched.sv``         ``&`` to ``|``            ctx_sched      killed
 M011  ``ctx_sched``      ``scn_ctx_sched_level.sv``   inverted ``if``           ctx_sched      killed
-M012  ``ctx_sched``      ``scn_ctx_sched_budget.sv``  ``&`` to ``|``            ctx_sched      killed
+M041  ``ctx_sched``      ``scn_ctx_sched.sv``         inverted ``if``           ctx_sched      killed
 M013  ``cmd_proc``       ``scn_cmd_fetch.sv``         ``<`` to ``<=``           cmd_proc       equivalent
 M014  ``cmd_proc``       ``scn_cmd_ctx.sv``           inverted ``if``           cmd_proc       killed
 M034  ``cmd_proc``       ``scn_cmd_decode.sv``        inverted ``if``           cmd_proc       killed
