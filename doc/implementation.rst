@@ -1080,10 +1080,10 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 95.4 min, 6.08 GB
      - clean (9)
    * - ``scn_ctx_sched``
-     - 34,532, 4,089.6 um², 31.4%
-     - 70.9, 955.2
-     - 65.7, 19.6
-     - 83.7 min, 10.38 GB
+     - 35,559, 4,154.0 um², 31.3%
+     - 74.7, 967.7
+     - 71.2, 18.6
+     - 94.7 min, 10.91 GB
      - clean (6)
    * - ``scn_vec_dwconv_read``
      - 19,159, 2,743.7 um², 34.1%
@@ -1127,11 +1127,12 @@ whose RTL of these builds equals this revision's.
 (5) ``BUILD=build/syn2 NUM_CORES=4 scripts/flow.sh pnr scn_vec_exp`` on the
 clone of note (4).
 
-(6) ``BUILD=build/sync NUM_CORES=3 scripts/flow.sh pnr scn_ctx_sched``,
-with the clock pin placed alone by ``syn/clock_pin.tcl`` (section 6). Two
-layouts before that script routed every net and kept two metal spacing
-violations on M5 at the lower die edge, between ``clk`` and the signal pins
-on the tracks beside it.
+(6) ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_ctx_sched``,
+with the clock pin placed alone by ``syn/clock_pin.tcl`` (section 6). Its
+detailed routing was held for 20 minutes while another layout finished its
+own, and the wall time includes that pause. Two layouts before that script
+routed every net and kept two metal spacing violations on M5 at the lower
+die edge, between ``clk`` and the signal pins on the tracks beside it.
 
 (7) ``BUILD=build/synb NUM_CORES=2 scripts/flow.sh pnr <build>`` on a clone
 whose RTL of these builds equals this revision's, made before the attention
