@@ -1098,11 +1098,11 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 27.3 min, 5.71 GB
      - clean (11)
    * - ``scn_quant_wb``
-     - 23,209, 3,163.2 um², 35.4%
-     - 456.9, 733.6
-     - 71.8, 8.0
-     - 74.2 min, 8.49 GB
-     - clean (11)
+     - 23,039, 3,184.8 um², 34.4%
+     - 684.1, 828.5
+     - 59.4, 6.1
+     - 46.7 min, 8.68 GB
+     - clean (13)
 
 (1) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_fault_ctr`` on a
 clone with the fault unit, packages and constraints of this revision and the
@@ -1154,15 +1154,18 @@ that change.
 (12) ``BUILD=build/la NUM_CORES=2 scripts/flow.sh pnr scn_quant_lane`` on
 the lane RTL of this revision, with its registered stage enable (section 5).
 
-(11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``,
-``BUILD=build/synd NUM_CORES=3 scripts/flow.sh pnr scn_vec_reduce`` and
-``BUILD=build/synj NUM_CORES=3 scripts/flow.sh pnr scn_quant_wb``, each
-with hold repaired to 10 ps, on clones whose RTL, flow configuration and
-constraints equal this revision's. Detailed routing and the final steps were
+(11) ``BUILD=build/synf NUM_CORES=3 scripts/flow.sh pnr scn_vec_dwconv_read``
+and ``BUILD=build/synd NUM_CORES=3 scripts/flow.sh pnr scn_vec_reduce``, each
+with hold repaired to 10 ps, on clones whose RTL of these builds, flow
+configuration and constraints equal this revision's. Detailed routing and the final steps were
 run from the global routing of the second attempt, which the out-of-memory
 killer or the end of a session had stopped, in the same build folder. The
 hold slack at the fast corner lies below the 25 ps margin of the other
 builds.
+
+(13) ``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_quant_wb`` with
+hold repaired to 10 ps, beside another layout in detailed routing. The hold
+slack at the fast corner lies below the 25 ps margin of the other builds.
 
 (9) ``BUILD=build/synd NUM_CORES=1 scripts/flow.sh pnr scn_vec_out_buffer``
 with hold repaired to 10 ps, beside five other layouts and the check runs.

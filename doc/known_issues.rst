@@ -97,7 +97,7 @@ keep this revision from sign-off are listed in the following table.
        section 6).
    * - Hold margin of 10 ps
      - The clean layouts of ``scn_host_if``, ``scn_vec_dwconv_read``,
-       ``scn_vec_reduce`` and ``scn_quant_wb`` have 7.0 to 8.0 ps of hold
+       ``scn_vec_reduce`` and ``scn_quant_wb`` have 6.1 to 7.7 ps of hold
        slack at the fast corner, because their hold repair runs to 10 ps
        where a margin of 25 ps made clock tree synthesis reach its buffer
        limit (implementation document, section 6.2).
