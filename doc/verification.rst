@@ -847,9 +847,9 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 11 min 20 s of
-wall time with nothing else on the machine, and only documents changed after
-it.
+``HOME``, gave the results of the following table. It took 15 min 19 s of
+wall time, the first part of it beside a unit layout, with a peak of 2.7 GB
+in its largest process, and only documents changed after it.
 
 ============ ================================================================ ============
 Stage        Result                                                           Counted
@@ -858,11 +858,11 @@ lint         format, Verilator and slang of ``scn_npu_top`` and of the DMA    5 
              engine at its layout parameters pass
 elab         ``scn_npu_top`` and ``scn_pe_group`` pass                        2 passed
 formal       the six proofs of section 8.1 pass                               6 passed
-test         31 unit tests, 4 model tests and 127 top-level cases pass        162 passed
+test         31 unit tests, 4 model tests and 138 top-level cases pass        173 passed
 coverage     lines and branches pass, cover points with one known failing     2 passed
              point (section 10.3)
 mutants      28 killed, M013 equivalent, M038 waived                          30 passed
-``check``    summed                                                           207 passed,
+``check``    summed                                                           218 passed,
                                                                               0 failed
 ============ ================================================================ ============
 
@@ -1309,11 +1309,11 @@ Measure                               Figure                         Command
 ===================================== ============================== ==================
 Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
 Branches of ``rtl/``, unit tests      95.3%                          ``make coverage``
-Cover points of the top-level cases   126 of 137 hit, 10 waived,     ``make coverage``
+Cover points of the top-level cases   129 of 140 hit, 10 waived,     ``make coverage``
                                       1 known failing
 ===================================== ============================== ==================
 
-The 137 points are the 115 of ``tb_cover`` and the 22 ``cover property``
+The 140 points are the 115 of ``tb_cover`` and the 25 ``cover property``
 lines of the RTL checkers in the top build. The point that is not hit is
 named in the test plan (section 2.7) and listed in ``dv/known_failing.txt``.
 The line and branch coverage of top-level cases (``COVERAGE_CASES``) was not
