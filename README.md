@@ -157,30 +157,33 @@ listed in the following table with the command that measured each.
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
 | Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% of array cycles from doorbell to interrupt | 87.46% (32,768 of 37,466 cycles) | `make test`, case `utilization_mxfp4_256` |
-| Fair sharing, weights 1:1:2:4, worst deviation per 100,000-cycle window | within ±3 points | 0.08 points at the top level, 0.41 points in the scheduler unit test | `make test`, case `share_weighted_1124` and unit test `ctx_sched` |
+| Fair sharing, weights 1:1:2:4, worst deviation of the `BUSY` shares per 100,000-cycle window | within ±3 points | 0.31 points (`share_weighted_1124`) and 0.41 points (`share_busy_1124`) | `make test`, cases `share_weighted_1124` and `share_busy_1124` |
 | High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 485 cycles and 105.6% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | no output bit of another context changed | none changed | `make test`, cases `fault_malformed_desc`, `fault_window_burst`, `fault_watchdog_expiry`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| CI checks | no failure | 207 passed, 0 failed, 1 known failing cover point: lint 5, elaboration 2, formal 6, 162 tests (31 unit, 4 model, 127 top-level), coverage 2 and 30 mutant rows, in 11 min 20 s | `make check` (`.ci/run`) |
+| CI checks | no failure | 218 passed, 0 failed, 1 known failing cover point: lint 5, elaboration 2, formal 6, 173 tests (31 unit, 4 model, 138 top-level), coverage 2 and 30 mutant rows, in 15 min 19 s | `make check` (`.ci/run`) |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 90% | 99.3% and 95.3% | `make coverage` |
-| Cover points of the test plan | every point hit or waived with a reason | 126 of 137 hit, 10 waived, 1 known failing | `make coverage` |
-| Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 167.2 ps, 3,705,580 cells, on the RTL before two rewrites proved equivalent by Yosys | `make synth` |
-| Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
-| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` (1,070,362 cells) | `scripts/gls.sh reset` |
-| Top-level case on six full-size unit netlists (945,245 cells) | pass | pass, 13 min 19 s and 6.8 GB in the largest process | `scripts/gls.sh top` |
-| Top-level case with the PE checkers bound | pass | pass, 6 min 51 s | `make pe-chk` |
+| Cover points of the test plan | every point hit or waived with a reason | 129 of 140 hit, 10 waived, 1 known failing | `make coverage` |
+| Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 167.2 ps, 3,705,580 cells, on the RTL before the host interface, scheduler, DMA, scratchpad and write-back changes of this revision (not run on this revision) | `make synth` |
+| Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean, of them `scn_host_if`, `scn_ctx_sched` and `scn_quant_wb` laid out on this revision: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
+| Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` (1,070,362 cells), on the RTL before the changes of this revision (not run on this revision) | `scripts/gls.sh reset` |
+| Top-level case on six full-size unit netlists (945,245 cells) | pass | pass, 13 min 19 s and 6.8 GB in the largest process, on the RTL before the changes of this revision (not run on this revision) | `scripts/gls.sh top` |
+| Top-level case with the PE checkers bound | pass | pass, 9 min 20 s | `make pe-chk` |
 
 ## Release
 
-This revision is not release 1.0. `make check`, `make synth`, `make gls`
-and `make pe-chk` pass, but `make pnr` fails: 17 of its 46 builds have a
-clean layout, `scn_stg_slots` and `scn_mac_drain` missed after their
-attempts, and no build that takes abstracts has been routed. With their
-abstracts, `scn_vector` misses 2.5 ns on paths between its layout builds
-and `scn_dma` on its bus error handshake. The vector unit is past its cell
-and flop targets. The known issues give the reasons and the other open
-items.
+This revision is not release 1.0. `make check` and `make pe-chk` pass on it.
+`make synth` and `make gls` passed on the RTL before its changes to the host
+interface, scheduler, DMA engine, scratchpad and write-back and were not run
+again. `make pnr` fails: 17 of its 46 builds have a clean layout,
+`scn_stg_slots` and `scn_mac_drain` missed after their attempts, and no
+build that takes abstracts has been routed. With their abstracts,
+`scn_vector` misses 2.5 ns on paths between its layout builds and `scn_dma`
+on its bus error handshake. The vector unit is past its cell and flop
+targets. Hold on paths between units is not checked, because the unit builds
+take port minimum delays that add up to more than such a path has. The known
+issues give the reasons and the other open items.
 
 ## Packages
 
