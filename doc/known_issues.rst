@@ -189,6 +189,22 @@ keep this revision from sign-off are listed in the following table.
        tells the two apart by the kept credit, and the idle check fits only
        cases without high-priority contexts (verification document, section
        8.4).
+   * - Switch cost without a save wait
+     - Every restore of ``preempt_restore_cost_dr2``,
+       ``preempt_alternate_short_dr2``, ``preempt_long_mxfp4`` and
+       ``preempt_during_restore`` waits for its own context's save, so no
+       case measures the switch cost bound of a restore whose save was
+       already written back (interface specification, section 6.11).
+   * - Resets during a write-back wait
+     - ``reset_ctx_wb_wait`` prints for each reset whether the host write was
+       taken while the row still waited, but does not check it, and it was
+       not run against the design before the lane rule change after its
+       trigger waits were changed (test plan, section 2.3).
+   * - Scheduler unit credit floor
+     - The scheduler unit test holds a context's credit above two tiles of
+       debt, which holds only while the assigned cycles of a tile past its
+       array cycles stay small, and the top-level cases do not bind that
+       check.
    * - Formal proofs
      - The DMA engine is proved in its walker, read and write modules, not as a
        whole. Its tag allocation and window wiring are checked only in
