@@ -1117,21 +1117,21 @@ the figures of this revision.
 =================== ============================== ============================ ==========================================
 Target              Requirement                    Case                         Figure
 =================== ============================== ============================ ==========================================
-Utilization         at least 80% of peak array     ``utilization_mxfp4_256``    87.4% (32,768 array cycles of 37,489)
+Utilization         at least 80% of peak array     ``utilization_mxfp4_256``    87.46% (32,768 array cycles of 37,466)
                     cycles from doorbell to
                     interrupt, 256×256×2048 MXFP4,
                     200-cycle read latency
-Fair sharing        weights 1:1:2:4, each share    ``share_weighted_1124``      0.26 points worst over 2 windows of
-                    of array busy cycles within 3                               ``BUSY`` (weight 1 at 12.35% to 12.59%,
-                    points in every 100,000-cycle                               weight 2 at 24.74% to 24.98%, weight 4 at
-                    window after the first                                      50.22% to 50.23%)
+Fair sharing        weights 1:1:2:4, each share    ``share_weighted_1124``      0.31 points worst over 2 windows of
+                    of array busy cycles within 3                               ``BUSY`` (weight 1 at 12.19% to 12.48%,
+                    points in every 100,000-cycle                               weight 2 at 24.90% to 25.11%, weight 4 at
+                    window after the first                                      50.22% to 50.24%)
 Isolation start     high-priority 64×64×512 MXFP8  ``iso_hp_mxfp8_64``,         422 cycles in the first two cases, and
-                    job on the array within 1,000  ``iso_hp_mxfp4_64``,         397, 488 and 342 cycles in the three loaded
+                    job on the array within 1,000  ``iso_hp_mxfp4_64``,         398, 486 and 344 cycles in the three loaded
                     cycles of its doorbell         ``iso_hp_mxfp8_64_lp_attn``  runs of the third
-Isolation latency   completion within 125% of      as above                     103.8% (3,610 of 3,477 cycles), 106.8%
-                    standalone latency                                          (2,075 of 1,942 cycles), and 103.1%,
-                                                                                105.7% and 103.7% (3,585, 3,676 and 3,606
-                                                                                of 3,477 cycles)
+Isolation latency   completion within 125% of      as above                     103.8% (3,611 of 3,478 cycles), 106.8%
+                    standalone latency                                          (2,076 of 1,943 cycles), and 103.1%,
+                                                                                105.7% and 101.6% (3,587, 3,675 and 3,533
+                                                                                of 3,478 cycles)
 Fault containment   a faulting context changes no  the ``fault_*`` cases,       pass, every output of the other contexts
                     output bit of another context  ``slverr_isolation``         equal to the model's
 =================== ============================== ============================ ==========================================
