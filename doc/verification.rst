@@ -1159,10 +1159,9 @@ Ready wait of a context  one turn of the other        ``sched_work_conserving``,
 Kept credit              4 turns above 319 array      ``sched_kept_credit_slow_loads``   4 of 20 turns, largest 384
                          cycles
 Restore cost             per switch, interface        ``preempt_restore_cost_dr2``       219 cycles in each of 6 restores
-                         specification section 6.11                                      after 8-cycle tiles (bound 218
-                                                                                         with 39 save waits, no late
-                                                                                         grant, bank or fetch wait), known
-                                                                                         failing
+                         specification section 6.11                                      after 8-cycle tiles, bound 219
+                                                                                         with 40 save waits and no late
+                                                                                         grant, bank or fetch wait
 Epilogue rate of S, PV   8 cycles per row             ``attn_epilogue_rate_dr15``,       7.75 cycles per row in every class
 and LAST blocks                                       ``attn_order_pv_behind_s_rate``    of both cases
 Shadow chain hold        288 cycles                   ``attn_epilogue_rate_dr15``,       254, 254 and 274 cycles
@@ -1170,8 +1169,9 @@ Shadow chain hold        288 cycles                   ``attn_epilogue_rate_dr15`
                                                       ``vec_order_norm_switch_rate``
 Busy counters            at least the model's array   ``counters_two_contexts``          100.8% and 101.4% of the model's
                          cycles of committed tiles                                       array cycles
-Fair sharing, unit test  3 points                     ``ctx_sched``                      0.41 points worst (20 windows,
-                                                                                         tiles of 8 to 256 cycles)
+Fair sharing, unit test  3 points                     ``ctx_sched``                      0.47 points worst of ``BUSY``
+                                                                                         (76 windows in 6 runs, tiles of 8
+                                                                                         to 256 cycles)
 Scratchpad wait          16 cycles, nine lanes on one ``spad``                           15 cycles with nine lanes on one
                          bank                                                            bank, 11 cycles under full
                                                                                          contention
@@ -1183,8 +1183,9 @@ Function units           1.05 ulp against float64     ``model_numerics`` with ``
 ======================== ============================ ================================== =====================================
 
 Every figure of the two tables was measured on this revision with ``SEED`` 1,
-the cases and the unit tests ``spad`` and ``ctx_sched`` with ``JOBS=2
-scripts/run_tests.sh <names>`` (the script behind ``make test``),
+the cases and the unit tests ``spad`` and ``ctx_sched`` in the ``make check``
+run of section 7 or with ``JOBS=2 scripts/run_tests.sh <names>`` (the script
+behind ``make test``),
 ``attn_order_pv_behind_s_rate`` and ``vec_order_norm_switch_rate`` on the
 same top build with ``scripts/run_tests.sh --top <case>``, and the function
 units with ``python3 dv/model/tests/test_numerics.py --full``. The fault
