@@ -301,10 +301,10 @@ module scn_dma_chk
         filled = $signed(model_bucket_q[c]) + $signed(model_rate_q[c]);
         cost = '0;
         if (ar_first && (ar_ctx == CtxW'(c)) && ~model_unlimited_prev_q[c]) begin
-          cost = cost + TokenW'({m_axi_arlen[BeatCountW-1:0] + BeatCountW'(1), 14'd0});
+          cost = cost + TokenW'({m_axi_arlen[BeatCountW-1:0] + BeatCountW'(1), BeatOffW'(0), FracW'(0)});
         end
         if (aw_first && (aw_ctx == CtxW'(c)) && ~model_unlimited_q[c]) begin
-          cost = cost + TokenW'({m_axi_awlen[BeatCountW-1:0] + BeatCountW'(1), 14'd0});
+          cost = cost + TokenW'({m_axi_awlen[BeatCountW-1:0] + BeatCountW'(1), BeatOffW'(0), FracW'(0)});
         end
         model_unlimited_q[c] <= (host_all_ctx_cfg[c].tb_rate == '0);
         model_unlimited_prev_q[c] <= model_unlimited_q[c];
