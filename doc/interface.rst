@@ -570,8 +570,8 @@ Word   Bits     Field                   Meaning
 Word 14 holds ``COL_SCALE_ADDR`` for INT8 jobs and ``TENSOR_SCALE_A`` for
 scale mode 2, and word 15 is reserved unless the scale mode is 2. Bits of
 words 1 to 13 that the table does not name are reserved. Bits [31:20] of
-word 14 are reserved when ``COL_SCALE_EN`` is set. Scale and bias
-fields of a job that does not use them are ignored and not checked.
+word 14 are reserved when ``COL_SCALE_EN`` is set outside scale mode 2. Scale
+and bias fields of a job that does not use them are ignored and not checked.
 
 6.5 CONV
 --------
