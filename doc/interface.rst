@@ -1322,6 +1322,13 @@ therefore issues at most ``TB_DEPTH + T × TB_RATE / 256 + 1,024`` bytes, and
 a context whose bursts wait for nothing but tokens issues at least
 ``T × TB_RATE / 256 − TB_DEPTH − 1,024`` bytes.
 
+A burst that waits for tokens holds up only the later bursts of its own
+context. Write addresses of other contexts pass it, and the write data
+follows the order of the write addresses. A store of a limited context
+enters one of the four write buffers only while at most two buffers hold
+stores of limited contexts whose write address has not issued, so one
+buffer is always left to the other stores.
+
 While any high-priority context is enabled, the bursts of all low-priority
 contexts together, descriptor fetches included, have at most
 ``LP_READ_TAGS`` reads and ``LP_WRITE_TAGS`` writes open. A read counts from
