@@ -357,12 +357,15 @@ module scn_ctx_sched_formal_top
         assert (!u_dut.quantum_valid_q || (u_dut.quantum_q[c] == 20'(weight_q[c] * QUANTUM)));
         a_quantum_valid : assert (u_dut.quantum_valid_q || (u_dut.credit_q[c] == '0));
         a_credit_top : assert (credit <= ((holder || holder_q) ? 2 * quantum : quantum));
-        a_credit_floor : assert (credit >= -$signed(CreditW'(2 * TILE_MAX)));
+        a_credit_floor :
+        assert (credit - $signed(CreditW'(u_dut.owed_q[c])) >= -$signed(CreditW'(2 * TILE_MAX)));
         a_reserve : assert (u_dut.reserve_q[c] <= 2 * TILE_MAX);
         a_sent : assert (u_dut.sent_cycles_q[c] <= TILE_MAX);
         a_hold : assert (u_dut.g_hold[c].hold_q <= 4);
+        a_owed : assert (u_dut.owed_q[c] <= 2);
         a_idle_ctx :
-        assert (enable_bits[c] || ((u_dut.credit_q[c] == '0) && (u_dut.reserve_q[c] == '0)));
+        assert (enable_bits[c] || ((u_dut.credit_q[c] == '0) && (u_dut.reserve_q[c] == '0) &&
+                (u_dut.owed_q[c] == '0)));
       end
     end
   end

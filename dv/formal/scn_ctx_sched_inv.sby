@@ -5,7 +5,7 @@
 
 [options]
 mode prove
-depth 6
+depth 10
 
 [engines]
 smtbmc yices

@@ -55,6 +55,7 @@ module scn_ctx_sched
   localparam int unsigned CreditW = QuantumW + 4;
   localparam int unsigned HoldW = $clog2(EMPTY_HOLD + 1);
   localparam int unsigned ReserveW = TileCyclesW + 1;
+  localparam int unsigned OwedW = 3;
 
   // ----------------------------------------------------------------------------
   // Context status
@@ -220,10 +221,10 @@ module scn_ctx_sched
   // A tile's array cycles are charged ahead when the stager takes it, and
   // the reservation is paid off one per cycle in which the array is
   // assigned to the context. An assigned cycle with nothing reserved
-  // (restore wait, bubble) is charged as it occurs, so the credit is charged
-  // exactly the assigned cycles plus the reservation. A context holds at
-  // most one uncommitted tile and one streaming tile, so the reservation
-  // stays below two tiles.
+  // (restore wait, bubble) is charged as it occurs or, when it meets a turn
+  // start, a few cycles later, so the credit is charged exactly the assigned
+  // cycles plus the reservation. A context holds at most one uncommitted
+  // tile and one streaming tile, so the reservation stays below two tiles.
   logic [NumCtx-1:0][   ReserveW-1:0] reserve_q;
   logic [NumCtx-1:0][TileCyclesW-1:0] sent_cycles_q;
   logic [NumCtx-1:0]                  ctx_pay;
@@ -232,6 +233,8 @@ module scn_ctx_sched
   logic [NumCtx-1:0]                  ctx_dropped;
   logic [NumCtx-1:0][   ReserveW-1:0] refund;
   logic [NumCtx-1:0][    CreditW-1:0] drop_charge;
+  logic [NumCtx-1:0]                  ctx_start;
+  logic [NumCtx-1:0]                  ctx_over_now;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
     logic [ReserveW-1:0] after_pay;
@@ -246,6 +249,8 @@ module scn_ctx_sched
     assign reserve_empty = reserve_q[c] == '0;
     assign ctx_pay[c] = ctx_charge[c] && !reserve_empty;
     assign ctx_over[c] = ctx_charge[c] && reserve_empty;
+    assign ctx_start[c] = high_turn_start[c] | low_turn_start[c];
+    assign ctx_over_now[c] = ctx_over[c] & ~ctx_start[c];
     assign after_pay = reserve_q[c] - ReserveW'(ctx_pay[c]);
 
     // The dropped tile is the newest, so its unpaid part is what is left of
@@ -261,7 +266,7 @@ module scn_ctx_sched
     // Credit change of a drop. With nothing reserved the refund is zero and
     // the assigned cycle costs one, so the owner input selects last here too.
     assign drop_charge[c] = !ctx_charge[c] ? CreditW'(refund_unpaid) :
-        (reserve_empty ? '1 : CreditW'(refund_paid));
+        (reserve_empty ? {CreditW{ctx_over_now[c]}} : CreditW'(refund_paid));
 
     always_comb begin
       if (ctx_sent[c]) begin
@@ -303,6 +308,7 @@ module scn_ctx_sched
   // a subtract.
   logic [NumCtx-1:0][QuantumW-1:0] quantum_q;
   logic [NumCtx-1:0][ CreditW-1:0] credit_q;
+  logic [NumCtx-1:0][   OwedW-1:0] owed_q;
   logic [NumCtx-1:0]               ctx_holder;
   logic [      15:0]               quantum_unit;
 
@@ -333,6 +339,8 @@ module scn_ctx_sched
     logic [CreditW-1:0] quantum;
     logic [CreditW-1:0] charge;
     logic [CreditW-1:0] charge_carry;
+    logic               defer;
+    logic               pay;
     logic [CreditW-1:0] turn_add;
     logic [CreditW-1:0] base;
     logic [CreditW-1:0] skip_credit;
@@ -364,27 +372,45 @@ module scn_ctx_sched
       assign ctx_skip_safe[c][k] = sum[SkipSumW-1] || (sum == '0);
     end
 
+    assign skip = high_skip_ctx[c] | low_skip_ctx[c];
+    assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;
+    assign skip_credit = quantum << shift;
+    assign start = ctx_start[c];
+    assign turn_add = start ? quantum : (skip ? skip_credit : '0);
+
+    // An assigned cycle past the reservation that meets a turn start is
+    // owed and charged in a later cycle. Charged at once, it would cancel a
+    // quantum of one cycle in every turn, and the context would never reach
+    // credit while its last tile drains.
+    assign defer = ctx_over[c] & start;
+    assign pay = (owed_q[c] != '0) & !start & !ctx_sent[c] & !ctx_dropped[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q[c] <= '0;
+      end else if (fault_all_clear[c]) begin
+        owed_q[c] <= '0;
+      end else if (defer | pay) begin
+        owed_q[c] <= defer ? owed_q[c] + OwedW'(1) : owed_q[c] - OwedW'(1);
+      end
+    end
+
     // Tile costs and refunds come from unit inputs late in the cycle. A cost
     // is subtracted as its complement and a carry into the credit add, so
     // no negation sits ahead of the adder. An assigned cycle past the
-    // reservation takes away the carry, or adds all ones.
+    // reservation takes away the carry, or adds all ones, and a paid owed
+    // cycle adds all ones on top.
     always_comb begin
       if (ctx_sent[c]) begin
         charge = ~CreditW'(cmd_sched_tile_cycles);
       end else if (ctx_dropped[c]) begin
         charge = drop_charge[c];
       end else begin
-        charge = {CreditW{ctx_over[c]}};
+        charge = {{(CreditW - 1) {ctx_over_now[c] | pay}}, ctx_over_now[c] ^ pay};
       end
     end
 
-    assign charge_carry = CreditW'(ctx_sent[c] && !ctx_over[c]);
-
-    assign skip = high_skip_ctx[c] | low_skip_ctx[c];
-    assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;
-    assign skip_credit = quantum << shift;
-    assign start = high_turn_start[c] | low_turn_start[c];
-    assign turn_add = start ? quantum : (skip ? skip_credit : '0);
+    assign charge_carry = CreditW'(ctx_sent[c] && !ctx_over_now[c]);
 
     // A context off the turn keeps at most one quantum, so a turn starts
     // with at most two. Without work and activity it keeps only its debt.

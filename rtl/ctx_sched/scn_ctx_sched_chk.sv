@@ -41,7 +41,8 @@ module scn_ctx_sched_chk
     input logic       [     NumCtx-1:0]                ctx_backlog,
     input logic       [     NumCtx-1:0]                ctx_holder,
     input logic       [     NumCtx-1:0][ WeightW+19:0] credit_q,
-    input logic       [     NumCtx-1:0][ WeightW+15:0] quantum_q
+    input logic       [     NumCtx-1:0][ WeightW+15:0] quantum_q,
+    input logic       [     NumCtx-1:0][          2:0] owed_q
 );
 
   localparam int unsigned IdleBound = 32;
@@ -228,6 +229,15 @@ module scn_ctx_sched_chk
     else $error("%m: tile cost while the previous tile is still reserved in full");
   end
 
+  // An owed cycle is paid in the next cycle without a turn start or tile
+  // cost, and turn starts of one context are never three in a row, so the
+  // owed count stays small
+  for (genvar c = 0; c < NumCtx; c++) begin : g_owed
+    a_owed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] <= 3'd3)
+    else $error("%m: owed assigned cycles past three");
+  end
+
   // ----------------------------------------------------------------------------
   // Cancel
   // ----------------------------------------------------------------------------
@@ -327,5 +337,6 @@ bind scn_ctx_sched scn_ctx_sched_chk u_scn_ctx_sched_chk (
     .ctx_backlog            (ctx_backlog),
     .ctx_holder             (ctx_holder),
     .credit_q               (credit_q),
-    .quantum_q              (quantum_q)
+    .quantum_q              (quantum_q),
+    .owed_q                 (owed_q)
 );
