@@ -55,7 +55,7 @@ module scn_ctx_sched
   localparam int unsigned CreditW = QuantumW + 4;
   localparam int unsigned HoldW = $clog2(EMPTY_HOLD + 1);
   localparam int unsigned ReserveW = TileCyclesW + 1;
-  localparam int unsigned OwedW = 3;
+  localparam int unsigned OwedW = 4;
 
   // ----------------------------------------------------------------------------
   // Context status
@@ -233,7 +233,7 @@ module scn_ctx_sched
   logic [NumCtx-1:0]                  ctx_dropped;
   logic [NumCtx-1:0][   ReserveW-1:0] refund;
   logic [NumCtx-1:0][    CreditW-1:0] drop_charge;
-  logic [NumCtx-1:0]                  ctx_start;
+  logic [NumCtx-1:0]                  ctx_turn_add;
   logic [NumCtx-1:0]                  ctx_over_now;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_reserve
@@ -249,8 +249,9 @@ module scn_ctx_sched
     assign reserve_empty = reserve_q[c] == '0;
     assign ctx_pay[c] = ctx_charge[c] && !reserve_empty;
     assign ctx_over[c] = ctx_charge[c] && reserve_empty;
-    assign ctx_start[c] = high_turn_start[c] | low_turn_start[c];
-    assign ctx_over_now[c] = ctx_over[c] & ~ctx_start[c];
+    assign ctx_turn_add[c] = high_turn_start[c] | low_turn_start[c] | high_skip_ctx[c] |
+        low_skip_ctx[c];
+    assign ctx_over_now[c] = ctx_over[c] & ~ctx_turn_add[c];
     assign after_pay = reserve_q[c] - ReserveW'(ctx_pay[c]);
 
     // The dropped tile is the newest, so its unpaid part is what is left of
@@ -341,6 +342,7 @@ module scn_ctx_sched
     logic [CreditW-1:0] charge_carry;
     logic               defer;
     logic               pay;
+    logic [CreditW-1:0] owed_charge;
     logic [CreditW-1:0] turn_add;
     logic [CreditW-1:0] base;
     logic [CreditW-1:0] skip_credit;
@@ -375,38 +377,41 @@ module scn_ctx_sched
     assign skip = high_skip_ctx[c] | low_skip_ctx[c];
     assign shift = high_skip_ctx[c] ? high_skip_shift : low_skip_shift;
     assign skip_credit = quantum << shift;
-    assign start = ctx_start[c];
+    assign start = high_turn_start[c] | low_turn_start[c];
     assign turn_add = start ? quantum : (skip ? skip_credit : '0);
 
-    // An assigned cycle past the reservation that meets a turn start is
-    // owed and charged in a later cycle. Charged at once, it would cancel a
-    // quantum of one cycle in every turn, and the context would never reach
-    // credit while its last tile drains.
-    assign defer = ctx_over[c] & start;
-    assign pay = (owed_q[c] != '0) & !start & !ctx_sent[c] & !ctx_dropped[c];
+    // An assigned cycle past the reservation that meets a turn start or a
+    // round skip is owed, and every owed cycle is charged in the next cycle
+    // without either and without a tile cost. Charged at once, it would
+    // cancel a quantum or skip of one cycle, and the context would never
+    // reach credit while its last tile drains.
+    assign defer = ctx_over[c] & ctx_turn_add[c];
+    assign pay = (owed_q[c] != '0) & !ctx_turn_add[c];
+    assign owed_charge = ctx_over_now[c] ? ~CreditW'(owed_q[c]) : -CreditW'(owed_q[c]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owed_q[c] <= '0;
       end else if (fault_all_clear[c]) begin
         owed_q[c] <= '0;
-      end else if (defer | pay) begin
-        owed_q[c] <= defer ? owed_q[c] + OwedW'(1) : owed_q[c] - OwedW'(1);
+      end else if (defer) begin
+        owed_q[c] <= owed_q[c] + OwedW'(1);
+      end else if (pay && !drop && !ctx_sent[c] && !ctx_dropped[c]) begin
+        owed_q[c] <= '0;
       end
     end
 
     // Tile costs and refunds come from unit inputs late in the cycle. A cost
     // is subtracted as its complement and a carry into the credit add, so
     // no negation sits ahead of the adder. An assigned cycle past the
-    // reservation takes away the carry, or adds all ones, and a paid owed
-    // cycle adds all ones on top.
+    // reservation takes away the carry, or adds all ones.
     always_comb begin
       if (ctx_sent[c]) begin
         charge = ~CreditW'(cmd_sched_tile_cycles);
       end else if (ctx_dropped[c]) begin
         charge = drop_charge[c];
       end else begin
-        charge = {{(CreditW - 1) {ctx_over_now[c] | pay}}, ctx_over_now[c] ^ pay};
+        charge = pay ? owed_charge : {CreditW{ctx_over_now[c]}};
       end
     end
 

@@ -42,7 +42,7 @@ module scn_ctx_sched_chk
     input logic       [     NumCtx-1:0]                ctx_holder,
     input logic       [     NumCtx-1:0][ WeightW+19:0] credit_q,
     input logic       [     NumCtx-1:0][ WeightW+15:0] quantum_q,
-    input logic       [     NumCtx-1:0][          2:0] owed_q
+    input logic       [     NumCtx-1:0][          3:0] owed_q
 );
 
   localparam int unsigned IdleBound = 32;
@@ -229,13 +229,13 @@ module scn_ctx_sched_chk
     else $error("%m: tile cost while the previous tile is still reserved in full");
   end
 
-  // An owed cycle is paid in the next cycle without a turn start or tile
-  // cost, and turn starts of one context are never three in a row, so the
-  // owed count stays small
+  // Owed cycles are paid in the first cycle without a turn start, round
+  // skip or tile cost. Round skips climb a debt of two tiles in at most a
+  // dozen cycles, so the count never wraps.
   for (genvar c = 0; c < NumCtx; c++) begin : g_owed
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] <= 3'd3)
-    else $error("%m: owed assigned cycles past three");
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] != 4'hf)
+    else $error("%m: owed assigned cycles about to wrap");
   end
 
   // ----------------------------------------------------------------------------

@@ -953,10 +953,14 @@ module tb_ctx_sched #(
     restore_max = RestoreMax;
   endtask
 
-  // Two low-priority contexts of weights 2 and 1 with 64-cycle tiles. Ctx 0
+  // Two low-priority contexts of weights 2 and 4 with 64-cycle tiles. Ctx 0
   // hands on its turn after two tiles and keeps their credit, and QUANTUM is
   // then lowered to 16 while it waits. Its kept credit is cut to the new
   // quantum, so its next turn starts with two new quanta and takes one tile.
+  // The grant runs of ctx 0 are its turns only while ctx 1 takes a tile in
+  // every turn. At weight 1, ctx 1 could pay its 16-cycle quantum to the
+  // drain of its last tile while the stager slot was taken, and hand on its
+  // turn without a grant.
   task automatic quantum_cut_run();
     localparam int Length = 64;
     localparam int NewQuantum = 16;
@@ -965,7 +969,7 @@ module tb_ctx_sched #(
     all_idle();
     glb_cfg.quantum = 16'(Quantum);
     configure_ctx(0, 1'b1, 1'b0, 2, Infinite, Length, Length);
-    configure_ctx(1, 1'b1, 1'b0, 1, Infinite, Length, Length);
+    configure_ctx(1, 1'b1, 1'b0, 4, Infinite, Length, Length);
     do_reset();
     first_turn_open = 0;
     clear_stats();
