@@ -520,19 +520,30 @@ ring index of a descriptor fetch is registered in the window check stage,
 which every fetch burst passes before it can issue or fault. Bus errors are
 reported through one register of ``scn_dma``.
 
+The four write buffers of ``scn_dma_wr`` form a pool. A store takes the
+lowest free buffer, and the scratchpad read and fill stages work through the
+buffers in allocation order, which a ring of buffer indices keeps. The write
+address stage issues from the oldest filled buffer without an address whose
+context is neither stopped nor held for tokens, found with a 4 × 4 age
+matrix. A filled buffer of a stopped context is dropped and freed at once.
+Write data leaves in write address order through a FIFO of buffer indices,
+and a buffer is freed when its last beat has been read. The pick reads only
+registers, so it fits in the cycle that loads the write address register.
+
 A token bucket (``scn_dma_tbkt``) is charged for a read in the cycle that
 loads its address register, and for a store when ``scn_dma_wr`` reports the
 write address from a register one cycle after issuing it. The sign bit and
 zero-rate flag of each bucket go to the write address stage straight from
-their registers. A write address of a limited context waits for a bucket
-that is not negative, and comes at the earliest three cycles after the
-previous write address of its context, when that charge has reached the
-bucket. Each bucket also counts the beats of its context's stores that hold
-a write buffer and have no write address yet, and a store takes a buffer
-only while the bucket less those beats is not negative. In steady operation
-a write address therefore never waits for tokens, so a limited context
-cannot hold the in-order write buffers of other contexts. A lowered
-``TB_DEPTH`` can still make one wait.
+their registers. A limited context is held while its bucket is negative and
+for the two cycles after each of its write addresses, until that charge has
+reached the bucket. The hold covers the whole context, which keeps its own
+addresses in order while the buffers of other contexts pass it. Each bucket
+also counts the beats of its context's stores that hold a write buffer and
+have no write address yet, and a store takes a buffer only while the bucket
+less those beats is not negative. A store of a limited context also waits
+while more than two buffers hold stores of limited contexts without a write
+address (``wr_limited_free`` of ``scn_dma_issue``), which leaves one buffer
+to the other stores.
 
 The low-priority read count of ``scn_dma`` is released by the last beat of
 each read, which ``scn_dma_rd`` reports from a register. The read tag itself

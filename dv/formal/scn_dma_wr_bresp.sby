@@ -1,6 +1,6 @@
 # ============================================================================
 # scn_dma_wr_bresp.sby
-# DMA write responses closing their own burst once
+# DMA write responses, and the order of store addresses and data
 # ============================================================================
 
 [options]

@@ -1,6 +1,6 @@
 // ============================================================================
 // scn_dma_wr_formal_top.sv
-// Write response proof harness on the DMA store path ports
+// Write response and order proof harness of the DMA store path
 // ============================================================================
 
 module scn_dma_wr_formal_top
@@ -19,6 +19,8 @@ module scn_dma_wr_formal_top
     input logic [           1:0] issue_stream_id,
     input logic                  issue_two_beats,
     input logic [    NumCtx-1:0] stop,
+    input logic [    NumCtx-1:0] token_negative,
+    input logic [    NumCtx-1:0] token_unlimited,
     input logic [DmaRdLanes-1:0] spad_dma_rd_req_ready,
     input logic                  m_axi_awready,
     input logic                  m_axi_wready,
@@ -111,9 +113,8 @@ module scn_dma_wr_formal_top
       .issue                  (issue),
       .slot_free              (slot_free),
       .stop                   (stop),
-      // Unlimited contexts, so no write address waits for tokens
-      .token_negative         ('0),
-      .token_unlimited        ('1),
+      .token_negative         (token_negative),
+      .token_unlimited        (token_unlimited),
       .charge_valid           (charge_valid),
       .charge_ctx             (charge_ctx),
       .charge_beats           (charge_beats),
@@ -343,7 +344,7 @@ module scn_dma_wr_formal_top
   // Store path state
   // ----------------------------------------------------------------------------
 
-  // These invariants name the tag table, the B skid buffer and the slot ring
+  // These invariants name the tag table, the B skid buffer and the slot pool
   // inside scn_dma_wr. They only let induction discard unreachable states.
   // The properties above read the ports alone.
   localparam int unsigned BeatW = MemIdW + 2;
@@ -410,71 +411,99 @@ module scn_dma_wr_formal_top
     end
   end
 
-  // Slot ring: valid slots run from the W pointer to the allocation
-  // pointer, and each later stage works on a prefix of them
+  // Slot pool: the order ring lists the valid slots not yet filled, oldest
+  // first, and the W order FIFO lists the valid slots that hold an address.
+  // Allocation age is a strict order over the valid slots.
   logic [WrSlots-1:0] slot_valid;
   logic [WrSlots-1:0] slot_sent;
   logic [WrSlots-1:0] slot_filled;
-  logic [        2:0] slot_count;
-  logic               any_unsent;
-  logic               any_unfilled;
+  logic [  WrSlotW:0] unfilled_count;
+  logic [  WrSlotW:0] sent_count;
+  logic [  WrSlotW:0] ring_used;
+  logic [  WrSlotW:0] w_used;
 
   always_comb begin
-    slot_count = '0;
-    any_unsent = 1'b0;
-    any_unfilled = 1'b0;
+    unfilled_count = '0;
+    sent_count = '0;
     for (int x = 0; x < int'(WrSlots); x++) begin
       slot_valid[x] = u_dut.slot_valid_q[x];
-      slot_sent[x] = u_dut.slot_aw_q[x] || u_dut.slot_drop_q[x];
+      slot_sent[x] = u_dut.slot_aw_q[x];
       slot_filled[x] = u_dut.slot_filled_q[x];
-      slot_count = slot_count + 3'(slot_valid[x]);
-      any_unsent = any_unsent || (slot_valid[x] && !slot_sent[x]);
-      any_unfilled = any_unfilled || (slot_valid[x] && !slot_filled[x]);
+      unfilled_count = unfilled_count + (WrSlotW + 1)'(slot_valid[x] && !slot_filled[x]);
+      sent_count = sent_count + (WrSlotW + 1)'(slot_valid[x] && slot_sent[x]);
     end
   end
+
+  assign ring_used = u_dut.alloc_pos_q - u_dut.fill_pos_q;
+  assign w_used    = u_dut.w_push_pos_q - u_dut.w_pop_pos_q;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_ring_alloc : assert (u_dut.alloc_ptr_q == u_dut.w_ptr_q + WrSlotW'(slot_count));
-      a_ring_aw :
-      assert (any_unsent ? (slot_valid[u_dut.aw_ptr_q] && !slot_sent[u_dut.aw_ptr_q]) :
-                           (u_dut.aw_ptr_q == u_dut.alloc_ptr_q));
-      a_ring_fill :
-      assert (any_unfilled ? (slot_valid[u_dut.fill_ptr_q] && !slot_filled[u_dut.fill_ptr_q]) :
-                             (u_dut.fill_ptr_q == u_dut.alloc_ptr_q));
+      a_ring_count : assert (ring_used == unfilled_count);
+      a_w_count : assert (w_used == sent_count);
     end
   end
 
-  for (genvar x = 0; x < WrSlots; x++) begin : g_ring
-    logic [WrSlotW-1:0] rel;
+  for (genvar k = 0; k < WrSlots; k++) begin : g_ring
+    logic               ring_live;
+    logic [WrSlotW-1:0] ring_slot;
+    logic               w_live;
+    logic [WrSlotW-1:0] w_slot;
 
-    assign rel = WrSlotW'(x) - u_dut.w_ptr_q;
+    assign ring_live = ((WrSlotW + 1)'(k) < ring_used);
+    assign ring_slot = u_dut.order_q[u_dut.fill_pos_q[WrSlotW-1:0]+WrSlotW'(k)];
+    assign w_live    = ((WrSlotW + 1)'(k) < w_used);
+    assign w_slot    = u_dut.w_order_q[u_dut.w_pop_pos_q[WrSlotW-1:0]+WrSlotW'(k)];
 
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_ring_valid : assert (slot_valid[x] == ((slot_count == 3'd4) || (3'(rel) < slot_count)));
-        a_ring_flags :
-        assert (!slot_valid[x] || ((!u_dut.slot_aw_q[x] || !u_dut.slot_drop_q[x]) &&
-                                   (!u_dut.slot_aw_accepted_q[x] || u_dut.slot_aw_q[x]) &&
-                                   (!slot_sent[x] || slot_filled[x])));
-        a_ring_aw_first :
-        assert (!slot_valid[x] || slot_sent[x] || !any_unsent ||
-                (rel >= (u_dut.aw_ptr_q - u_dut.w_ptr_q)));
-        a_ring_fill_first :
-        assert (!slot_valid[x] || slot_filled[x] || (rel >= (u_dut.fill_ptr_q - u_dut.w_ptr_q)));
+        a_ring_entry : assert (!ring_live || (slot_valid[ring_slot] && !slot_filled[ring_slot]));
+        a_w_entry : assert (!w_live || (slot_valid[w_slot] && slot_sent[w_slot]));
       end
     end
 
-    for (genvar y = 0; y < WrSlots; y++) begin : g_order
-      logic [WrSlotW-1:0] rel_y;
-
-      assign rel_y = WrSlotW'(y) - u_dut.w_ptr_q;
-
+    for (genvar j = k + 1; j < WrSlots; j++) begin : g_later
       always_ff @(posedge clk) begin
         if (rst_n) begin
-          a_ring_prefix :
-          assert (!slot_valid[x] || !slot_valid[y] || (rel >= rel_y) ||
-                  ((!slot_sent[y] || slot_sent[x]) && (!slot_filled[y] || slot_filled[x])));
+          a_ring_distinct :
+          assert (!ring_live || !g_ring[j].ring_live || (ring_slot != g_ring[j].ring_slot));
+          a_ring_age :
+          assert (!g_ring[j].ring_live || u_dut.older_q[ring_slot][g_ring[j].ring_slot]);
+          a_w_distinct : assert (!g_ring[j].w_live || (w_slot != g_ring[j].w_slot));
+        end
+      end
+    end
+  end
+
+  for (genvar x = 0; x < WrSlots; x++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_slot_flags :
+        assert (!slot_valid[x] || ((!slot_sent[x] || slot_filled[x]) &&
+                                   (!u_dut.slot_aw_accepted_q[x] || slot_sent[x])));
+      end
+    end
+
+    for (genvar y = 0; y < WrSlots; y++) begin : g_pair
+      if (x != y) begin : g_other
+        always_ff @(posedge clk) begin
+          if (rst_n) begin
+            a_age_strict :
+            assert (!slot_valid[x] || !slot_valid[y] ||
+                    (u_dut.older_q[x][y] != u_dut.older_q[y][x]));
+          end
+        end
+
+        for (genvar z = 0; z < WrSlots; z++) begin : g_third
+          if ((z != x) && (z != y)) begin : g_other
+            always_ff @(posedge clk) begin
+              if (rst_n) begin
+                a_age_order :
+                assert (!slot_valid[x] || !slot_valid[y] || !slot_valid[z] ||
+                        !u_dut.older_q[x][y] || !u_dut.older_q[y][z] || u_dut.older_q[x][z]);
+              end
+            end
+          end
         end
       end
     end
@@ -485,7 +514,7 @@ module scn_dma_wr_formal_top
     logic                 unsent;
 
     assign tag = u_dut.slot_q[x].burst.tag;
-    assign unsent = u_dut.slot_valid_q[x] && !u_dut.slot_aw_q[x] && !u_dut.slot_drop_q[x];
+    assign unsent = u_dut.slot_valid_q[x] && !u_dut.slot_aw_q[x];
 
     always_ff @(posedge clk) begin
       if (rst_n) begin
@@ -510,8 +539,106 @@ module scn_dma_wr_formal_top
       always_ff @(posedge clk) begin
         if (rst_n) begin
           a_slot_unique :
-          assert (!unsent || !u_dut.slot_valid_q[y] || u_dut.slot_aw_q[y] || u_dut.slot_drop_q[y] ||
+          assert (!unsent || !u_dut.slot_valid_q[y] || u_dut.slot_aw_q[y] ||
                   (u_dut.slot_q[y].burst.tag != tag));
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Address and data order
+  // ----------------------------------------------------------------------------
+
+  // These properties read the slots of scn_dma_wr. A context is held for
+  // tokens while it is limited and its bucket is negative or it issued a
+  // write address in either of the last two cycles. A filled slot that is
+  // neither stopped nor held sends whenever the address stage allows,
+  // addresses of one context leave oldest first, and write data follows the
+  // order of the addresses.
+  logic [      1:0]           recent_valid_q;
+  logic [      1:0][CtxW-1:0] recent_ctx_q;
+  logic [ NumCtx-1:0]           held;
+  logic [WrSlots-1:0]           sendable;
+  logic [WrSlots-1:0]           aw_before_q    [WrSlots];
+  logic [   CtxW-1:0]           aw_ctx;
+
+  assign aw_ctx = u_dut.slot_q[u_dut.aw_slot_index].burst.ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid_q <= '0;
+      recent_ctx_q   <= '0;
+      for (int x = 0; x < int'(WrSlots); x++) begin
+        aw_before_q[x] <= '0;
+      end
+    end else begin
+      recent_valid_q <= {recent_valid_q[0], u_dut.aw_issue};
+      recent_ctx_q   <= {recent_ctx_q[0], aw_ctx};
+      if (u_dut.aw_issue) begin
+        for (int x = 0; x < int'(WrSlots); x++) begin
+          if (WrSlotW'(x) == u_dut.aw_slot_index) begin
+            aw_before_q[x] <= '0;
+          end else begin
+            aw_before_q[x][u_dut.aw_slot_index] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      held[c] = !token_unlimited[c] &&
+                (token_negative[c] || (recent_valid_q[0] && (recent_ctx_q[0] == CtxW'(c))) ||
+                 (recent_valid_q[1] && (recent_ctx_q[1] == CtxW'(c))));
+    end
+    for (int x = 0; x < int'(WrSlots); x++) begin
+      sendable[x] = u_dut.slot_valid_q[x] && u_dut.slot_filled_q[x] && !u_dut.slot_aw_q[x] &&
+                    !stop[u_dut.slot_q[x].burst.ctx] && !held[u_dut.slot_q[x].burst.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_aw_pass :
+      assert (!((sendable != '0) && (!m_axi_awvalid || m_axi_awready) &&
+                (u_dut.aw_open_q <= 2'd1)) || u_dut.aw_issue);
+      a_aw_sendable : assert (!u_dut.aw_issue || sendable[u_dut.aw_slot_index]);
+    end
+  end
+
+  for (genvar x = 0; x < WrSlots; x++) begin : g_order
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_aw_first :
+        assert (!u_dut.aw_issue || (WrSlotW'(x) == u_dut.aw_slot_index) ||
+                !u_dut.slot_valid_q[x] || !u_dut.slot_filled_q[x] || u_dut.slot_aw_q[x] ||
+                (u_dut.slot_q[x].burst.ctx != aw_ctx) || !u_dut.older_q[x][u_dut.aw_slot_index]);
+        a_w_first :
+        assert (!u_dut.w_read || (WrSlotW'(x) == u_dut.w_slot_index) ||
+                !u_dut.slot_valid_q[x] || !u_dut.slot_aw_q[x] ||
+                !aw_before_q[x][u_dut.w_slot_index]);
+      end
+    end
+
+    for (genvar y = x + 1; y < WrSlots; y++) begin : g_later
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          a_w_age :
+          assert (!g_ring[y].w_live || aw_before_q[g_ring[x].w_slot][g_ring[y].w_slot]);
+        end
+      end
+    end
+
+    for (genvar y = 0; y < WrSlots; y++) begin : g_pair
+      if (x != y) begin : g_other
+        always_ff @(posedge clk) begin
+          if (rst_n) begin
+            a_aw_before :
+            assert (!u_dut.slot_valid_q[x] || !u_dut.slot_valid_q[y] || !u_dut.slot_aw_q[x] ||
+                    !u_dut.slot_aw_q[y] || (aw_before_q[x][y] != aw_before_q[y][x]));
+          end
         end
       end
     end

@@ -365,6 +365,7 @@ module scn_dma
   logic           [   NUM_CTX-1:0] burst_ready;
   logic           [   NUM_CTX-1:0] burst_issue;
   logic                            wr_slot_free;
+  logic                            wr_limited_free;
   logic                            wr_charge_valid;
   logic           [      CtxW-1:0] wr_charge_ctx;
   logic           [BeatCountW-1:0] wr_charge_beats;
@@ -395,6 +396,7 @@ module scn_dma
       .wr_ok_high      (wr_ok_high),
       .wr_ok_low       (wr_ok_low),
       .wr_slot_free    (wr_slot_free),
+      .wr_limited_free (wr_limited_free),
       .rd_alloc_tag    (rd_alloc_tag),
       .wr_alloc_tag    (wr_alloc_tag),
       .wr_charge_valid (wr_charge_valid),
@@ -548,6 +550,7 @@ module scn_dma
       .issue_valid            (wr_alloc),
       .issue                  (wr_issue),
       .slot_free              (wr_slot_free),
+      .limited_slot_free      (wr_limited_free),
       .stop                   (fault_all_stop),
       .token_negative         (token_negative),
       .token_unlimited        (token_unlimited),

@@ -31,6 +31,7 @@ module scn_dma_issue
     input  logic                                            wr_ok_high,
     input  logic                                            wr_ok_low,
     input  logic                                            wr_slot_free,
+    input  logic                                            wr_limited_free,
     input  logic           [  ReadTagW-1:0]                 rd_alloc_tag,
     input  logic           [ WriteTagW-1:0]                 wr_alloc_tag,
     // Write addresses issued by the store path
@@ -141,7 +142,8 @@ module scn_dma_issue
       burst_ready[c] = head_valid[c] & head[c].window_ok & ~fault_all_stop[c] & ~halted[c];
       burst_eligible[c] = burst_ready[c] &
                           (head[c].store ?
-                           (store_token_ok[c] & wr_slot_free &
+                           (store_token_ok[c] &
+                            (token_unlimited[c] ? wr_slot_free : wr_limited_free) &
                             (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
                            (read_token_ok[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
     end

@@ -105,10 +105,10 @@ module scn_dma_tbkt
   // --------------------------------------------------------------------------
   // Stores waiting for their write address
   // --------------------------------------------------------------------------
-  // A store takes its buffer only while the bucket covers every store ahead
-  // of it, so its write address never waits for tokens and never holds up
-  // the buffers of other contexts. The charge leaves pending one cycle late,
-  // in the cycle in which it reaches the bucket.
+  // A store takes its buffer only while the bucket covers every buffered
+  // store of its context, so its write address waits for tokens only after
+  // TB_DEPTH is lowered. The charge leaves pending one cycle late, in the
+  // cycle in which it reaches the bucket.
   logic        [  PendingW-1:0] pending_q;
   logic                         paid_valid_q;
   logic        [BeatCountW-1:0] paid_beats_q;

@@ -20,6 +20,7 @@ module scn_dma_wr
     input  logic                                              issue_valid,
     input  scn_dma_store_t                                    issue,
     output logic                                              slot_free,
+    output logic                                              limited_slot_free,
     input  logic           [   NUM_CTX-1:0]                   stop,
     // Token buckets, straight from their registers
     input  logic           [   NUM_CTX-1:0]                   token_negative,
@@ -91,21 +92,21 @@ module scn_dma_wr
   } wbeat_t;
 
   // --------------------------------------------------------------------------
-  // Slot ring
+  // Slot pool
   // --------------------------------------------------------------------------
   slot_t                 slot_q             [WrSlots];
   logic  [  WrSlots-1:0] slot_valid_q;
-  logic  [  WrSlots-1:0] slot_req_done_q;
   logic  [  WrSlots-1:0] slot_filled_q;
   logic  [  WrSlots-1:0] slot_aw_q;
   logic  [  WrSlots-1:0] slot_aw_accepted_q;
+  logic  [CtxIndexW-1:0] slot_ctx           [WrSlots];
   logic  [  WrSlotW-1:0] aw_out_slot_q;
-  logic  [  WrSlots-1:0] slot_drop_q;
-  logic  [  WrSlotW-1:0] alloc_ptr_q;
-  logic  [  WrSlotW-1:0] req_ptr_q;
-  logic  [  WrSlotW-1:0] fill_ptr_q;
-  logic  [  WrSlotW-1:0] aw_ptr_q;
-  logic  [  WrSlotW-1:0] w_ptr_q;
+  logic  [  WrSlotW-1:0] alloc_slot;
+  logic  [  WrSlotW-1:0] req_slot_index;
+  logic  [  WrSlotW-1:0] fill_slot_index;
+  logic  [  WrSlotW-1:0] aw_slot_index;
+  logic  [  WrSlotW-1:0] drop_slot_index;
+  logic  [  WrSlotW-1:0] w_slot_index;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [SpadAddrW-1:0] issue_spad_last;
@@ -126,9 +127,72 @@ module scn_dma_wr
     issue_slot.last_rel   = RelW'(issue_spad_last[SpadAddrW-1:4] - issue.spad_addr[SpadAddrW-1:4]);
   end
 
+  // A store takes the lowest free slot
+  always_comb begin
+    alloc_slot = '0;
+    for (int s = int'(WrSlots) - 1; s >= 0; s--) begin
+      if (~slot_valid_q[s]) begin
+        alloc_slot = WrSlotW'(s);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      slot_q[alloc_ptr_q] <= issue_slot;
+      slot_q[alloc_slot] <= issue_slot;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      slot_ctx[s] = slot_q[s].burst.ctx[CtxIndexW-1:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Allocation order
+  // --------------------------------------------------------------------------
+  // The request and fill stages take slots from a ring of slot indices in
+  // allocation order. Positions carry a wrap bit, so a stage is idle exactly
+  // when its position equals the allocation position. Only slots that are
+  // not yet filled are on the ring, so it never holds more than WrSlots.
+  logic [WrSlotW-1:0] order_q[WrSlots];
+  logic [WrSlotW:0] alloc_pos_q;
+  logic [WrSlotW:0] req_pos_q;
+  logic [WrSlotW:0] fill_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < int'(WrSlots); k++) begin
+        order_q[k] <= '0;
+      end
+      alloc_pos_q <= '0;
+    end else if (issue_valid) begin
+      order_q[alloc_pos_q[WrSlotW-1:0]] <= alloc_slot;
+      alloc_pos_q <= alloc_pos_q + (WrSlotW + 1)'(1);
+    end
+  end
+
+  assign req_slot_index  = order_q[req_pos_q[WrSlotW-1:0]];
+  assign fill_slot_index = order_q[fill_pos_q[WrSlotW-1:0]];
+
+  // older_q[s][t] is set when slot s was allocated before slot t. A new slot
+  // is younger than every other, and entries of free slots are ignored.
+  logic [WrSlots-1:0] older_q[WrSlots];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < int'(WrSlots); s++) begin
+        older_q[s] <= '0;
+      end
+    end else if (issue_valid) begin
+      for (int s = 0; s < int'(WrSlots); s++) begin
+        if (WrSlotW'(s) == alloc_slot) begin
+          older_q[s] <= '0;
+        end else begin
+          older_q[s][alloc_slot] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -148,8 +212,8 @@ module scn_dma_wr
   slot_t                     req_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign req_slot       = slot_q[req_ptr_q];
-  assign req_active     = slot_valid_q[req_ptr_q] & ~slot_req_done_q[req_ptr_q];
+  assign req_slot       = slot_q[req_slot_index];
+  assign req_active     = (req_pos_q != alloc_pos_q);
   assign req_word       = req_started_q ? req_cur_q : req_slot.first_word;
   assign req_block      = req_word[SpadWordAddrW-1:2];
   assign req_last_block = (req_block == req_slot.last_word[SpadWordAddrW-1:2]);
@@ -166,11 +230,11 @@ module scn_dma_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_started_q <= 1'b0;
-      req_ptr_q     <= '0;
+      req_pos_q     <= '0;
     end else if (req_step) begin
       req_started_q <= ~req_last_block;
       if (req_last_block) begin
-        req_ptr_q <= req_ptr_q + WrSlotW'(1);
+        req_pos_q <= req_pos_q + (WrSlotW + 1)'(1);
       end
     end
   end
@@ -295,8 +359,8 @@ module scn_dma_wr
   logic  [             MemDataW-1:0] fill_beat_data;
   logic  [                      3:0] fill_rot;
 
-  assign fill_slot   = slot_q[fill_ptr_q];
-  assign fill_active = slot_valid_q[fill_ptr_q] & ~slot_filled_q[fill_ptr_q];
+  assign fill_slot   = slot_q[fill_slot_index];
+  assign fill_active = (fill_pos_q != alloc_pos_q);
   assign fill_lane0  = fill_slot.first_word[1:0];
   assign fill_rot    = fill_slot.burst.beat_base[3:0];
   assign fill_last   = (BeatCountW'(fill_beat_q) == fill_slot.burst.beats - BeatCountW'(1));
@@ -343,14 +407,14 @@ module scn_dma_wr
     if (!rst_n) begin
       fill_beat_q   <= '0;
       fill_primed_q <= 1'b0;
-      fill_ptr_q    <= '0;
+      fill_pos_q    <= '0;
     end else if (fill_prime) begin
       fill_primed_q <= 1'b1;
     end else if (fill_step) begin
       if (fill_last) begin
         fill_beat_q   <= '0;
         fill_primed_q <= 1'b0;
-        fill_ptr_q    <= fill_ptr_q + WrSlotW'(1);
+        fill_pos_q    <= fill_pos_q + (WrSlotW + 1)'(1);
       end else begin
         fill_beat_q <= fill_beat_q + BeatIdxW'(1);
       end
@@ -370,9 +434,15 @@ module scn_dma_wr
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t                                 aw_slot;
+  slot_t                                 drop_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [ CtxIndexW-1:0]                aw_ctx;
-  logic                                  aw_candidate;
+  logic  [   WrSlots-1:0]                slot_waiting;
+  logic  [   WrSlots-1:0]                slot_held;
+  logic  [   WrSlots-1:0]                aw_ready;
+  logic  [   WrSlots-1:0]                drop_ready;
+  logic  [   WrSlots-1:0]                aw_pick;
+  logic  [   WrSlots-1:0]                drop_pick;
+  logic                                  drop_valid;
   logic                                  aw_drop;
   logic                                  aw_issue;
   logic                                  aw_free;
@@ -382,26 +452,70 @@ module scn_dma_wr
   logic                                  b_event;
   logic  [           1:0]                aw_recent_valid_q;
   logic  [           1:0][CtxIndexW-1:0] aw_recent_ctx_q;
-  logic                                  aw_recent_hit;
-  logic                                  aw_token_ok;
+  logic  [   NUM_CTX-1:0]                ctx_recent;
+  logic  [   NUM_CTX-1:0]                ctx_held;
   logic                                  charge_valid_q;
   logic  [      CtxW-1:0]                charge_ctx_q;
   logic  [BeatCountW-1:0]                charge_beats_q;
 
-  assign aw_slot = slot_q[aw_ptr_q];
-  assign aw_candidate = slot_valid_q[aw_ptr_q] & slot_filled_q[aw_ptr_q] &
-                        ~slot_aw_q[aw_ptr_q] & ~slot_drop_q[aw_ptr_q];
-  assign aw_free = ~awvalid_q | m_axi_awready;
-  assign aw_ctx = aw_slot.burst.ctx[CtxIndexW-1:0];
-  assign aw_drop = aw_candidate & stop[aw_ctx] & ~b_event;
-  assign aw_issue = aw_candidate & ~stop[aw_ctx] & aw_free & (aw_open_q <= 2'd1) & aw_token_ok;
-
   // A write address of a limited context needs a bucket that is not
   // negative. Its charge reaches the bucket register three cycles later, so
   // the next two cycles issue no address of the same context.
-  assign aw_recent_hit = (aw_recent_valid_q[0] & (aw_recent_ctx_q[0] == aw_ctx)) |
-                         (aw_recent_valid_q[1] & (aw_recent_ctx_q[1] == aw_ctx));
-  assign aw_token_ok = token_unlimited[aw_ctx] | (~token_negative[aw_ctx] & ~aw_recent_hit);
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      ctx_recent[c] = (aw_recent_valid_q[0] & (aw_recent_ctx_q[0] == CtxIndexW'(c))) |
+                      (aw_recent_valid_q[1] & (aw_recent_ctx_q[1] == CtxIndexW'(c)));
+      ctx_held[c] = ~token_unlimited[c] & (token_negative[c] | ctx_recent[c]);
+    end
+  end
+
+  // Filled slots without an address. A stopped context drops its own, and
+  // a context held for tokens keeps its own back without holding up others.
+  always_comb begin
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      slot_waiting[s] = slot_valid_q[s] & slot_filled_q[s] & ~slot_aw_q[s];
+      slot_held[s]    = ctx_held[slot_ctx[s]];
+      aw_ready[s]     = slot_waiting[s] & ~stop[slot_ctx[s]] & ~slot_held[s];
+      drop_ready[s]   = slot_waiting[s] & stop[slot_ctx[s]];
+    end
+  end
+
+  // Oldest ready slot. The hold applies to a whole context, so the slots of
+  // one context still leave in allocation order.
+  always_comb begin
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      aw_pick[s]   = aw_ready[s];
+      drop_pick[s] = drop_ready[s];
+      for (int t = 0; t < int'(WrSlots); t++) begin
+        if (t != s) begin
+          aw_pick[s]   = aw_pick[s] & ~(aw_ready[t] & older_q[t][s]);
+          drop_pick[s] = drop_pick[s] & ~(drop_ready[t] & older_q[t][s]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    aw_slot         = '0;
+    drop_slot       = '0;
+    aw_slot_index   = '0;
+    drop_slot_index = '0;
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      if (aw_pick[s]) begin
+        aw_slot       = aw_slot | slot_q[s];
+        aw_slot_index = aw_slot_index | WrSlotW'(s);
+      end
+      if (drop_pick[s]) begin
+        drop_slot       = drop_slot | slot_q[s];
+        drop_slot_index = drop_slot_index | WrSlotW'(s);
+      end
+    end
+  end
+
+  assign drop_valid = |drop_ready;
+  assign aw_free    = ~awvalid_q | m_axi_awready;
+  assign aw_drop    = drop_valid & ~b_event;
+  assign aw_issue   = (|aw_ready) & aw_free & (aw_open_q <= 2'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +529,7 @@ module scn_dma_wr
 
   always_ff @(posedge clk) begin
     if (aw_issue) begin
-      aw_recent_ctx_q[0] <= aw_ctx;
+      aw_recent_ctx_q[0] <= aw_slot.burst.ctx[CtxIndexW-1:0];
     end
     if (aw_recent_valid_q[0]) begin
       aw_recent_ctx_q[1] <= aw_recent_ctx_q[0];
@@ -433,16 +547,12 @@ module scn_dma_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awvalid_q <= 1'b0;
-      aw_ptr_q  <= '0;
       aw_open_q <= '0;
     end else begin
       if (aw_issue) begin
         awvalid_q <= 1'b1;
       end else if (m_axi_awready) begin
         awvalid_q <= 1'b0;
-      end
-      if (aw_issue | aw_drop) begin
-        aw_ptr_q <= aw_ptr_q + WrSlotW'(1);
       end
       if (aw_issue & ~w_last_fire) begin
         aw_open_q <= aw_open_q + 2'd1;
@@ -458,7 +568,7 @@ module scn_dma_wr
       m_axi_awaddr <= {aw_slot.burst.mem_addr[MemAddrW-1:BeatOffW], BeatOffW'(0)};
       m_axi_awlen <= MemLenW'(aw_slot.burst.beats - BeatCountW'(1));
       m_axi_awuser <= aw_slot.burst.stream_id;
-      aw_out_slot_q <= aw_ptr_q;
+      aw_out_slot_q <= aw_slot_index;
     end
   end
 
@@ -471,7 +581,6 @@ module scn_dma_wr
   slot_t                 w_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  w_active;
-  logic                  w_skip;
   logic                  w_read;
   logic                  w_read_last;
   logic   [BeatIdxW-1:0] w_beat_q;
@@ -493,14 +602,31 @@ module scn_dma_wr
   logic   [BeatEndW-1:0] w_hi;
   logic   [MemDataW-1:0] ram_rdata          [WrSlots];
   logic   [ WrSlotW-1:0] w_read_slot_q;
+  logic   [ WrSlotW-1:0] w_order_q          [WrSlots];
+  logic   [   WrSlotW:0] w_push_pos_q;
+  logic   [   WrSlotW:0] w_pop_pos_q;
 
-  assign w_slot      = slot_q[w_ptr_q];
-  assign w_skip      = slot_valid_q[w_ptr_q] & slot_drop_q[w_ptr_q];
-  assign w_active    = slot_valid_q[w_ptr_q] & slot_aw_accepted_q[w_ptr_q];
-  assign w_read      = w_active & ((3'(w_fifo_count) + 3'(w_inflight_q)) < 3'(WDepth));
-  assign w_read_last = (BeatCountW'(w_beat_q) == w_slot.burst.beats - BeatCountW'(1));
-  assign w_lo        = (w_beat_q == '0) ? BeatEndW'(w_slot.burst.first_offset) : '0;
-  assign w_hi        = w_read_last ? w_slot.burst.last_end : BeatEndW'(64);
+  // Slots leave in write address order. Each entry is a slot that holds an
+  // address, so the FIFO never holds more than WrSlots.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < int'(WrSlots); k++) begin
+        w_order_q[k] <= '0;
+      end
+      w_push_pos_q <= '0;
+    end else if (aw_issue) begin
+      w_order_q[w_push_pos_q[WrSlotW-1:0]] <= aw_slot_index;
+      w_push_pos_q <= w_push_pos_q + (WrSlotW + 1)'(1);
+    end
+  end
+
+  assign w_slot_index = w_order_q[w_pop_pos_q[WrSlotW-1:0]];
+  assign w_slot       = slot_q[w_slot_index];
+  assign w_active     = (w_pop_pos_q != w_push_pos_q) & slot_aw_accepted_q[w_slot_index];
+  assign w_read       = w_active & ((3'(w_fifo_count) + 3'(w_inflight_q)) < 3'(WDepth));
+  assign w_read_last  = (BeatCountW'(w_beat_q) == w_slot.burst.beats - BeatCountW'(1));
+  assign w_lo         = (w_beat_q == '0) ? BeatEndW'(w_slot.burst.first_offset) : '0;
+  assign w_hi         = w_read_last ? w_slot.burst.last_end : BeatEndW'(64);
 
   always_comb begin
     w_meta       = '0;
@@ -515,15 +641,15 @@ module scn_dma_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_beat_q     <= '0;
-      w_ptr_q      <= '0;
+      w_pop_pos_q  <= '0;
       w_inflight_q <= 1'b0;
     end else begin
       w_inflight_q <= w_read;
       if (w_read) begin
         w_beat_q <= w_read_last ? '0 : w_beat_q + BeatIdxW'(1);
       end
-      if ((w_read & w_read_last) | w_skip) begin
-        w_ptr_q <= w_ptr_q + WrSlotW'(1);
+      if (w_read & w_read_last) begin
+        w_pop_pos_q <= w_pop_pos_q + (WrSlotW + 1)'(1);
       end
     end
   end
@@ -531,7 +657,7 @@ module scn_dma_wr
   always_ff @(posedge clk) begin
     if (w_read) begin
       w_meta_q      <= w_meta;
-      w_read_slot_q <= w_ptr_q;
+      w_read_slot_q <= w_slot_index;
     end
   end
 
@@ -573,8 +699,8 @@ module scn_dma_wr
     logic                ram_ce;
     logic [BeatIdxW-1:0] ram_addr;
 
-    assign ram_fill  = fill_step & (fill_ptr_q == WrSlotW'(s));
-    assign ram_drain = w_read & (w_ptr_q == WrSlotW'(s));
+    assign ram_fill  = fill_step & (fill_slot_index == WrSlotW'(s));
+    assign ram_drain = w_read & (w_slot_index == WrSlotW'(s));
     assign ram_ce    = ram_fill | ram_drain;
     assign ram_addr  = ram_fill ? fill_beat_q : w_beat_q;
 
@@ -595,49 +721,62 @@ module scn_dma_wr
   // --------------------------------------------------------------------------
   // Slot flags
   // --------------------------------------------------------------------------
+  // A dropped slot is freed at once, and a sent slot after its last beat is
+  // read from the buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q       <= '0;
-      slot_req_done_q    <= '0;
       slot_filled_q      <= '0;
       slot_aw_q          <= '0;
       slot_aw_accepted_q <= '0;
-      slot_drop_q        <= '0;
-      alloc_ptr_q        <= '0;
     end else begin
       if (issue_valid) begin
-        slot_valid_q[alloc_ptr_q]       <= 1'b1;
-        slot_req_done_q[alloc_ptr_q]    <= 1'b0;
-        slot_filled_q[alloc_ptr_q]      <= 1'b0;
-        slot_aw_q[alloc_ptr_q]          <= 1'b0;
-        slot_aw_accepted_q[alloc_ptr_q] <= 1'b0;
-        slot_drop_q[alloc_ptr_q]        <= 1'b0;
-        alloc_ptr_q                     <= alloc_ptr_q + WrSlotW'(1);
-      end
-      if (req_step & req_last_block) begin
-        slot_req_done_q[req_ptr_q] <= 1'b1;
+        slot_valid_q[alloc_slot]       <= 1'b1;
+        slot_filled_q[alloc_slot]      <= 1'b0;
+        slot_aw_q[alloc_slot]          <= 1'b0;
+        slot_aw_accepted_q[alloc_slot] <= 1'b0;
       end
       if (fill_step & fill_last) begin
-        slot_filled_q[fill_ptr_q] <= 1'b1;
+        slot_filled_q[fill_slot_index] <= 1'b1;
       end
       if (aw_issue) begin
-        slot_aw_q[aw_ptr_q]          <= 1'b1;
-        slot_aw_accepted_q[aw_ptr_q] <= 1'b0;
+        slot_aw_q[aw_slot_index]          <= 1'b1;
+        slot_aw_accepted_q[aw_slot_index] <= 1'b0;
       end
       // W data of a burst starts only after its address is accepted
       if (awvalid_q & m_axi_awready) begin
         slot_aw_accepted_q[aw_out_slot_q] <= 1'b1;
       end
       if (aw_drop) begin
-        slot_drop_q[aw_ptr_q] <= 1'b1;
+        slot_valid_q[drop_slot_index] <= 1'b0;
       end
-      if ((w_read & w_read_last) | w_skip) begin
-        slot_valid_q[w_ptr_q] <= 1'b0;
+      if (w_read & w_read_last) begin
+        slot_valid_q[w_slot_index] <= 1'b0;
       end
     end
   end
 
-  assign slot_free = ~slot_valid_q[alloc_ptr_q];
+  // --------------------------------------------------------------------------
+  // Admission
+  // --------------------------------------------------------------------------
+  // A store of a limited context enters only while at most LimitedWaitMax
+  // slots hold limited stores without an address, so one slot is always
+  // left to the stores of other contexts
+  localparam int unsigned LimitedWaitMax = WrSlots - 2;
+
+  logic [WrSlots-1:0] slot_limited_wait;
+  logic [  WrSlotW:0] limited_wait_count;
+
+  always_comb begin
+    limited_wait_count = '0;
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      slot_limited_wait[s] = slot_valid_q[s] & ~slot_aw_q[s] & ~token_unlimited[slot_ctx[s]];
+      limited_wait_count   = limited_wait_count + (WrSlotW + 1)'(slot_limited_wait[s]);
+    end
+  end
+
+  assign slot_free         = ~&slot_valid_q;
+  assign limited_slot_free = slot_free & (limited_wait_count <= (WrSlotW + 1)'(LimitedWaitMax));
 
   // --------------------------------------------------------------------------
   // Write tags and responses
@@ -661,7 +800,7 @@ module scn_dma_wr
       .issue       (issue),
       .stop        (stop),
       .drop_valid  (aw_drop),
-      .drop_tag    (aw_slot.burst.tag[TagIndexW-1:0]),
+      .drop_tag    (drop_slot.burst.tag[TagIndexW-1:0]),
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
       .m_axi_bid   (m_axi_bid),

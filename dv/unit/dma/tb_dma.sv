@@ -148,6 +148,8 @@ module tb_dma
   int wr_lat_min = 4;
   int wr_lat_max = 60;
   int rvalid_pct = 85;
+  // Nonzero: WREADY is high exactly one cycle in this many
+  int w_ready_every = 0;
 
   function automatic bit chance(input int pct);
     return ($urandom_range(99) < pct);
@@ -198,6 +200,9 @@ module tb_dma
   longint unsigned load_bytes_ctx[NUM_CTX];
   longint unsigned fetch_beats_ctx[NUM_CTX];
   longint unsigned wr_bytes_model_ctx[NUM_CTX];
+  int unsigned aw_count_ctx[NUM_CTX];
+  longint unsigned aw_last_cycle_ctx[NUM_CTX];
+  longint unsigned w_beats_ctx[NUM_CTX];
   int stream_ctx[int];
 
   function automatic int ctx_of_user(input logic [15:0] user);
@@ -268,6 +273,8 @@ module tb_dma
         b.ctx = ctx_of_user(m_axi_awuser);
         aw_q.push_back(b);
         wr_out_ctx[b.ctx]++;
+        aw_count_ctx[b.ctx]++;
+        aw_last_cycle_ctx[b.ctx] = cycle;
       end
     end
   end
@@ -401,6 +408,7 @@ module tb_dma
           end
         end
         aw_q[0].sent++;
+        w_beats_ctx[aw_q[0].ctx]++;
         w_in_burst = !m_axi_wlast;
         if (m_axi_wlast != (aw_q[0].sent == aw_q[0].beats)) fail("WLAST misplaced");
         if (m_axi_wlast) begin
@@ -438,7 +446,11 @@ module tb_dma
   always @(posedge clk) begin
     m_axi_arready <= rst_n && chance(ready_pct);
     m_axi_awready <= rst_n && chance(ready_pct);
-    m_axi_wready  <= rst_n && chance(ready_pct + (100 - ready_pct) / 2);
+    if (w_ready_every > 0) begin
+      m_axi_wready <= rst_n && (cycle % w_ready_every == 0);
+    end else begin
+      m_axi_wready <= rst_n && chance(ready_pct + (100 - ready_pct) / 2);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -1361,6 +1373,89 @@ module tb_dma
     host_all_ctx_cfg[0].tb_rate = '0;
   endtask
 
+  // A limited context has stores in the write buffers when its bucket is
+  // cut below them, while an unlimited context stores beside it. After the
+  // cut the limited context gets 4/256 bytes per cycle, so its next burst
+  // after the one that empties the bucket waits about 960 x 64 = 61,440
+  // cycles for tokens. The other context must not wait with it.
+  task automatic scenario_tbkt_cut();
+    localparam int unsigned WPace = 10;
+    localparam int unsigned StoreBytes = 16000;
+    localparam int unsigned CutDepth = 64;
+    localparam int unsigned CutRate = 4;
+    localparam int unsigned Slack = 1000;
+    scn_dma_cmd_t store0;
+    scn_dma_cmd_t store1;
+    int key0;
+    int key1;
+    int unsigned aw0_base;
+    int unsigned aw0_at_cut;
+    int unsigned beats1;
+    longint unsigned cut_cycle;
+    longint unsigned beats0_at_cut;
+    longint unsigned limit;
+    longint unsigned waited;
+
+    w_ready_every = WPace;
+    wr_lat_min = 2;
+    wr_lat_max = 20;
+    watch_bucket(0, 16'h4000, 16384);
+
+    // Context 0 stores, context 1 follows after its second write address
+    aw0_base = aw_count_ctx[0];
+    make_job(0, 1, StoreBytes, 1, 1, store0, StoreBytes);
+    submit(store0, 0);
+    key0 = job_key(0, store0.desc_idx);
+    waited = 0;
+    while (aw_count_ctx[0] < aw0_base + 2) begin
+      @(posedge clk);
+      if (++waited > 20000) fail("context 0 never issued two write addresses");
+    end
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+    make_job(1, 1, StoreBytes, 1, 1, store1, StoreBytes);
+    submit(store1, 0);
+    key1 = job_key(1, store1.desc_idx);
+    beats1 = (int'(store1.mem_addr[5:0]) + StoreBytes + 63) / 64;
+    while (job_q[1].size() > 0 || cmd_dma_job_valid) @(posedge clk);
+
+    // Cut the bucket of context 0, and its model at the port with it
+    @(posedge clk);
+    host_all_ctx_cfg[0].tb_depth = 24'(CutDepth);
+    host_all_ctx_cfg[0].tb_rate = 16'(CutRate);
+    watch_depth = longint'(CutDepth) * 256;
+    watch_rate = CutRate;
+    if (watch_content > watch_depth) watch_content = watch_depth;
+    cut_cycle = cycle;
+    beats0_at_cut = w_beats_ctx[0];
+    aw0_at_cut = aw_count_ctx[0];
+
+    // W takes one beat every WPace cycles. Context 1 must be done within
+    // twice the W time of its own beats and of the context 0 beats sent in
+    // the same window, plus Slack cycles for reads, addresses and responses.
+    forever begin
+      limit = 2 * WPace * (beats1 + (w_beats_ctx[0] - beats0_at_cut)) + Slack;
+      if (jobs[key1].done) break;
+      if (cycle - cut_cycle > limit) begin
+        fail($sformatf("context 1 store not done %0d cycles after the cut (%0d of %0d beats)",
+                       cycle - cut_cycle, w_beats_ctx[1], beats1));
+      end
+      @(posedge clk);
+    end
+    $display("bucket cut: context 1 done after %0d cycles (limit %0d), context 0 sent %0d addresses",
+             cycle - cut_cycle, limit, aw_count_ctx[0] - aw0_at_cut);
+
+    // Context 0 is still waiting for tokens, and the bucket model at the
+    // port has checked each of its addresses
+    if (jobs[key0].done) fail("context 0 finished its store against a cut bucket");
+    if (watch_content >= 0) fail("context 0 never emptied its cut bucket");
+
+    watch_on = 0;
+    host_all_ctx_cfg[0].tb_rate = '0;
+    host_all_ctx_cfg[0].tb_depth = 24'h4000;
+    batch_end();
+    w_ready_every = 0;
+  endtask
+
   task automatic scenario_lpcap();
     scn_dma_cmd_t j;
     // Context 0 is high priority; 1 to 3 are low and limited to 6 reads and 2
@@ -1508,6 +1603,7 @@ module tb_dma
       "reset":  scenario_reset();
       "lpseam": scenario_lpseam();
       "tbkt_mix": scenario_tbkt_mix();
+      "tbkt_cut": scenario_tbkt_cut();
       "all": begin
         scenario_basic();
         scenario_tbkt();
