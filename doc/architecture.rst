@@ -402,7 +402,11 @@ It takes the tile's array cycles off the credit and adds them to the
 reservation. Every cycle in which the array is assigned to the context
 takes one cycle off the reservation, or off the credit when the reservation
 is zero, so assigned cycles past a tile's own (restore waits, bubbles) are
-charged as they occur and the credit follows the busy cycles. A cancel
+charged and the credit follows the busy cycles. Such a cycle that meets a
+turn start or round skip of its context is owed in a four-bit count, and
+all owed cycles are charged in the next cycle without either. A quantum or
+skip of one cycle would otherwise be taken away in the cycle that adds it,
+and a context whose last tile drains would never reach credit. A cancel
 gives back what is left of the dropped tile's cycles, which is the newest
 part of the reservation. The credit is a register of its own, so turns and
 grants compare it without a subtract, and one three-input add per context
@@ -428,7 +432,8 @@ cut at 1 KiB memory boundaries. Read beats are steered by their ID to the
 tag table, rotated to 16-byte words and written on four scratchpad lanes.
 Words that span two bursts wait in a carry and seam table of 32 entries.
 Store data is read into one of four 16-beat write buffers before the AW is
-sent.
+sent. The AW is taken from the oldest filled buffer whose context is not
+held for tokens, and the W data follows the AW order.
 
 A descriptor fetch burst reads one descriptor per beat and never crosses the
 ring end. Its read tag holds the ring index of the first descriptor, which is

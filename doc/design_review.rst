@@ -10,9 +10,10 @@ only the requirements and the plan. They worked concrete cases through it and
 reported only faults that they could show with a failing case. The findings
 R2-1 to R2-6 come from a second review of the plan, DR-12 to DR-14 from the
 review of the span path that eight PEs of an array row share, DR-18 from
-the review of the row order of the vector unit (section 3), and DR-19 to
-DR-26 from a review of the behaviour at the host and memory ports, the
-scheduler settings and the checkers against the interface specification. Each finding gives
+the review of the row order of the vector unit (section 3), DR-19 to DR-26
+from a review of the behaviour at the host and memory ports, the scheduler
+settings and the checkers against the interface specification, and DR-27
+and DR-28 from a second review of the same ports. Each finding gives
 the failing case, its severity, the fix in the design and the test or run
 that covers it. Whether a named test passes is given by ``make test`` and
 the known-issues list, not by this record.
@@ -192,6 +193,16 @@ The following table lists every finding.
      - medium
      - Every assigned cycle is charged to the deficit counter, and a restore that waits for its own context's save has the wait counted in the switch cost bound as the term ``S`` (section 6.11).
      - Unit test ``ctx_sched``. Top-level cases ``share_busy_1124``, ``share_weighted_1124`` and ``share_weight_change`` (shares of ``BUSY``), and ``preempt_restore_cost_dr2``.
+   * - DR-27
+     - ``QUANTUM`` 0 and two low-priority contexts at ``WEIGHT`` 0, so a quantum of one cycle, each with two GEMM programs. A context holds the turn with a tile ready and the stager slot free while its last tile still drains past its reservation. Every turn start adds one cycle of credit and the drain cycle takes it away in the same cycle, so the credit stays at zero and no grant is issued for 48 cycles, past the idle bound of 32 (section 6.11).
+     - high
+     - A drain cycle past the reservation that meets a turn start or a round skip of its context is owed, and all owed cycles are charged in the next cycle without either. Every assigned cycle is still charged.
+     - Top-level case ``sched_quantum_one``. Checker assertions ``a_idle_bound`` and ``a_owed_bound``.
+   * - DR-28
+     - Context 0 at ``TB_RATE`` 64 bytes a cycle stores 16,000 bytes, and context 1, unlimited, starts a 16,000-byte store behind it. ``TB_DEPTH`` of context 0 is then written 64 and ``TB_RATE`` 4. Its next buffered store waits about 61,000 cycles for tokens, and because write addresses left the buffers in order, context 1 issues no address in that time and its store retires 64,081 cycles after the cut.
+     - high
+     - A write address is taken from the oldest filled buffer whose context is neither stopped nor held for tokens, so a held context keeps back only its own stores, and write data follows the order of the addresses. A store of a limited context takes a buffer only while at most two buffers hold limited stores without an address (section 6.12).
+     - Unit tests ``dma`` and ``dma_layout`` (``tbkt_cut``). Top-level case ``tbkt_depth_cut_other_store``. Checker assertions of ``scn_dma_wr_chk`` on address order, passing and the buffer cap, proved in ``scn_dma_wr_bresp``.
 
 3. Vector row order
 ===================

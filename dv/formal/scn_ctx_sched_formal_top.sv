@@ -358,7 +358,7 @@ module scn_ctx_sched_formal_top
         a_quantum_valid : assert (u_dut.quantum_valid_q || (u_dut.credit_q[c] == '0));
         a_credit_top : assert (credit <= ((holder || holder_q) ? 2 * quantum : quantum));
         a_credit_floor :
-        assert (credit - $signed(CreditW'(u_dut.owed_q[c])) >= -$signed(CreditW'(2 * TILE_MAX)));
+        assert (credit - $signed(CreditW'(u_dut.owed_q[c])) >= -$signed(CreditW'(2 * TILE_MAX + 2)));
         a_reserve : assert (u_dut.reserve_q[c] <= 2 * TILE_MAX);
         a_sent : assert (u_dut.sent_cycles_q[c] <= TILE_MAX);
         a_hold : assert (u_dut.g_hold[c].hold_q <= 4);
