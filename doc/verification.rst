@@ -910,7 +910,7 @@ Proof                     Unit              Size                           Engin
 ``scn_dma_wr_bresp``      ``scn_dma_wr``    4 of 16 write tags in use, two smtbmc yices     k = 4      pass
                                             contexts, bursts of one or two
                                             beats
-``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     k = 6      pass
+``scn_ctx_sched_inv``     ``scn_ctx_sched`` Two enabled contexts,          smtbmc yices     k = 10     pass
                           and stager model  ``QUANTUM`` 2, weight 1 to 2
                                             for the waiting context and 1
                                             for the other
@@ -960,13 +960,18 @@ Proof                     Properties and assumptions
                           taken by the fault port in the cycle that closes its tag.
                           Every B closes its tag within 3 cycles, not counting cycles in which
                           the fault port stalls. The engine issues only to free tags and slots.
+                          Token signs and zero-rate flags are free inputs. An AW is the oldest
+                          filled slot of its context, a filled slot of a context that is neither
+                          stopped nor held for tokens is sent whenever the AW stage is free, and
+                          W slots leave in AW order.
                           The memory sends one B per accepted AW, holds B while BREADY is low and
                           may send B before the burst's W beats. The scratchpad returns every
                           granted read 4 cycles later.
 ``scn_ctx_sched_inv``     Credits and reservations stay in their reachable ranges (every credit at
                           most two quanta, and at most one quantum for a context that held no turn
-                          in this cycle or the one before, no debt beyond two tiles, at most two
-                          tiles reserved), the registered level inputs and quanta match the
+                          in this cycle or the one before, no debt beyond two tiles and two cycles
+                          once owed cycles are paid, at most two owed cycles, at most two tiles
+                          reserved), the registered level inputs and quanta match the
                           configuration, and the scheduler's outstanding grant agrees with the
                           stager model. Assumptions as for ``scn_ctx_sched_bound``.
 ``scn_ctx_sched_bound``   A context that keeps ``cmd_sched_tile_ready`` and ``cmd_sched_work`` high
@@ -997,8 +1002,9 @@ The proofs leave out the following, which only simulation covers.
 * ``scn_dma_wr_bresp`` uses tags 0 to 3 and contexts 0 and 1, whole bursts
   of one or two beats at address zero, and no W data. It does not prove that
   an issued burst is eventually sent or dropped, and its invariants name the
-  tag table, the B skid buffer and the slot ring inside ``scn_dma_wr``, so a
-  change of those names needs a change of the harness.
+  tag table, the B skid buffer, the allocation ring, the age matrix and the
+  W order FIFO inside ``scn_dma_wr``, so a change of those names needs a
+  change of the harness.
 * Bursts are issued only with ``window_ok`` set (``burst_ready`` in
   ``scn_dma``), but that wiring, the fetch window check and the tag
   allocation of ``scn_dma`` are proved only in simulation, because the DMA
