@@ -210,7 +210,11 @@ keep this revision from sign-off are listed in the following table.
        whole. Its tag allocation and window wiring are checked only in
        simulation. The write-response proof uses 4 of the 16 tags and two
        contexts, and the scheduler bound holds for two low-priority contexts
-       with one-cycle tiles (verification document, section 8.1).
+       with one-cycle tiles at ``QUANTUM`` 2. Its stager model assigns a tile
+       at most two cycles past its reservation, so it never reaches a drain
+       of tens of cycles that meets turns of a one-cycle quantum, which only
+       the top-level case ``sched_quantum_one`` covers (verification
+       document, section 8.1).
 
 3. Design
 =========
