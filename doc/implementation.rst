@@ -525,10 +525,15 @@ lowest free buffer, and the scratchpad read and fill stages work through the
 buffers in allocation order, which a ring of buffer indices keeps. The write
 address stage issues from the oldest filled buffer without an address whose
 context is neither stopped nor held for tokens, found with a 4 × 4 age
-matrix. A filled buffer of a stopped context is dropped and freed at once.
-Write data leaves in write address order through a FIFO of buffer indices,
-and a buffer is freed when its last beat has been read. The pick reads only
-registers, so it fits in the cycle that loads the write address register.
+matrix. A low-priority buffer is also skipped while a high-priority context
+is enabled and ``low_open_q`` has reached ``LP_WRITE_TAGS``. This count of
+``scn_dma_wr`` follows each low-priority write from its write address to its
+response, so the limit holds exactly at the memory port. A filled buffer of a
+stopped context is dropped and freed at once. Write data leaves in write
+address order through a FIFO of buffer indices, and a buffer is freed when
+its last beat has been read. The pick reads only registers (the slot flags,
+the bucket signs, the two tag caps and ``low_open_q``), so it fits in the
+cycle that loads the write address register.
 
 A token bucket (``scn_dma_tbkt``) is charged for a read in the cycle that
 loads its address register, and for a store when ``scn_dma_wr`` reports the
@@ -544,6 +549,21 @@ less those beats is not negative. A store of a limited context also waits
 while more than two buffers hold stores of limited contexts without a write
 address (``wr_limited_free`` of ``scn_dma_issue``), which leaves one buffer
 to the other stores.
+
+The low-priority write count ``wr_low_used_q`` of ``scn_dma`` follows each
+low-priority store from its buffer to its response or drop. Admission
+compares it, less the low-priority buffers without an address whose bucket
+is negative (``low_held_count`` of ``scn_dma_wr``), with ``LP_WRITE_TAGS``,
+so a store held for tokens keeps no other context out. A low-priority store
+also waits while more than two buffers hold low-priority stores without an
+address, and a limited one while more than one of them is limited
+(``wr_low_free`` and ``wr_low_limited_free``). A low-priority buffer that the
+write limit holds, for example after ``LP_WRITE_TAGS`` is written zero,
+therefore always leaves a buffer to the high-priority stores, and held
+limited stores always leave one to the unlimited low-priority stores. The
+limit is applied to each buffer by its own class, so a context whose
+priority changes sends its new high-priority stores past its older
+low-priority ones rather than holding them on the limit.
 
 The low-priority read count of ``scn_dma`` is released by the last beat of
 each read, which ``scn_dma_rd`` reports from a register. The read tag itself

@@ -1337,10 +1337,25 @@ its response or later, so the low-priority reads and writes open on the
 memory port never exceed these numbers. A read whose last scratchpad word
 is completed by the next burst of its row keeps its tag until that burst's
 first beat, but no longer counts against ``LP_READ_TAGS``. Two read tags are
-kept for high-priority contexts alone. A write burst is decided, and takes
-its tag, when it enters one of the four write buffers, before its data is
-read, so up to four write addresses after a new ``LP_WRITE_TAGS`` takes
-effect may follow the old value.
+kept for high-priority contexts alone. A write burst takes its tag when it
+enters one of the four write buffers, before its data is read, and the
+limit is applied when its write address is issued. A low-priority write
+address waits until fewer than ``LP_WRITE_TAGS`` low-priority writes are
+open, and the write addresses of high-priority contexts pass it. Every write
+address issued after a new ``LP_WRITE_TAGS`` takes effect follows the new
+value, so after the value is lowered no low-priority write address issues
+until enough open writes have had their responses.
+
+A low-priority store enters a write buffer only while the low-priority
+stores that hold a tag, less those in a buffer whose context's bucket is
+negative, are fewer than ``LP_WRITE_TAGS``, so a store that waits for tokens
+never keeps the store of another context out. It also enters only while at
+most two buffers hold low-priority stores without a write address, and a
+store of a limited low-priority context only while at most one of them is
+limited. One buffer is therefore always left to high-priority stores, also
+when ``LP_WRITE_TAGS`` is lowered to zero with low-priority stores buffered.
+After ``HIGH_PRIO`` of a context changes, its stores of the new class may
+issue their write addresses before its older stores of the old class.
 
 6.13 Epilogue timing
 --------------------

@@ -21,6 +21,8 @@ module scn_dma_wr_formal_top
     input logic [    NumCtx-1:0] stop,
     input logic [    NumCtx-1:0] token_negative,
     input logic [    NumCtx-1:0] token_unlimited,
+    input logic                  any_high,
+    input logic [           4:0] lp_write_tags,
     input logic [DmaRdLanes-1:0] spad_dma_rd_req_ready,
     input logic                  m_axi_awready,
     input logic                  m_axi_wready,
@@ -112,6 +114,8 @@ module scn_dma_wr_formal_top
       .issue_valid            (issue_valid),
       .issue                  (issue),
       .slot_free              (slot_free),
+      .any_high               (any_high),
+      .lp_write_tags          (lp_write_tags),
       .stop                   (stop),
       .token_negative         (token_negative),
       .token_unlimited        (token_unlimited),
@@ -522,6 +526,7 @@ module scn_dma_wr_formal_top
         assert (!unsent || ((tag < WriteTagW'(4)) && open_q[tag] && tag_valid[tag] &&
                             !aw_done_q[tag] && !b_done_q[tag] &&
                             (u_dut.slot_q[x].burst.ctx == ctx_q[tag]) &&
+                            (u_dut.slot_q[x].burst.low_class == low_class_q[tag]) &&
                             (u_dut.slot_q[x].burst.stream_id == stream_q[tag])));
       end
     end
@@ -552,18 +557,35 @@ module scn_dma_wr_formal_top
 
   // These properties read the slots of scn_dma_wr. A context is held for
   // tokens while it is limited and its bucket is negative or it issued a
-  // write address in either of the last two cycles. A filled slot that is
-  // neither stopped nor held sends whenever the address stage allows,
-  // addresses of one context leave oldest first, and write data follows the
-  // order of the addresses.
+  // write address in either of the last two cycles. A low-priority slot also
+  // waits while a high-priority context is enabled and the low-priority
+  // writes open from address to response reach LP_WRITE_TAGS. A filled slot
+  // that is neither stopped nor held sends whenever the address stage
+  // allows, addresses of one context and class leave oldest first, and
+  // write data follows the order of the addresses.
+  logic [2:0] low_open;
+  logic       low_room;
+
+  always_comb begin
+    low_open = '0;
+    for (int t = 0; t < 4; t++) begin
+      low_open = low_open + 3'(tag_valid[t] && low_class_q[t] &&
+                               (aw_done_q[t] || (m_axi_awvalid && (aw_tag == WriteTagW'(t)))));
+    end
+  end
+
+  assign low_room = !any_high || (5'(low_open) < lp_write_tags);
+
   logic [      1:0]           recent_valid_q;
   logic [      1:0][CtxW-1:0] recent_ctx_q;
   logic [ NumCtx-1:0]           held;
   logic [WrSlots-1:0]           sendable;
   logic [WrSlots-1:0]           aw_before_q    [WrSlots];
   logic [   CtxW-1:0]           aw_ctx;
+  logic                         aw_low;
 
   assign aw_ctx = u_dut.slot_q[u_dut.aw_slot_index].burst.ctx;
+  assign aw_low = u_dut.slot_q[u_dut.aw_slot_index].burst.low_class;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,7 +617,8 @@ module scn_dma_wr_formal_top
     end
     for (int x = 0; x < int'(WrSlots); x++) begin
       sendable[x] = u_dut.slot_valid_q[x] && u_dut.slot_filled_q[x] && !u_dut.slot_aw_q[x] &&
-                    !stop[u_dut.slot_q[x].burst.ctx] && !held[u_dut.slot_q[x].burst.ctx];
+                    !stop[u_dut.slot_q[x].burst.ctx] && !held[u_dut.slot_q[x].burst.ctx] &&
+                    (!u_dut.slot_q[x].burst.low_class || low_room);
     end
   end
 
@@ -605,6 +628,7 @@ module scn_dma_wr_formal_top
       assert (!((sendable != '0) && (!m_axi_awvalid || m_axi_awready) &&
                 (u_dut.aw_open_q <= 2'd1)) || u_dut.aw_issue);
       a_aw_sendable : assert (!u_dut.aw_issue || sendable[u_dut.aw_slot_index]);
+      a_low_open : assert (u_dut.low_open_q == 5'(low_open));
     end
   end
 
@@ -614,7 +638,9 @@ module scn_dma_wr_formal_top
         a_aw_first :
         assert (!u_dut.aw_issue || (WrSlotW'(x) == u_dut.aw_slot_index) ||
                 !u_dut.slot_valid_q[x] || !u_dut.slot_filled_q[x] || u_dut.slot_aw_q[x] ||
-                (u_dut.slot_q[x].burst.ctx != aw_ctx) || !u_dut.older_q[x][u_dut.aw_slot_index]);
+                (u_dut.slot_q[x].burst.ctx != aw_ctx) ||
+                (u_dut.slot_q[x].burst.low_class != aw_low) ||
+                !u_dut.older_q[x][u_dut.aw_slot_index]);
         a_w_first :
         assert (!u_dut.w_read || (WrSlotW'(x) == u_dut.w_slot_index) ||
                 !u_dut.slot_valid_q[x] || !u_dut.slot_aw_q[x] ||

@@ -309,6 +309,10 @@ module scn_dma
   logic                          rd_ok_low;
   logic                          wr_ok_high;
   logic                          wr_ok_low;
+  logic          [ WrCountW-1:0] wr_low_sendable;
+  logic                          wr_low_free;
+  logic                          wr_low_limited_free;
+  logic          [    WrSlotW:0] wr_low_held;
   logic                          wr_free_valid;
   // Records below are read only in part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -356,7 +360,13 @@ module scn_dma
                       (~any_high_q | ((rd_low_used_q < lp_read_tags_q) &
                                       (rd_used_q < RdCountW'(RD_TAGS - ReservedHpTags))));
   assign wr_ok_high = (wr_used_q < WrCountW'(WR_TAGS));
-  assign wr_ok_low = wr_ok_high & (~any_high_q | (wr_low_used_q < lp_write_tags_q));
+
+  // The write limit itself is applied at the write address. A low-priority
+  // store enters a write buffer while the low-priority writes that are
+  // buffered or open, less those held for tokens, are below the limit, so
+  // the buffers take no more than can send.
+  assign wr_low_sendable = wr_low_used_q - WrCountW'(wr_low_held);
+  assign wr_ok_low = wr_ok_high & wr_low_free & (~any_high_q | (wr_low_sendable < lp_write_tags_q));
 
   // --------------------------------------------------------------------------
   // Burst issue
@@ -377,49 +387,50 @@ module scn_dma
   scn_dma_issue #(
       .NUM_CTX(NUM_CTX)
   ) u_issue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .host_all_ctx_cfg(host_all_ctx_cfg),
-      .fault_all_stop  (fault_all_stop),
-      .fault_all_clear (fault_all_clear),
-      .halted          (halted),
-      .fetch_pending   (fetch_pending),
-      .fetch_window_ok (fetch_window_ok),
-      .fetch_addr      (fetch_addr),
-      .fetch_beats     (fetch_beats),
-      .fetch_last      (fetch_last_ctx),
-      .fetch_desc_idx  (fetch_desc_idx),
-      .head_valid      (head_valid),
-      .head            (head),
-      .rd_ok_high      (rd_ok_high),
-      .rd_ok_low       (rd_ok_low),
-      .wr_ok_high      (wr_ok_high),
-      .wr_ok_low       (wr_ok_low),
-      .wr_slot_free    (wr_slot_free),
-      .wr_limited_free (wr_limited_free),
-      .rd_alloc_tag    (rd_alloc_tag),
-      .wr_alloc_tag    (wr_alloc_tag),
-      .wr_charge_valid (wr_charge_valid),
-      .wr_charge_ctx   (wr_charge_ctx),
-      .wr_charge_beats (wr_charge_beats),
-      .token_negative  (token_negative),
-      .token_unlimited (token_unlimited),
-      .fetch_ready     (fetch_ready),
-      .burst_ready     (burst_ready),
-      .fetch_issue     (fetch_issue),
-      .burst_issue     (burst_issue),
-      .rd_alloc        (rd_alloc),
-      .rd_alloc_low    (rd_alloc_low),
-      .rd_alloc_entry  (rd_alloc_entry),
-      .wr_alloc        (wr_alloc),
-      .wr_alloc_low    (wr_alloc_low),
-      .wr_issue        (wr_issue),
-      .m_axi_arvalid   (m_axi_arvalid),
-      .m_axi_arready   (m_axi_arready),
-      .m_axi_arid      (m_axi_arid),
-      .m_axi_araddr    (m_axi_araddr),
-      .m_axi_arlen     (m_axi_arlen),
-      .m_axi_aruser    (m_axi_aruser)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_all_ctx_cfg   (host_all_ctx_cfg),
+      .fault_all_stop     (fault_all_stop),
+      .fault_all_clear    (fault_all_clear),
+      .halted             (halted),
+      .fetch_pending      (fetch_pending),
+      .fetch_window_ok    (fetch_window_ok),
+      .fetch_addr         (fetch_addr),
+      .fetch_beats        (fetch_beats),
+      .fetch_last         (fetch_last_ctx),
+      .fetch_desc_idx     (fetch_desc_idx),
+      .head_valid         (head_valid),
+      .head               (head),
+      .rd_ok_high         (rd_ok_high),
+      .rd_ok_low          (rd_ok_low),
+      .wr_ok_high         (wr_ok_high),
+      .wr_ok_low          (wr_ok_low),
+      .wr_slot_free       (wr_slot_free),
+      .wr_limited_free    (wr_limited_free),
+      .wr_low_limited_free(wr_low_limited_free),
+      .rd_alloc_tag       (rd_alloc_tag),
+      .wr_alloc_tag       (wr_alloc_tag),
+      .wr_charge_valid    (wr_charge_valid),
+      .wr_charge_ctx      (wr_charge_ctx),
+      .wr_charge_beats    (wr_charge_beats),
+      .token_negative     (token_negative),
+      .token_unlimited    (token_unlimited),
+      .fetch_ready        (fetch_ready),
+      .burst_ready        (burst_ready),
+      .fetch_issue        (fetch_issue),
+      .burst_issue        (burst_issue),
+      .rd_alloc           (rd_alloc),
+      .rd_alloc_low       (rd_alloc_low),
+      .rd_alloc_entry     (rd_alloc_entry),
+      .wr_alloc           (wr_alloc),
+      .wr_alloc_low       (wr_alloc_low),
+      .wr_issue           (wr_issue),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_aruser       (m_axi_aruser)
   );
 
   assign m_axi_arsize  = BeatSize;
@@ -551,6 +562,11 @@ module scn_dma
       .issue                  (wr_issue),
       .slot_free              (wr_slot_free),
       .limited_slot_free      (wr_limited_free),
+      .low_slot_free          (wr_low_free),
+      .low_limited_slot_free  (wr_low_limited_free),
+      .low_held_count         (wr_low_held),
+      .any_high               (any_high_q),
+      .lp_write_tags          (lp_write_tags_q),
       .stop                   (fault_all_stop),
       .token_negative         (token_negative),
       .token_unlimited        (token_unlimited),

@@ -35,6 +35,9 @@ module scn_dma_chk
     input logic                            m_axi_wready,
     input logic                            m_axi_wlast,
     input logic           [  MemStrbW-1:0] m_axi_wstrb,
+    input logic                            m_axi_bvalid,
+    input logic                            m_axi_bready,
+    input logic           [    MemIdW-1:0] m_axi_bid,
     input logic                            cmd_dma_job_valid,
     input logic                            cmd_dma_job_ready,
     input logic                            cmd_dma_fetch_valid,
@@ -65,6 +68,7 @@ module scn_dma_chk
     input logic           [           5:0] rd_low_used_q,
     input logic           [           4:0] wr_used_q,
     input logic           [           4:0] wr_low_used_q,
+    input logic           [           2:0] wr_low_held,
     input logic                            any_high_q,
     input logic           [           5:0] lp_read_tags_q,
     input logic           [           4:0] lp_write_tags_q,
@@ -177,10 +181,12 @@ module scn_dma_chk
       any_high_q && rd_alloc && rd_alloc_low |->
       (rd_low_used_q < lp_read_tags_q) && (rd_used_q < 6'(RD_TAGS - 2)));
 
+  // A low-class store enters a write buffer only below the cap, not
+  // counting the buffered stores that wait for tokens
   a_wr_low_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       any_high_q && wr_alloc && wr_alloc_low |->
-      (wr_low_used_q < lp_write_tags_q));
+      ((wr_low_used_q - 5'(wr_low_held)) < lp_write_tags_q));
 
   // Each context holds at most one read tag for a seam whose next burst has
   // not issued, so the tags open to the low class must outnumber the low
@@ -228,6 +234,58 @@ module scn_dma_chk
   c_rd_low_port_cap :
   cover property (@(posedge clk) disable iff (!rst_n)
       any_high_q && (port_low_open_q == lp_read_tags_q) && (lp_read_tags_q != '0));
+
+  // --------------------------------------------------------------------------
+  // Low-class writes at the port
+  // --------------------------------------------------------------------------
+  // A write is open from the first cycle of its AW to its B handshake. In the
+  // first AW cycle of a low-class write, the low-class writes already open
+  // are below the cap of the cycle before, in which the address was chosen,
+  // if a high context was enabled then. A cap lowered while writes are open
+  // therefore holds back new writes until enough have closed.
+  logic [WR_TAGS-1:0] wtag_low_q;
+  logic [        4:0] port_wlow_open_q;
+  logic               aw_wait_q;
+  logic               aw_low_first;
+  logic               b_low_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wtag_low_q <= '0;
+      aw_wait_q  <= 1'b0;
+    end else begin
+      if (wr_alloc) begin
+        wtag_low_q[wr_alloc_tag] <= wr_alloc_low;
+      end
+      aw_wait_q <= m_axi_awvalid & ~m_axi_awready;
+    end
+  end
+
+  assign aw_low_first = m_axi_awvalid & ~aw_wait_q & wtag_low_q[WriteTagW'(m_axi_awid)];
+  assign b_low_close  = m_axi_bvalid & m_axi_bready & wtag_low_q[WriteTagW'(m_axi_bid)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wlow_open_q <= '0;
+    end else begin
+      port_wlow_open_q <= port_wlow_open_q + 5'(aw_low_first) - 5'(b_low_close);
+    end
+  end
+
+  a_wr_low_port_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_low_first && $past(
+      any_high_q
+  ) |-> port_wlow_open_q < $past(
+      lp_write_tags_q
+  ))
+  else $error("%m: low-class write address beside %0d open writes", port_wlow_open_q);
+
+  a_wr_low_port :
+  assert property (@(posedge clk) disable iff (!rst_n) port_wlow_open_q <= wr_low_used_q);
+
+  c_wr_low_port_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      any_high_q && (port_wlow_open_q == lp_write_tags_q) && (lp_write_tags_q != '0));
 
   // --------------------------------------------------------------------------
   // Token buckets at the port

@@ -32,6 +32,7 @@ module scn_dma_issue
     input  logic                                            wr_ok_low,
     input  logic                                            wr_slot_free,
     input  logic                                            wr_limited_free,
+    input  logic                                            wr_low_limited_free,
     input  logic           [  ReadTagW-1:0]                 rd_alloc_tag,
     input  logic           [ WriteTagW-1:0]                 wr_alloc_tag,
     // Write addresses issued by the store path
@@ -143,7 +144,8 @@ module scn_dma_issue
       burst_eligible[c] = burst_ready[c] &
                           (head[c].store ?
                            (store_token_ok[c] &
-                            (token_unlimited[c] ? wr_slot_free : wr_limited_free) &
+                            (token_unlimited[c] ? wr_slot_free :
+                             (ctx_low[c] ? wr_low_limited_free : wr_limited_free)) &
                             (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
                            (read_token_ok[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
     end

@@ -12,6 +12,7 @@ module scn_dma_wr
     // Response entries per lane, which a layout build may halve at some
     // cost in store rate
     parameter  int unsigned RESP_DEPTH = 8,
+    localparam int unsigned WrCountW   = 5,
     localparam int unsigned CtxIndexW  = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
     localparam int unsigned TagIndexW  = (WR_TAGS > 1) ? $clog2(WR_TAGS) : 1
 ) (
@@ -21,6 +22,12 @@ module scn_dma_wr
     input  scn_dma_store_t                                    issue,
     output logic                                              slot_free,
     output logic                                              limited_slot_free,
+    output logic                                              low_slot_free,
+    output logic                                              low_limited_slot_free,
+    output logic           [     WrSlotW:0]                   low_held_count,
+    // Low-priority write limit, registered in scn_dma
+    input  logic                                              any_high,
+    input  logic           [  WrCountW-1:0]                   lp_write_tags,
     input  logic           [   NUM_CTX-1:0]                   stop,
     // Token buckets, straight from their registers
     input  logic           [   NUM_CTX-1:0]                   token_negative,
@@ -438,6 +445,7 @@ module scn_dma_wr
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [   WrSlots-1:0]                slot_waiting;
   logic  [   WrSlots-1:0]                slot_held;
+  logic  [   WrSlots-1:0]                slot_low;
   logic  [   WrSlots-1:0]                aw_ready;
   logic  [   WrSlots-1:0]                drop_ready;
   logic  [   WrSlots-1:0]                aw_pick;
@@ -457,6 +465,8 @@ module scn_dma_wr
   logic                                  charge_valid_q;
   logic  [      CtxW-1:0]                charge_ctx_q;
   logic  [BeatCountW-1:0]                charge_beats_q;
+  logic  [  WrCountW-1:0]                low_open_q;
+  logic                                  low_open_ok;
 
   // A write address of a limited context needs a bucket that is not
   // negative. Its charge reaches the bucket register three cycles later, so
@@ -469,19 +479,28 @@ module scn_dma_wr
     end
   end
 
+  // While a high-priority context is enabled, a low-priority slot sends only
+  // while fewer than LP_WRITE_TAGS low-priority writes are open from address
+  // to response, and the other slots pass it.
+  assign low_open_ok = ~any_high | (low_open_q < lp_write_tags);
+
   // Filled slots without an address. A stopped context drops its own, and
   // a context held for tokens keeps its own back without holding up others.
   always_comb begin
     for (int s = 0; s < int'(WrSlots); s++) begin
       slot_waiting[s] = slot_valid_q[s] & slot_filled_q[s] & ~slot_aw_q[s];
-      slot_held[s]    = ctx_held[slot_ctx[s]];
-      aw_ready[s]     = slot_waiting[s] & ~stop[slot_ctx[s]] & ~slot_held[s];
-      drop_ready[s]   = slot_waiting[s] & stop[slot_ctx[s]];
+      slot_held[s] = ctx_held[slot_ctx[s]];
+      slot_low[s] = slot_q[s].burst.low_class;
+      aw_ready[s]     = slot_waiting[s] & ~stop[slot_ctx[s]] & ~slot_held[s] &
+                        (~slot_low[s] | low_open_ok);
+      drop_ready[s] = slot_waiting[s] & stop[slot_ctx[s]];
     end
   end
 
-  // Oldest ready slot. The hold applies to a whole context, so the slots of
-  // one context still leave in allocation order.
+  // Oldest ready slot. The token hold applies to a whole context, so the
+  // slots of one context leave in allocation order. The write limit applies
+  // to each slot, so after a change of priority the high-priority slots of a
+  // context pass its older low-priority ones instead of waiting on the limit.
   always_comb begin
     for (int s = 0; s < int'(WrSlots); s++) begin
       aw_pick[s]   = aw_ready[s];
@@ -759,24 +778,45 @@ module scn_dma_wr
   // --------------------------------------------------------------------------
   // Admission
   // --------------------------------------------------------------------------
-  // A store of a limited context enters only while at most LimitedWaitMax
-  // slots hold limited stores without an address, so one slot is always
-  // left to the stores of other contexts
+  // Slots without an address are counted by class. A limited store leaves
+  // one slot to unlimited stores, and a low-priority store one slot to
+  // high-priority stores, which a low-priority slot stuck behind the write
+  // limit would otherwise starve. A limited low-priority store leaves one
+  // more, so held stores never fill the low-priority share.
   localparam int unsigned LimitedWaitMax = WrSlots - 2;
+  localparam int unsigned LowWaitMax = WrSlots - 2;
+  localparam int unsigned LowLimitedWaitMax = WrSlots - 3;
 
   logic [WrSlots-1:0] slot_limited_wait;
+  logic [WrSlots-1:0] slot_low_wait;
+  logic [WrSlots-1:0] slot_low_limited_wait;
+  logic [WrSlots-1:0] slot_low_held;
   logic [  WrSlotW:0] limited_wait_count;
+  logic [  WrSlotW:0] low_wait_count;
+  logic [  WrSlotW:0] low_limited_wait_count;
 
   always_comb begin
-    limited_wait_count = '0;
+    limited_wait_count     = '0;
+    low_wait_count         = '0;
+    low_limited_wait_count = '0;
+    low_held_count         = '0;
     for (int s = 0; s < int'(WrSlots); s++) begin
-      slot_limited_wait[s] = slot_valid_q[s] & ~slot_aw_q[s] & ~token_unlimited[slot_ctx[s]];
-      limited_wait_count   = limited_wait_count + (WrSlotW + 1)'(slot_limited_wait[s]);
+      slot_limited_wait[s]     = slot_valid_q[s] & ~slot_aw_q[s] & ~token_unlimited[slot_ctx[s]];
+      slot_low_wait[s]         = slot_valid_q[s] & ~slot_aw_q[s] & slot_q[s].burst.low_class;
+      slot_low_limited_wait[s] = slot_low_wait[s] & slot_limited_wait[s];
+      slot_low_held[s]         = slot_low_limited_wait[s] & token_negative[slot_ctx[s]];
+      limited_wait_count       = limited_wait_count + (WrSlotW + 1)'(slot_limited_wait[s]);
+      low_wait_count           = low_wait_count + (WrSlotW + 1)'(slot_low_wait[s]);
+      low_limited_wait_count   = low_limited_wait_count + (WrSlotW + 1)'(slot_low_limited_wait[s]);
+      low_held_count           = low_held_count + (WrSlotW + 1)'(slot_low_held[s]);
     end
   end
 
-  assign slot_free         = ~&slot_valid_q;
+  assign slot_free = ~&slot_valid_q;
   assign limited_slot_free = slot_free & (limited_wait_count <= (WrSlotW + 1)'(LimitedWaitMax));
+  assign low_slot_free = slot_free & (low_wait_count <= (WrSlotW + 1)'(LowWaitMax));
+  assign low_limited_slot_free = limited_slot_free & low_slot_free &
+                                 (low_limited_wait_count <= (WrSlotW + 1)'(LowLimitedWaitMax));
 
   // --------------------------------------------------------------------------
   // Write tags and responses
@@ -821,6 +861,22 @@ module scn_dma_wr
   );
 
   assign tag_valid = wtag_valid_q;
+
+  // A dropped store never had an address, so only a response closes a
+  // low-priority write
+  logic low_open_up;
+  logic low_open_down;
+
+  assign low_open_up   = aw_issue & aw_slot.burst.low_class;
+  assign low_open_down = b_event & b_entry.low_class;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_open_q <= '0;
+    end else if (low_open_up ^ low_open_down) begin
+      low_open_q <= low_open_up ? low_open_q + WrCountW'(1) : low_open_q - WrCountW'(1);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Byte counts

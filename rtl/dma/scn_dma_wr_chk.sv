@@ -15,7 +15,13 @@ module scn_dma_wr_chk
     input logic                 rst_n,
     input logic                 issue_valid,
     input logic [CtxIndexW-1:0] issue_ctx,
+    input logic                 issue_low,
+    input logic [WriteTagW-1:0] issue_tag,
     input logic                 slot_free,
+    input logic                 any_high,
+    input logic [          4:0] lp_write_tags,
+    input logic [          4:0] low_open_q,
+    input logic [  WrSlots-1:0] slot_low,
     input logic [  NUM_CTX-1:0] stop,
     input logic [  NUM_CTX-1:0] token_negative,
     input logic [  NUM_CTX-1:0] token_unlimited,
@@ -42,12 +48,15 @@ module scn_dma_wr_chk
     input logic [          1:0] aw_open_q,
     input logic [  WR_TAGS-1:0] wtag_valid_q,
     input logic                 b_valid,
+    input logic                 b_event,
     input logic [WriteTagW-1:0] b_tag,
     input logic                 w_inflight_q,
     input logic                 w_fifo_in_ready
 );
 
   localparam int unsigned LimitedWaitMax = 2;
+  localparam int unsigned LowWaitMax = 2;
+  localparam int unsigned LowLimitedWaitMax = 1;
 
   // --------------------------------------------------------------------------
   // Reference orders
@@ -118,31 +127,67 @@ module scn_dma_wr_chk
     end
   end
 
+  // Low-priority writes from their address to their response, with the
+  // class of each tag taken at issue
+  logic [WR_TAGS-1:0] tag_low_q;
+  logic [        4:0] low_open_ref_q;
+  logic               low_up;
+  logic               low_down;
+  logic               low_room;
+
+  assign low_up   = aw_issue & slot_low[aw_slot_index];
+  assign low_down = b_event & tag_low_q[b_tag];
+  assign low_room = !any_high || (low_open_ref_q < lp_write_tags);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_low_q      <= '0;
+      low_open_ref_q <= '0;
+    end else begin
+      if (issue_valid) begin
+        tag_low_q[issue_tag] <= issue_low;
+      end
+      low_open_ref_q <= low_open_ref_q + 5'(low_up) - 5'(low_down);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Slot views
   // --------------------------------------------------------------------------
   logic        [WrSlots-1:0] waiting;
   logic        [WrSlots-1:0] sendable;
   logic        [WrSlots-1:0] limited_wait;
+  logic        [WrSlots-1:0] low_wait;
+  logic        [WrSlots-1:0] low_capped;
   logic        [WrSlots-1:0] older_same_ctx;
   logic        [WrSlots-1:0] sent_before;
   logic        [WrSlots-1:0] older_sendable;
   logic        [WrSlots-1:0] oldest_waiting;
   logic                      oldest_held;
   int unsigned               limited_count;
+  int unsigned               low_count;
+  int unsigned               low_limited_count;
 
   always_comb begin
-    limited_count = 0;
+    limited_count     = 0;
+    low_count         = 0;
+    low_limited_count = 0;
     for (int s = 0; s < int'(WrSlots); s++) begin
-      waiting[s]      = slot_valid_q[s] & slot_filled_q[s] & ~slot_aw_q[s];
-      sendable[s]     = waiting[s] & ~stop[slot_ctx[s]] & ~held[slot_ctx[s]];
+      waiting[s] = slot_valid_q[s] & slot_filled_q[s] & ~slot_aw_q[s];
+      sendable[s] = waiting[s] & ~stop[slot_ctx[s]] & ~held[slot_ctx[s]] &
+                    (~slot_low[s] | low_room);
       limited_wait[s] = slot_valid_q[s] & ~slot_aw_q[s] & ~token_unlimited[slot_ctx[s]];
-      limited_count   = limited_count + 32'(limited_wait[s]);
+      low_wait[s] = slot_valid_q[s] & ~slot_aw_q[s] & slot_low[s];
+      low_capped[s] = waiting[s] & slot_low[s] & ~stop[slot_ctx[s]] & ~held[slot_ctx[s]] &
+                      ~low_room;
+      limited_count = limited_count + 32'(limited_wait[s]);
+      low_count = low_count + 32'(low_wait[s]);
+      low_limited_count = low_limited_count + 32'(low_wait[s] & limited_wait[s]);
     end
     oldest_held = 1'b0;
     for (int s = 0; s < int'(WrSlots); s++) begin
       older_same_ctx[s] = waiting[s] & (slot_ctx[s] == slot_ctx[aw_slot_index]) &
-                          alloc_older[s][aw_slot_index];
+                          (slot_low[s] == slot_low[aw_slot_index]) & alloc_older[s][aw_slot_index];
       sent_before[s] = slot_valid_q[s] & slot_aw_q[s] & aw_before_q[s][w_slot_index];
       older_sendable[s] = sendable[s] & alloc_older[s][aw_slot_index];
       oldest_waiting[s] = waiting[s];
@@ -169,6 +214,21 @@ module scn_dma_wr_chk
       limited_count <= LimitedWaitMax)
   else $error("%m: limited store took a buffer beside %0d limited stores", limited_count);
 
+  // A low-priority store leaves one slot to the high class, and a limited
+  // one leaves a second
+  a_issue_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_low |-> low_count <= LowWaitMax)
+  else $error("%m: low-priority store took a buffer beside %0d such stores", low_count);
+
+  a_issue_low_limited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_low && !token_unlimited[issue_ctx] |->
+      low_limited_count <= LowLimitedWaitMax);
+
+  a_low_share :
+  assert property (@(posedge clk) disable iff (!rst_n) low_count < WrSlots);
+
   a_order_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((alloc_pos_q - fill_pos_q) <= (WrSlotW + 1)'(WrSlots)) &&
@@ -178,8 +238,8 @@ module scn_dma_wr_chk
   // --------------------------------------------------------------------------
   // Address order
   // --------------------------------------------------------------------------
-  // An address is the oldest of its context, and a held context holds up no
-  // other context
+  // An address is the oldest of its context and class, and a held context
+  // holds up no other context
   a_aw_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_issue |-> waiting[aw_slot_index] && sendable[aw_slot_index]);
@@ -198,6 +258,16 @@ module scn_dma_wr_chk
 
   a_aw_open :
   assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> aw_open_q <= 2'd1);
+
+  // Low-priority writes at the write address stay below the limit of the
+  // issue cycle while a high-priority context is enabled
+  a_aw_low_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_issue && slot_low[aw_slot_index] && any_high |-> low_open_ref_q < lp_write_tags)
+  else $error("%m: low-priority write address beside %0d open", low_open_ref_q);
+
+  a_low_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) low_open_q == low_open_ref_q);
 
   a_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,6 +314,14 @@ module scn_dma_wr_chk
   c_pass_held :
   cover property (@(posedge clk) disable iff (!rst_n) aw_issue && oldest_held);
 
+  c_low_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_issue && !slot_low[aw_slot_index] && (low_capped != '0));
+
+  c_low_at_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      any_high && (low_open_ref_q == lp_write_tags) && (lp_write_tags != '0));
+
   c_limited_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       slot_free && (limited_count > LimitedWaitMax));
@@ -258,7 +336,13 @@ bind scn_dma_wr scn_dma_wr_chk #(
     .rst_n             (rst_n),
     .issue_valid       (issue_valid),
     .issue_ctx         (issue.ctx[CtxIndexW-1:0]),
+    .issue_low         (issue.low_class),
+    .issue_tag         (issue.tag),
     .slot_free         (slot_free),
+    .any_high          (any_high),
+    .lp_write_tags     (lp_write_tags),
+    .low_open_q        (low_open_q),
+    .slot_low          (slot_low),
     .stop              (stop),
     .token_negative    (token_negative),
     .token_unlimited   (token_unlimited),
@@ -285,6 +369,7 @@ bind scn_dma_wr scn_dma_wr_chk #(
     .aw_open_q         (aw_open_q),
     .wtag_valid_q      (wtag_valid_q),
     .b_valid           (b_valid),
+    .b_event           (b_event),
     .b_tag             (b_tag),
     .w_inflight_q      (w_inflight_q),
     .w_fifo_in_ready   (w_fifo_in_ready)

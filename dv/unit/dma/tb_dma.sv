@@ -1456,6 +1456,99 @@ module tb_dma
     w_ready_every = 0;
   endtask
 
+  // A limited low-priority context has stores in the write buffers when its
+  // bucket is cut, while a high-priority context is enabled. The scratchpad
+  // holds back their data until the cut, so all but the first wait for
+  // tokens, about 61,440 cycles at a rate of 4 and 960 at 256. They must not
+  // take the low-class writes of context 1, which therefore keeps up to
+  // LowWrites writes open, and once they have their tokens they must wait
+  // for the cap like any other. With two contexts, context 1 is the
+  // high-priority one and has one spare tag.
+  task automatic scenario_lpcut();
+    localparam int unsigned WPace = 2;
+    localparam int unsigned StoreBytes = 16000;
+    localparam int unsigned CutDepth = 64;
+    localparam int unsigned Slack = 1000;
+    localparam int unsigned HighCtx = (NUM_CTX > 2) ? 2 : 1;
+    localparam int unsigned LowWrites = (WR_TAGS > 3) ? 3 : 1;
+    localparam int unsigned Open1 = (NUM_CTX > 2) ? LowWrites : WR_TAGS - 1;
+    int unsigned cut_rates[2] = '{4, 256};
+    scn_dma_cmd_t store0;
+    scn_dma_cmd_t store1;
+    int key0;
+    int key1;
+    int unsigned aw0_at_cut;
+    int unsigned bursts1;
+    longint unsigned cut_cycle;
+    longint unsigned limit;
+
+    host_all_ctx_cfg[HighCtx].high_prio = 1'b1;
+    host_all_glb_cfg.lp_write_tags = 5'(LowWrites);
+    w_ready_every = WPace;
+    wr_lat_min = 600;
+    wr_lat_max = 800;
+    foreach (cut_rates[round]) begin
+      wr_out_low_max = 0;
+      watch_bucket(0, 16'h4000, 16384);
+
+      // Context 0 fills its write buffers while the scratchpad answers nothing
+      spad_ready_pct = 0;
+      aw0_at_cut = aw_count_ctx[0];
+      make_job(0, 1, StoreBytes, 1, 1, store0, StoreBytes);
+      submit(store0, 0);
+      key0 = job_key(0, store0.desc_idx);
+      repeat (300) @(posedge clk);
+      if (aw_count_ctx[0] != aw0_at_cut) fail("context 0 sent a write address without store data");
+
+      // Cut the bucket of context 0 and its model at the port
+      host_all_ctx_cfg[0].tb_depth = 24'(CutDepth);
+      host_all_ctx_cfg[0].tb_rate = 16'(cut_rates[round]);
+      watch_depth = longint'(CutDepth) * 256;
+      watch_rate = cut_rates[round];
+      if (watch_content > watch_depth) watch_content = watch_depth;
+      repeat (4) @(posedge clk);
+      spad_ready_pct = 80;
+
+      make_job(1, 1, StoreBytes, 1, 1, store1, StoreBytes);
+      submit(store1, 0);
+      key1 = job_key(1, store1.desc_idx);
+      bursts1 = (int'(store1.mem_addr[9:0]) + StoreBytes + 1023) / 1024;
+      cut_cycle = cycle;
+
+      // Each burst of context 1 or 0 keeps one of the Open1 writes of
+      // context 1 from its buffer to its response, for at most the W time of
+      // its 16 beats, the latency of the response and 100 cycles of reads
+      // and addresses
+      forever begin
+        limit = ((bursts1 + aw_count_ctx[0] - aw0_at_cut + Open1) / Open1 + 1) *
+            (16 * WPace + wr_lat_max + 100) + Slack;
+        if (jobs[key1].done) break;
+        if (cycle - cut_cycle > limit) begin
+          fail($sformatf("context 1 store not done %0d cycles after the cut (%0d of %0d bursts)",
+                         cycle - cut_cycle, aw_count_ctx[1], bursts1));
+        end
+        @(posedge clk);
+      end
+      $display("low-class cut at rate %0d: context 1 done after %0d cycles (limit %0d), context 0 sent %0d addresses, low-class writes peaked at %0d of %0d",
+               cut_rates[round], cycle - cut_cycle, limit, aw_count_ctx[0] - aw0_at_cut,
+               wr_out_low_max, LowWrites);
+
+      // At the low rate context 0 still waits for tokens. The bucket model at
+      // the port has checked each of its addresses.
+      if (round == 0 && jobs[key0].done) fail("context 0 finished its store against a cut bucket");
+      if (round == 0 && watch_content >= 0) fail("context 0 never emptied its cut bucket");
+      if (wr_out_low_max != int'(LowWrites)) fail("low-class write limit never reached");
+
+      watch_on = 0;
+      host_all_ctx_cfg[0].tb_rate = '0;
+      host_all_ctx_cfg[0].tb_depth = 24'h4000;
+      batch_end();
+    end
+    w_ready_every = 0;
+    host_all_ctx_cfg[HighCtx].high_prio = 1'b0;
+    host_all_glb_cfg.lp_write_tags = LpWriteTagsReset;
+  endtask
+
   task automatic scenario_lpcap();
     scn_dma_cmd_t j;
     // Context 0 is high priority; 1 to 3 are low and limited to 6 reads and 2
@@ -1604,6 +1697,7 @@ module tb_dma
       "lpseam": scenario_lpseam();
       "tbkt_mix": scenario_tbkt_mix();
       "tbkt_cut": scenario_tbkt_cut();
+      "lpcut":  scenario_lpcut();
       "all": begin
         scenario_basic();
         scenario_tbkt();
