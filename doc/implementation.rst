@@ -1111,10 +1111,10 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 95.4 min, 6.08 GB
      - clean (9)
    * - ``scn_ctx_sched``
-     - 35,559, 4,154.0 um², 31.3%
-     - 74.7, 967.7
-     - 71.2, 18.6
-     - 94.7 min, 10.91 GB
+     - 35,923, 4,207.9 um², 31.3%
+     - 92.3, 985.5
+     - 72.4, 19.3
+     - 48.2 min, 11.29 GB
      - clean (6)
    * - ``scn_vec_dwconv_read``
      - 19,159, 2,743.7 um², 34.1%
