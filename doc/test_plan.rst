@@ -247,6 +247,16 @@ Command                                         Action
                                                 the stream to a later one against the bucket bound
                                                 of interface specification section 6.12 (``METRIC
                                                 tbkt_every``)
+``WAIT_AW user mark n cycles``                  Waits for the stream's nth write address after the
+                                                mark, fails after the cycles
+``WAIT_RANDOM low high``                        Idles for a number of cycles from low to high drawn
+                                                from the seed
+``AW_PASSING waiting other mark stop min max``  Write addresses of the other stream between the
+                                                marks, ``METRIC aw_passing``, fails when a run
+                                                without one, the first counted from the mark, is
+                                                longer than max cycles, or when fewer than min
+                                                fell in the longest run without a burst of the
+                                                waiting stream
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -505,6 +515,12 @@ Case                                      Shows                                 
                                           latency, within the bucket bound over every
                                           interval and never issued while the bucket
                                           is negative
+``tbkt_depth_cut_other_store``            Four rounds of two 16,000-byte stores at one   --         ``METRIC irq_by``,
+                                          W ready cycle in ten, ``TB_DEPTH`` of the                 ``aw_passing``,
+                                          limited context cut to 64 and ``TB_RATE`` to              ``tbkt_every``,
+                                          4 in mid-store, the unlimited context's store             ``bucket_bound``
+                                          done within 8,000 cycles and its write
+                                          addresses passing the waiting bursts
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
@@ -590,8 +606,11 @@ are of plain registers, sampled 1 cycle after AR.
 The interval bucket check (``TBKT_EVERY``) takes every pair of bursts of
 the stream, reads and writes together, and compares the bytes from the
 first one's address cycle to the second one's, both included, with
-``TB_DEPTH + T × TB_RATE / 256 + 1,024``. It needs settings that stay
-constant while the stream runs.
+``TB_DEPTH + T × TB_RATE / 256 + 1,024``. When the stream has ``BUCKET``
+settings, they replace the rate and depth of the line. The tokens of an
+interval are then summed cycle by cycle with the larger rate in the eight
+settling cycles of a write, and the depth is the largest one set by the
+interval's first cycle.
 
 The isolation cases measure the standalone latency first, in the same run with
 the other contexts idle, from the doorbell of the GEMM and store to the rise

@@ -52,6 +52,7 @@ module tb_axi_stream_mon
   int unsigned     reads_open      [int unsigned];
   int unsigned     writes_open     [int unsigned];
   issue_t          issues          [int unsigned] [$];
+  longint unsigned write_addresses [int unsigned] [$];
   bit              watched         [int unsigned];
 
   // Owner of each tag while it is outstanding, and of each AW awaiting data
@@ -117,6 +118,18 @@ module tb_axi_stream_mon
     return total;
   endfunction
 
+  function automatic int unsigned writes_between(input int unsigned user,
+                                                 input longint unsigned low,
+                                                 input longint unsigned high);
+    int unsigned total;
+    total = 0;
+    if (!write_addresses.exists(user)) return 0;
+    foreach (write_addresses[user][i]) begin
+      if (write_addresses[user][i] >= low && write_addresses[user][i] < high) total++;
+    end
+    return total;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Monitor
   // --------------------------------------------------------------------------
@@ -164,7 +177,10 @@ module tb_axi_stream_mon
         if (!writes_open.exists(user)) writes_open[user] = 0;
         writes_open[user]++;
         if (!high_prio.exists(user)) lp_writes_open++;
-        if (watched.exists(user)) issues[user].push_back('{cycle, 64 * (int'(awlen) + 1)});
+        if (watched.exists(user)) begin
+          issues[user].push_back('{cycle, 64 * (int'(awlen) + 1)});
+          write_addresses[user].push_back(cycle);
+        end
       end
       if (wvalid && wready && w_owner.size() > 0) begin
         if (!write_strb_bytes.exists(w_owner[0])) write_strb_bytes[w_owner[0]] = 0;

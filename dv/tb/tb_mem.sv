@@ -71,6 +71,7 @@ module tb_mem
   // --------------------------------------------------------------------------
   string                       profile = "fast";
   int unsigned                 ready_pct = 100;
+  int unsigned                 wready_pct = 100;
   int unsigned                 read_lat_min = 2;
   int unsigned                 read_lat_max = 6;
   int unsigned                 write_lat_min = 2;
@@ -90,6 +91,7 @@ module tb_mem
     case (name)
       "fast": begin
         ready_pct = 100;
+        wready_pct = 100;
         read_lat_min = 2;
         read_lat_max = 6;
         write_lat_min = 2;
@@ -99,6 +101,7 @@ module tb_mem
       end
       "random": begin
         ready_pct = 75;
+        wready_pct = 75;
         read_lat_min = 5;
         read_lat_max = 60;
         write_lat_min = 5;
@@ -108,6 +111,7 @@ module tb_mem
       end
       "backpressure": begin
         ready_pct = 30;
+        wready_pct = 30;
         read_lat_min = 20;
         read_lat_max = 150;
         write_lat_min = 20;
@@ -117,6 +121,7 @@ module tb_mem
       end
       "fixed200": begin
         ready_pct = 100;
+        wready_pct = 100;
         read_lat_min = 200;
         read_lat_max = 200;
         write_lat_min = 200;
@@ -126,6 +131,7 @@ module tb_mem
       end
       "fixed60": begin
         ready_pct = 100;
+        wready_pct = 100;
         read_lat_min = 60;
         read_lat_max = 60;
         write_lat_min = 60;
@@ -135,10 +141,21 @@ module tb_mem
       end
       "fast12": begin
         ready_pct = 100;
+        wready_pct = 100;
         read_lat_min = 2;
         read_lat_max = 12;
         write_lat_min = 2;
         write_lat_max = 12;
+        gap_pct = 0;
+        interleave = 1'b1;
+      end
+      "wready10": begin
+        ready_pct = 100;
+        wready_pct = 10;
+        read_lat_min = 2;
+        read_lat_max = 6;
+        write_lat_min = 2;
+        write_lat_max = 20;
         gap_pct = 0;
         interleave = 1'b1;
       end
@@ -351,7 +368,7 @@ module tb_mem
         end
       end
       awready <= chance(ready_pct);
-      wready  <= (aw_q.size() > 0) && chance(ready_pct);
+      wready  <= (aw_q.size() > 0) && chance(wready_pct);
 
       // Response order is free across IDs and kept within one ID
       if (!(bvalid && !bready)) begin

@@ -798,60 +798,6 @@ module tb_top;
     if (checked < 2) fail($sformatf("stream %h gave only %0d full windows", user, checked));
   endtask
 
-  // Bytes over every span from one burst of a stream to a later one, both
-  // cycles included, against the upper bound of the bucket
-  task automatic check_bucket_every(input int unsigned user, input int unsigned rate_8_8,
-                                    input longint unsigned depth);
-    int unsigned count;
-    int unsigned intervals;
-    real worst_margin;
-    longint unsigned worst_low;
-    longint unsigned worst_high;
-    longint unsigned worst_bytes;
-    if (!u_stream_mon.issues.exists(user) || u_stream_mon.issues[user].size() < 2) begin
-      fail($sformatf("stream %h issued no bursts while watched", user));
-    end
-    if (rate_8_8 == 0) fail($sformatf("stream %h has no bucket rate to check", user));
-    count        = u_stream_mon.issues[user].size();
-    intervals    = 0;
-    worst_margin = 0.0;
-    worst_low    = 0;
-    worst_high   = 0;
-    worst_bytes  = 0;
-    for (int unsigned low = 0; low < count; low++) begin
-      longint unsigned bytes;
-      if (low > 0 && u_stream_mon.issues[user][low-1].cycle == u_stream_mon.issues[user][low].cycle) begin
-        continue;
-      end
-      bytes = 0;
-      for (int unsigned high = low; high < count; high++) begin
-        longint unsigned span;
-        real bound;
-        bytes += u_stream_mon.issues[user][high].bytes;
-        if (high + 1 < count &&
-            u_stream_mon.issues[user][high+1].cycle == u_stream_mon.issues[user][high].cycle) begin
-          continue;
-        end
-        span  = u_stream_mon.issues[user][high].cycle - u_stream_mon.issues[user][low].cycle + 1;
-        bound = real'(depth) + real'(span) * real'(rate_8_8) / 256.0 + 1024.0;
-        intervals++;
-        if (intervals == 1 || real'(bytes) - bound > worst_margin) begin
-          worst_margin = real'(bytes) - bound;
-          worst_low    = u_stream_mon.issues[user][low].cycle;
-          worst_high   = u_stream_mon.issues[user][high].cycle;
-          worst_bytes  = bytes;
-        end
-      end
-    end
-    $display("METRIC tbkt_every stream %h %0d intervals, worst %0d bytes from cycle %0d to %0d, %0.1f bytes over the bound",
-             user, intervals, worst_bytes, worst_low, worst_high, worst_margin);
-    if (worst_margin > 0.0) begin
-      fail($sformatf("stream %h issued %0d bytes in the %0d cycles from %0d to %0d, %0.1f above TB_DEPTH + T x TB_RATE / 256 + 1,024 (interface specification, section 6.12)",
-                     user, worst_bytes, worst_high - worst_low + 1, worst_low, worst_high,
-                     worst_margin));
-    end
-  endtask
-
   // Bucket settings of a watched stream, each taking effect at a write response
   typedef struct {
     longint unsigned response;
@@ -893,6 +839,174 @@ module tb_top;
     end
     return result;
   endfunction
+
+  // Bytes over every span from one burst of a stream to a later one, both
+  // cycles included, against the upper bound of the bucket. Settings given
+  // by BUCKET lines take the place of the fixed ones: the larger rate in the
+  // settling cycles of a write, and at the start of a span the largest depth
+  // set so far, because a lowered depth may leave the bucket above it.
+  task automatic check_bucket_every(input int unsigned user, input int unsigned rate_8_8,
+                                    input longint unsigned depth);
+    int unsigned count;
+    int unsigned intervals;
+    real worst_margin;
+    longint unsigned worst_low;
+    longint unsigned worst_high;
+    longint unsigned worst_bytes;
+    longint unsigned first;
+    longint unsigned gained[];
+    longint unsigned unlimited[];
+    bit follow;
+    if (!u_stream_mon.issues.exists(user) || u_stream_mon.issues[user].size() < 2) begin
+      fail($sformatf("stream %h issued no bursts while watched", user));
+    end
+    if (rate_8_8 == 0) fail($sformatf("stream %h has no bucket rate to check", user));
+    count        = u_stream_mon.issues[user].size();
+    intervals    = 0;
+    worst_margin = 0.0;
+    worst_low    = 0;
+    worst_high   = 0;
+    worst_bytes  = 0;
+
+    // Tokens gained up to each cycle, in 1/256 bytes
+    follow = bucket_steps.exists(user) && bucket_steps[user].size() > 0;
+    first  = u_stream_mon.issues[user][0].cycle;
+    if (follow) begin
+      longint unsigned span;
+      span      = u_stream_mon.issues[user][$].cycle - first + 1;
+      gained    = new[span + 1];
+      unlimited = new[span + 1];
+      gained[0]    = 0;
+      unlimited[0] = 0;
+      for (longint unsigned at = 0; at < span; at++) begin
+        longint unsigned rate;
+        rate = bucket_setting(user, 1'b0, first + at, 1'b1);
+        gained[at+1]    = gained[at] + (rate == '1 ? 0 : rate);
+        unlimited[at+1] = unlimited[at] + (rate == '1 ? 1 : 0);
+      end
+    end
+
+    for (int unsigned low = 0; low < count; low++) begin
+      longint unsigned bytes;
+      longint unsigned start;
+      longint unsigned start_depth;
+      start = u_stream_mon.issues[user][low].cycle;
+      if (low > 0 && u_stream_mon.issues[user][low-1].cycle == start) continue;
+      start_depth = depth;
+      if (follow) begin
+        start_depth = 0;
+        foreach (bucket_steps[user][i]) begin
+          if (bucket_steps[user][i].is_depth && bucket_steps[user][i].response <= start &&
+              bucket_steps[user][i].value > start_depth) begin
+            start_depth = bucket_steps[user][i].value;
+          end
+        end
+      end
+      bytes = 0;
+      for (int unsigned high = low; high < count; high++) begin
+        longint unsigned span;
+        longint unsigned stop;
+        real bound;
+        bytes += u_stream_mon.issues[user][high].bytes;
+        stop = u_stream_mon.issues[user][high].cycle;
+        if (high + 1 < count && u_stream_mon.issues[user][high+1].cycle == stop) continue;
+        span = stop - start + 1;
+        if (!follow) begin
+          bound = real'(start_depth) + real'(span) * real'(rate_8_8) / 256.0 + 1024.0;
+        end else if (unlimited[stop-first+1] != unlimited[start-first]) begin
+          continue;
+        end else begin
+          bound = real'(start_depth) + real'(gained[stop-first+1] - gained[start-first]) / 256.0
+                  + 1024.0;
+        end
+        intervals++;
+        if (intervals == 1 || real'(bytes) - bound > worst_margin) begin
+          worst_margin = real'(bytes) - bound;
+          worst_low    = start;
+          worst_high   = stop;
+          worst_bytes  = bytes;
+        end
+      end
+    end
+    $display("METRIC tbkt_every stream %h %0d intervals, worst %0d bytes from cycle %0d to %0d, %0.1f bytes over the bound",
+             user, intervals, worst_bytes, worst_low, worst_high, worst_margin);
+    if (worst_margin > 0.0) begin
+      fail($sformatf("stream %h issued %0d bytes in the %0d cycles from %0d to %0d, %0.1f above TB_DEPTH + T x TB_RATE / 256 + 1,024 (interface specification, section 6.12)",
+                     user, worst_bytes, worst_high - worst_low + 1, worst_low, worst_high,
+                     worst_margin));
+    end
+  endtask
+
+  // Write addresses of one stream between two marks, against a limit on the
+  // longest run without one, and the number of them that fell in the longest
+  // run without a burst of a stream that waits for tokens
+  task automatic check_aw_passing(input int unsigned waiting, input int unsigned other,
+                                  input longint unsigned from, input longint unsigned stop,
+                                  input int unsigned least, input longint unsigned longest);
+    longint unsigned previous;
+    longint unsigned worst;
+    longint unsigned worst_at;
+    longint unsigned idle_low;
+    longint unsigned idle_high;
+    int unsigned issued;
+    int unsigned passed;
+    if (!u_stream_mon.watched.exists(waiting) || !u_stream_mon.watched.exists(other)) begin
+      fail($sformatf("AW_PASSING of streams %h and %h, not both watched", waiting, other));
+    end
+
+    // Longest run of the waiting stream without a burst
+    previous  = from;
+    idle_low  = from;
+    idle_high = from;
+    foreach (u_stream_mon.issues[waiting][i]) begin
+      longint unsigned at;
+      at = u_stream_mon.issues[waiting][i].cycle;
+      if (at < from || at >= stop) continue;
+      if (at - previous > idle_high - idle_low) begin
+        idle_low  = previous;
+        idle_high = at;
+      end
+      previous = at;
+    end
+    if (stop - previous > idle_high - idle_low) begin
+      idle_low  = previous;
+      idle_high = stop;
+    end
+
+    // Runs of the other stream without a write address
+    previous = from;
+    worst    = 0;
+    worst_at = from;
+    issued   = 0;
+    passed   = 0;
+    foreach (u_stream_mon.write_addresses[other][i]) begin
+      longint unsigned at;
+      at = u_stream_mon.write_addresses[other][i];
+      if (at < from || at >= stop) continue;
+      if (at - previous > worst) begin
+        worst    = at - previous;
+        worst_at = previous;
+      end
+      if (at > idle_low && at < idle_high) passed++;
+      previous = at;
+      issued++;
+    end
+    if (issued == 0) begin
+      worst    = stop - from;
+      worst_at = from;
+    end
+    $display("METRIC aw_passing stream %h issued %0d write addresses from cycle %0d to %0d, longest run without one %0d cycles from cycle %0d (limit %0d), %0d of them while stream %h issued nothing from cycle %0d to %0d",
+             other, issued, from, stop, worst, worst_at, longest, passed, waiting, idle_low,
+             idle_high);
+    if (worst > longest) begin
+      fail($sformatf("stream %h issued no write address for %0d cycles from cycle %0d, limit %0d",
+                     other, worst, worst_at, longest));
+    end
+    if (passed < least) begin
+      fail($sformatf("stream %h issued %0d write addresses while stream %h issued nothing from cycle %0d to %0d, the case needs %0d",
+                     other, passed, waiting, idle_low, idle_high, least));
+    end
+  endtask
 
   // Upper bound of the bucket content, tracked cycle by cycle from the first
   // burst of the stream with the most lenient setting the spec allows. A
@@ -2177,6 +2291,40 @@ module tb_top;
           count = $sscanf(text, "%s %h %h %d", word, first, second, third);
           if (count != 4) fail("bad TBKT_EVERY line");
           check_bucket_every(first, second, third);
+        end
+        "WAIT_AW": begin
+          count = $sscanf(text, "%s %h %s %d %d", word, first, response, second, third);
+          if (count != 5 || !marks.exists(response)) fail("bad WAIT_AW line");
+          if (!u_stream_mon.watched.exists(int'(first))) fail("WAIT_AW of a stream not watched");
+          fourth = cycle + third;
+          while (u_stream_mon.writes_between(int'(first), marks[response], cycle + 1) < second) begin
+            if (cycle >= fourth) begin
+              fail($sformatf("line %0d: stream %h issued %0d of %0d write addresses from %s in %0d cycles",
+                             line_number, int'(first),
+                             u_stream_mon.writes_between(int'(first), marks[response], cycle + 1),
+                             second, response, third));
+            end
+            @(posedge clk);
+          end
+          $display("WAIT_AW stream %h issued write address %0d after %s by cycle %0d",
+                   int'(first), second, response, cycle);
+        end
+        "WAIT_RANDOM": begin
+          count = $sscanf(text, "%s %d %d", word, first, second);
+          if (count != 3 || second < first) fail("bad WAIT_RANDOM line");
+          third = $urandom_range(int'(second), int'(first));
+          $display("WAIT_RANDOM %0d cycles from cycle %0d", third, cycle);
+          repeat (third) @(posedge clk);
+        end
+        "AW_PASSING": begin
+          string stop_mark;
+          count = $sscanf(text, "%s %h %h %s %s %d %d", word, first, second, response, stop_mark,
+                          third, fourth);
+          if (count != 7 || !marks.exists(response) || !marks.exists(stop_mark)) begin
+            fail("bad AW_PASSING line");
+          end
+          check_aw_passing(int'(first), int'(second), marks[response], marks[stop_mark],
+                           int'(third), fourth);
         end
         "PRIO_HIGH": begin
           count = $sscanf(text, "%s %h", word, first);

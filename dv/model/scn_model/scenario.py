@@ -937,6 +937,17 @@ class Scenario:
             ctx_spec = self.ctx_spec(args[0])
             s.add("TBKT_EVERY", user(args[0]), f"{int(str(ctx_spec['tb_rate']), 0):x}",
                   int(str(ctx_spec.get("tb_depth", 0x4000)), 0))
+        elif op == "wait_aw":
+            ctx, mark, count = args[:3]
+            s.add("WAIT_AW", user(ctx), mark, count, args[3] if len(args) > 3 else 20_000)
+        elif op == "wait_random":
+            s.add("WAIT_RANDOM", args[0], args[1])
+        elif op == "aw_passing":
+            waiting, other, start, stop, least, longest = args
+            s.add("AW_PASSING", user(waiting), user(other), start, stop, least, longest)
+        elif op == "wait_active":
+            s.add("POLL", f"{reg.ctx_page(args[0]) + reg.STATUS:04x}", f"{reg.STATE_ACTIVE:08x}",
+                  f"{0x7 | reg.STATUS_BUSY:08x}", args[1] if len(args) > 1 else 20_000)
         elif op == "raw":
             s.add(*str(args[0]).split())
         else:
