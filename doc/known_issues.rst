@@ -140,15 +140,6 @@ keep this revision from sign-off are listed in the following table.
        after high-priority tiles of 256 array cycles and behind a GELU epilogue
        that stalls the drain, and it is listed in ``dv/known_failing.txt``
        (test plan, section 2.7).
-   * - Write addresses held behind a bucket
-     - When ``TB_DEPTH`` and ``TB_RATE`` of a limited context are cut while its
-       store is in the write buffers, an unlimited context's store issues no
-       write address until the limited context's next burst has its tokens.
-       At a cut to 64 bytes and 1/64 byte per cycle, the unlimited store
-       retires about 64,500 cycles after its doorbell. This breaks interface
-       specification section 6.12, and ``tbkt_depth_cut_other_store``, which
-       fails in its first round on every seed run, is listed in
-       ``dv/known_failing.txt``.
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before its
        interrupt rises, ``saving`` is the commit of the context that takes the
