@@ -33,6 +33,7 @@ module scn_dma_issue
     input  logic                                            wr_slot_free,
     input  logic                                            wr_limited_free,
     input  logic                                            wr_low_limited_free,
+    input  logic           [   NUM_CTX-1:0]                 wr_ctx_unsent,
     input  logic           [  ReadTagW-1:0]                 rd_alloc_tag,
     input  logic           [ WriteTagW-1:0]                 wr_alloc_tag,
     // Write addresses issued by the store path
@@ -145,7 +146,8 @@ module scn_dma_issue
                           (head[c].store ?
                            (store_token_ok[c] &
                             (token_unlimited[c] ? wr_slot_free :
-                             (ctx_low[c] ? wr_low_limited_free : wr_limited_free)) &
+                             (~wr_ctx_unsent[c] &
+                              (ctx_low[c] ? wr_low_limited_free : wr_limited_free))) &
                             (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
                            (read_token_ok[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
     end

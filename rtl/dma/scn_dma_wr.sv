@@ -22,6 +22,7 @@ module scn_dma_wr
     input  scn_dma_store_t                                    issue,
     output logic                                              slot_free,
     output logic                                              limited_slot_free,
+    output logic           [   NUM_CTX-1:0]                   ctx_unsent,
     output logic                                              low_slot_free,
     output logic                                              low_limited_slot_free,
     output logic           [     WrSlotW:0]                   low_held_count,
@@ -809,6 +810,17 @@ module scn_dma_wr
       low_wait_count           = low_wait_count + (WrSlotW + 1)'(slot_low_wait[s]);
       low_limited_wait_count   = low_limited_wait_count + (WrSlotW + 1)'(slot_low_limited_wait[s]);
       low_held_count           = low_held_count + (WrSlotW + 1)'(slot_low_held[s]);
+    end
+  end
+
+  // A limited context holds at most one slot without an address, so a cut
+  // of its TB_DEPTH leaves at most one of its stores waiting for tokens
+  always_comb begin
+    ctx_unsent = '0;
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      if (slot_valid_q[s] & ~slot_aw_q[s]) begin
+        ctx_unsent[slot_ctx[s]] = 1'b1;
+      end
     end
   end
 

@@ -214,6 +214,22 @@ module scn_dma_wr_chk
       limited_count <= LimitedWaitMax)
   else $error("%m: limited store took a buffer beside %0d limited stores", limited_count);
 
+  logic [NUM_CTX-1:0] ctx_unsent_model;
+
+  always_comb begin
+    ctx_unsent_model = '0;
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      if (slot_valid_q[s] && !slot_aw_q[s]) begin
+        ctx_unsent_model[slot_ctx[s]] = 1'b1;
+      end
+    end
+  end
+
+  a_issue_limited_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !token_unlimited[issue_ctx] |-> !ctx_unsent_model[issue_ctx])
+  else $error("%m: limited store took a second buffer without an address for its context");
+
   // A low-priority store leaves one slot to the high class, and a limited
   // one leaves a second
   a_issue_low :
