@@ -549,10 +549,7 @@ less those beats is not negative. A store of a limited context also waits
 while a buffer holds a store of its own context without a write address
 (``ctx_unsent`` of ``scn_dma_wr``), and while more than two buffers hold
 stores of limited contexts without a write address (``wr_limited_free`` of
-``scn_dma_issue``), which leaves one buffer to the unlimited stores. The
-context's own rule costs no store rate, because a filled buffer of a context
-with tokens gets its address in the cycle after the fill unless two write
-bursts are already open, and then the W channel paces the stores.
+``scn_dma_issue``), which leaves one buffer to the unlimited stores.
 
 The low-priority write count ``wr_low_used_q`` of ``scn_dma`` follows each
 low-priority store from its buffer to its response or drop. Admission
