@@ -205,6 +205,13 @@ keep this revision from sign-off are listed in the following table.
        debt, which holds only while the assigned cycles of a tile past its
        array cycles stay small, and the top-level cases do not bind that
        check.
+   * - Store rate under the buffer rules
+     - No case measures the store rate of a limited context, alone or at a
+       low priority, at the full rate of the memory port under the write
+       buffer rules of section 6.12 of the interface specification (one
+       buffer without an address per limited context). The ``lpcut`` phase
+       of ``dma_layout`` has the unlimited store at high priority and passes
+       also on the design without the low-priority rules.
    * - Formal proofs
      - The DMA engine is proved in its walker, read and write modules, not as a
        whole. Its tag allocation and window wiring are checked only in
@@ -235,6 +242,13 @@ are listed in the following table.
        descriptor that retires between the check and the report moves the index
        on. Only a save is known to reach this path (microarchitecture document,
        section 2.6).
+   * - Stores of other limited contexts
+     - After ``TB_DEPTH`` of a limited context is lowered below a store in its
+       write buffer, that store waits there for tokens. A store of a limited
+       context with tokens waits for the tokens of others while three other
+       limited contexts (two, at low priority) each hold such a buffer,
+       because the remaining buffer is kept for unlimited stores (interface
+       specification, section 6.12).
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep a
