@@ -482,6 +482,11 @@ Case                                      Shows                                 
                                           the second raised to 4, then ``QUANTUM`` cut
                                           to 105 about 1,200 cycles later, no checker
                                           fires
+``sched_quantum_one``                     ``QUANTUM`` 0 and two low contexts at WEIGHT 0 --         ``IDLE_READY``, idle
+                                          (a quantum of one cycle), eight rounds of two            bound at a quantum
+                                          random-format GEMM programs each, outputs                of one cycle
+                                          exact and every idle run with a tile ready
+                                          granted within 32 cycles
 ``reset_ctx_wb_wait``                     Four contexts of 32-row MXFP4 and INT8 GEMMs,  --         fault containment,
                                           one reset through ``CONTROL`` 20 times, each              write-back row dropped
                                           once a write-back row of it has waited one to             at a reset
