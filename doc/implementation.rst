@@ -889,10 +889,10 @@ hold at the fast corner, in picoseconds.
    * - ``scn_dma_wr``
      - ``NUM_CTX 2``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - --
-     - 41,841
-     - 5,665
-     - 701.3
-     - -13.4
+     - 41,687
+     - 5,699
+     - 456.3
+     - -27.9
    * - ``scn_dma``
      - ``NUM_CTX 2``, ``RD_TAGS 4``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - ``scn_dma_rd``, ``scn_dma_wr``
@@ -1009,11 +1009,13 @@ out as it leaves out the reset pins of flops. The scratchpad was run with
 ``fakeram7_256x256`` macros, with 1,396.7 ps of slack from register to
 register, and the quantizer holds the 12 ``fakeram7_64x256`` of its row delay.
 The operand stager misses 2.5 ns with its abstracts on a path that the whole
-unit meets (section 5). The rows of ``scn_dma_rd``, ``scn_dma_wr``,
-``scn_dma``, ``scn_spad`` and ``scn_quant_wb`` were measured on this revision
-with ``NUM_CORES=2 scripts/flow.sh unit <build>`` (``NUM_CORES=1`` for the
-write-back), and the other rows on RTL of those builds that this revision does
-not change.
+unit meets (section 5). The row of ``scn_dma_wr`` was measured on this
+revision with ``NUM_CORES=2 scripts/flow.sh unit scn_dma_wr``, and the other
+rows on RTL of those builds that this revision does not change, except
+``scn_dma``. Its abstract of ``scn_dma_wr`` failed detailed placement
+(DPL-0036) on this revision, so its row is from the RTL before the write
+address pick and the buffer rules of section 4.5, and ``make synth`` times
+the engine of this revision whole.
 
 6.2 Results
 -----------

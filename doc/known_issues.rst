@@ -125,6 +125,11 @@ keep this revision from sign-off are listed in the following table.
        from a requester's flop through the bank arbitration to its ready logic
        is timed whole only at the top, which has not been placed
        (implementation document, sections 4.5 and 7.2).
+   * - DMA engine with abstracts
+     - The abstract of ``scn_dma_wr`` failed detailed placement (DPL-0036) on
+       this revision, so ``scn_dma`` was not synthesized with its abstracts
+       on it (implementation document, section 6.1). The DMA builds have no
+       layout.
    * - Gate-level simulation
      - ``make gls`` was not run on this revision, whose host interface,
        scheduler, DMA engine, scratchpad and write-back changed. Its
