@@ -202,7 +202,7 @@ The following table lists every finding.
      - Context 0 at ``TB_RATE`` 64 bytes a cycle stores 16,000 bytes, and context 1, unlimited, starts a 16,000-byte store behind it. ``TB_DEPTH`` of context 0 is then written 64 and ``TB_RATE`` 4. Its next buffered store waits about 61,000 cycles for tokens, and because write addresses left the buffers in order, context 1 issues no address in that time and its store retires 64,081 cycles after the cut.
      - high
      - A write address is taken from the oldest filled buffer whose context is neither stopped nor held for tokens, so a held context keeps back only its own stores, and write data follows the order of the addresses. A limited context holds at most one buffer without an address, and limited stores leave one buffer to unlimited ones. The low-priority write limit is applied at the write address, and admission does not count low-priority stores held for tokens, so a held store also keeps no other context's store out through ``LP_WRITE_TAGS`` (section 6.12).
-     - Unit tests ``dma`` and ``dma_layout`` (``tbkt_cut``, ``lpcut``). Top-level case ``tbkt_depth_cut_other_store``. Checker assertions of ``scn_dma_wr_chk`` on address order, passing, the low-priority limit and the buffer rules, proved in ``scn_dma_wr_bresp`` except the rule of one buffer per context.
+     - Unit tests ``dma`` and ``dma_layout`` (``tbkt_cut``, ``lpcut``). Top-level case ``tbkt_depth_cut_other_store``. Checker assertions of ``scn_dma_wr_chk`` on address order, passing, the low-priority limit and the buffer rules, of which the pick, order and limit properties are also proved in ``scn_dma_wr_bresp``.
 
 3. Vector row order
 ===================
