@@ -545,11 +545,16 @@ reached the bucket. The hold covers the whole context, which keeps its own
 addresses in order while the buffers of other contexts pass it. Each bucket
 also counts the beats of its context's stores that hold a write buffer and
 have no write address yet, and a store takes a buffer only while the bucket
-less those beats is not negative. A store of a limited context also waits
-while a buffer holds a store of its own context without a write address
-(``ctx_unsent`` of ``scn_dma_wr``), and while more than two buffers hold
-stores of limited contexts without a write address (``wr_limited_free`` of
-``scn_dma_issue``), which leaves one buffer to the unlimited stores.
+less those beats is not negative. Every store also waits while a buffer
+holds a store of its own context without a write address (``ctx_unsent`` of
+``scn_dma_wr``). A lowered ``TB_DEPTH`` clips a bucket to a value that is
+not negative, and a context that becomes limited starts from a full bucket,
+so the one buffered store of a context then still finds tokens, and after
+its charge no further store of the context enters until the bucket is
+positive again. A store of a limited context also waits while more than two
+buffers hold stores of limited contexts without a write address
+(``wr_limited_free`` of ``scn_dma_issue``), which leaves one buffer to the
+unlimited stores.
 
 The low-priority write count ``wr_low_used_q`` of ``scn_dma`` follows each
 low-priority store from its buffer to its response or drop. Admission

@@ -1324,15 +1324,12 @@ a context whose bursts wait for nothing but tokens issues at least
 
 A burst that waits for tokens holds up only the later bursts of its own
 context. Write addresses of other contexts pass it, and the write data
-follows the order of the write addresses. A store of a limited context
-enters one of the four write buffers only while no buffer holds a store of
-its own context whose write address has not issued, and while at most two
-buffers hold such stores of limited contexts, so one buffer is always left
-to the stores of unlimited contexts. A lowered ``TB_DEPTH`` therefore leaves
-at most one buffer per limited context waiting for tokens, and a store of a
-limited context that has tokens can wait for other contexts' tokens only
-while three other limited contexts each hold such a buffer (two, for a
-low-priority store).
+follows the order of the write addresses. A store enters one of the four
+write buffers only while no buffer holds a store of its own context whose
+write address has not issued. A store of a limited context also enters only
+while its bucket covers the stores of its context that hold a buffer without
+a write address, and while at most two buffers hold such stores of limited
+contexts, so one buffer is always left to the stores of unlimited contexts.
 
 While any high-priority context is enabled, the bursts of all low-priority
 contexts together, descriptor fetches included, have at most

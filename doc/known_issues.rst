@@ -143,8 +143,13 @@ keep this revision from sign-off are listed in the following table.
      - The restore row shifted in the cycle of a drain buffer push
        (``scn_mac_drain_chk.sv`` line 124) is not hit by any restore, also
        after high-priority tiles of 256 array cycles and behind a GELU epilogue
-       that stalls the drain, and it is listed in ``dv/known_failing.txt``
-       (test plan, section 2.7).
+       that stalls the drain. No unit phase of the DMA engine has a
+       high-priority write address pass a low-priority buffer held at
+       ``LP_WRITE_TAGS`` (``c_low_passed``, ``scn_dma_wr_chk.sv`` line 318),
+       or three limited contexts each with a buffered store without an
+       address while a buffer is free (``c_limited_full``, line 326). All
+       three are listed in ``dv/known_failing.txt`` (test plan, section
+       2.7).
    * - Cover points seen at the ports
      - The state of a context at a fault is taken over the 32 cycles before its
        interrupt rises, ``saving`` is the commit of the context that takes the
@@ -211,12 +216,12 @@ keep this revision from sign-off are listed in the following table.
        array cycles stay small, and the top-level cases do not bind that
        check.
    * - Store rate under the buffer rules
-     - No case measures the store rate of a limited context, alone or at a
-       low priority, at the full rate of the memory port under the write
-       buffer rules of section 6.12 of the interface specification (one
-       buffer without an address per limited context). The ``lpcut`` phase
-       of ``dma_layout`` has the unlimited store at high priority and passes
-       also on the design without the low-priority rules.
+     - No case measures the store rate of one context at the full rate of
+       the memory port under the write buffer rules of section 6.12 of the
+       interface specification (one buffer without an address per context).
+       The ``lpcut`` phase of ``dma_layout`` has the unlimited store at high
+       priority and passes also on the design without the low-priority
+       rules.
    * - Formal proofs
      - The DMA engine is proved in its walker, read and write modules, not as a
        whole. Its tag allocation and window wiring are checked only in
@@ -247,13 +252,6 @@ are listed in the following table.
        descriptor that retires between the check and the report moves the index
        on. Only a save is known to reach this path (microarchitecture document,
        section 2.6).
-   * - Stores of other limited contexts
-     - After ``TB_DEPTH`` of a limited context is lowered below a store in its
-       write buffer, that store waits there for tokens. A store of a limited
-       context with tokens waits for the tokens of others while three other
-       limited contexts (two, at low priority) each hold such a buffer,
-       because the remaining buffer is kept for unlimited stores (interface
-       specification, section 6.12).
    * - Scratchpad anti-starvation bound
      - A request waits at most 8 + K − 1 cycles when K lanes contend for one
        bank. A bank serves one request per cycle, so no arbiter can keep a

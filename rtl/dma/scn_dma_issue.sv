@@ -145,9 +145,9 @@ module scn_dma_issue
       burst_eligible[c] = burst_ready[c] &
                           (head[c].store ?
                            (store_token_ok[c] &
+                            ~wr_ctx_unsent[c] &
                             (token_unlimited[c] ? wr_slot_free :
-                             (~wr_ctx_unsent[c] &
-                              (ctx_low[c] ? wr_low_limited_free : wr_limited_free))) &
+                             (ctx_low[c] ? wr_low_limited_free : wr_limited_free)) &
                             (ctx_low[c] ? wr_ok_low : wr_ok_high)) :
                            (read_token_ok[c] & ar_free & (ctx_low[c] ? rd_ok_low : rd_ok_high)));
     end

@@ -813,8 +813,9 @@ module scn_dma_wr
     end
   end
 
-  // A limited context holds at most one slot without an address, so a cut
-  // of its TB_DEPTH leaves at most one of its stores waiting for tokens
+  // A context holds at most one slot without an address. With the spare
+  // check of its bucket, that store finds its bucket not negative also after
+  // TB_DEPTH is lowered or TB_RATE is set, so no slot waits long for tokens.
   always_comb begin
     ctx_unsent = '0;
     for (int s = 0; s < int'(WrSlots); s++) begin

@@ -162,8 +162,6 @@ module scn_dma_wr_chk
   logic        [WrSlots-1:0] older_same_ctx;
   logic        [WrSlots-1:0] sent_before;
   logic        [WrSlots-1:0] older_sendable;
-  logic        [WrSlots-1:0] oldest_waiting;
-  logic                      oldest_held;
   int unsigned               limited_count;
   int unsigned               low_count;
   int unsigned               low_limited_count;
@@ -184,21 +182,11 @@ module scn_dma_wr_chk
       low_count = low_count + 32'(low_wait[s]);
       low_limited_count = low_limited_count + 32'(low_wait[s] & limited_wait[s]);
     end
-    oldest_held = 1'b0;
     for (int s = 0; s < int'(WrSlots); s++) begin
       older_same_ctx[s] = waiting[s] & (slot_ctx[s] == slot_ctx[aw_slot_index]) &
                           (slot_low[s] == slot_low[aw_slot_index]) & alloc_older[s][aw_slot_index];
       sent_before[s] = slot_valid_q[s] & slot_aw_q[s] & aw_before_q[s][w_slot_index];
       older_sendable[s] = sendable[s] & alloc_older[s][aw_slot_index];
-      oldest_waiting[s] = waiting[s];
-      for (int t = 0; t < int'(WrSlots); t++) begin
-        if (waiting[t] & alloc_older[t][s]) begin
-          oldest_waiting[s] = 1'b0;
-        end
-      end
-      if (oldest_waiting[s] & held[slot_ctx[s]] & ~stop[slot_ctx[s]]) begin
-        oldest_held = 1'b1;
-      end
     end
   end
 
@@ -225,10 +213,9 @@ module scn_dma_wr_chk
     end
   end
 
-  a_issue_limited_own :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !token_unlimited[issue_ctx] |-> !ctx_unsent_model[issue_ctx])
-  else $error("%m: limited store took a second buffer without an address for its context");
+  a_issue_own :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !ctx_unsent_model[issue_ctx])
+  else $error("%m: store took a second buffer without an address for its context");
 
   // A low-priority store leaves one slot to the high class, and a limited
   // one leaves a second
@@ -326,9 +313,6 @@ module scn_dma_wr_chk
   // --------------------------------------------------------------------------
   c_two_open :
   cover property (@(posedge clk) disable iff (!rst_n) aw_issue && aw_open_q == 2'd1);
-
-  c_pass_held :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_issue && oldest_held);
 
   c_low_passed :
   cover property (@(posedge clk) disable iff (!rst_n)
