@@ -994,8 +994,12 @@ commit of the context that takes the array. A point that no case can reach
 is listed with its reason in ``dv/cover_waivers.txt`` (verification
 document, section 10.2). A point that a case could reach but none does is
 listed in ``dv/known_failing.txt`` as ``cover <point>`` and in the
-known-issues list. The one such point is the restore row shifted in the
-cycle of a drain buffer push (``scn_mac_drain_chk.sv`` line 124).
+known-issues list. Three such points remain: the restore row shifted in
+the cycle of a drain buffer push (``scn_mac_drain_chk.sv`` line 124), a
+high-priority write address that passes a low-priority buffer held at
+``LP_WRITE_TAGS`` (``scn_dma_wr_chk.sv`` line 318), and three limited
+contexts each with a buffered store without an address while a buffer is
+free (line 326).
 
 The cases of the following table reach cover points that the cases of
 sections 2.3 to 2.6 leave out.

@@ -852,8 +852,8 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 15 min 19 s of
-wall time, the first part of it beside a unit layout, with a peak of 2.7 GB
+``HOME``, gave the results of the following table. It took 17 min 27 s of
+wall time, beside the Yosys step of ``make synth``, with a peak of 2.7 GB
 in its largest process, and only documents changed after it.
 
 ============ ================================================================ ============
@@ -863,11 +863,11 @@ lint         format, Verilator and slang of ``scn_npu_top`` and of the DMA    5 
              engine at its layout parameters pass
 elab         ``scn_npu_top`` and ``scn_pe_group`` pass                        2 passed
 formal       the six proofs of section 8.1 pass                               6 passed
-test         31 unit tests, 4 model tests and 138 top-level cases pass        173 passed
-coverage     lines and branches pass, cover points with one known failing     2 passed
-             point (section 10.3)
+test         31 unit tests, 4 model tests and 140 top-level cases pass        175 passed
+coverage     lines and branches pass, cover points with three known failing   2 passed
+             points (section 10.3)
 mutants      28 killed, M013 equivalent, M038 waived                          30 passed
-``check``    summed                                                           218 passed,
+``check``    summed                                                           220 passed,
                                                                               0 failed
 ============ ================================================================ ============
 
@@ -1320,13 +1320,13 @@ the unit tests alone.
 Measure                               Figure                         Command
 ===================================== ============================== ==================
 Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
-Branches of ``rtl/``, unit tests      95.3%                          ``make coverage``
-Cover points of the top-level cases   129 of 140 hit, 10 waived,     ``make coverage``
-                                      1 known failing
+Branches of ``rtl/``, unit tests      95.4%                          ``make coverage``
+Cover points of the top-level cases   131 of 144 hit, 10 waived,     ``make coverage``
+                                      3 known failing
 ===================================== ============================== ==================
 
-The 140 points are the 115 of ``tb_cover`` and the 25 ``cover property``
-lines of the RTL checkers in the top build. The point that is not hit is
+The 144 points are the 115 of ``tb_cover`` and the 29 ``cover property``
+lines of the RTL checkers in the top build. The points that are not hit are
 named in the test plan (section 2.7) and listed in ``dv/known_failing.txt``.
 The line and branch coverage of top-level cases (``COVERAGE_CASES``) was not
 measured on this revision.
