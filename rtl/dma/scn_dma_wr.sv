@@ -795,12 +795,13 @@ module scn_dma_wr
   logic [  WrSlotW:0] limited_wait_count;
   logic [  WrSlotW:0] low_wait_count;
   logic [  WrSlotW:0] low_limited_wait_count;
+  logic [  WrSlotW:0] low_held_sum;
 
   always_comb begin
     limited_wait_count     = '0;
     low_wait_count         = '0;
     low_limited_wait_count = '0;
-    low_held_count         = '0;
+    low_held_sum           = '0;
     for (int s = 0; s < int'(WrSlots); s++) begin
       slot_limited_wait[s]     = slot_valid_q[s] & ~slot_aw_q[s] & ~token_unlimited[slot_ctx[s]];
       slot_low_wait[s]         = slot_valid_q[s] & ~slot_aw_q[s] & slot_q[s].burst.low_class;
@@ -809,7 +810,19 @@ module scn_dma_wr
       limited_wait_count       = limited_wait_count + (WrSlotW + 1)'(slot_limited_wait[s]);
       low_wait_count           = low_wait_count + (WrSlotW + 1)'(slot_low_wait[s]);
       low_limited_wait_count   = low_limited_wait_count + (WrSlotW + 1)'(slot_low_limited_wait[s]);
-      low_held_count           = low_held_count + (WrSlotW + 1)'(slot_low_held[s]);
+      low_held_sum             = low_held_sum + (WrSlotW + 1)'(slot_low_held[s]);
+    end
+  end
+
+  // The held count reaches admission from a register, one cycle late, to
+  // keep the bucket signs off the issue arbitration. A late count can let
+  // one more low-priority store in, which the buffer caps above and the
+  // write limit at the address still bound.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_held_count <= '0;
+    end else begin
+      low_held_count <= low_held_sum;
     end
   end
 
