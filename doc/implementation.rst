@@ -1783,31 +1783,12 @@ timed with the PE group as an abstract (section 1).
 ``make synth`` (``scripts/flow.sh synth``) synthesizes ``scn_npu_top`` at
 full size with the PE group taken as its abstract, cut from the repaired
 placement of the shipped group of eight PEs (section 6.4). The run of the
-following tables was made on the RTL before the changes of this revision to
-the host interface, the scheduler, the DMA engine, the scratchpad and the
-write-back, which it therefore does not time, and before two rewrites that
-change no logic at the shipped size: the wave sequencer of the
-stager reads its position fields from its registered decode record, and the
-DMA engine indexes its reduced arrays with the low bits of its context and
-tag fields (section 4.5). Yosys proved the new wave sequencer equivalent to
-the old at both sizes (81,158 and 19,462 ``$equiv`` cells with
-``equiv_simple -seq 2`` and ``equiv_induct``) and each changed DMA module at
-the shipped size, ``scn_dma`` itself excepted, whose only change is a slice
-that keeps every bit there. The Yosys steps were run by
-``BUILD=build/syn NUM_CORES=2 scripts/flow.sh synth`` beside unit layouts
-and simulation builds, and the command was run again alone for its timing
-step, which found the abstract and the netlist up to date. The steps are
-listed in the following table.
-
-=========================== =========== ===========
-Step                        Wall time   Peak memory
-=========================== =========== ===========
-Abstract of the PE group    12 min 35 s 0.97 GB
-Yosys frontend              18 s        0.38 GB
-Yosys synthesis             42 min 42 s 3.97 GB
-Database                    2 min 8 s   9.36 GB
-Timing (``syn/timing.tcl``) 9 min 25 s  18.39 GB
-=========================== =========== ===========
+following tables was made on this revision by ``BUILD=build/syn
+NUM_CORES=3 scripts/flow.sh synth``, beside simulation builds, in a build
+folder whose abstract of the PE group was up to date, so the abstract step
+did not run again. The Yosys synthesis took 44 min 50 s with a peak of
+4.02 GB, and the database and timing steps took about 12 minutes together,
+with no other large job beside them.
 
 The timing step cannot run beside a layout on this machine. Its results are
 listed in the following table. Cells count each of the 128 PE groups and
@@ -1817,10 +1798,10 @@ them.
 ============================================ =================================
 Result                                       Figure
 ============================================ =================================
-Cells                                        3,705,580
-Flops                                        462,366
-Area of cells and macros                     2,368,131 um², PE groups included
-Worst setup slack, slow corner               167.2 ps
+Cells                                        3,693,189
+Flops                                        462,707
+Chip area reported by Yosys                  2,399,335 um²
+Worst setup slack, slow corner               136.3 ps
 Worst hold slack before clock tree synthesis -52.3 ps
 ============================================ =================================
 
@@ -1835,15 +1816,15 @@ is listed in the following table.
 Endpoints in         Slack (ps) Start of the worst path
 ==================== ========== ====================================================
 ``u_cmd_proc``       602.1      ``u_cmd_proc/u_decode/u_geom/carry``
-``u_ctx_sched``      357.0      ``u_ctx_sched/credit_q``
-``u_dma``            167.2      input ``m_axi_arready``
-``u_fault_ctr``      1,683.0    ``u_fault_ctr/g_count[4].u_stall_cycles.low_q``
-``u_host_if``        1,224.0    ``u_host_if/u_axi.axi_reg_wr_addr``
-``u_mac_array``      1,538.3    ``scn_pe_group`` abstract output ``group_south_b``
-``u_operand_stager`` 706.7      ``u_vector/u_attn/u_load/used_q``
-``u_quantizer``      457.7      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
-``u_spad``           354.1      ``u_vector/u_job/u_dwconv.u_read/issue_ptr_q``
-``u_vector``         233.3      ``u_vector/u_job/dwconv_q``
+``u_ctx_sched``      276.3      ``u_ctx_sched/credit_q``
+``u_dma``            136.3      input ``m_axi_arready``
+``u_fault_ctr``      1,621.7    ``u_fault_ctr/g_count[4].u_busy_cycles.low_q``
+``u_host_if``        1,155.8    ``u_host_if/u_axi.axi_reg_wr_addr``
+``u_mac_array``      1,546.6    ``scn_pe_group`` abstract output ``group_south_b``
+``u_operand_stager`` 741.4      ``u_vector/u_attn/u_load/load_head``
+``u_quantizer``      509.3      ``u_vector/u_attn/u_load/load_head``
+``u_spad``           266.5      ``u_vector/u_job/u_dwconv.u_read/item_q``
+``u_vector``         239.9      ``u_vector/u_job/dwconv_q``
 ==================== ========== ====================================================
 
 Three of these paths cross from the vector unit into another unit (the

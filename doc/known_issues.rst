@@ -102,13 +102,11 @@ keep this revision from sign-off are listed in the following table.
        where a margin of 25 ps made clock tree synthesis reach its buffer
        limit (implementation document, section 6.2).
    * - Whole design timing
-     - ``make synth`` meets 2.5 ns with 167.2 ps of setup slack, but the PE
+     - ``make synth`` meets 2.5 ns with 136.3 ps of setup slack, but the PE
        group in it is an abstract cut from the placement of the shipped
        group of eight PEs (85,577 cells), which has no layout, and the array
-       of about 11 million cells cannot be laid out flat on this machine.
-       ``make synth`` was not run on this revision, so the netlist predates
-       the changes to the host interface, the scheduler, the DMA engine, the
-       scratchpad and the write-back (implementation document, section 7).
+       of about 11 million cells cannot be laid out flat on this machine
+       (implementation document, section 7).
    * - Hold between units
      - Every unit build takes 125 ps as the minimum delay of each input and
        each output (implementation document, section 2), so the two sides of
@@ -131,8 +129,8 @@ keep this revision from sign-off are listed in the following table.
        on it (implementation document, section 6.1). The DMA builds have no
        layout.
    * - Gate-level simulation
-     - ``make gls`` was not run on this revision, whose host interface,
-       scheduler, DMA engine, scratchpad and write-back changed. Its
+     - ``make gls`` was not run on the present RTL of the host interface,
+       scheduler, DMA engine, scratchpad and write-back. Its
        top-level case keeps the stager, array, vector unit and quantizer as
        RTL, its simulation has zero delay and no X, and checkers bound inside
        a netlist are not run (verification document, sections 11.2 and
