@@ -1015,7 +1015,8 @@ out as it leaves out the reset pins of flops. The scratchpad was run with
 register, and the quantizer holds the 12 ``fakeram7_64x256`` of its row delay.
 The operand stager misses 2.5 ns with its abstracts on a path that the whole
 unit meets (section 5). The row of ``scn_dma_wr`` was measured on this
-revision with ``NUM_CORES=2 scripts/flow.sh unit scn_dma_wr``, and the other
+revision with ``NUM_CORES=2 scripts/flow.sh unit scn_dma_wr``, before its
+count of held low-priority stores was registered, and the other
 rows on RTL of those builds that this revision does not change, except
 ``scn_dma``. Its abstract of ``scn_dma_wr`` failed detailed placement
 (DPL-0036) on this revision, so its row is from the RTL before the write
