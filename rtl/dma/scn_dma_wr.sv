@@ -788,6 +788,7 @@ module scn_dma_wr
   localparam int unsigned LowWaitMax = WrSlots - 2;
   localparam int unsigned LowLimitedWaitMax = WrSlots - 3;
 
+  logic [WrSlots-1:0] slot_unsent;
   logic [WrSlots-1:0] slot_limited_wait;
   logic [WrSlots-1:0] slot_low_wait;
   logic [WrSlots-1:0] slot_low_limited_wait;
@@ -803,8 +804,9 @@ module scn_dma_wr
     low_limited_wait_count = '0;
     low_held_sum           = '0;
     for (int s = 0; s < int'(WrSlots); s++) begin
-      slot_limited_wait[s]     = slot_valid_q[s] & ~slot_aw_q[s] & ~token_unlimited[slot_ctx[s]];
-      slot_low_wait[s]         = slot_valid_q[s] & ~slot_aw_q[s] & slot_q[s].burst.low_class;
+      slot_unsent[s]           = slot_valid_q[s] & ~slot_aw_q[s];
+      slot_limited_wait[s]     = slot_unsent[s] & ~token_unlimited[slot_ctx[s]];
+      slot_low_wait[s]         = slot_unsent[s] & slot_q[s].burst.low_class;
       slot_low_limited_wait[s] = slot_low_wait[s] & slot_limited_wait[s];
       slot_low_held[s]         = slot_low_limited_wait[s] & token_negative[slot_ctx[s]];
       limited_wait_count       = limited_wait_count + (WrSlotW + 1)'(slot_limited_wait[s]);
@@ -832,7 +834,7 @@ module scn_dma_wr
   always_comb begin
     ctx_unsent = '0;
     for (int s = 0; s < int'(WrSlots); s++) begin
-      if (slot_valid_q[s] & ~slot_aw_q[s]) begin
+      if (slot_unsent[s]) begin
         ctx_unsent[slot_ctx[s]] = 1'b1;
       end
     end
