@@ -13,7 +13,7 @@ review of the span path that eight PEs of an array row share, DR-18 from
 the review of the row order of the vector unit (section 3), DR-19 to DR-26
 from a review of the behaviour at the host and memory ports, the scheduler
 settings and the checkers against the interface specification, and DR-27
-and DR-28 from a second review of the same ports. Each finding gives
+to DR-29 from a second review of the same ports. Each finding gives
 the failing case, its severity, the fix in the design and the test or run
 that covers it. Whether a named test passes is given by ``make test`` and
 the known-issues list, not by this record.
@@ -201,8 +201,13 @@ The following table lists every finding.
    * - DR-28
      - Context 0 at ``TB_RATE`` 64 bytes a cycle stores 16,000 bytes, and context 1, unlimited, starts a 16,000-byte store behind it. ``TB_DEPTH`` of context 0 is then written 64 and ``TB_RATE`` 4. Its next buffered store waits about 61,000 cycles for tokens, and because write addresses left the buffers in order, context 1 issues no address in that time and its store retires 64,081 cycles after the cut.
      - high
-     - A write address is taken from the oldest filled buffer whose context is neither stopped nor held for tokens, so a held context keeps back only its own stores, and write data follows the order of the addresses. A limited context holds at most one buffer without an address, and limited stores leave one buffer to unlimited ones. The low-priority write limit is applied at the write address, and admission does not count low-priority stores held for tokens, so a held store also keeps no other context's store out through ``LP_WRITE_TAGS`` (section 6.12).
+     - A write address is taken from the oldest filled buffer whose context is neither stopped nor held for tokens, so a held context keeps back only its own stores, and write data follows the order of the addresses. A context holds at most two buffers without an address, the second only while no other context holds two and no such buffer is held for tokens, so after a cut only a second buffered store waits for tokens, and while it waits every other context stores through one buffer at a time. Limited stores leave one buffer to unlimited ones. The low-priority write limit is applied at the write address, and admission does not count low-priority stores held for tokens, so a held store also keeps no other context's store out through ``LP_WRITE_TAGS`` (section 6.12).
      - Unit tests ``dma`` and ``dma_layout`` (``tbkt_cut``, ``lpcut``). Top-level case ``tbkt_depth_cut_other_store``. Checker assertions of ``scn_dma_wr_chk`` on address order, passing, the low-priority limit and the buffer rules, of which the pick, order and limit properties are also proved in ``scn_dma_wr_bresp``.
+   * - DR-29
+     - Context 0 alone at low priority, unlimited, stores 65,536 bytes of one row with every ready high, reads 2 to 12 cycles and write responses 2 to 20 cycles after their request. With one buffer without an address per context, each burst's scratchpad reads and fill start only after the write address of the one before, so the 1,024 write beats take 1,590 cycles (41.2 bytes a cycle), also at ``TB_RATE`` 60 bytes a cycle with a bucket that never runs dry.
+     - medium
+     - A context may hold two buffers without an address, so the reads and fill of its next burst overlap the current one (section 6.12). The second is refused while another context holds two or a buffered store is held for tokens, which keeps the gain of DR-28.
+     - Top-level cases ``store_rate_alone``, ``store_rate_alone_long_resp`` and ``store_rate_alone_limited``. Checker assertion ``a_issue_own`` and cover points ``c_second_entry`` and ``c_second_held`` of ``scn_dma_wr_chk``. Unit tests ``dma`` and ``dma_layout`` (``tbkt_cut``, ``lpcut``).
 
 3. Vector row order
 ===================

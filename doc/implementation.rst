@@ -545,16 +545,24 @@ reached the bucket. The hold covers the whole context, which keeps its own
 addresses in order while the buffers of other contexts pass it. Each bucket
 also counts the beats of its context's stores that hold a write buffer and
 have no write address yet, and a store takes a buffer only while the bucket
-less those beats is not negative. Every store also waits while a buffer
-holds a store of its own context without a write address (``ctx_unsent`` of
-``scn_dma_wr``). A lowered ``TB_DEPTH`` clips a bucket to a value that is
+less those beats is not negative. A context holds at most two buffers
+without a write address, so the scratchpad reads and the fill of its next
+burst overlap the fill and write address of the one before, and a context
+that stores alone keeps the port busy. A store enters beside one of its own
+context only while no context holds two such buffers and no buffer without
+an address belonged to a limited context whose bucket was negative in the
+cycle before (``ctx_room`` of ``scn_dma_wr``, which that register keeps off
+the input ports). A lowered ``TB_DEPTH`` clips a bucket to a value that is
 not negative, and a context that becomes limited starts from a full bucket,
-so the one buffered store of a context then still finds tokens, and after
-its charge no further store of the context enters until the bucket is
-positive again. A store of a limited context also waits while more than two
-buffers hold stores of limited contexts without a write address
-(``wr_limited_free`` of ``scn_dma_issue``), which leaves one buffer to the
-unlimited stores.
+so the older of two buffered stores then still finds tokens and only the
+second can wait for them. While it waits, no store enters beside another of
+its context, so it holds one buffer and the other three take one store of
+each other context at a time. A store that enters while the charge of an
+earlier write address of its context has not reached the bucket can also
+wait, when ``TB_DEPTH`` is lowered below that burst's length in those
+cycles. A store of a limited context also waits while more than two buffers
+hold stores of limited contexts without a write address (``wr_limited_free``
+of ``scn_dma_issue``), which leaves one buffer to the unlimited stores.
 
 The low-priority write count ``wr_low_used_q`` of ``scn_dma`` follows each
 low-priority store from its buffer to its response or drop. Admission

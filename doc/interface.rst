@@ -1325,8 +1325,11 @@ a context whose bursts wait for nothing but tokens issues at least
 A burst that waits for tokens holds up only the later bursts of its own
 context. Write addresses of other contexts pass it, and the write data
 follows the order of the write addresses. A store enters one of the four
-write buffers only while no buffer holds a store of its own context whose
-write address has not issued. A store of a limited context also enters only
+write buffers only while at most one buffer holds a store of its own context
+whose write address has not issued. It enters beside such a store only while
+no context has two buffered stores without a write address and, in the
+cycle before, no buffered store without a write address belonged to a
+limited context whose bucket was negative. A store of a limited context also enters only
 while its bucket covers the stores of its context that hold a buffer without
 a write address, and while at most two buffers hold such stores of limited
 contexts, so one buffer is always left to the stores of unlimited contexts.

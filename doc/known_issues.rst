@@ -213,13 +213,19 @@ keep this revision from sign-off are listed in the following table.
        debt, which holds only while the assigned cycles of a tile past its
        array cycles stay small, and the top-level cases do not bind that
        check.
-   * - Store rate under the buffer rules
-     - No case measures the store rate of one context at the full rate of
-       the memory port under the write buffer rules of section 6.12 of the
-       interface specification (one buffer without an address per context).
-       The ``lpcut`` phase of ``dma_layout`` has the unlimited store at high
+   * - Low-priority cut phase
+     - The ``lpcut`` phase of ``dma_layout`` has the unlimited store at high
        priority and passes also on the design without the low-priority
-       rules.
+       buffer rules of section 6.12 of the interface specification.
+   * - Store waiting after a bucket cut
+     - A store that enters a write buffer while the charge of an earlier
+       write address of its context has not yet reached the bucket (three
+       cycles) can wait for tokens in its buffer, when ``TB_DEPTH`` is
+       lowered below that burst's length or ``TB_RATE`` is set in those
+       cycles. It then holds its buffer beside the one second store of a
+       context that can wait after such a cut, so two buffers can wait for
+       tokens together. No test places a cut in those cycles
+       (implementation document, section 4.5).
    * - Formal proofs
      - The DMA engine is proved in its walker, read and write modules, not as a
        whole. Its tag allocation and window wiring are checked only in

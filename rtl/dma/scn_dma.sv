@@ -312,7 +312,7 @@ module scn_dma
   logic          [ WrCountW-1:0] wr_low_sendable;
   logic                          wr_low_free;
   logic                          wr_low_limited_free;
-  logic          [  NUM_CTX-1:0] wr_ctx_unsent;
+  logic          [  NUM_CTX-1:0] wr_ctx_room;
   logic          [    WrSlotW:0] wr_low_held;
   logic                          wr_free_valid;
   // Records below are read only in part
@@ -409,7 +409,7 @@ module scn_dma
       .wr_slot_free       (wr_slot_free),
       .wr_limited_free    (wr_limited_free),
       .wr_low_limited_free(wr_low_limited_free),
-      .wr_ctx_unsent      (wr_ctx_unsent),
+      .wr_ctx_room        (wr_ctx_room),
       .rd_alloc_tag       (rd_alloc_tag),
       .wr_alloc_tag       (wr_alloc_tag),
       .wr_charge_valid    (wr_charge_valid),
@@ -564,7 +564,7 @@ module scn_dma
       .issue                  (wr_issue),
       .slot_free              (wr_slot_free),
       .limited_slot_free      (wr_limited_free),
-      .ctx_unsent             (wr_ctx_unsent),
+      .ctx_room               (wr_ctx_room),
       .low_slot_free          (wr_low_free),
       .low_limited_slot_free  (wr_low_limited_free),
       .low_held_count         (wr_low_held),

@@ -33,7 +33,7 @@ module scn_dma_issue
     input  logic                                            wr_slot_free,
     input  logic                                            wr_limited_free,
     input  logic                                            wr_low_limited_free,
-    input  logic           [   NUM_CTX-1:0]                 wr_ctx_unsent,
+    input  logic           [   NUM_CTX-1:0]                 wr_ctx_room,
     input  logic           [  ReadTagW-1:0]                 rd_alloc_tag,
     input  logic           [ WriteTagW-1:0]                 wr_alloc_tag,
     // Write addresses issued by the store path
@@ -145,7 +145,7 @@ module scn_dma_issue
       burst_eligible[c] = burst_ready[c] &
                           (head[c].store ?
                            (store_token_ok[c] &
-                            ~wr_ctx_unsent[c] &
+                            wr_ctx_room[c] &
                             (token_unlimited[c] ? wr_slot_free :
                              (ctx_low[c] ? wr_low_limited_free : wr_limited_free)) &
                             (ctx_low[c] ? wr_ok_low : wr_ok_high)) :

@@ -22,7 +22,7 @@ module scn_dma_wr
     input  scn_dma_store_t                                    issue,
     output logic                                              slot_free,
     output logic                                              limited_slot_free,
-    output logic           [   NUM_CTX-1:0]                   ctx_unsent,
+    output logic           [   NUM_CTX-1:0]                   ctx_room,
     output logic                                              low_slot_free,
     output logic                                              low_limited_slot_free,
     output logic           [     WrSlotW:0]                   low_held_count,
@@ -828,17 +828,43 @@ module scn_dma_wr
     end
   end
 
-  // A context holds at most one slot without an address. With the spare
-  // check of its bucket, that store finds its bucket not negative also after
-  // TB_DEPTH is lowered or TB_RATE is set, so no slot waits long for tokens.
+  // A context holds at most two slots without an address, and a second one
+  // only while no context holds two and no such slot belongs to a limited
+  // context with a negative bucket. With the spare check of its bucket, only
+  // a second slot can wait for tokens after TB_DEPTH is lowered or TB_RATE
+  // is set. The held flag is registered, so that ctx_room leaves the build
+  // from its own registers alone.
+  logic [NUM_CTX-1:0] ctx_unsent;
+  logic [NUM_CTX-1:0] ctx_two;
+  logic               unsent_held;
+  logic               unsent_held_q;
+
   always_comb begin
-    ctx_unsent = '0;
+    ctx_unsent  = '0;
+    ctx_two     = '0;
+    unsent_held = 1'b0;
     for (int s = 0; s < int'(WrSlots); s++) begin
       if (slot_unsent[s]) begin
+        if (ctx_unsent[slot_ctx[s]]) begin
+          ctx_two[slot_ctx[s]] = 1'b1;
+        end
         ctx_unsent[slot_ctx[s]] = 1'b1;
+        if (~token_unlimited[slot_ctx[s]] & token_negative[slot_ctx[s]]) begin
+          unsent_held = 1'b1;
+        end
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent_held_q <= 1'b0;
+    end else begin
+      unsent_held_q <= unsent_held;
+    end
+  end
+
+  assign ctx_room = ~ctx_two & (~ctx_unsent | {NUM_CTX{~(|ctx_two) & ~unsent_held_q}});
 
   assign slot_free = ~&slot_valid_q;
   assign limited_slot_free = slot_free & (limited_wait_count <= (WrSlotW + 1)'(LimitedWaitMax));

@@ -202,20 +202,47 @@ module scn_dma_wr_chk
       limited_count <= LimitedWaitMax)
   else $error("%m: limited store took a buffer beside %0d limited stores", limited_count);
 
-  logic [NUM_CTX-1:0] ctx_unsent_model;
+  // Slots without an address per context, and whether one of them belonged
+  // to a limited context with a negative bucket in the cycle before
+  int unsigned ctx_unsent_count[NUM_CTX];
+  logic        any_two;
+  logic        any_held;
+  logic        any_held_q;
 
   always_comb begin
-    ctx_unsent_model = '0;
+    any_two  = 1'b0;
+    any_held = 1'b0;
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      ctx_unsent_count[c] = 0;
+    end
     for (int s = 0; s < int'(WrSlots); s++) begin
       if (slot_valid_q[s] && !slot_aw_q[s]) begin
-        ctx_unsent_model[slot_ctx[s]] = 1'b1;
+        ctx_unsent_count[slot_ctx[s]]++;
+        if (!token_unlimited[slot_ctx[s]] && token_negative[slot_ctx[s]]) any_held = 1'b1;
       end
+    end
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      if (ctx_unsent_count[c] > 1) any_two = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_held_q <= 1'b0;
+    end else begin
+      any_held_q <= any_held;
     end
   end
 
   a_issue_own :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !ctx_unsent_model[issue_ctx])
-  else $error("%m: store took a second buffer without an address for its context");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> ctx_unsent_count[issue_ctx] == 0 ||
+                      (ctx_unsent_count[issue_ctx] == 1 && !any_two && !any_held_q))
+  else
+    $error(
+        "%m: store took a buffer beside %0d of its context without an address",
+        ctx_unsent_count[issue_ctx]
+    );
 
   // A low-priority store leaves one slot to the high class, and a limited
   // one leaves a second
@@ -321,6 +348,37 @@ module scn_dma_wr_chk
   c_low_at_cap :
   cover property (@(posedge clk) disable iff (!rst_n)
       any_high && (low_open_ref_q == lp_write_tags) && (lp_write_tags != '0));
+
+  c_second_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && ctx_unsent_count[issue_ctx] == 1);
+
+  // A slot that entered beside another of its context waits for tokens
+  logic               second_issue_q;
+  logic [WrSlots-1:0] second_q;
+  logic [WrSlots-1:0] second_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_issue_q <= 1'b0;
+      second_q       <= '0;
+    end else begin
+      second_issue_q <= issue_valid && ctx_unsent_count[issue_ctx] == 1;
+      for (int s = 0; s < int'(WrSlots); s++) begin
+        if (alloc_rise[s]) second_q[s] <= second_issue_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < int'(WrSlots); s++) begin
+      second_held[s] = second_q[s] & slot_valid_q[s] & ~slot_aw_q[s] &
+                       ~token_unlimited[slot_ctx[s]] & token_negative[slot_ctx[s]];
+    end
+  end
+
+  c_second_held :
+  cover property (@(posedge clk) disable iff (!rst_n) second_held != '0);
 
   c_limited_full :
   cover property (@(posedge clk) disable iff (!rst_n)
