@@ -257,6 +257,11 @@ Command                                         Action
                                                 longer than max cycles, or when fewer than min
                                                 fell in the longest run without a burst of the
                                                 waiting stream
+``W_RATE user mark beats percent``              W beats of the stream after the mark, each given to
+                                                the stream of its write address, from the first to
+                                                the last, both included, ``METRIC w_rate``. Fails
+                                                unless exactly beats of them carry at least the
+                                                percentage of 64 bytes per cycle
 ``END``                                         Waits until every burst on the memory port has
                                                 completed, compares memory and interrupts, then
                                                 passes
@@ -526,6 +531,19 @@ Case                                      Shows                                 
                                           4 in mid-store, the unlimited context's store             ``bucket_bound``
                                           done within 8,000 cycles and its write
                                           addresses passing the waiting bursts
+``store_rate_alone``                      One unlimited low-priority context alone       --         ``METRIC w_rate``
+                                          stores a 65,536-byte row from the scratchpad
+                                          to a 4 KiB boundary with every memory port
+                                          ready high and write responses 2 to 20 cycles
+                                          after the last beat, its 1,024 W beats from
+                                          first to last at 90% or more of 64 bytes per
+                                          cycle
+``store_rate_alone_long_resp``            The same with write responses 150 to 250       --         ``METRIC w_rate``
+                                          cycles after the last beat
+``store_rate_alone_limited``              The same at ``TB_RATE`` 60 bytes per cycle     --         ``METRIC w_rate``,
+                                          with the reset ``TB_DEPTH`` of 16 KiB, a                  ``tbkt_every``,
+                                          bucket that the store never empties, within               ``bucket_bound``
+                                          the bucket bound throughout
 ========================================= ============================================== ========== ===========================
 
 The settings cases check the rule of interface specification section 8.1
@@ -616,6 +634,23 @@ settings, they replace the rate and depth of the line. The tokens of an
 interval are then summed cycle by cycle with the larger rate in the eight
 settling cycles of a write, and the depth is the largest one set by the
 interval's first cycle.
+
+The store rate cases hold a context that stores alone to the rate of the
+memory port. No other context is enabled, and the memory model keeps
+``awready``, ``wready`` and ``arready`` high in every cycle, ``wready`` also
+while no write address waits. Reads return 2 to 12 cycles after their
+address, and write responses 2 to 20 cycles after the last beat
+(``fast12_b20``) or 150 to 250 cycles (``fast12_b250``). The W channel
+carries no ID, and its beats follow the order of the write addresses
+(interface specification, section 2.3), so the testbench gives each beat to
+the stream of the oldest write address whose data is not complete.
+``W_RATE`` counts the cycles from the first W beat of the store to its last,
+both included, and requires the 1,024 beats to carry at least 90% of 64 bytes
+per cycle (57.6). That leaves room for small gaps between bursts, but not for
+a rule that holds a lone context below the port. In the limited case the
+bucket is full when the store starts and gains 60 bytes per cycle, so it
+loses at most a few KiB of its 16 KiB during the store and only the port can
+hold the store back.
 
 The isolation cases measure the standalone latency first, in the same run with
 the other contexts idle, from the doorbell of the GEMM and store to the rise

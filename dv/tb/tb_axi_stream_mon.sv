@@ -53,6 +53,7 @@ module tb_axi_stream_mon
   int unsigned     writes_open     [int unsigned];
   issue_t          issues          [int unsigned] [$];
   longint unsigned write_addresses [int unsigned] [$];
+  longint unsigned write_beats     [int unsigned] [$];
   bit              watched         [int unsigned];
 
   // Owner of each tag while it is outstanding, and of each AW awaiting data
@@ -185,6 +186,7 @@ module tb_axi_stream_mon
       if (wvalid && wready && w_owner.size() > 0) begin
         if (!write_strb_bytes.exists(w_owner[0])) write_strb_bytes[w_owner[0]] = 0;
         write_strb_bytes[w_owner[0]] += $countones(wstrb);
+        if (watched.exists(w_owner[0])) write_beats[w_owner[0]].push_back(cycle);
         if (wlast) void'(w_owner.pop_front());
       end
       if (bvalid && bready) begin

@@ -78,6 +78,7 @@ module tb_mem
   int unsigned                 write_lat_max = 6;
   int unsigned                 gap_pct = 0;
   bit                          interleave = 1'b1;
+  bit                          wready_open = 1'b0;
 
   // Statistics that self-tests and coverage goals read
   int unsigned                 reads_reordered = 0;
@@ -98,6 +99,7 @@ module tb_mem
         write_lat_max = 6;
         gap_pct = 0;
         interleave = 1'b1;
+        wready_open = 1'b0;
       end
       "random": begin
         ready_pct = 75;
@@ -108,6 +110,7 @@ module tb_mem
         write_lat_max = 60;
         gap_pct = 20;
         interleave = 1'b1;
+        wready_open = 1'b0;
       end
       "backpressure": begin
         ready_pct = 30;
@@ -118,6 +121,7 @@ module tb_mem
         write_lat_max = 150;
         gap_pct = 50;
         interleave = 1'b1;
+        wready_open = 1'b0;
       end
       "fixed200": begin
         ready_pct = 100;
@@ -128,6 +132,7 @@ module tb_mem
         write_lat_max = 200;
         gap_pct = 0;
         interleave = 1'b0;
+        wready_open = 1'b0;
       end
       "fixed60": begin
         ready_pct = 100;
@@ -138,6 +143,7 @@ module tb_mem
         write_lat_max = 60;
         gap_pct = 0;
         interleave = 1'b0;
+        wready_open = 1'b0;
       end
       "fast12": begin
         ready_pct = 100;
@@ -148,6 +154,7 @@ module tb_mem
         write_lat_max = 12;
         gap_pct = 0;
         interleave = 1'b1;
+        wready_open = 1'b0;
       end
       "wready10": begin
         ready_pct = 100;
@@ -158,6 +165,31 @@ module tb_mem
         write_lat_max = 20;
         gap_pct = 0;
         interleave = 1'b1;
+        wready_open = 1'b0;
+      end
+      // wready stays high while no write address waits, so a W beat offered
+      // with its own AW is taken at once
+      "fast12_b20": begin
+        ready_pct = 100;
+        wready_pct = 100;
+        read_lat_min = 2;
+        read_lat_max = 12;
+        write_lat_min = 2;
+        write_lat_max = 20;
+        gap_pct = 0;
+        interleave = 1'b1;
+        wready_open = 1'b1;
+      end
+      "fast12_b250": begin
+        ready_pct = 100;
+        wready_pct = 100;
+        read_lat_min = 2;
+        read_lat_max = 12;
+        write_lat_min = 150;
+        write_lat_max = 250;
+        gap_pct = 0;
+        interleave = 1'b1;
+        wready_open = 1'b1;
       end
       default: return 1'b0;
     endcase
@@ -368,7 +400,7 @@ module tb_mem
         end
       end
       awready <= chance(ready_pct);
-      wready  <= (aw_q.size() > 0) && chance(wready_pct);
+      wready  <= (aw_q.size() > 0 || wready_open) && chance(wready_pct);
 
       // Response order is free across IDs and kept within one ID
       if (!(bvalid && !bready)) begin

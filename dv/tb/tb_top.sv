@@ -1008,6 +1008,52 @@ module tb_top;
     end
   endtask
 
+  // W beats of one stream from a mark, each owned by the stream of its write
+  // address, from the first beat to the last against a share of the port
+  // rate. Both cycles count, so a store at the port rate gives its full rate.
+  task automatic check_w_rate(input int unsigned user, input string mark,
+                              input int unsigned beats, input int unsigned percent);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned span;
+    int unsigned seen;
+    real rate;
+    real least;
+    if (!u_stream_mon.watched.exists(user)) begin
+      fail($sformatf("W_RATE of stream %h, not watched", user));
+    end
+    seen  = 0;
+    first = 0;
+    last  = 0;
+    if (u_stream_mon.write_beats.exists(user)) begin
+      foreach (u_stream_mon.write_beats[user][i]) begin
+        longint unsigned at;
+        at = u_stream_mon.write_beats[user][i];
+        if (at < marks[mark]) continue;
+        if (seen == 0) first = at;
+        last = at;
+        seen++;
+      end
+    end
+    if (seen == 0) begin
+      fail($sformatf("line %0d: stream %h wrote no W beat after %s (cycle %0d)", line_number, user,
+                     mark, marks[mark]));
+    end
+    if (seen != beats) begin
+      fail($sformatf("line %0d: stream %h wrote %0d W beats after %s, the case expects %0d",
+                     line_number, user, seen, mark, beats));
+    end
+    span  = last - first + 1;
+    rate  = real'(seen) * real'(MemDataW / 8) / real'(span);
+    least = real'(percent) * real'(MemDataW / 8) / 100.0;
+    $display("METRIC w_rate stream %h %0d W beats from cycle %0d to %0d in %0d cycles, %0.1f bytes per cycle (at least %0.1f)",
+             user, seen, first, last, span, rate, least);
+    if (100 * longint'(seen) < longint'(percent) * longint'(span)) begin
+      defer_fail($sformatf("stream %h wrote %0d W beats after %s in %0d cycles from cycle %0d, %0.1f bytes per cycle, below %0d%% of the port's %0d (%0.1f)",
+                           user, seen, mark, span, first, rate, percent, MemDataW / 8, least));
+    end
+  endtask
+
   // Upper bound of the bucket content, tracked cycle by cycle from the first
   // burst of the stream with the most lenient setting the spec allows. A
   // burst issued while the bound is negative breaks the bucket rule.
@@ -2325,6 +2371,13 @@ module tb_top;
           end
           check_aw_passing(int'(first), int'(second), marks[response], marks[stop_mark],
                            int'(third), fourth);
+        end
+        "W_RATE": begin
+          count = $sscanf(text, "%s %h %s %d %d", word, first, response, second, third);
+          if (count != 5 || !marks.exists(response) || second == 0 || third == 0) begin
+            fail("bad W_RATE line");
+          end
+          check_w_rate(int'(first), response, int'(second), int'(third));
         end
         "PRIO_HIGH": begin
           count = $sscanf(text, "%s %h", word, first);

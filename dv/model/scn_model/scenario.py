@@ -945,6 +945,9 @@ class Scenario:
         elif op == "aw_passing":
             waiting, other, start, stop, least, longest = args
             s.add("AW_PASSING", user(waiting), user(other), start, stop, least, longest)
+        elif op == "w_rate":
+            ctx, mark, beats, percent = args
+            s.add("W_RATE", user(ctx), mark, beats, percent)
         elif op == "wait_active":
             s.add("POLL", f"{reg.ctx_page(args[0]) + reg.STATUS:04x}", f"{reg.STATE_ACTIVE:08x}",
                   f"{0x7 | reg.STATUS_BUSY:08x}", args[1] if len(args) > 1 else 20_000)
