@@ -143,9 +143,9 @@ keep this revision from sign-off are listed in the following table.
        after high-priority tiles of 256 array cycles and behind a GELU epilogue
        that stalls the drain. No unit phase of the DMA engine has a
        high-priority write address pass a low-priority buffer held at
-       ``LP_WRITE_TAGS`` (``c_low_passed``, ``scn_dma_wr_chk.sv`` line 318),
+       ``LP_WRITE_TAGS`` (``c_low_passed``, ``scn_dma_wr_chk.sv`` line 345),
        or three limited contexts each with a buffered store without an
-       address while a buffer is free (``c_limited_full``, line 326). All
+       address while a buffer is free (``c_limited_full``, line 384). All
        three are listed in ``dv/known_failing.txt`` (test plan, section
        2.7).
    * - Cover points seen at the ports

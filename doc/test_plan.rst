@@ -1032,9 +1032,9 @@ listed in ``dv/known_failing.txt`` as ``cover <point>`` and in the
 known-issues list. Three such points remain: the restore row shifted in
 the cycle of a drain buffer push (``scn_mac_drain_chk.sv`` line 124), a
 high-priority write address that passes a low-priority buffer held at
-``LP_WRITE_TAGS`` (``scn_dma_wr_chk.sv`` line 318), and three limited
+``LP_WRITE_TAGS`` (``scn_dma_wr_chk.sv`` line 345), and three limited
 contexts each with a buffered store without an address while a buffer is
-free (line 326).
+free (line 384).
 
 The cases of the following table reach cover points that the cases of
 sections 2.3 to 2.6 leave out.

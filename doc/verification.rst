@@ -130,11 +130,15 @@ Profile          Ready     Read latency   Write latency  Beat gaps   Interleave
 ``fixed60``      always    60             60             none        no
 ``fast12``       always    2 to 12        2 to 12        none        yes
 ``wready10``     W 10 %    2 to 6         2 to 20        none        yes
+``fast12_b20``   always    2 to 12        2 to 20        none        yes
+``fast12_b250``  always    2 to 12        150 to 250     none        yes
 ================ ========= ============== ============== =========== ============
 
 Ready applies to ``awready``, ``wready`` and ``arready`` alike, except in
 ``wready10``, where only ``wready`` is held off and the other two are always
-high.
+high. The model raises ``wready`` only while a write address waits for its
+data, except in ``fast12_b20`` and ``fast12_b250``, where it is high in
+every cycle.
 
 With ``fixed200`` and ``fixed60`` a burst keeps the read channel until its
 last beat, so 32 outstanding 16-beat reads return one beat per cycle.

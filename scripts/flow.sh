@@ -96,9 +96,10 @@ declare -A UNIT_ABSTRACTS=(
 # repairs hold to 10 ps, because at 25 ps the repair after clock tree
 # synthesis reached its buffer limit with every path already positive, and
 # so do the sum tree, the output buffer and the DWCONV reader of the vector
-# unit, the slot build of the stager, the write-back of the quantizer and
-# the row entries of the attention epilogue, whose first layouts stopped the
-# same way at 8.0, 18.2, -4.9, 0.0, 2.8 and -9.5 ps. The
+# unit, the slot build of the stager, the write-back of the quantizer, the
+# row entries of the attention epilogue and the store path of the DMA engine,
+# whose first layouts stopped the same way at 8.0, 18.2, -4.9, 0.0, 2.8, -9.5
+# and 4.5 ps. The
 # slot build of the stager has 8,472 pins, and at 30% its die edge held
 # 6,412 positions (PPL-0024), so it is laid out at 15%. The scheduler places
 # its clock pin alone with syn/clock_pin.tcl, because both of its layouts
@@ -119,6 +120,7 @@ declare -A UNIT_VARS=(
   [scn_stg_slots]="CORE_UTILIZATION=15 HOLD_SLACK_MARGIN=10 PRE_IO_PLACEMENT_TCL=$ROOT/syn/clock_pin.tcl"
   [scn_quant_wb]="HOLD_SLACK_MARGIN=10"
   [scn_vec_attn_load]="HOLD_SLACK_MARGIN=10"
+  [scn_dma_wr]="HOLD_SLACK_MARGIN=10"
   [scn_mac_drain]="SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$ROOT/syn/macro_clock.tcl HOLD_SLACK_MARGIN=10"
 )
 
