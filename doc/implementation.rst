@@ -902,17 +902,17 @@ hold at the fast corner, in picoseconds.
    * - ``scn_dma_wr``
      - ``NUM_CTX 2``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - --
-     - 41,687
-     - 5,699
-     - 456.3
-     - -27.9
+     - 41,822
+     - 5,703
+     - 475.2
+     - -11.8
    * - ``scn_dma``
      - ``NUM_CTX 2``, ``RD_TAGS 4``, ``WR_TAGS 2``, ``RESP_DEPTH 4``
      - ``scn_dma_rd``, ``scn_dma_wr``
-     - 22,318
+     - 22,188
      - 3,016
      - 280.1
-     - -14.3
+     - -15.5
    * - ``scn_spad``
      - ``NUM_BANKS 2``, ``BANK_WORDS 256``, lanes 6/4/4/2/2
      - --
@@ -1023,13 +1023,11 @@ out as it leaves out the reset pins of flops. The scratchpad was run with
 register, and the quantizer holds the 12 ``fakeram7_64x256`` of its row delay.
 The operand stager misses 2.5 ns with its abstracts on a path that the whole
 unit meets (section 5). The row of ``scn_dma_wr`` was measured on this
-revision with ``NUM_CORES=2 scripts/flow.sh unit scn_dma_wr``, before its
-count of held low-priority stores was registered, and the other
-rows on RTL of those builds that this revision does not change, except
-``scn_dma``. Its abstract of ``scn_dma_wr`` failed detailed placement
-(DPL-0036) on this revision, so its row is from the RTL before the write
-address pick and the buffer rules of section 4.5, and ``make synth`` times
-the engine of this revision whole.
+revision by ``scripts/flow.sh unit scn_dma_wr`` on the synthesis of its
+layout build (section 6.2), and the row of ``scn_dma`` by
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_dma`` with the
+``scn_dma_wr`` abstract cut from that layout. The other rows are from RTL of
+those builds that this revision does not change.
 
 6.2 Results
 -----------
@@ -1151,6 +1149,12 @@ picoseconds, and wall time and peak memory are those of the flow steps.
      - 59.4, 6.1
      - 46.7 min, 8.68 GB
      - clean (13)
+   * - ``scn_dma_wr``
+     - 49,065, 18,599.5 um², 31.5%
+     - 314.8, 657.0
+     - 70.8, -6.2
+     - 87.8 min, 24.15 GB
+     - hold missed (14)
 
 (1) ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh pnr scn_fault_ctr`` on a
 clone with the fault unit, packages and constraints of this revision and the
@@ -1220,6 +1224,15 @@ with hold repaired to 10 ps, beside five other layouts and the check runs.
 At 25 ps the hold repair of clock tree synthesis reached its buffer limit
 (RSZ-0060) with every hold path at 18.2 ps or more.
 
+(14) ``BUILD=build/syn NUM_CORES=4 scripts/flow.sh pnr scn_dma_wr`` with
+hold repaired to 10 ps, its second attempt, run from the placement of the
+first. Detailed routing took 61 minutes and 24.15 GB. Two address pins of
+one buffer RAM macro keep a hold violation at the fast corner (-6.2 and
+-0.2 ps), on the path from ``w_beat_q`` through the address select, where
+the macro clock arrives 12 ps after the register clock. The repair after
+global routing left every hold path at 10.1 ps or more, and the routed
+wires took 16.3 ps of that from this path.
+
 The power grid check of section 6.5 was added after these layouts, and
 ``scripts/flow.sh report <build>`` ran it on the final databases of
 ``scn_vec_recip``, ``scn_vec_rsqrt``, ``scn_pe_group``, ``scn_ctx_sched``
@@ -1244,6 +1257,7 @@ Build                      Hold buffers  Hold slack    Second attempt at 10 ps
 ``scn_stg_slots``          3,626         0.0           routed, 2 DRC violations, see below
 ``scn_quant_wb``           4,166         2.8           clean, see the table above
 ``scn_vec_attn_load``      5,457         -9.5          stopped in detailed routing
+``scn_dma_wr``             9,583         4.5           routed, hold -6.2 ps, see note (14)
 ========================== ============= ============= =====================================
 
 The first three layouts of ``scn_mac_drain`` failed on hold at the macro
@@ -1584,8 +1598,8 @@ routed clock tree and the extracted wires. An abstract that is newer than
 its netlist, than its finished layout and than the abstracts that it takes
 is kept by the next command, so an abstract cut by an earlier
 ``scripts/flow.sh`` is kept too, and its LEF and Liberty files must be
-removed to cut it again with the clock tree. Only ``scn_dma_rd`` and
-``scn_dma_wr`` have been cut with it.
+removed to cut it again with the clock tree. Only ``scn_dma_rd`` has been
+cut with it, and ``scn_dma_wr`` is cut from its final layout.
 
 A build that takes abstracts has its macros placed in rows centred in the
 core by ``syn/macro_place.tcl``, and the flow's macro placer finds none left
@@ -1604,8 +1618,8 @@ Build                    Cut Time (s)
 ``scn_cmd_geom``         (r) 231
 ``scn_cmd_decode``       (r) 622
 ``scn_cmd_tile_gen``     (r) 314
-``scn_dma_rd``           (c) 502
-``scn_dma_wr``           (c) 464
+``scn_dma_rd``           (c) 619
+``scn_dma_wr``           (f) 55
 ``scn_stg_wave``         (r) 399
 ``scn_stg_conv_rows``    (r) 233
 ``scn_stg_scale_gather`` (r) 138
@@ -1619,9 +1633,10 @@ Build                    Cut Time (s)
 ``scn_quant_wb``         (r) 236
 ======================== === ========
 
-(c) Cut with the clock tree by ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh
-macro <build>``, with synthesis already done, at a peak of 0.86 GB and
-0.93 GB.
+(c) Cut with the clock tree, synthesis included, as the first step of
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_dma``, at a peak of
+0.86 GB. (f) Cut from its final layout (section 6.2) in the same run, at a
+peak of 1.23 GB, synthesis and layout not included.
 
 (r) Cut from the repaired placement by the ``scripts/flow.sh`` before the
 clock tree step was added to the cut,

@@ -21,8 +21,9 @@ keep this revision from sign-off are listed in the following table.
      - ``make pnr`` fails, because only 17 of its 46 builds have a clean
        layout of this revision. ``scn_stg_slots`` kept two M5 spacing
        violations between ``clk`` and its neighbouring pins in its second
-       attempt, ``scn_mac_drain`` has no routed layout (row below), and the
-       other builds have not been laid out to the end (implementation
+       attempt, ``scn_dma_wr`` missed hold at the fast corner by 6.2 ps in
+       its second, ``scn_mac_drain`` has no routed layout (row below), and
+       the other builds have not been laid out to the end (implementation
        document, section 6.2).
    * - Vector builds not laid out
      - Of the vector builds, ``scn_vec_fmul``, ``scn_vec_fadd``,
@@ -36,8 +37,8 @@ keep this revision from sign-off are listed in the following table.
      - Every vector abstract is cut, but before the clock tree step joined
        the cut (implementation document, section 6.4), so their clock pins
        carry the whole clock net of each build as load, as the DMA
-       abstracts did. Only ``scn_dma_rd`` and ``scn_dma_wr`` have been cut
-       again. The abstract of the shipped PE group in ``make synth`` is cut
+       abstracts did. Only ``scn_dma_rd`` has been cut again, and
+       ``scn_dma_wr`` is cut from its layout. The abstract of the shipped PE group in ``make synth`` is cut
        from placement, because that group of 85,577 cells has no layout.
    * - Layouts with abstracts
      - A build with abstracts connects their supply pins through straps on
@@ -123,11 +124,13 @@ keep this revision from sign-off are listed in the following table.
        from a requester's flop through the bank arbitration to its ready logic
        is timed whole only at the top, which has not been placed
        (implementation document, sections 4.5 and 7.2).
-   * - DMA engine with abstracts
-     - The abstract of ``scn_dma_wr`` failed detailed placement (DPL-0036) on
-       this revision, so ``scn_dma`` was not synthesized with its abstracts
-       on it (implementation document, section 6.1). The DMA builds have no
-       layout.
+   * - Write path layout
+     - The routed layout of ``scn_dma_wr`` has no DRC violation and meets
+       setup at both corners, but two address pins of one buffer RAM macro
+       miss hold at the fast corner by 6.2 and 0.2 ps, after the repair at
+       global routing had left 10.1 ps. Its first attempt stopped at the
+       buffer limit of the clock tree hold repair at 25 ps (implementation
+       document, section 6.2, note 14).
    * - Gate-level simulation
      - ``make gls`` was not run on the present RTL of the host interface,
        scheduler, DMA engine, scratchpad and write-back. Its

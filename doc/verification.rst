@@ -856,9 +856,10 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 14 min 52 s of
-wall time, beside the Yosys step of ``make synth``, with a peak of 2.7 GB
-in its largest process, and only documents changed after it.
+``HOME``, gave the results of the following table. It took 15 min 39 s of
+wall time, beside the Yosys step of ``make synth`` and a unit synthesis,
+with a peak of 2.7 GB in its largest process, and only documents and the
+layout settings of ``scripts/flow.sh`` changed after it.
 
 ============ ================================================================ ============
 Stage        Result                                                           Counted
@@ -867,11 +868,11 @@ lint         format, Verilator and slang of ``scn_npu_top`` and of the DMA    5 
              engine at its layout parameters pass
 elab         ``scn_npu_top`` and ``scn_pe_group`` pass                        2 passed
 formal       the six proofs of section 8.1 pass                               6 passed
-test         31 unit tests, 4 model tests and 140 top-level cases pass        175 passed
+test         31 unit tests, 4 model tests and 143 top-level cases pass        178 passed
 coverage     lines and branches pass, cover points with three known failing   2 passed
              points (section 10.3)
 mutants      28 killed, M013 equivalent, M038 waived                          30 passed
-``check``    summed                                                           220 passed,
+``check``    summed                                                           223 passed,
                                                                               0 failed
 ============ ================================================================ ============
 
@@ -1325,11 +1326,11 @@ Measure                               Figure                         Command
 ===================================== ============================== ==================
 Lines of ``rtl/``, unit tests         99.3%                          ``make coverage``
 Branches of ``rtl/``, unit tests      95.4%                          ``make coverage``
-Cover points of the top-level cases   131 of 144 hit, 10 waived,     ``make coverage``
+Cover points of the top-level cases   133 of 146 hit, 10 waived,     ``make coverage``
                                       3 known failing
 ===================================== ============================== ==================
 
-The 144 points are the 115 of ``tb_cover`` and the 29 ``cover property``
+The 146 points are the 115 of ``tb_cover`` and the 31 ``cover property``
 lines of the RTL checkers in the top build. The points that are not hit are
 named in the test plan (section 2.7) and listed in ``dv/known_failing.txt``.
 The line and branch coverage of top-level cases (``COVERAGE_CASES``) was not
@@ -1578,18 +1579,17 @@ would run beside the test stage, which is already the longest path of a CI
 run.
 
 The run on this revision is given in the following table. It was measured
-with ``JOBS=2 /usr/bin/time -v make pe-chk`` beside two unit layouts in
-detailed routing. The symbol table of the generated model holds the
-checker instances.
+with ``JOBS=2 time make pe-chk`` beside the Yosys step of ``make synth``,
+and its peak memory was not recorded. The symbol table of the generated
+model holds the checker instances.
 
 ========================== ========================================================
 Measure                    Figure
 ========================== ========================================================
 Result                     ``gemm_single_tile_store`` passed, no assertion failed
-Wall time, build and case  9 min 20 s
-CPU time                   953 s user, 21 s system
-Peak memory                2.7 GB resident in the largest process
-Case alone                 3 us simulated in 3.2 s of wall time
+Wall time, build and case  7 min 29 s
+CPU time                   774 s user, 19 s system
+Case alone                 3 us simulated in 2.2 s of wall time
 ========================== ========================================================
 
 No other case runs with the PE checkers bound at the top level.

@@ -157,19 +157,20 @@ listed in the following table with the command that measured each.
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
 | Utilization, 256×256×2048 MXFP4 GEMM at 200-cycle read latency | at least 80% of array cycles from doorbell to interrupt | 87.46% (32,768 of 37,466 cycles) | `make test`, case `utilization_mxfp4_256` |
+| Store rate of one context alone, 65,536-byte row, all readies high | at least 90% of 64 bytes a cycle | 60.3 bytes a cycle unlimited and at `TB_RATE` 60 bytes a cycle, 59.9 with write responses after 150 to 250 cycles | `make test`, cases `store_rate_alone`, `store_rate_alone_limited` and `store_rate_alone_long_resp` |
 | Fair sharing, weights 1:1:2:4, worst deviation of the `BUSY` shares per 100,000-cycle window | within ±3 points | 0.31 points (`share_weighted_1124`) and 0.41 points (`share_busy_1124`) | `make test`, cases `share_weighted_1124` and `share_busy_1124` |
 | High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 486 cycles and 105.7% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | no output bit of another context changed | none changed | `make test`, cases `fault_malformed_desc`, `fault_window_burst`, `fault_watchdog_expiry`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| CI checks | no failure | 220 passed, 0 failed, 3 known failing cover points: lint 5, elaboration 2, formal 6, 175 tests (31 unit, 4 model, 140 top-level), coverage 2 and 30 mutant rows, in 14 min 52 s | `make check` (`.ci/run`) |
+| CI checks | no failure | 223 passed, 0 failed, 3 known failing cover points: lint 5, elaboration 2, formal 6, 178 tests (31 unit, 4 model, 143 top-level), coverage 2 and 30 mutant rows, in 15 min 39 s | `make check` (`.ci/run`) |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 90% | 99.3% and 95.4% | `make coverage` |
-| Cover points of the test plan | every point hit or waived with a reason | 131 of 144 hit, 10 waived, 3 known failing | `make coverage` |
+| Cover points of the test plan | every point hit or waived with a reason | 133 of 146 hit, 10 waived, 3 known failing | `make coverage` |
 | Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 136.3 ps, 3,693,189 cells | `make synth` |
 | Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean, of them `scn_ctx_sched` laid out on this revision: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
 | Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` (1,070,362 cells), on the RTL before the changes of this revision (not run on this revision) | `scripts/gls.sh reset` |
 | Top-level case on six full-size unit netlists (945,245 cells) | pass | pass, 13 min 19 s and 6.8 GB in the largest process, on the RTL before the changes of this revision (not run on this revision) | `scripts/gls.sh top` |
-| Top-level case with the PE checkers bound | pass | pass, 9 min 20 s, on earlier RTL of the scheduler and the DMA engine (not run on this revision) | `make pe-chk` |
+| Top-level case with the PE checkers bound | pass | pass, 7 min 29 s | `make pe-chk` |
 
 ## Release
 
