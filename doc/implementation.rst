@@ -1807,12 +1807,12 @@ timed with the PE group as an abstract (section 1).
 ``make synth`` (``scripts/flow.sh synth``) synthesizes ``scn_npu_top`` at
 full size with the PE group taken as its abstract, cut from the repaired
 placement of the shipped group of eight PEs (section 6.4). The run of the
-following tables was made on this revision by ``BUILD=build/syn
-NUM_CORES=3 scripts/flow.sh synth``, beside simulation builds, in a build
-folder whose abstract of the PE group was up to date, so the abstract step
-did not run again. The Yosys synthesis took 44 min 50 s with a peak of
-4.02 GB, and the database and timing steps took about 12 minutes together,
-with no other large job beside them.
+following tables was made on this revision with the steps of
+``BUILD=build/syn NUM_CORES=2 scripts/flow.sh synth`` run one after another,
+the Yosys synthesis beside a unit synthesis, the check run and ``make
+pe-chk``, and the timing step alone after it. The Yosys synthesis took
+40 min 6 s with a peak of 4.01 GB, and the database and timing steps took
+7 min 35 s with a peak of 18.4 GB.
 
 The timing step cannot run beside a layout on this machine. Its results are
 listed in the following table. Cells count each of the 128 PE groups and
@@ -1822,17 +1822,19 @@ them.
 ============================================ =================================
 Result                                       Figure
 ============================================ =================================
-Cells                                        3,693,189
-Flops                                        462,707
-Chip area reported by Yosys                  2,399,335 um²
-Worst setup slack, slow corner               136.3 ps
+Cells                                        3,695,257
+Flops                                        462,708
+Chip area reported by Yosys                  2,399,545 um²
+Worst setup slack, slow corner               36.9 ps
 Worst hold slack before clock tree synthesis -52.3 ps
 ============================================ =================================
 
 The design meets 2.5 ns. The 20 worst endpoints all lie in the write slots
 of the DMA engine (``u_dma/u_wr/slot_q``) and start at the input
 ``m_axi_arready``, which arrives 750 ps into the cycle by the port budget of
-section 2 and passes the read issue logic before it reaches the write path.
+section 2, passes the read issue logic and the burst arbitration, and
+reaches the write slot fields through the offset adders of the granted
+store.
 Hold is repaired after clock tree synthesis. The worst path into each unit
 is listed in the following table.
 
@@ -1841,13 +1843,13 @@ Endpoints in         Slack (ps) Start of the worst path
 ==================== ========== ====================================================
 ``u_cmd_proc``       602.1      ``u_cmd_proc/u_decode/u_geom/carry``
 ``u_ctx_sched``      276.3      ``u_ctx_sched/credit_q``
-``u_dma``            136.3      input ``m_axi_arready``
+``u_dma``            36.9       input ``m_axi_arready``
 ``u_fault_ctr``      1,621.7    ``u_fault_ctr/g_count[4].u_busy_cycles.low_q``
 ``u_host_if``        1,155.8    ``u_host_if/u_axi.axi_reg_wr_addr``
 ``u_mac_array``      1,546.6    ``scn_pe_group`` abstract output ``group_south_b``
 ``u_operand_stager`` 741.4      ``u_vector/u_attn/u_load/load_head``
 ``u_quantizer``      509.3      ``u_vector/u_attn/u_load/load_head``
-``u_spad``           266.5      ``u_vector/u_job/u_dwconv.u_read/item_q``
+``u_spad``           298.6      ``u_vector/u_job/u_dwconv.u_read/item_q``
 ``u_vector``         239.9      ``u_vector/u_job/dwconv_q``
 ==================== ========== ====================================================
 

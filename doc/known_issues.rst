@@ -103,11 +103,13 @@ keep this revision from sign-off are listed in the following table.
        where a margin of 25 ps made clock tree synthesis reach its buffer
        limit (implementation document, section 6.2).
    * - Whole design timing
-     - ``make synth`` meets 2.5 ns with 136.3 ps of setup slack, but the PE
-       group in it is an abstract cut from the placement of the shipped
-       group of eight PEs (85,577 cells), which has no layout, and the array
-       of about 11 million cells cannot be laid out flat on this machine
-       (implementation document, section 7).
+     - ``make synth`` meets 2.5 ns with 36.9 ps of setup slack, on the path
+       from the input ``m_axi_arready`` through the burst arbitration into
+       the write slot fields of the DMA engine, before wires. The PE group in
+       it is an abstract cut from the placement of the shipped group of eight
+       PEs (85,577 cells), which has no layout, and the array of about 11
+       million cells cannot be laid out flat on this machine (implementation
+       document, section 7).
    * - Hold between units
      - Every unit build takes 125 ps as the minimum delay of each input and
        each output (implementation document, section 2), so the two sides of
