@@ -1591,15 +1591,16 @@ give 2.2 fF and 4.4 fF with an insertion delay of 212 to 247 ps and 239 to
 routability-driven passes, because with them the global placement of
 ``scn_quant_prescale`` around its 34 macros had not finished after 9
 minutes, and it removes the placement and clock tree afterwards, so that a
-layout of the build places it again with the flow's own settings. A build with a
-finished layout that is newer than its netlist is cut from that layout
-instead (``ABSTRACT_SOURCE=6_final``), so that its Liberty models carry the
-routed clock tree and the extracted wires. An abstract that is newer than
-its netlist, than its finished layout and than the abstracts that it takes
-is kept by the next command, so an abstract cut by an earlier
-``scripts/flow.sh`` is kept too, and its LEF and Liberty files must be
-removed to cut it again with the clock tree. Only ``scn_dma_rd`` has been
-cut with it, and ``scn_dma_wr`` is cut from its final layout.
+layout of the build places it again with the flow's own settings. A build
+with a finished layout that is newer than its netlist is cut from that
+layout instead (``ABSTRACT_SOURCE=6_final``), so that its Liberty models
+carry the routed clock tree and the extracted wires. Such a view obstructs
+M7 over the whole build, which the grid of a parent needs (section 6.5). An
+abstract that is newer than its netlist, than its finished layout and than
+the abstracts that it takes is kept by the next command, so an abstract cut
+by an earlier ``scripts/flow.sh`` is kept too, and its LEF and Liberty files
+must be removed to cut it again with the clock tree. Only ``scn_dma_rd`` and
+``scn_dma_wr`` have been cut with it.
 
 A build that takes abstracts has its macros placed in rows centred in the
 core by ``syn/macro_place.tcl``, and the flow's macro placer finds none left
@@ -1636,7 +1637,9 @@ Build                    Cut Time (s)
 (c) Cut with the clock tree, synthesis included, as the first step of
 ``BUILD=build/syn NUM_CORES=2 scripts/flow.sh unit scn_dma``, at a peak of
 0.86 GB. (f) Cut from its final layout (section 6.2) in the same run, at a
-peak of 1.23 GB, synthesis and layout not included.
+peak of 1.23 GB, synthesis and layout not included. Its cut with the clock
+tree, which the layout of ``scn_dma`` takes (section 6.5), took 444 s with
+synthesis at a peak of 1.09 GB.
 
 (r) Cut from the repaired placement by the ``scripts/flow.sh`` before the
 clock tree step was added to the cut,
@@ -1766,18 +1769,27 @@ Clock pin      Load (fF) Slew (ps) Wire (ps) Arrival (ps)
 1,398 endpoints failed setup, 1,221 of them launched by ``u_rd``, and 1,781
 failed hold, the worst by 10,761.9 ps at the fast corner into ``u_rd``. An
 earlier run with timing repair had ended at -9,071.6 ps on the same port.
-The abstracts are now cut after their own clock tree (section 6.4). With
-them, ``scn_dma`` was placed and passed its clock tree step with 373.8 ps of
-negative setup slack and no hold violation, and ``u_rd/clk`` and
-``u_wr/clk`` took the clock at 494.4 ps and 409.8 ps. The failing path runs
-from the input ``fault_all_stop`` through ``scn_dma_rd`` (``stop`` to
-``fault_pending``, 337 ps inside the abstract) and ``scn_dma_wr``
-(``fault_ready`` to ``free``, 305 ps) into ``u_done``, because the bus error
-handshake passes through both sub-modules without a flop. Global routing
-again ran its extra iterations to remove overflow, and the run of
-``BUILD=build/syn NUM_CORES=3 scripts/flow.sh pnr scn_dma`` was stopped after
-13 of them, 40 minutes into the build. Global placement had estimated a
-weighted routing congestion of 1.22 with 17.9% of its tiles overflowed.
+The abstracts are now cut after their own clock tree (section 6.4). On
+this revision ``scn_dma`` was laid out by ``CORE_UTILIZATION=20
+WORK_BASE=build/cut BUILD=build/cut NUM_CORES=4 scripts/flow.sh pnr
+scn_dma``, with the ``scn_dma_rd`` abstract of section 6.4 copied into that
+folder, so that ``scn_dma_wr`` was cut there after its own clock tree. Its
+core of 422,076 um² holds the two abstracts and 84,466 um² of cells. Global
+placement ended at a weighted routing congestion of 1.21 with 14.5% of its
+tiles overflowed, and the clock tree step ended with 131.2 ps of negative
+setup slack after inserting 5,084 hold buffers. The failing path runs from
+the zero-rate flag of a token bucket into ``scn_dma_wr``
+(``token_unlimited`` to ``low_limited_slot_free``, 400 ps inside the
+abstract) and through the burst arbitration of ``scn_dma_issue`` back into
+the ``issue`` port of ``scn_dma_wr``, because the buffer admission crosses
+the sub-module boundary twice without a flop. Global routing then stopped
+after its 30 extra iterations with an overflow of 169,236, almost all on M2
+and M3 while the layers were 4.6% used (GRT-0116), after 72.5 minutes of
+flow steps and at most 4.3 GB. The same build with ``scn_dma_wr`` cut from
+its routed layout of section 6.2 stopped in its power grid step (PDN-0006),
+because that abstract carries the M7 wires of the layout as an obstruction
+over the whole build, and the grid reaches the M6 supply pins of an abstract
+only from M7 straps.
 
 7. Whole design
 ===============

@@ -37,8 +37,8 @@ keep this revision from sign-off are listed in the following table.
      - Every vector abstract is cut, but before the clock tree step joined
        the cut (implementation document, section 6.4), so their clock pins
        carry the whole clock net of each build as load, as the DMA
-       abstracts did. Only ``scn_dma_rd`` has been cut again, and
-       ``scn_dma_wr`` is cut from its layout. The abstract of the shipped PE group in ``make synth`` is cut
+       abstracts did. Only ``scn_dma_rd`` and ``scn_dma_wr`` have been cut
+       again. The abstract of the shipped PE group in ``make synth`` is cut
        from placement, because that group of 85,577 cells has no layout.
    * - Layouts with abstracts
      - A build with abstracts connects their supply pins through straps on
@@ -52,14 +52,22 @@ keep this revision from sign-off are listed in the following table.
        normalization build, and by 163.1 ps on the attention epilogue's row
        ready, because these signals cross two layout sub-modules in one
        cycle (implementation document, section 6.3).
-   * - ``scn_dma`` layout timing
-     - A path from the input ``fault_all_stop`` through ``scn_dma_rd``
-       (``stop`` to ``fault_pending``) and ``scn_dma_wr`` (``fault_ready``
-       to ``free``) into the completion logic misses setup by 373.8 ps after
-       the clock tree, because both sub-modules pass the bus error
-       handshake through without a flop. Global routing of ``scn_dma`` does
-       not remove its overflow, and its layout has not finished
-       (implementation document, section 6.5).
+   * - ``scn_dma`` layout
+     - The buffer admission crosses the boundary of ``scn_dma_wr`` twice
+       without a flop, from the zero-rate flag of a token bucket through
+       ``low_limited_slot_free`` and the burst arbitration back into its
+       ``issue`` port, and misses setup by 131.2 ps after the clock tree.
+       Global routing stops with an overflow of 169,236, almost all on M2
+       and M3 beside the abstracts, also at 20% utilization, so the build
+       has no routed layout (implementation document, section 6.5).
+   * - Abstract from a routed layout
+     - An abstract cut from a finished layout carries its M7 wires as an
+       obstruction over the whole build, and the grid of ``syn/pdn.tcl``
+       reaches the supply pins of an abstract only from M7. ``make pnr``
+       therefore stops ``scn_dma`` in its power grid step (PDN-0006) after
+       laying out ``scn_dma_wr``, and the same holds for every parent of a
+       build with a finished layout (implementation document, sections 6.4
+       and 6.5).
    * - Vector unit size
      - ``scn_vector`` has 1,638,383 cells and 177,439 flops against at most
        1,000,000 and 120,000, measured before its lane parameter and the fix of

@@ -108,9 +108,7 @@ declare -A UNIT_ABSTRACTS=(
 # ended that way. The drain buffer takes the clocks of its eight RAM macros
 # from the register tree with syn/macro_clock.tcl after clock tree synthesis,
 # which then runs the timing repair in place of the flow, and repairs hold to
-# 10 ps (implementation document, section 6.2). The DMA engine is laid out
-# at 20%, because its two abstracts block M1 to M6 over most of its core and
-# at 30% its global routing did not remove its overflow.
+# 10 ps (implementation document, section 6.2).
 declare -A UNIT_VARS=(
   [scn_vector]="SCN_SHARE=0"
   [scn_ctx_sched]="PRE_IO_PLACEMENT_TCL=$ROOT/syn/clock_pin.tcl"
@@ -123,7 +121,6 @@ declare -A UNIT_VARS=(
   [scn_quant_wb]="HOLD_SLACK_MARGIN=10"
   [scn_vec_attn_load]="HOLD_SLACK_MARGIN=10"
   [scn_dma_wr]="HOLD_SLACK_MARGIN=10"
-  [scn_dma]="CORE_UTILIZATION=20"
   [scn_mac_drain]="SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$ROOT/syn/macro_clock.tcl HOLD_SLACK_MARGIN=10"
 )
 

@@ -167,24 +167,24 @@ listed in the following table with the command that measured each.
 | Line and branch coverage of `rtl/` | 90% | 99.3% and 95.4% | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | 133 of 146 hit, 10 waived, 3 known failing | `make coverage` |
 | Whole design at 2.5 ns, PE group as an abstract | no negative setup slack at the slow corner | 36.9 ps, 3,695,257 cells | `make synth` |
-| Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean, of them `scn_ctx_sched` laid out on this revision: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
+| Unit layouts at 2.5 ns | every build clean at both corners | 17 of 46 builds clean: `scn_fault_ctr`, `scn_host_if`, `scn_ctx_sched`, `scn_pe_group`, `scn_stg_scale_gather`, `scn_vec_fmul`, `scn_vec_fadd`, `scn_vec_add`, `scn_vec_convert`, `scn_vec_exp`, `scn_vec_recip`, `scn_vec_rsqrt`, `scn_vec_out_buffer`, `scn_vec_dwconv_read`, `scn_vec_reduce`, `scn_quant_wb`, `scn_quant_lane`; `scn_stg_slots` kept 2 DRC violations in two attempts, `scn_dma_wr`, laid out on this revision, missed hold at the fast corner by 6.2 ps in two attempts, and `scn_mac_drain` has no routed layout (missed) | `make pnr` (`scripts/flow.sh pnr <build>`) |
 | Reset from X of the unit netlists | every control output known | all ten units pass at their layout parameters, `scn_vector` as a whole synthesis at `LANES 8` (1,070,362 cells), on the RTL before the changes of this revision (not run on this revision) | `scripts/gls.sh reset` |
 | Top-level case on six full-size unit netlists (945,245 cells) | pass | pass, 13 min 19 s and 6.8 GB in the largest process, on the RTL before the changes of this revision (not run on this revision) | `scripts/gls.sh top` |
 | Top-level case with the PE checkers bound | pass | pass, 7 min 29 s | `make pe-chk` |
 
 ## Release
 
-This revision is not release 1.0. `make check` passes on it, and `make
-synth` meets 2.5 ns. `make pe-chk` and `make gls` passed on earlier RTL of
-the scheduler and the DMA engine and were not run on this revision. `make
-pnr` fails: 17 of its 46 builds have a clean layout,
-`scn_stg_slots` and `scn_mac_drain` missed after their attempts, and no
-build that takes abstracts has been routed. With their abstracts,
-`scn_vector` misses 2.5 ns on paths between its layout builds and `scn_dma`
-on its bus error handshake. The vector unit is past its cell and flop
-targets. Hold on paths between units is not checked, because the unit builds
-take port minimum delays that add up to more than such a path has. The known
-issues give the reasons and the other open items.
+This revision is not release 1.0. `make check` and `make pe-chk` pass on it,
+and `make synth` meets 2.5 ns. `make gls` passed on earlier RTL of the
+scheduler and the DMA engine and was not run on this revision. `make pnr`
+fails: 17 of its 46 builds have a clean layout, `scn_stg_slots`,
+`scn_dma_wr` and `scn_mac_drain` missed after their attempts, and no build
+that takes abstracts has been routed. With their abstracts, `scn_vector`
+misses 2.5 ns on paths between its layout builds and `scn_dma` on its buffer
+admission, whose global routing also stops with overflow. The vector unit is
+past its cell and flop targets. Hold on paths between units is not checked,
+because the unit builds take port minimum delays that add up to more than
+such a path has. The known issues give the reasons and the other open items.
 
 ## Packages
 
