@@ -856,10 +856,9 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 15 min 39 s of
-wall time, beside the Yosys step of ``make synth`` and a unit synthesis,
-with a peak of 2.7 GB in its largest process, and only documents and the
-layout settings of ``scripts/flow.sh`` changed after it.
+``HOME``, gave the results of the following table. It took 12 min 6 s of
+wall time with no other job beside it, with a peak of 2.7 GB in its largest
+process, and only documents changed after it.
 
 ============ ================================================================ ============
 Stage        Result                                                           Counted
