@@ -792,6 +792,7 @@ module scn_dma_wr
   logic [WrSlots-1:0] slot_limited_wait;
   logic [WrSlots-1:0] slot_low_wait;
   logic [WrSlots-1:0] slot_low_limited_wait;
+  logic [WrSlots-1:0] slot_token_held;
   logic [WrSlots-1:0] slot_low_held;
   logic [  WrSlotW:0] limited_wait_count;
   logic [  WrSlotW:0] low_wait_count;
@@ -808,7 +809,8 @@ module scn_dma_wr
       slot_limited_wait[s]     = slot_unsent[s] & ~token_unlimited[slot_ctx[s]];
       slot_low_wait[s]         = slot_unsent[s] & slot_q[s].burst.low_class;
       slot_low_limited_wait[s] = slot_low_wait[s] & slot_limited_wait[s];
-      slot_low_held[s]         = slot_low_limited_wait[s] & token_negative[slot_ctx[s]];
+      slot_token_held[s]       = slot_limited_wait[s] & token_negative[slot_ctx[s]];
+      slot_low_held[s]         = slot_low_wait[s] & slot_token_held[s];
       limited_wait_count       = limited_wait_count + (WrSlotW + 1)'(slot_limited_wait[s]);
       low_wait_count           = low_wait_count + (WrSlotW + 1)'(slot_low_wait[s]);
       low_limited_wait_count   = low_limited_wait_count + (WrSlotW + 1)'(slot_low_limited_wait[s]);
@@ -836,22 +838,17 @@ module scn_dma_wr
   // from its own registers alone.
   logic [NUM_CTX-1:0] ctx_unsent;
   logic [NUM_CTX-1:0] ctx_two;
-  logic               unsent_held;
   logic               unsent_held_q;
 
   always_comb begin
-    ctx_unsent  = '0;
-    ctx_two     = '0;
-    unsent_held = 1'b0;
+    ctx_unsent = '0;
+    ctx_two    = '0;
     for (int s = 0; s < int'(WrSlots); s++) begin
       if (slot_unsent[s]) begin
         if (ctx_unsent[slot_ctx[s]]) begin
           ctx_two[slot_ctx[s]] = 1'b1;
         end
         ctx_unsent[slot_ctx[s]] = 1'b1;
-        if (~token_unlimited[slot_ctx[s]] & token_negative[slot_ctx[s]]) begin
-          unsent_held = 1'b1;
-        end
       end
     end
   end
@@ -860,7 +857,7 @@ module scn_dma_wr
     if (!rst_n) begin
       unsent_held_q <= 1'b0;
     end else begin
-      unsent_held_q <= unsent_held;
+      unsent_held_q <= |slot_token_held;
     end
   end
 
