@@ -856,7 +856,7 @@ coverage and mutant stages take over its results. The mutant builds compile
 through the cache that the unit builds filled.
 
 The run of ``.ci/run`` on a clean clone of this revision, with an empty
-``HOME``, gave the results of the following table. It took 12 min 6 s of
+``HOME``, gave the results of the following table. It took 13 min 6 s of
 wall time with no other job beside it, with a peak of 2.7 GB in its largest
 process, and only documents changed after it.
 

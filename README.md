@@ -161,7 +161,7 @@ listed in the following table with the command that measured each.
 | Fair sharing, weights 1:1:2:4, worst deviation of the `BUSY` shares per 100,000-cycle window | within ±3 points | 0.31 points (`share_weighted_1124`) and 0.41 points (`share_busy_1124`) | `make test`, cases `share_weighted_1124` and `share_busy_1124` |
 | High-priority MXFP8 job under seven loaded contexts, start and completion | 1,000 cycles, 125% of standalone | 422 cycles, 103.8% (106.8% for MXFP4), and with low-priority ATTN at most 486 cycles and 105.7% | `make test`, cases `iso_hp_mxfp8_64`, `iso_hp_mxfp4_64`, `iso_hp_mxfp8_64_lp_attn` |
 | Fault containment under a malformed descriptor, a window fault, a watchdog expiry, an SLVERR and a DECERR | no output bit of another context changed | none changed | `make test`, cases `fault_malformed_desc`, `fault_window_burst`, `fault_watchdog_expiry`, `fault_slverr_burst`, `fault_decerr_burst`, `fault_isolation`, `slverr_isolation` |
-| CI checks | no failure | 223 passed, 0 failed, 3 known failing cover points: lint 5, elaboration 2, formal 6, 178 tests (31 unit, 4 model, 143 top-level), coverage 2 and 30 mutant rows, in 12 min 6 s | `make check` (`.ci/run`) |
+| CI checks | no failure | 223 passed, 0 failed, 3 known failing cover points: lint 5, elaboration 2, formal 6, 178 tests (31 unit, 4 model, 143 top-level), coverage 2 and 30 mutant rows, in 13 min 6 s | `make check` (`.ci/run`) |
 | Formal proofs (partition, DMA windows, read steering and write responses, scheduler invariants and grant bound), unbounded by k-induction | pass | 6 of 6 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, M013 equivalent, M038 waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 90% | 99.3% and 95.4% | `make coverage` |
